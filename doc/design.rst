@@ -1,0 +1,158 @@
+===================
+Ackee-PDC unit plan
+===================
+
+This document fixes the connections between the units of Ackee-PDC, so that
+each unit can be built and tested on its own and then wired by name in
+``ak_pdc``. The behaviour at the block's ports is specified in the interface
+reference. Record layouts and field positions are the localparams of
+``rtl/include/ak_pdc_defs.vh``.
+
+Conventions
+===========
+
+Every unit runs on ``ak_clk`` and ``ak_rst_n`` (the synchronized reset from
+``ak_rst_sync`` in the top). A stream between units is a valid and ready pair
+and a payload named after the producing unit. A beat moves when both are high,
+and once valid is high the payload holds until it moves. Status and event
+outputs are one-cycle pulses without backpressure. Vectors of per-link or
+per-bank signals are packed, element ``i`` in bits ``[i*W +: W]``.
+
+Pipeline registers carry a stage suffix (``_s1``, ``_s2`` and so on, counted
+from the unit's input). Each unit has its assertions in a checker module
+``ak_<unit>_sva`` in ``dv/sva``, attached with ``bind``.
+
+Data path
+=========
+
+================ ========================== ===================================================
+From, to         Signals                    Payload
+================ ========================== ===================================================
+ak_lrx, ak_prs   ``ak_rx_valid``,           ``ak_rx_word[32:0]``: ``{token, word}``. Committed body
+                 ``ak_rx_ready``            words and markers, and error tokens with the causes
+                                            of the receiver in ``word[3:0]``
+ak_prs, ak_clu   internal to the front end  pixel hits and tokens
+ak_clu, ak_mrg   ``ak_lb_valid[16]``,       ``ak_lb_data[16x60]``: link beats (``AK_LBEAT_*``)
+                 ``ak_lb_ready[16]``
+ak_mrg, ak_xlt   ``ak_mrg_valid``,          ``ak_mrg_clu_valid``, ``ak_mrg_clu[57:0]``,
+                 ``ak_mrg_ready``           ``ak_mrg_tick_valid``, ``ak_mrg_tick_cn[11:0]``,
+                                            ``ak_mrg_tick_mask[15:0]``, ``ak_mrg_prog_valid``,
+                                            ``ak_mrg_prog_cn[11:0]``, ``ak_mrg_tok_valid``,
+                                            ``ak_mrg_tok[43:0]``
+ak_xlt, ak_com   ``ak_xlt_valid``,          the merger's side bands renamed ``ak_xlt_*``,
+                 ``ak_xlt_ready``           ``ak_xlt_clu_valid``, ``ak_xlt_clu[57:0]`` (ECC flags
+                                            ORed in), ``ak_xlt_entry[63:0]`` (corrected entry)
+ak_com, ak_wr    ``ak_com_valid``,          the side bands renamed ``ak_com_*``,
+                 ``ak_com_ready``           ``ak_com_hit_valid``, ``ak_com_hit[69:0]``
+ak_wr, ak_zrd    ``ak_desc_valid``,         ``ak_desc[63:0]``, ``ak_desc_cn[11:0]``: closed
+                 ``ak_desc_ready``          crossings in close order
+================ ========================== ===================================================
+
+A beat between the merger and the writer may carry a cluster and any of the
+three side bands at once. Within a beat the cluster comes first, then the
+token, then the progress, then the tick.
+
+Shared inputs
+=============
+
+``ak_csr`` drives these to every unit that needs them. Configuration is the
+voted output of the triplicated registers.
+
+========================= ====== ====================================================
+Signal                    Width  Meaning
+========================= ====== ====================================================
+``ak_strobe``             1      crossing strobe, registered from the port
+``ak_cn``                 12     current crossing, changes in the cycle after a strobe
+``ak_ready``              1      initialization sweep done
+``ak_cfg_link_enable``    16     ``LINK_ENABLE``
+``ak_cfg_link_format``    16     ``LINK_FORMAT``
+``ak_cfg_hit_mode``       16     ``HIT_MODE``
+``ak_cfg_window``         5      ``WINDOW``
+``ak_cfg_latency``        10     ``LATENCY``
+``ak_cfg_starve``         8      ``STARVE_LIMIT``
+``ak_cfg_scrub_enable``   1      ``SCRUB.ENABLE``
+``ak_cfg_scrub_interval`` 16     ``SCRUB.INTERVAL``
+``ak_resync_hold``        1      resync steps 1 to 7: stop committing link frames
+``ak_resync_restart``     1      one-cycle pulse at the restart strobe
+========================= ====== ====================================================
+
+Memories and their ports
+========================
+
+Each memory is owned by one unit, which also runs its sweep and its scrub
+(``ak_scrub`` from ``rtl/common``), so no memory is reached over a long path.
+APB table accesses reach the owner through a table port of this form:
+
+========================= ====== =============================================
+Signal                    Width  Meaning
+========================= ====== =============================================
+``ak_tbl_req``            1      request, held until ``ak_tbl_ack``
+``ak_tbl_we``             1      write
+``ak_tbl_sel``            3      table number
+``ak_tbl_idx``            24     index
+``ak_tbl_wdata``          64     write data
+``ak_tbl_ack``            1      one-cycle done
+``ak_tbl_rdata``          64     corrected read data, valid with the ack
+``ak_tbl_corr``           1      corrected error in the read
+``ak_tbl_unc``            1      uncorrectable error in the read
+========================= ====== =============================================
+
+Store ports
+-----------
+
+``ak_sto`` has four requester ports, ``zrd``, ``wrq`` (the writer's record
+queues), ``fl`` (the free-list manager and sweep) and ``l1``, in that priority,
+and its own scrubber below them. Each port has, per bank ``b``:
+
+========================= ====== =============================================
+Signal                    Width  Meaning
+========================= ====== =============================================
+``ak_<p>_req[b]``         1      request, held until granted
+``ak_<p>_we[b]``          1      write
+``ak_<p>_addr[b]``        12     word address ``{page index, slot}``
+``ak_<p>_wdata[b]``       64     record
+``ak_<p>_gnt[b]``         1      granted this cycle
+``ak_<p>_rvalid[b]``      1      read data, exactly 3 cycles after the grant
+``ak_<p>_rdata[b]``       64     corrected record
+``ak_<p>_corr[b]``        1      corrected error
+``ak_<p>_unc[b]``         1      uncorrectable error
+========================= ====== =============================================
+
+The bank RAM instances are ``u_bank[b].u_ram`` (``ak_ram_sp``), whose array
+``mem`` the testbench may upset. ``ak_sto`` reports the bank each port is
+granted, so the writer can steer allocation away from busy banks.
+
+Writer, zone reader and trigger unit
+------------------------------------
+
+========================= ====== ==================== ===============================================
+Signal                    Width  From, to             Meaning
+========================= ====== ==================== ===============================================
+``ak_zrd_bank``           4      ak_zrd, ak_wr        banks the zone reader is reading
+``ak_zrd_done_valid``     1      ak_zrd, ak_l1        crossing finished on every zone FIFO
+``ak_zrd_done_cn``        12     ak_zrd, ak_l1
+``ak_zrd_badlink_valid``  1      ak_zrd, ak_l1        the walk of this crossing met an
+                                                      uncorrectable link
+``ak_l1_bank``            4      ak_l1, ak_wr         banks the trigger unit is reading
+``ak_wr_cn``              12     ak_wr, ak_l1, ak_xlt the writer's current crossing
+``ak_wr_closed_valid``    1      ak_wr, ak_l1, ak_xlt a crossing closed
+``ak_wr_closed_cn``       12     ak_wr, ak_l1, ak_xlt
+``ak_l1_dt_*``                   ak_l1, ak_wr         descriptor-table read port, table-port form
+``ak_l1_free_valid``      1      ak_l1, ak_wr         splice this chain (held until ready)
+``ak_l1_free_ready``      1      ak_wr, ak_l1
+``ak_l1_free_head``       12     ak_l1, ak_wr
+``ak_l1_free_tail``       12     ak_l1, ak_wr
+``ak_l1_free_quarantine`` 1      ak_l1, ak_wr         retire the chain instead of splicing it
+``ak_l1_free_expire``     1      ak_l1, ak_wr         also mark the descriptor of ``ak_l1_free_cn``
+                                                      expired
+``ak_l1_free_cn``         12     ak_l1, ak_wr
+========================= ====== ==================== ===============================================
+
+Events to the control unit
+==========================
+
+Counters and the error log live in ``ak_csr``. Units send one-cycle pulses,
+one per counter, and error-log entries as ``ak_<unit>_log_valid`` with
+``ak_<unit>_log[37:0]`` = ``{detail[15:0], source[4:0], cause[4:0],
+crossing[11:0]}``. There is no backpressure. ``ak_csr`` keeps a two-entry
+queue per source and counts the entries it has to drop.

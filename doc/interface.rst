@@ -1,0 +1,1037 @@
+=============================
+Ackee-PDC interface reference
+=============================
+
+Ackee-PDC concentrates the hits of one pixel-plane quadrant. Sixteen link front
+ends align and check the pixel-chip links, parse their frames and form
+clusters. A merger joins the sixteen cluster streams into one stream of at most
+one cluster per cycle, which is translated to system coordinates, centroided and
+written into a paged event store. Every crossing is sent to eight zone outputs
+when its late-hit window closes, and again to the readout port when a level-1
+accept names it. Every fault that the block detects sets a flag on the crossing
+it affects and increments a counter, and every path recovers without a reset.
+
+This document is what you need to drive, configure and check the block from its
+ports. Numbers that a testbench needs are given once, in the section that owns
+them. The shared localparams of the RTL (``rtl/include/ak_pdc_defs.vh``) and the
+register header (``sw/ak_pdc_regs.h``) carry the same values.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Clock, reset and initialization
+===============================
+
+The block has one clock, ``ak_clk``, specified at 450 MHz. Every port,
+including APB, is synchronous to its rising edge. There is one clock domain, so
+a reset of that domain is a reset of the whole block.
+
+``ak_rst_n`` is active low. Its assertion is asynchronous and its release is
+synchronized by two flip-flops of the reset synchronizer, so the internal reset
+ends on the second rising edge at which ``ak_rst_n`` is sampled high. That edge
+is called the release edge below. Reset clears every control register,
+pointer, counter, queue and FIFO. Memory contents are not reset.
+
+While the internal reset is asserted the block accepts nothing and drives:
+
+============================== ==========================================
+Output                         Value in reset
+============================== ==========================================
+``ak_zone_tvalid_o``           0
+``ak_ro_tvalid_o``             0
+``ak_pready_o``                0
+``ak_pslverr_o``               0
+``ak_busy_o``                  1
+``ak_irq_o``                   0
+data outputs                   0
+============================== ==========================================
+
+Link words, strobes and accepts that arrive in reset are ignored.
+
+After the release edge the block runs the initialization sweep. It writes every
+word of every SECDED-protected memory (the four store banks, the descriptor
+table, both translator tables and the four mask banks) with zero data and valid
+check bits, and it builds the four free lists. The memories are swept in
+parallel, and the sweep takes 4,096 cycles (``AK_SWEEP_CYCLES``). Until it
+ends, ``STATUS.READY`` reads 0 and:
+
+* link words are discarded and counted (``SWEEP_DISCARDS``);
+* strobes advance the crossing counter as usual, and ticks are issued;
+* every accept is answered, in order, with an empty event flagged ``RESYNC``;
+* an APB access to a register completes normally, in the cycle after the
+  release edge at the earliest;
+* an APB access to a table (translator, mask, hit map, descriptor) is held
+  with ``ak_pready_o`` low until the sweep ends, and then completes. A table
+  write made during the sweep is therefore never overwritten by it.
+
+``ak_busy_o`` stays high until the sweep ends.
+
+Top-level ports
+===============
+
+The top is ``ak_pdc``.
+
+============================ ====== ======= ===========================================================
+Port                         Dir    Width   Function
+============================ ====== ======= ===========================================================
+``ak_clk``                   in     1       Core clock
+``ak_rst_n``                 in     1       Asynchronous reset, active low
+``ak_link_data_i``           in     16x32   Raw deserializer word of link ``l`` in bits ``[32l+31:32l]``
+``ak_link_valid_i``          in     16      Word valid, one word per cycle per link at most
+``ak_bx_strobe_i``           in     1       Crossing strobe, one cycle wide
+``ak_bx_mark_i``             in     1       Marks the strobe in the same cycle as the marked crossing
+``ak_l1a_valid_i``           in     1       Level-1 accept, one cycle wide
+``ak_l1a_crossing_i``        in     10      Crossing id of the accept
+``ak_busy_o``                out    1       Trigger busy
+``ak_zone_tvalid_o``         out    8       Zone stream valid
+``ak_zone_tready_i``         in     8       Zone stream ready
+``ak_zone_tdata_o``          out    8x64    Zone ``z`` data in bits ``[64z+63:64z]``
+``ak_zone_tlast_o``          out    8       Set on the end marker
+``ak_ro_tvalid_o``           out    1       Readout stream valid
+``ak_ro_tready_i``           in     1       Readout stream ready
+``ak_ro_tdata_o``            out    64      Readout data
+``ak_ro_tlast_o``            out    1       Set on the event trailer
+``ak_psel_i``                in     1       APB4 select
+``ak_penable_i``             in     1       APB4 enable
+``ak_pwrite_i``              in     1       APB4 write
+``ak_paddr_i``               in     16      APB4 byte address
+``ak_pwdata_i``              in     32      APB4 write data
+``ak_pstrb_i``               in     4       APB4 write strobes
+``ak_pprot_i``               in     3       APB4 protection, ignored
+``ak_prdata_o``              out    32      APB4 read data
+``ak_pready_o``              out    1       APB4 ready
+``ak_pslverr_o``             out    1       APB4 error
+``ak_irq_o``                 out    1       Interrupt, level, active high
+============================ ====== ======= ===========================================================
+
+The links carry no backpressure. The zone and readout streams follow
+AXI4-Stream: a beat moves in a cycle with both valid and ready high, and once
+valid is high the beat and its TLAST hold until it moves.
+
+Crossings
+=========
+
+The crossing counter counts strobes modulo 4,096. Its value is the current
+crossing, and a strobe starts a new one. The external crossing id is the low 10
+bits of a crossing number. The strobe period is set by the timing system, 12
+cycles by default and from 8 to 64 cycles. The block does not need to know it.
+
+The age of crossing ``n`` is ``(current - n) mod 4096``. Every rule below that
+compares crossings compares ages, so the counter wraps freely.
+
+Two programmed figures govern a crossing's life (see `Registers`_):
+
+* the late-hit window ``W``, from 1 to 30 crossings, default 8;
+* the trigger latency ``L``, from ``W + 2`` to 1,000 crossings, default 1,000.
+
+A crossing is open from the tick that starts it until it closes, at the latest
+``W + 1`` crossings later (see `Window and close`_). It is held in the store
+through age ``L`` and expires at age ``L + 1``.
+
+Link framing
+============
+
+Bit order and alignment
+-----------------------
+
+A link is a serial stream cut by the deserializer into 32-bit raw words, with
+the earliest bit in bit 31. A frame word may start at any of the 32 bit
+offsets. At offset ``s`` the aligned word is
+``({raw[k], raw[k+1]} >> (32 - s))[31:0]``, so offset 0 is the raw word itself.
+Only cycles with ``ak_link_valid_i`` high carry raw words.
+
+Word encodings
+--------------
+
+Every link word has one of the following forms. Bit 31 set marks a fixed-format
+single hit, and every other word has bit 31 clear and a kind in bits
+``[31:28]``.
+
+============== ======== ==============================================================================
+Word           Kind     Fields
+============== ======== ==============================================================================
+Idle           ``0x0``  the whole word is ``0x0000_0000``
+Sync           ``0x5``  the whole word is ``0x5A3C_96E1``
+Context        ``0x6``  time stamp ``[27:20]``, device ``[19:14]``, zero ``[13:0]``
+Marker         ``0x7``  zero ``[27:24]``, time stamp ``[23:16]``, CRC ``[15:0]``
+Context hit    ``0x1``  column ``[27:23]``, row ``[22:15]``, pulse height ``[14:11]``, zero ``[10:0]``
+Context group  ``0x2``  column ``[27:23]``, group ``[22:17]``, zero ``[16]``, pulse heights ``[15:0]``
+Fixed TD       ``0x3``  time stamp ``[27:20]``, device ``[19:14]``, zero ``[13:0]``
+Fixed hit      bit 31   time stamp ``[30:23]``, device ``[22:17]``, column ``[16:12]``, row ``[11:4]``,
+                        pulse height ``[3:0]``
+============== ======== ==============================================================================
+
+A group word carries the four pulse heights of rows ``4g`` to ``4g + 3`` of one
+column, row ``4g + i`` in bits ``[15 - 4i : 12 - 4i]``. A pulse height of zero
+in a group word means that the pixel was not hit. Kinds ``0x4`` and ``0x8`` to
+``0xF`` with bit 31 clear are unknown.
+
+Frames
+------
+
+Every crossing, an enabled link sends exactly one frame: a sync word, a body of
+zero to 62 words (``AK_FRAME_BODY_MAX``), and a marker. A frame is contiguous,
+so every word from its sync word to its marker is a frame word, and idle words
+may appear only between frames. The marker carries the time stamp of the
+crossing that the chip has finished, and it is a statement of progress: the
+link has sent every hit whose time stamp is at or before the marker's. Hits in
+a frame may therefore belong to the marker's crossing or to earlier ones. The
+frame for crossing ``n`` begins after strobe ``n + 1``.
+
+The body depends on the link's format and hit mode (``LINK_FORMAT`` and
+``HIT_MODE``):
+
+============ ============= ==================================================================
+Format       Hit mode      Body
+============ ============= ==================================================================
+context      single        context words, each followed by context hits
+context      group         context words, each followed by context groups
+fixed        single        fixed hits
+fixed        group         pairs of a fixed TD word and the context group that it applies to
+============ ============= ==================================================================
+
+A context word applies to every hit after it up to the next context word or the
+end of the frame.
+
+The frame CRC is CRC-16/IBM-3740 (polynomial ``0x1021``, initial value
+``0xFFFF``, no reflection, no final XOR). It covers the sync word, every body
+word and bits ``[31:16]`` of the marker, most significant bit first, and it is
+carried in marker bits ``[15:0]``. For a frame of the sync word and a bare
+marker with time stamp ``0x00`` the CRC is the CRC of the 48 bits
+``0x5A3C_96E1_7000``.
+
+Link receiver
+=============
+
+Each of the sixteen receivers (``ak_lrx``) has three states.
+
+Hunt
+   The receiver searches all 32 offsets of every pair of consecutive raw
+   words for the sync word. On a match it takes that offset and enters Check.
+Check
+   The receiver takes the frame that starts with the matched sync word. If its
+   marker arrives with a good CRC, the receiver enters Locked and the frame is
+   delivered. Any other end of the frame returns it to Hunt, and the frame is
+   discarded without a token.
+Locked
+   The receiver extracts aligned words at the locked offset. Between frames
+   it expects idle or sync words.
+
+In Locked the receiver declares lost alignment and returns to Hunt when:
+
+* a word other than idle or sync arrives between frames;
+* two frames in a row fail their CRC;
+* a frame body exceeds 62 words (the cause is then frame too long).
+
+A receiver relocks on the first sync word, at any offset, whose frame closes
+with a good CRC, so it is locked again at the marker of that frame. If a frame
+starts cleanly after the loss, that is within the next frame, which ends
+within 3 crossings of its sync word for frames that fit the period.
+
+A sync word inside a frame ends that frame as a CRC error and starts a new
+frame. This is what limits the damage of a corrupted marker to one frame.
+
+Frame FIFO
+----------
+
+Each receiver has a 64-word frame FIFO with commit and rollback. Body words and
+the marker are written as they arrive, and the sync word is not written. A
+frame becomes visible to the parser only when its marker shows a good CRC, and
+a bad frame is rolled back and replaced by one error token. A token carries the
+cause bits of the table below. A frame that finds the FIFO full, because the
+merger is holding the link back, is rolled back with cause overflow, and the
+receiver discards the rest of it up to its marker. The FIFO always keeps room
+for a token. When two errors happen before the first token can be written,
+their causes are merged into one token.
+
+=================== ===== ================================================
+Token cause         Bit   Raised when
+=================== ===== ================================================
+CRC                 0     the marker's CRC differs, or a sync word arrives
+                          inside the frame
+lost alignment      1     the receiver returns to Hunt
+overflow            2     the FIFO filled during the frame
+frame too long      3     the body exceeded 62 words (with lost alignment)
+=================== ===== ================================================
+
+Each receiver counts, in 32-bit saturating counters: raw words received, good
+frames, CRC errors, losses of alignment, overflows and frames too long (see
+`Per-link counters`_).
+
+A disabled link (``LINK_ENABLE`` bit clear) is held in Hunt with an empty FIFO
+and sends nothing downstream.
+
+Parser
+======
+
+Each parser (``ak_prs``) decodes the committed frames of its link in the
+link's format and hit mode.
+
+Time-stamp extension
+--------------------
+
+An 8-bit time stamp is extended to the latest crossing, not after the current
+one, whose low 8 bits match it. Its age is therefore 0 to 255.
+
+Expected crossing
+-----------------
+
+The parser keeps, per link, the expected crossing ``e``: the crossing that the
+link's next marker should name. It is unknown after reset, after a resync and
+when the link is enabled, and the parser is then in adopt mode. A receiver
+token sets the pending state, which records the token's causes.
+
+A good marker ``m`` is handled as follows.
+
+==================================== ===============================================================
+Case                                 Action
+==================================== ===============================================================
+adopt mode, age of ``m`` 1 to 32     frame end ``m``, ``e = m + 1``, leave adopt mode
+adopt mode, other age                time-stamp error counted, no crossing flagged, adopt mode kept
+``m = e``, age 1 to 32               frame end ``m``, ``e = m + 1``, clear pending
+pending, ``m - e`` in 1 to 31        range token ``[e, m - 1]`` with the pending causes, then frame
+                                     end ``m``, ``e = m + 1``, clear pending
+any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
+                                     32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
+==================================== ===============================================================
+
+The last row is a link whose time stamps have slipped. Because ``e`` advances
+by one per frame and is reloaded only in adopt mode, a lasting slip flags the
+reported and the expected crossing of every frame until a resync or until the
+link is disabled and enabled again.
+
+Note that a slip that coincides with a frame loss is taken as the loss, so it
+is flagged only once.
+
+Hits
+----
+
+Every hit is extended to its crossing ``h``. Outside adopt mode a hit is out of
+range when ``e - h``, taken modulo 4,096 as a signed number, is below 0 or
+above 31, and in adopt mode when the age of ``h`` is 0 or above 32. An
+out-of-range hit is dropped and raises an error token with cause time stamp on
+``e``.
+
+Malformed sequences
+-------------------
+
+A word that breaks the frame's format raises an error token with cause
+malformed on ``e`` (or on nothing in adopt mode). The cases are:
+
+* an idle, sync, or unknown kind in a body;
+* in the context format, a hit before the first context word, a fixed hit or a
+  fixed TD word;
+* in the fixed format, a context word, a context hit, or a group that does not
+  follow a fixed TD word (group mode);
+* in single mode a group word, and in group mode a single hit;
+* a nonzero field that must be zero.
+
+In the context format the parser then drops words up to the next context word
+or the end of the frame. In the fixed format each hit stands alone, so only the
+word (or the TD and group pair) is dropped.
+
+Tokens
+------
+
+The parser sends its clusterizer, in frame order, the pixel hits and these
+tokens:
+
+============ ============================================ ======================================
+Token        Fields                                       Meaning
+============ ============================================ ======================================
+frame end    crossing                                     the link is complete through it
+error        crossing (first = last), cause flags          flag the crossing, no progress
+range        first and last crossing, cause flags         flag the range, complete through last
+============ ============================================ ======================================
+
+A receiver token becomes an error token on ``e`` with the matching crossing
+flag (CRC, lost alignment, or overflow for both overflow and frame too long).
+Range tokens carry the same flags. Per-link counters count malformed sequences
+and time-stamp errors.
+
+Clusterizer and noisy-pixel mask
+================================
+
+The noisy-pixel mask is applied to every pixel hit before clustering. It holds
+one bit per pixel (64 devices, 32 columns, 256 rows) in four SECDED-protected
+banks of 2,048 words of 64 bits. Mask word ``{device[5:2], column, row[7:6]}``
+of bank ``device[1:0]`` holds rows ``row[7:6] * 64`` to ``+63`` in bits
+``row[5:0]``. A set bit removes the pixel. A mask word with an uncorrectable
+error removes nothing and flags the hit's cluster uncorrectable, and a
+corrected one flags it corrected. Masked hits are counted (``MASKED_HITS``).
+
+Single mode
+   A pixel hit joins the open cluster when time stamp, device and column match,
+   its row is the next row after the cluster's last, and the cluster holds
+   fewer than four hits. Otherwise the open cluster closes and the hit opens a
+   new one.
+Group mode
+   Each group word is one cluster of first row ``4g``. Masked pixels are set to
+   zero. A group left with no nonzero pulse height is dropped.
+
+The open cluster also closes at the end of its frame and at an error token. A
+cluster closed by an error token is marked cut. A cluster that continues in
+the next frame is sent as two clusters, neither marked cut.
+
+A cluster record (``AK_CLU_*``, 58 bits) holds the crossing, device, column,
+first row, four pulse heights (the first row's in the lowest slot, unused slots
+zero), a hit mask with bit ``i`` set where slot ``i`` holds a hit, the cut,
+corrected and uncorrectable flags, and the link. In group mode the hit mask is
+the set of nonzero pulse heights.
+
+Tokens pass through the clusterizer behind the clusters of their link.
+
+Merger
+======
+
+The merger (``ak_mrg``) takes one record per cycle from sixteen per-link
+queues. It grants the valid head whose crossing is oldest relative to the
+current crossing, with round robin among heads of equal age, so a lagging link
+is drained first. Among heads whose age is equal no link waits more than 15
+grants. Backpressure from the merger stops the clusterizer and parser of a
+link and then fills its frame FIFO.
+
+Tokens take no output slot, but they pass through the selection pipeline in
+their link's order, behind that link's clusters. The merger keeps a completion
+pointer per link, the newest crossing through which the link is complete. A
+frame-end token sets it to its crossing and a range token to its last
+crossing, in both cases only forward. An error token leaves it. The pointers
+change at the stage where ticks are inserted, so a pointer never runs ahead of
+a cluster still in the pipeline. At link enable and at the resync restart a
+link's pointer is set to the crossing before the current one.
+
+The output beat carries a cluster and three side bands:
+
+Tick
+   At every strobe the merger inserts a tick with the new crossing number
+   ``c`` and the incomplete mask: the enabled links whose pointer has not
+   reached ``c - W - 1``, the crossing that the tick closes at the latest.
+   Ticks travel in order with the clusters, so every unit after the merger
+   sees exactly the clusters granted before the tick. A stalled tick is held,
+   never lost, and no cluster of crossing ``c`` passes the tick ``c``.
+Progress
+   The oldest pointer over the enabled links, sent whenever it advances.
+Token
+   An error or range token (first, last, cause flags, link), sent to the
+   writer so that it flags the crossings named.
+
+``STATUS.MRG_BUSY`` is set while any enabled link's frame FIFO holds more than
+``MRG_BUSY_THRESH`` words (default 48).
+
+Translator
+==========
+
+The translator (``ak_xlt``) reads a 2,048-entry table indexed by
+``{device, column}``. An entry is 64 bits, stored with SECDED:
+
+============ ========= =======================================================
+Field        Bits      Meaning
+============ ========= =======================================================
+X base       ``14:0``  X of row 0 of the column, 1/32 pixel
+Y base       ``29:15`` Y of row 0 of the column, 1/32 pixel
+Z            ``30``    side of the plane
+axis         ``31``    0 when rows run along X, 1 along Y
+sign         ``32``    0 when rows increase the coordinate, 1 when they decrease it
+zone         ``35:33`` zone of rows below the boundary
+boundary     ``44:36`` first row of the next zone, 256 for none
+margin       ``48:45`` half width of the overlap band, rows
+reserved     ``63:49`` zero
+============ ========= =======================================================
+
+For a cluster whose first row is ``r``, with boundary ``B``, margin ``M`` and
+zone ``z``:
+
+======================== ============== ==========
+Rows                     Zone           Overlap
+======================== ============== ==========
+``r < B - M``            ``z``          0
+``B - M <= r < B + M``   ``z``          1
+``r >= B + M``           ``z + 1``      0
+======================== ============== ==========
+
+The zone code is ``{overlap, zone}`` with zone modulo 8. An overlap hit belongs
+to its zone and to the next one.
+
+An entry with a corrected error is used corrected, and one with an
+uncorrectable error is used as read. Either result travels with the cluster as
+its corrected or uncorrectable flag.
+
+Table swap
+----------
+
+There are two copies of the table, active and shadow. APB writes go to the
+shadow copy. Writing ``XLT_SWAP_CN`` with the first crossing ``S`` and then
+``CTRL.SWAP`` starts a swap. From then on each cluster selects its copy by its
+own crossing: the current active copy below ``S`` (by age), the new copy from
+``S`` on. When crossing ``S - 1`` has closed at the writer, the swap is done,
+the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. While a
+swap is pending, APB writes to the shadow copy are held with ``ak_pready_o``
+low until it is done. ``S`` must be a crossing that has not yet been ticked,
+and a second swap request while one is pending is refused with PSLVERR.
+
+Centroid
+========
+
+The centroid unit (``ak_com``) finds the cluster's center along the row axis.
+With pulse heights ``p[i]`` and hit mask ``m[i]`` for ``i = 0..3``, the weights
+are ``w[i] = p[i]``, or ``w[i] = m[i]`` when every ``p[i]`` is zero. Then
+
+* ``S = w[0] + w[1] + w[2] + w[3]``
+* ``T = w[1] + 2 w[2] + 3 w[3]``
+* ``c = floor((64 T + S) / (2 S))``
+
+``c`` is the center of mass in 1/32 pixel from the center of the first row,
+rounded to the nearest 1/32 with halves rounded up. It ranges from 0 to 96 and
+is never more than 1/64 pixel from the exact center of mass. A cluster with no
+hit in its mask does not occur. The row position is ``rowpos = 32 r + c`` for
+first row ``r``.
+
+The coordinates are computed in 15 bits, modulo ``2^15``:
+
+================ ====================== ======================
+axis             X                      Y
+================ ====================== ======================
+0 (rows along X) ``X base +/- rowpos``  ``Y base``
+1 (rows along Y) ``X base``             ``Y base +/- rowpos``
+================ ====================== ======================
+
+with minus when the entry's sign bit is set. The divider is pipelined and
+accepts one cluster per cycle.
+
+The hit record (``AK_HIT_*``, 70 bits) sent to the writer holds the crossing,
+X, Y, Z, zone code, the four pulse heights, the cut, corrected and
+uncorrectable flags, and the link.
+
+Transport delay
+---------------
+
+When no unit stalls and the link's FIFO holds no earlier frame, the frame end
+of a marker reaches the writer at most 64 cycles (``AK_TRANSPORT_MAX``) after
+the marker's last bit arrives at the link port, and a tick reaches the writer
+at most 16 cycles after its strobe. Choose ``W`` so that ``W`` strobe periods
+cover the longest time from strobe ``n + 1`` to the arrival of the marker of
+crossing ``n`` at the port, plus 64 cycles.
+
+Window and close
+================
+
+The writer (``ak_wr``) keeps its own current crossing, advanced by ticks.
+Crossing ``n`` opens at tick ``n``. It closes
+
+* early, as soon as the progress field reaches ``n`` (every enabled link is
+  complete through ``n``) and every write of ``n`` has been granted, or
+* at the latest, at tick ``n + W + 1``. The crossing is then flagged incomplete
+  if the tick's incomplete mask is not zero, and the mask goes to the error
+  log.
+
+Because the frame of crossing ``n`` ends after strobe ``n + 1``, a crossing
+never closes before tick ``n + 1``, so on-time hits are accepted at ``W = 1``.
+
+A hit for an open crossing is stored. A hit for a crossing that has closed is
+late: it is dropped, counted (``LATE_HITS``), and sets the late flag in the
+crossing's descriptor if the descriptor still names it. A hit for a crossing
+that has not been ticked does not occur, because a cluster never passes the
+tick of its own crossing.
+
+An error or range token sets its cause flags on every open crossing that it
+names. A crossing that it names and that has already closed was closed with
+the link's incomplete flag, and the token is only counted and logged.
+
+The writer accepts one hit or token per cycle and keeps the open crossings in a
+32-entry pointer cache indexed by the low five bits of the crossing. A cluster
+whose crossing's corrected or uncorrectable flag is set sets that flag on the
+crossing.
+
+Event store
+===========
+
+Records and pages
+-----------------
+
+The store has four banks of 4,096 words of 72 bits (a 64-bit record and eight
+check bits). A page is four consecutive words of one bank, and page number
+``p`` is ``{bank[1:0], index[9:0]}``, its words at bank addresses
+``{index, slot}``. A crossing's records form a chain of pages. Its first record
+is in the head page. A record takes the next slot of the crossing's tail page,
+and when the tail page is full (or the crossing has none) the writer takes a
+new page. The records of a page all carry the same link, the previous page
+toward the head, so the tail page holds ``((count - 1) mod 4) + 1`` records
+and every other page four. A stored record is:
+
+========== ========= ================================================
+Field      Bits      Meaning
+========== ========= ================================================
+link       ``11:0``  previous page of the chain
+X          ``26:12`` X
+Y          ``41:27`` Y
+Z          ``42``    Z
+zone       ``46:43`` zone code
+pulses     ``62:47`` four pulse heights
+cut        ``63``    cluster cut by an error
+========== ========= ================================================
+
+Descriptors
+-----------
+
+At close, the crossing's descriptor is written to the descriptor table (1,024
+entries of 64 bits plus SECDED, indexed by crossing id) and passed to the zone
+reader:
+
+=========== ========= ====================================================
+Field       Bits      Meaning
+=========== ========= ====================================================
+head        ``11:0``  head page
+tail        ``23:12`` tail page
+before tail ``35:24`` page before the tail, or the tail if there is one page
+count       ``49:36`` records stored
+flags       ``59:50`` crossing flags 0 to 9
+expired     ``60``    chain freed by the expiry engine
+crossing    ``62:61`` crossing bits ``[11:10]``
+valid       ``63``    written since the last reset or resync
+=========== ========= ====================================================
+
+Free lists
+----------
+
+Free pages are kept in four linked lists that run through the link field of
+word 0 of each page. Freeing a chain splices it onto the tail of one list with
+one write: the list's tail page gets the chain's tail as its link, and the
+chain's head becomes the list's tail. Because a chain's links point from tail
+to head, the chain then reads in list order. The lists take splices in turn.
+
+The writer keeps a buffer of up to eight free pages, filled by popping the list
+heads in turn, one read of word 0 per pop. The buffer counts as the head of the
+free list. A list never gives up its last page, so a pop never meets a splice
+on one page. The writer takes pages from the buffer, preferring one whose bank
+is not being read by the zone reader or the trigger unit.
+
+The initialization sweep and every resync build list ``j`` from the pages whose
+index has ``index[1:0] = j``, in the order of increasing index and, within an
+index, increasing bank, so consecutive pages of a list are in different banks.
+
+Store full
+----------
+
+When the buffer is empty the writer stalls while pops are in flight. Only when
+every list is down to its last page and the buffer is empty is a hit dropped,
+counted (``FULL_DROPS``) and its crossing flagged store full. Pages in use
+(``STORE_USED``) counts every page that is in no free list and not in the
+buffer.
+
+Bank arbitration
+----------------
+
+Each bank grants one access per cycle, in this priority: the zone reader, the
+writer's record queue, the free-list manager (splice writes, pop reads and the
+sweep), the trigger unit, the scrubber. A requester refused for
+``STARVE_LIMIT`` cycles in a row (default 16) takes the next grant. Accesses of
+one requester complete in order, and a read returns the data of every write
+granted before it. A read returns corrected data at most 4 cycles after its
+grant.
+
+The writer keeps a short queue of records per bank, so a bank that a reader
+holds delays only that bank's writes. A crossing is closed only after every
+one of its writes has been granted.
+
+ECC
+---
+
+Every read of a SECDED memory is decoded and corrected. A corrected error
+raises the corrected flag and an uncorrectable one the uncorrectable flag, on
+the crossing whose data it is, and both are counted and logged with the
+memory, the address and the crossing.
+
+No ownership move follows an uncorrectable link or descriptor:
+
+* a pop that reads an uncorrectable link retires the rest of that list, which
+  then takes no splices and gives no pages;
+* the expiry engine quarantines a chain whose descriptor, or whose link as
+  reported by a reader, is uncorrectable, instead of splicing it.
+
+Retired and quarantined pages are counted (``RETIRED``), logged and raise the
+``RETIRED`` interrupt. The next resync reclaims them.
+
+Scrubber
+--------
+
+The scrubber reads every word of every SECDED memory in turn (store banks,
+descriptor table, both translator tables, mask banks), one word of each memory
+every ``SCRUB.INTERVAL`` cycles (default 16) and only in a cycle in which no
+other requester is granted that memory. A corrected word is written back
+corrected, unless the word was written after the scrub read, in which case the
+write-back is dropped. Scrub results are counted and logged like every other
+ECC result but flag no crossing.
+
+Zone outputs
+============
+
+The zone reader (``ak_zrd``) takes closed crossings in close order. It walks
+each chain from its tail page to its head page and sends every record to the
+zone FIFO of its zone, and also to the next zone's FIFO when its overlap bit is
+set. It then puts an end marker into all eight FIFOs, including for a crossing
+with no records. Zone stream beats are:
+
+============== =========== =========================================
+Beat           Bits        Field
+============== =========== =========================================
+record         ``63:62``   ``01``
+               ``61:52``   crossing id
+               ``51:37``   X
+               ``36:22``   Y
+               ``21``      Z
+               ``20:17``   zone code
+               ``16``      cut
+               ``15``      corrected error in this record
+               ``14``      uncorrectable error in this record
+               ``13:0``    zero
+end marker     ``63:62``   ``10``
+               ``61:52``   crossing id
+               ``51:38``   records sent to this zone for the crossing
+               ``37:22``   crossing flags
+               ``21:0``    zero
+============== =========== =========================================
+
+TLAST is set on the end marker and clear on records. Records of a crossing
+leave in chain order, from the newest page to the oldest and within a page in
+slot order. The order of records within a crossing carries no meaning, and a
+checker should compare them as a set.
+
+The end marker's flags are the descriptor's flags with the ECC results of the
+walk ORed in. An uncorrectable link ends the walk: the records read so far are
+sent, and the end marker carries the uncorrectable flag.
+
+The zone reader keeps reads in flight across page and crossing boundaries and
+sustains one record per cycle while the zone FIFOs have room. Each zone FIFO
+holds 16 beats and takes an end marker and the next crossing's record in the
+same cycle. A full zone FIFO stalls the walk.
+
+Latency
+-------
+
+The end marker of crossing ``n`` appears on every zone output within
+``(W + 1) P + 64`` cycles of strobe ``n``, where ``P`` is the strobe period,
+while every zone output is ready and the store runs at the rates of
+`Budgets`_.
+
+Trigger and readout
+===================
+
+Accepts
+-------
+
+An accept names a crossing id. The trigger unit (``ak_l1``) extends it to the
+latest crossing, not after the current one, whose id matches, so its age is 0
+to 1,023. The accept is live if that age is at most ``L`` and the expiry
+engine has not passed the crossing. Liveness is decided in the expiry engine's
+stage, with a bypass for an accept in that stage, so an accept and an expiry
+never both miss each other.
+
+Accepts enter a 32-entry queue in arrival order, and every accept yields
+exactly one event, in accept order. Two accepts for one crossing yield two full
+events.
+
+* A live accept for a crossing that is still open waits at the head of the
+  queue until the crossing closes.
+* An accept that is not live, or whose descriptor no longer names its crossing
+  or is marked expired, gets an empty event flagged expired.
+* An accept that finds the queue full is counted on the newest queued entry
+  and answered, after that entry's event, by an empty event flagged trigger
+  overflow. Its crossing id field is ``0x3FF``, because the accept is not
+  stored.
+* During the initialization sweep and a resync, accepts get empty events
+  flagged resync.
+
+Events
+------
+
+An event is a header, the crossing's records and a trailer, as 64-bit beats on
+the readout stream:
+
+=========== ========== ==================================================
+Beat        Bits       Field
+=========== ========== ==================================================
+header      ``63:60``  ``0xE``
+            ``59:50``  crossing id
+            ``49:36``  record count from the descriptor
+            ``35:20``  crossing flags as known from the descriptor
+            ``19:12``  event number, the accept's number modulo 256
+            ``11:0``   zero
+record      ``63:12``  the stored record
+            ``11:2``   zero
+            ``1``      uncorrectable error in this record
+            ``0``      corrected error in this record
+trailer     ``63:62``  ``11``
+            ``61:48``  records actually sent
+            ``47:32``  final flags
+            ``31:0``   CRC-32 of the header and the records
+=========== ========== ==================================================
+
+TLAST is set on the trailer. The event number counts every accept from zero
+after reset or resync, overflowed ones included. Records leave in the chain
+order of the zone outputs. The final flags are the header's flags with every
+ECC result of the walk, a cut walk (uncorrectable) and the event flags
+(trigger overflow, expired, resync) ORed in, and they are the authoritative
+flags of the event. An empty event has a header with count 0 and a trailer
+with count 0.
+
+The CRC is CRC-32/BZIP2 (polynomial ``0x04C11DB7``, initial value
+``0xFFFFFFFF``, no reflection, final XOR ``0xFFFFFFFF``) over the header and
+record beats, most significant bit first.
+
+``STATUS.L1_BUSY`` is set while the queue holds more than ``L1_BUSY_THRESH``
+entries (default 24).
+
+Expiry
+------
+
+The expiry engine takes crossings in order as their age reaches ``L + 1`` and
+the zone reader has finished them. If no live accept for the crossing is queued
+or being read, it splices the chain onto a free list and marks the descriptor
+expired. Otherwise it copies the descriptor into every queue entry that names
+the crossing, and the newest of them frees the chain once its own event has
+been sent. Entries with a copy never read the descriptor table again. Events
+leave in queue order, so the newest matching entry is the last to read the
+chain. The copy and an entry's retirement happen in one stage, so a chain is
+never without an owner. A page is therefore always in exactly one place: a
+free list or the buffer, an open or closed chain, a readout that owns its free,
+or retired.
+
+Trigger busy
+------------
+
+``ak_busy_o`` is high while ``STATUS.L1_BUSY``, ``STATUS.MRG_BUSY`` or
+``STATUS.RESYNC_BUSY`` is set, during reset and during the sweep.
+
+Crossing flags
+==============
+
+Every flag is set on the crossing it affects. The zone end marker, the
+descriptor and the event header and trailer carry them in this layout.
+
+===== ===================== ===================================================
+Bit   Flag                  Set by
+===== ===================== ===================================================
+0     CRC error             a receiver token or range token
+1     lost alignment        a receiver token or range token
+2     link FIFO overflow    a receiver token or range token (overflow, too long)
+3     malformed sequence    the parser
+4     time stamp            the parser (window, slip)
+5     incomplete link       the latest close with a link missing
+6     late hit              a late hit for the crossing
+7     store full            a hit dropped for want of a page
+8     corrected ECC         a corrected error on the crossing's path
+9     uncorrectable ECC     an uncorrectable error on the crossing's path
+10    trigger overflow      event flag
+11    expired               event flag
+12    resync                event flag, and every crossing closed by a resync
+13-15 reserved              zero
+===== ===================== ===================================================
+
+Counters, error log and interrupt
+=================================
+
+Every counter is 32 bits, saturates, and is cleared by ``CTRL.COUNTER_CLEAR``.
+A clear in the same cycle as an increment wins, and the increment is lost.
+
+The error log is a 32-entry FIFO. An entry holds the crossing number, a cause,
+a source and 16 bits of detail:
+
+* cause 0 to 12 is the crossing flag of that bit, 16 is retired pages, 17 a
+  frame too long, 18 a TMR correction, 19 a dropped hit-map update;
+* source 0 to 15 is a link, 16 the merger, 17 the translator, 18 the writer,
+  19 the store, 20 the zone reader, 21 the trigger unit, 22 the monitor, 23 the
+  control unit;
+* detail is the incomplete mask for cause 5 and the memory address otherwise.
+
+An entry that finds the log full is dropped and counted in
+``ERRLOG_STATUS.LOST``. A push and a pop in the same cycle both take place.
+
+``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
+their status bit, and a write of 1 clears it. A set and a clear of one bit in
+the same cycle leave it set.
+
+Resync
+======
+
+Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
+
+1. Stop committing link frames. Frames still in the receivers are discarded.
+2. Drain the front end. Open clusters close cut, and the FIFOs empty.
+3. Close every open crossing with the resync flag.
+4. Let the zone reader finish every closed crossing.
+5. Finish the event in progress, and answer queued and newly arriving accepts
+   with empty events flagged resync.
+6. Freeze the expiry engine and the frees owned by queue entries.
+7. Rebuild the free lists from every page, retired ones included, and
+   invalidate the descriptor table.
+8. Wait for the next strobe with ``ak_bx_mark_i``. At that strobe the crossing
+   counter restarts at 0, together with the writer's crossing, the expiry
+   pointer and the zone reader's finished pointer, the parsers enter adopt
+   mode, the completion pointers are reloaded, and the links resume.
+
+``STATUS.RESYNC_BUSY`` is set from the write to the restart. Steps 1 to 7 take
+at most 40,000 cycles (``AK_RESYNC_MAX``) while every output is ready, and
+step 8 then waits for the marked strobe. The ``RESYNC_DONE`` interrupt is set
+at the restart. A write to ``CTRL.RESYNC`` during a resync is ignored.
+
+Registers
+=========
+
+Access
+------
+
+The APB4 slave has a 16-bit byte address and 32-bit data. A register access
+completes with no wait state. A table access is held with ``ak_pready_o`` low
+until it is done (see `Tables`_). PSLVERR is raised, and a write has no effect,
+for an unmapped address, a write to a read-only register, a write with
+``ak_pstrb_i`` other than ``0xF``, and a value outside a register's range.
+Reads of write-only fields return zero. Configuration registers are
+triplicated and majority voted every cycle.
+
+Register map
+------------
+
+======= ===================== ==== ============= ==================================================
+Address Name                  Type Reset         Fields
+======= ===================== ==== ============= ==================================================
+0x000   ID                    RO   0x414B5044    block identifier
+0x004   VERSION               RO   0x00010000    interface version
+0x008   CTRL                  W1   0             0 RESYNC, 1 SWAP, 2 ERRLOG_CLEAR, 3 COUNTER_CLEAR
+0x00C   STATUS                RO   0             0 READY, 1 RESYNC_BUSY, 2 SWAP_PENDING, 3 BUSY,
+                                                 4 MRG_BUSY, 5 L1_BUSY, 6 ERRLOG_NONEMPTY,
+                                                 7 RETIRED, 8 RESYNC_WAIT_MARK
+0x010   LINK_ENABLE           RW   0xFFFF        bit ``l`` enables link ``l``
+0x014   LINK_FORMAT           RW   0x0000        bit ``l`` set for the context format
+0x018   HIT_MODE              RW   0x0000        bit ``l`` set for group mode
+0x01C   WINDOW                RW   8             ``[4:0]`` W, 1 to 30
+0x020   LATENCY               RW   1000          ``[9:0]`` L, ``W + 2`` to 1,000
+0x024   MRG_BUSY_THRESH       RW   48            ``[6:0]`` link FIFO words
+0x028   L1_BUSY_THRESH        RW   24            ``[5:0]`` queue entries
+0x02C   STARVE_LIMIT          RW   16            ``[7:0]`` cycles, 1 to 255
+0x030   MON_PERIOD            RW   1024          ``[15:0]`` crossings per hit-map period, 0 stops swaps
+0x034   SCRUB                 RW   0x00100001    0 ENABLE, ``[31:16]`` INTERVAL, 1 to 65,535
+0x038   XLT_SWAP_CN           RW   0             ``[11:0]`` first crossing of the new table
+0x03C   CROSSING              RO   0             ``[11:0]`` current crossing
+0x040   IRQ_STATUS            W1C  0             0 ERRLOG, 1 COUNTER, 2 RETIRED, 3 RESYNC_DONE,
+                                                 4 SWAP_DONE, 5 TMR
+0x044   IRQ_ENABLE            RW   0             as IRQ_STATUS
+0x048   ERRLOG0               RO   0             31 VALID, ``[30:26]`` cause, ``[25:21]`` source,
+                                                 ``[11:0]`` crossing
+0x04C   ERRLOG1               RO   0             ``[15:0]`` detail; the read pops the entry
+0x050   ERRLOG_STATUS         RO   0             ``[5:0]`` FILL, ``[31:16]`` LOST
+0x054   STORE_USED            RO   0             ``[12:0]`` pages in use
+0x058   STORE_PEAK            RW   0             ``[12:0]`` peak of STORE_USED; a write sets it to
+                                                 STORE_USED
+0x05C   RETIRED               RO   0             ``[12:0]`` pages retired or quarantined
+0x060   TMR_ERRORS            RO   0             ``[15:0]`` TMR corrections
+0x064   HMAP_STATUS           RO   0             0 idle buffer, ``[31:16]`` swaps
+0x100   FLAG_COUNT[i]         RO   0             crossings closed with flag ``i`` (``i`` = 0 to 9),
+                                                 events with flag ``i`` (``i`` = 10 to 12), at
+                                                 ``0x100 + 4i``
+0x140   LATE_HITS             RO   0             hits dropped late
+0x144   FULL_DROPS            RO   0             hits dropped for want of a page
+0x148   ECC_CORRECTED         RO   0             corrected errors in every memory
+0x14C   ECC_UNCORRECTABLE     RO   0             uncorrectable errors in every memory
+0x150   ACCEPTS               RO   0             accepts received
+0x154   EVENTS                RO   0             events sent
+0x158   HMAP_DROPS            RO   0             hit-map updates dropped
+0x15C   SWEEP_DISCARDS        RO   0             link words discarded while not ready
+0x160   MASKED_HITS           RO   0             pixel hits removed by the mask
+0x164   CLUSTERS              RO   0             hits stored
+0x168   CLOSED                RO   0             crossings closed
+0x200   LINK[l]               RO   0             per-link counters at ``0x200 + 0x20 l``
+0x800   TBL_ADDR              RW   0             ``[31:28]`` table, ``[23:0]`` index
+0x804   TBL_WDATA_LO          RW   0             write data ``[31:0]``
+0x808   TBL_WDATA_HI          RW   0             write data ``[63:32]``; the write performs the
+                                                 table write
+0x80C   TBL_RDATA_LO          RO   0             the read performs the table read, data ``[31:0]``
+0x810   TBL_RDATA_HI          RO   0             data ``[63:32]`` of the last table read
+0x814   TBL_STATUS            RO   0             0 CORRECTED, 1 UNCORRECTABLE, of the last read
+======= ===================== ==== ============= ==================================================
+
+``CTRL`` bits are write-one actions, and ``CTRL`` reads as ``STATUS[2:1]`` in
+bits ``[1:0]``. A write of ``WINDOW`` that would break ``L >= W + 2``, and a
+write of ``LATENCY`` out of range, are refused with PSLVERR.
+
+Per-link counters
+-----------------
+
+======== ==================================
+Offset   Counter
+======== ==================================
+0x00     raw words received
+0x04     good frames
+0x08     CRC errors
+0x0C     losses of alignment
+0x10     overflows
+0x14     frames too long
+0x18     malformed sequences
+0x1C     time-stamp errors
+======== ==================================
+
+Tables
+------
+
+``TBL_ADDR`` selects a table and an index, and the index advances by one after
+each write of ``TBL_WDATA_HI`` and each read of ``TBL_RDATA_HI``.
+
+====== ======================= ============ ==========================================
+Table  Contents                Access       Index
+====== ======================= ============ ==========================================
+0      translator, shadow copy read, write  ``{device, column}``, 0 to 2,047
+1      translator, active copy read         ``{device, column}``
+2      noisy-pixel mask        read, write  ``{device, column, row[7:6]}``, 0 to 8,191
+3      hit map, idle buffer    read         ``{device, column, row[7:6]}``, 0 to 8,191
+4      descriptor table        read         crossing id, 0 to 1,023
+====== ======================= ============ ==========================================
+
+A table index beyond its table, or a write to a read-only table, is refused
+with PSLVERR. A table read returns corrected data and sets ``TBL_STATUS``.
+
+Hit map
+=======
+
+The monitor (``ak_mon``) keeps one bit per pixel in two buffers, active and
+idle. Every cluster leaving the merger sets the bits of the pixels in its hit
+mask in the active buffer. At the end of each integration period of
+``MON_PERIOD`` crossings, counted in ticks, the buffers swap in one cycle, and
+the new active buffer reads as zero. The idle buffer is read through table 3.
+The hit map never stalls the data path, and an update that finds its queue
+full is dropped and counted (``HMAP_DROPS``).
+
+When requests meet
+==================
+
+================================================ ============================================
+Requests                                         Outcome
+================================================ ============================================
+APB write and hardware update of one counter     the clear wins, the increment is lost
+APB clear and hardware set of an IRQ bit         the bit stays set
+error-log push and pop in one cycle              both take place
+swap request and a cluster lookup                the cluster's own crossing selects the copy
+APB table write and a swap in progress           the write waits until the swap is done
+APB table access and the sweep                   the access waits until the sweep ends
+accept and expiry of one crossing                decided in one stage: live at age ``L`` or
+                                                 below and not yet passed, expired otherwise
+two accepts for one crossing                     two full events, in accept order
+scrub write-back and a write to the same word    the write-back is dropped
+zone read, record write, splice, pop, event      per-bank priority as in `Bank arbitration`_
+read and scrub in one bank
+resync and an event in progress                  the event is finished with its own data, and
+                                                 later accepts get empty events flagged resync
+resync write during a resync                     ignored
+link enable change during traffic                the link's parser enters adopt mode and its
+                                                 pointer is reloaded
+================================================ ============================================
+
+Budgets
+=======
+
+At the target load (period 12, fifteen links at a mean of 9/16 cluster per
+crossing and one at three times that, 10.1 clusters per crossing) the merger
+and writer run at 0.84 cluster per cycle. Per crossing the four banks offer 48
+accesses, of which about 10 record writes, 10 zone reads, 2.9 page pops, one
+splice and, on one crossing in 40, about 10 event reads are used. A crossing
+uses about 2.9 pages, so 1,001 crossings of latency hold about 2,900 of the
+4,096 pages on average.

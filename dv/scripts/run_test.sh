@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Build and run one Verilator test
+set -u
+name=$1 top=$2 files=$3 args=$4
+build=${BUILD:-build}
+dir=$build/tests/$name
+results=$build/results
+mkdir -p "$dir" "$results"
+
+# Build the model
+echo "[test] $name: building $top"
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
+     --Mdir "$dir/obj" --top-module "$top" -o "V$top" $files >"$dir/build.log" 2>&1; then
+  echo "[test] $name: FAIL (build error, see $dir/build.log)"
+  echo FAIL >"$results/$name.result"
+  exit 0
+fi
+
+# Run it from random initial state
+echo "[test] $name: running"
+"$dir/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$dir/run.log" 2>&1
+rc=$?
+if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
+  echo "[test] $name: PASS"
+  echo PASS >"$results/$name.result"
+else
+  echo "[test] $name: FAIL (exit $rc, see $dir/run.log)"
+  tail -n 15 "$dir/run.log" | sed "s/^/[test] $name: /"
+  echo FAIL >"$results/$name.result"
+fi
+exit 0

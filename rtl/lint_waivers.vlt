@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers, one per line, each with its reason
