@@ -13,24 +13,26 @@ ELAB_UNITS  :=
 TESTS       :=
 # Murphi models run by make model
 MODELS      :=
+# Extra elaboration checks (make targets)
+ELAB_EXTRA  :=
 
 include $(sort $(wildcard rtl/*.mk))
 include $(sort $(wildcard dv/*/tests.mk))
 
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(LINT_UNITS)) \
+.PHONY: all lint elab test model clean check $(addprefix lint-,$(LINT_UNITS)) \
         $(addprefix elab-,$(ELAB_UNITS)) $(addprefix test-,$(TESTS))
 
 all: lint elab test
 
 lint: $(addprefix lint-,$(LINT_UNITS))
 
-lint-%:
+$(addprefix lint-,$(LINT_UNITS)): lint-%:
 	@dv/scripts/lint_unit.sh $* rtl/$*.f
 
 elab: $(addprefix elab-,$(ELAB_UNITS))
 
-elab-%:
+$(addprefix elab-,$(ELAB_UNITS)): elab-%:
 	@dv/scripts/elab_unit.sh $* rtl/$*.f
 
 test:
@@ -38,7 +40,7 @@ test:
 	@$(MAKE) -k --no-print-directory -j$(JOBS) $(addprefix test-,$(TESTS)); \
 	dv/scripts/summary.sh $(BUILD)/results $(TESTS)
 
-test-%:
+$(addprefix test-,$(TESTS)): test-%:
 	@dv/scripts/run_test.sh $* '$($*_TOP)' '$($*_FILES)' '$($*_ARGS)'
 
 model:
@@ -46,3 +48,10 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Everything that CI runs
+check:
+	@dv/scripts/check.sh
+
+print-%:
+	@echo $($*)
