@@ -120,6 +120,10 @@ cycles by default and from 8 to 64 cycles. The block does not need to know it.
 The age of crossing ``n`` is ``(current - n) mod 4096``. Every rule below that
 compares crossings compares ages, so the counter wraps freely.
 
+After reset the counter is 0 and the release edge acts as the tick of crossing
+0, so crossing 0 is open from the release edge and every completion pointer
+starts at 4,095. A resync restart does the same at the marked strobe.
+
 Two programmed figures govern a crossing's life (see `Registers`_):
 
 * the late-hit window ``W``, from 1 to 30 crossings, default 8;
@@ -302,16 +306,19 @@ reported and the expected crossing of every frame until a resync or until the
 link is disabled and enabled again.
 
 Note that a slip that coincides with a frame loss is taken as the loss, so it
-is flagged only once.
+is flagged only once. A chip that skips a frame without a receiver error is
+indistinguishable from a slip and is flagged in the same way until it is
+adopted again.
 
 Hits
 ----
 
-Every hit is extended to its crossing ``h``. Outside adopt mode a hit is out of
-range when ``e - h``, taken modulo 4,096 as a signed number, is below 0 or
-above 31, and in adopt mode when the age of ``h`` is 0 or above 32. An
-out-of-range hit is dropped and raises an error token with cause time stamp on
-``e``.
+Every hit is extended to its crossing ``h``. With neither adopt mode nor the
+pending state, a hit is out of range when ``e - h``, taken modulo 4,096 as a
+signed number, is below 0 or above 31. In adopt mode or the pending state,
+where the frame's own crossing is not known yet, a hit is out of range when
+the age of ``h`` is 0 or above 32. An out-of-range hit is dropped and raises
+an error token with cause time stamp on ``e`` (on no crossing in adopt mode).
 
 Malformed sequences
 -------------------
@@ -434,7 +441,7 @@ Z            ``30``    side of the plane
 axis         ``31``    0 when rows run along X, 1 along Y
 sign         ``32``    0 when rows increase the coordinate, 1 when they decrease it
 zone         ``35:33`` zone of rows below the boundary
-boundary     ``44:36`` first row of the next zone, 256 for none
+boundary     ``44:36`` first row of the next zone, 256 with margin 0 for none
 margin       ``48:45`` half width of the overlap band, rows
 reserved     ``63:49`` zero
 ============ ========= =======================================================
@@ -460,8 +467,8 @@ its corrected or uncorrectable flag.
 Table swap
 ----------
 
-There are two copies of the table, active and shadow. APB writes go to the
-shadow copy. Writing ``XLT_SWAP_CN`` with the first crossing ``S`` and then
+There are two copies of the table, active and shadow, and copy 0 is active
+after reset. APB writes go to the shadow copy. Writing ``XLT_SWAP_CN`` with the first crossing ``S`` and then
 ``CTRL.SWAP`` starts a swap. From then on each cluster selects its copy by its
 own crossing: the current active copy below ``S`` (by age), the new copy from
 ``S`` on. When crossing ``S - 1`` has closed at the writer, the swap is done,
@@ -773,7 +780,8 @@ order of the zone outputs. The final flags are the header's flags with every
 ECC result of the walk, a cut walk (uncorrectable) and the event flags
 (trigger overflow, expired, resync) ORed in, and they are the authoritative
 flags of the event. An empty event has a header with count 0 and a trailer
-with count 0.
+with count 0, and both carry the event flag that caused it. Bits ``[63:12]``
+of a record beat are the stored record's bits ``[63:12]``.
 
 The CRC is CRC-32/BZIP2 (polynomial ``0x04C11DB7``, initial value
 ``0xFFFFFFFF``, no reflection, final XOR ``0xFFFFFFFF``) over the header and
@@ -869,6 +877,10 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
    counter restarts at 0, together with the writer's crossing, the expiry
    pointer and the zone reader's finished pointer, the parsers enter adopt
    mode, the completion pointers are reloaded, and the links resume.
+
+From step 3 to the restart, the writer closes every newly ticked crossing at
+once with the resync flag and no records, so the zone outputs keep receiving
+an end marker for every crossing. Event numbers restart at 0 at the restart.
 
 ``STATUS.RESYNC_BUSY`` is set from the write to the restart. Steps 1 to 7 take
 at most 40,000 cycles (``AK_RESYNC_MAX``) while every output is ready, and
