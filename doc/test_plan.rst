@@ -1,0 +1,179 @@
+=============================
+Ackee-PDC top-level test plan
+=============================
+
+The top-level tests drive ``ak_pdc`` from its ports only. A testbench top
+instantiates the block with the components of ``dv/tb``: sixteen link models,
+the timing model, eight zone sinks, the readout sink, the APB driver and the
+stimulus logger. The logger writes every link word, strobe, accept, APB write
+and backdoor upset with its cycle, and the sinks write every zone and readout
+beat. After the run, the transaction model ``dv/refmodel/ak_model.py`` reads the
+stimulus log and predicts the zone streams and the events, and
+``dv/refmodel/ak_compare.py`` checks the DUT streams against that prediction.
+Expected values therefore come from the interface reference and never from the
+RTL.
+
+Running the flow
+================
+
+You run a top-level test as a normal test of the build, then the model and the
+comparison on its logs::
+
+   make BUILD=build-tb test-tb_link
+   python3 dv/refmodel/ak_model.py build/tests/NAME/stim.log -o build/tests/NAME/expected.json
+   python3 dv/refmodel/ak_compare.py build/tests/NAME/expected.json build/tests/NAME/streams.log --latency 8
+
+The testbench top calls the model and the comparison with ``$system`` at the end
+of the run, so a test prints ``TEST PASSED`` only when the comparison passes.
+Every top-level test has a cycle watchdog of its expected length plus 50,000
+cycles.
+
+The model compares at transaction level. Records of a crossing are compared as
+a set, end markers per zone in crossing order, and events in accept order.
+Where cycle timing decides an outcome, the model lists the crossing or the
+event as timing-dependent and the comparison accepts every allowed outcome:
+
+* a hit committed within the grant slack (64 cycles by default) of its
+  crossing's close may be stored or late;
+* a link that completes a crossing within the slack of its latest close may
+  or may not be in the incomplete mask;
+* an accept in the same cycle as a strobe may see either crossing as current;
+* the queue may or may not overflow when its fill is near 32 under the
+  readout bounds of the model;
+* the store may or may not be full when pages in use are near 4,092;
+* a crossing open when a resync is written may close normally or by the
+  resync.
+
+The model prints these cases as it runs and writes them to the expectation
+file, so you can see how much of a run was checked exactly.
+
+Stimulus log
+============
+
+Each line is a record with the cycle of the rising edge at which the DUT
+samples it.
+
+=========================================== ==========================================================
+Record                                      Meaning
+=========================================== ==========================================================
+``RST cycle value``                         sampled ``ak_rst_n`` when it changes
+``S cycle mark``                            crossing strobe, with ``ak_bx_mark_i``
+``A cycle id``                              level-1 accept of crossing id ``id`` (decimal)
+``L cycle link word``                       raw word of a link with valid high (hex)
+``W cycle address data strobes pslverr``    APB write at its completing edge (hex), with PSLVERR
+``U cycle memory index flips original``     backdoor upset: ``store``, ``desc``, ``mask``, ``xlt0`` or
+                                            ``xlt1``, the word index, the flipped bits and the word
+                                            before the flip (hex)
+``E cycle``                                 end of stimulus
+=========================================== ==========================================================
+
+The stream log has ``Z cycle zone beat last`` for zone beats and
+``R cycle beat last`` for readout beats.
+
+Normal operation
+================
+
+=================== ============================================== ============================================== ==================================================
+Test                Stimulus                                       Cover points                                   Pass criteria
+=================== ============================================== ============================================== ==================================================
+``top_one_link``    One enabled link per format and hit mode,      every word kind, bit offsets 0, 1, 17 and      comparison passes with no timing-dependent
+                    in turn, 2,000 crossings at period 12,         31, clusters of one to four rows, groups       crossing after the first 20, every crossing
+                    random offset, every zone ready                with every hit mask, overlap rows              early-closed, no flag
+``top_target_load`` Sixteen links, fifteen at a mean of 9/16       merger at 0.84 cluster per cycle, equal-age    comparison passes, ``STORE_PEAK`` printed and
+                    cluster per crossing and one at 27/16,         round robin, all eight zones in use, event     within the model's peak bounds, end-marker
+                    20,000 crossings at period 12, W = 8,          during zone reads                              latency at most ``(W + 1) P + 64`` cycles on
+                    L = 1,000, accepts at random 1 in 40, zone                                                    every zone
+                    and readout sinks at 90 % ready
+``top_window_1``    Target load at W = 1, L = 3                    close at tick ``n + 2``, expiry at age 4,      comparison passes, no incomplete flag on an
+                                                                   accepts of age 0 to 4                          on-time crossing
+``top_window_30``   Target load at W = 30, L = 1,000, one link     pointer cache with 31 open crossings, close    comparison passes, crossings of the lagging
+                    lagging by 25 crossings                        at the latest tick with the mask               link close complete, no late flag
+``top_period_8``    Target load at period 8, 20,000 crossings      one tick every 8 cycles against the ticks'     comparison passes, latency bound holds
+                                                                   16-cycle transport
+``top_period_64``   Target load at period 64, 5,000 crossings      idle merger, long idle gaps on the links       comparison passes, latency bound holds
+=================== ============================================== ============================================== ==================================================
+
+Faults and recovery
+===================
+
+In the recovery test the link models record every fault they inject. The run
+fails when a crossing near no fault carries a flag, as well as when a fault
+leaves no flag on the crossings it affects (the crossing before it to two
+after it).
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_recovery``       Target load, 20,000 crossings, one corrupted   CRC token, loss of alignment in a gap, two     comparison passes, every fault flagged, no
+                       word per 10,000 on every link, a forced        bad frames in a row, relock at a new offset,   unaffected crossing flagged, every link locked
+                       misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of a fault
+                       crossings
+``top_ts_slip``        One link with a time-stamp slip of +2 from     slip flagged on the reported and the expected  every crossing from the slip to the resync
+                       crossing 500, resync at 1,500                  crossing of every frame, adopt after resync    flagged time stamp on that link, none after
+``top_malformed``      Malformed words with good CRCs in every        every malformed case of the parser, context    comparison passes, counters of the link match
+                       format and hit mode                            skip to the next context word                  the injected count
+``top_crossing_wrap``  Crossing counter through 4,095 and 0 twice,    window straddling the wrap, accepts whose      comparison passes across both wraps
+                       W = 8, accepts around the wrap                 extension crosses 0
+====================== ============================================== ============================================== ==================================================
+
+Trigger and readout
+===================
+
+=================== ============================================== ============================================== ==================================================
+Test                Stimulus                                       Cover points                                   Pass criteria
+=================== ============================================== ============================================== ==================================================
+``top_accept_open`` Accepts of age 0 to W, before the crossing     live accept waiting at the head for close      events carry the full crossing, in accept order
+                    closes
+``top_expiry``      For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
+                    of age ``L`` and one of age ``L + 1``, and     in the expiry stage                            and flagged expired, the same-cycle cases in
+                    accepts well after expiry                                                                     either form as the model allows
+``top_two_accepts`` Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
+                    until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
+``top_overflow``    Bursts of 40 accepts with the readout stalled  queue full, overflow events after the newest   overflow events empty with id ``0x3FF`` and
+                                                                   entry                                          flag 10, event numbers continuous
+=================== ============================================== ============================================== ==================================================
+
+Store, tables and reset
+=======================
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_store_full``     60 clusters per crossing with L = 1,000 and    full store while a zone read holds a bank and  comparison passes, drops flagged store full on
+                       the readout at 20 % ready                      expiry splices pages back                      their crossing, ``FULL_DROPS`` equals the flags
+``top_resync_event``   Resync written while an event of 40 records    event finished with its own data, later        comparison passes, restart at the marked strobe,
+                       is being read, marked strobe 45,000 cycles     accepts empty with the resync flag             event numbers restart at 0
+                       later
+``top_table_swap``     Translator swap under target load with links   clusters of one crossing on both sides of      every record of a crossing below ``S`` from the
+                       of delays 1 to 6 crossings                     the swap, shadow write held while pending      old table and from ``S`` on from the new one
+``top_table_first``    Table write in the first cycle after the       write held until the sweep ends                the written entry reads back after the sweep
+                       release edge
+``top_reset_traffic``  Reset asserted at target load, then traffic    reset during frames, events and zone walks     every output at its reset value, comparison
+                       again                                                                                         passes from the new era
+``top_upsets``         Backdoor single and double upsets in stored    corrected and uncorrectable flags per record,  comparison passes with the upset crossings
+                       records, page links, descriptors, translator   cut walk, quarantined chain, retired list      tolerated as the model lists them, and the
+                       and mask words                                                                                flag and ``RETIRED`` counters as expected
+====================== ============================================== ============================================== ==================================================
+
+Component self-tests
+====================
+
+The components and the model have their own tests, which run without the
+block:
+
+================= ===================================================================================
+Test              What it checks
+================= ===================================================================================
+``tb_link``       Five link models (each format and hit mode, offsets 0 to 31, corrupted words,
+                  slips, valid gaps, late clusters) against an independent checker, the Poisson load
+                  of the target, nine sinks at 90 % and 50 % ready, the APB driver, and the model on
+                  the logged stimulus against the faults that the link models injected
+``tb_link_p8``    The same at period 8
+``tb_link_p64``   The same at period 64
+``tb_refmodel``   Check values of both CRCs, the centroid against the exact center, the zone code
+                  table, the marker table cases, clustering, the mask, late hits, expiry, the queue
+                  and the comparator
+================= ===================================================================================
+
+You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all
+with ``make BUILD=build-tb test``.

@@ -1,0 +1,769 @@
+#!/usr/bin/env python3
+"""Ackee-PDC transaction model"""
+
+import argparse
+import bisect
+import heapq
+import json
+import sys
+from dataclasses import dataclass, field
+
+from ak_front import (F_CORR, F_EXPIRED, F_FULL, F_INCOMPLETE, F_LATE, F_RESYNC, F_TRIG_OVERFLOW,
+                      F_UNC, Cluster, run_link)
+from ak_stim import (CID_MOD, CN_MOD, DEFAULTS, NEVER, REG_CTRL, REG_HIT_MODE, REG_LATENCY,
+                     REG_LINK_ENABLE, REG_LINK_FORMAT, REG_SWAP_CN, REG_TBL_ADDR, REG_TBL_HI,
+                     REG_TBL_LO, REG_WINDOW, RESYNC_MAX, History, Timeline, read_log)
+
+LINKS = 16
+ZONES = 8
+PAGES = 4096
+FREE_LISTS = 4
+QUEUE_DEPTH = 32
+TICK_DELAY = 16
+OVERFLOW_CID = 0x3FF
+DESC_FLAGS = 0x3FF
+
+# Registers by access type
+READ_ONLY = {0x000, 0x004, 0x00C, 0x03C, 0x048, 0x04C, 0x050, 0x054, 0x05C, 0x060, 0x064,
+             0x80C, 0x810, 0x814} | set(range(0x100, 0x16C, 4)) | set(range(0x200, 0x400, 4))
+WRITABLE = {0x008, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x024, 0x028, 0x02C, 0x030, 0x034, 0x038,
+            0x040, 0x044, 0x058, 0x800, 0x804, 0x808}
+
+
+@dataclass
+class Options:
+    slack: int = 64             # grant delay allowed between commit and the writer
+    parse_slack: int = 64       # parser delay allowed after commit
+    readout_factor: int = 4     # cycles per event beat allowed for a slow readout
+    event_latency: int = 64     # descriptor read and first beat of an event
+    zone_slack: int = 256       # time for the zone reader to finish a crossing at the end of the log
+
+
+# Centroid and translation
+
+def centroid(pulses, hitmask):
+    weights = list(pulses) if any(pulses) else [hitmask >> slot & 1 for slot in range(4)]
+    total = sum(weights)
+    moment = weights[1] + 2 * weights[2] + 3 * weights[3]
+    return (64 * moment + total) // (2 * total)
+
+
+def zone_code(entry, row):
+    zone = (entry >> 33) & 0x7
+    boundary = (entry >> 36) & 0x1FF
+    margin = (entry >> 45) & 0xF
+    if row < boundary - margin:
+        return zone
+    if row < boundary + margin:
+        return 0x8 | zone
+    return (zone + 1) & 0x7
+
+
+def translate(entry, cluster):
+    rowpos = 32 * cluster.row + centroid(cluster.pulses, cluster.hitmask)
+    x = entry & 0x7FFF
+    y = (entry >> 15) & 0x7FFF
+    step = -rowpos if entry >> 32 & 1 else rowpos
+    if entry >> 31 & 1:
+        y = (y + step) & 0x7FFF
+    else:
+        x = (x + step) & 0x7FFF
+    pulses = sum((cluster.pulses[slot] & 0xF) << (4 * slot) for slot in range(4))
+    return (x, y, entry >> 30 & 1, zone_code(entry, cluster.row), pulses, int(cluster.cut))
+
+
+# Tables
+
+class Tables:
+    def __init__(self, options):
+        self.options = options
+        self.mask = {}
+        self.xlt = [{}, {}]
+        self.swaps = []             # (cycle, first crossing, new physical copy)
+        self.mask_upsets = {}
+        self.xlt_upsets = {}
+        self.releases = []
+
+    def _value(self, table, index, cycle):
+        history = table.get(index)
+        return 0 if history is None else history.at(cycle)
+
+    def write(self, table, index, cycle, value):
+        table.setdefault(index, History(0)).set(cycle, value)
+
+    def clear(self, cycle):
+        for table in (self.mask, self.xlt[0], self.xlt[1]):
+            for history in table.values():
+                history.set(cycle, 0)
+
+    def _upset_effect(self, upsets, table, index, cycle):
+        must = may = 0
+        uncorrectable = False
+        for when, flips in upsets.get(index, []):
+            history = table.get(index)
+            rewritten = history is not None and any(when < change <= cycle for change in history.cycles)
+            if cycle < when or rewritten:
+                continue
+            settled = cycle > when + self.options.parse_slack
+            if flips == 1:
+                may |= F_CORR
+            elif settled:
+                must |= F_UNC
+                uncorrectable = True
+            else:
+                may |= F_UNC
+        return must, may, uncorrectable
+
+    def mask_lookup(self, device, column, row, cycle):
+        index = (device << 7) | (column << 2) | (row >> 6)
+        must, may, uncorrectable = self._upset_effect(self.mask_upsets, self.mask, index, cycle)
+        if uncorrectable:
+            return False, must, may
+        return bool(self._value(self.mask, index, cycle) >> (row & 0x3F) & 1), must, may
+
+    def _since_release(self, cycle):
+        release = max((when for when in self.releases if when <= cycle), default=-NEVER)
+        return [entry for entry in self.swaps if release <= entry[0] <= cycle]
+
+    def active_copy(self, cycle):
+        swaps = self._since_release(cycle)
+        return swaps[-1][2] if swaps else 0
+
+    def xlt_lookup(self, crossing, device, column, cycle):
+        index = (device << 5) | column
+        copy = 0
+        for _, first, new_copy in self._since_release(cycle):
+            copy = new_copy if crossing >= first else 1 - new_copy
+        must, may, uncorrectable = self._upset_effect(self.xlt_upsets.get(copy, {}), self.xlt[copy],
+                                                      index, cycle)
+        return self._value(self.xlt[copy], index, cycle), must, may, uncorrectable
+
+
+# Configuration
+
+def configure(stim, options, notes):
+    config = {name: History(DEFAULTS[address]) for name, address in
+              (("enable", REG_LINK_ENABLE), ("format", REG_LINK_FORMAT), ("mode", REG_HIT_MODE),
+               ("window", REG_WINDOW), ("latency", REG_LATENCY))}
+    tables = Tables(options)
+    apb = []
+    resyncs = []
+    swap_requests = []
+    registers = dict(DEFAULTS)
+    table_address = 0
+    write_low = 0
+    releases = sorted(cycle + 1 for cycle, value in stim.resets if value == 1)
+    tables.releases = releases
+    release_index = 0
+
+    for cycle, address, data, strobes, slverr in sorted(stim.writes, key=lambda item: item[0]):
+        while release_index < len(releases) and releases[release_index] <= cycle:
+            release = releases[release_index]
+            registers = dict(DEFAULTS)
+            table_address = write_low = 0
+            for name, reg in (("enable", REG_LINK_ENABLE), ("format", REG_LINK_FORMAT),
+                              ("mode", REG_HIT_MODE), ("window", REG_WINDOW), ("latency", REG_LATENCY)):
+                config[name].set(release, DEFAULTS[reg])
+            tables.clear(release)
+            release_index += 1
+        refused = strobes != 0xF or address not in WRITABLE
+        window, latency = registers[REG_WINDOW], registers[REG_LATENCY]
+        if not refused and address == REG_WINDOW:
+            refused = not 1 <= (data & 0x1F) <= 30 or latency < (data & 0x1F) + 2
+        if not refused and address == REG_LATENCY:
+            refused = not window + 2 <= (data & 0x3FF) <= 1000
+        if not refused and address == 0x02C:
+            refused = not 1 <= (data & 0xFF) <= 255
+        if not refused and address == 0x034:
+            refused = not 1 <= (data >> 16) <= 65535
+        if not refused and address == REG_TBL_HI:
+            table, index = table_address >> 28, table_address & 0xFFFFFF
+            refused = not ((table == 0 and index < 2048) or (table == 2 and index < 8192))
+        expected = int(refused)
+        if address == REG_CTRL and not refused and data & 2 and swap_requests:
+            expected = None
+        if expected is not None and expected != slverr:
+            apb.append(f"APB write 0x{address:03x} = 0x{data:08x} at cycle {cycle}: "
+                       f"PSLVERR {slverr}, expected {expected}")
+        if refused or (expected is None and slverr):
+            continue
+
+        # Apply the write
+        if address == REG_CTRL:
+            if data & 1:
+                resyncs.append(cycle)
+            if data & 2:
+                swap_requests.append((cycle, registers[REG_SWAP_CN]))
+        elif address == REG_TBL_ADDR:
+            table_address = data
+        elif address == REG_TBL_LO:
+            write_low = data
+        elif address == REG_TBL_HI:
+            table, index = table_address >> 28, table_address & 0xFFFFFF
+            value = (data << 32) | write_low
+            if table == 0:
+                swaps = sum(1 for when, _ in swap_requests
+                            if when >= max((r for r in releases if r <= cycle), default=-NEVER))
+                shadow = 1 - swaps % 2
+                tables.write(tables.xlt[shadow], index, cycle, value)
+            else:
+                tables.write(tables.mask, index, cycle, value)
+            table_address = (table_address & ~0xFFFFFF) | ((index + 1) & 0xFFFFFF)
+        else:
+            registers[address] = data
+            for name, reg, width in (("enable", REG_LINK_ENABLE, 0xFFFF), ("format", REG_LINK_FORMAT, 0xFFFF),
+                                     ("mode", REG_HIT_MODE, 0xFFFF), ("window", REG_WINDOW, 0x1F),
+                                     ("latency", REG_LATENCY, 0x3FF)):
+                if address == reg:
+                    config[name].set(cycle, data & width)
+    while release_index < len(releases):
+        tables.clear(releases[release_index])
+        release_index += 1
+
+    # Backdoor upsets of tables
+    for cycle, memory, index, flips, _ in stim.upsets:
+        count = bin(flips).count("1")
+        if memory == "mask":
+            tables.mask_upsets.setdefault(index, []).append((cycle, count))
+        elif memory in ("xlt0", "xlt1"):
+            tables.xlt_upsets.setdefault(int(memory[-1]), {}).setdefault(index, []).append((cycle, count))
+    return config, tables, apb, resyncs, swap_requests
+
+
+# Crossings
+
+@dataclass
+class Crossing:
+    absolute: int
+    cn: int
+    tick: int
+    lo: int = NEVER
+    hi: int = NEVER
+    closing: str = "open"
+    optional: bool = False
+    wild: bool = False
+    ecc: bool = False
+    must: int = 0
+    may: int = 0
+    records: list = field(default_factory=list)
+    maybe: list = field(default_factory=list)
+    stored: list = field(default_factory=list)       # (cycle, record, definite)
+    late: list = field(default_factory=list)
+    notes: list = field(default_factory=list)
+
+
+class Model:
+    def __init__(self, stim, options, hunt_back=False, progress=print):
+        self.stim = stim
+        self.options = options
+        self.progress = progress
+        self.notes = []
+        self.config, self.tables, self.apb, resyncs, self.swap_requests = configure(stim, options, self.notes)
+        self.timeline = Timeline(stim, resyncs, progress)
+        self.notes += self.timeline.notes
+        self.hunt_back = hunt_back
+        self.counters = {}
+        self.crossings = {}
+        self.events = []
+
+    def run(self):
+        self.front()
+        self.close_windows()
+        self.swaps()
+        self.write()
+        self.trigger_timing()
+        self.store()
+        self.trigger()
+        return self
+
+    # Link front ends
+    def front(self):
+        self.items = []
+        self.wild = set()
+        self.link_counters = {}
+        for link in range(LINKS):
+            parser, counters = run_link(link, self.stim, self.timeline, self.config, self.tables,
+                                        self.hunt_back, self.options.parse_slack, self.notes)
+            self.items.extend(parser.out)
+            self.wild |= parser.wild
+            self.link_counters[link] = counters.__dict__
+            if link in self.stim.links:
+                self.progress(f"[model] link {link}: {counters.frames} good frames, {counters.crc} CRC errors, "
+                              f"{counters.align} losses, {counters.malformed} malformed, "
+                              f"{counters.timestamp} time-stamp errors, {counters.masked} masked hits")
+        self.items.sort(key=lambda item: item.cycle)
+
+    # Completion pointers and close windows
+    def close_windows(self):
+        timeline = self.timeline
+        options = self.options
+        complete = [dict() for _ in range(LINKS)]
+        restarts = []
+        for era in timeline.eras:
+            restarts += [(era.start, link) for link in range(LINKS)]
+        enable = self.config["enable"]
+        previous = 0xFFFF
+        for when, value in zip(enable.cycles, enable.values):
+            restarts += [(when, link) for link in range(LINKS) if value >> link & 1 and not previous >> link & 1]
+            previous = value
+        events = [(cycle, 0, link, None) for cycle, link in restarts]
+        events += [(item.cycle, 1, item.link, item) for item in self.items
+                   if not isinstance(item, Cluster) and item.kind in ("end", "range")]
+        events.sort(key=lambda entry: (entry[0], entry[1]))
+        pointer = [None] * LINKS
+        for cycle, kind, link, item in events:
+            if kind == 0:
+                target = timeline.current(cycle) - 1
+            else:
+                target = item.last
+            if pointer[link] is None or target > pointer[link]:
+                start = target if pointer[link] is None else pointer[link] + 1
+                for crossing in range(start, target + 1):
+                    complete[link].setdefault(crossing, cycle)
+                pointer[link] = target
+        self.complete = complete
+
+        for absolute, cn in timeline.cn.items():
+            era = timeline.era_of[absolute]
+            tick = timeline.tick[absolute]
+            crossing = Crossing(absolute, cn, tick if tick is not None else era.start)
+            self.crossings[absolute] = crossing
+            if absolute in timeline.dead:
+                crossing.optional = crossing.wild = True
+                crossing.notes.append("ticked while a resync waited for its marked strobe")
+                continue
+            if tick is None:
+                crossing.optional = crossing.wild = True
+                crossing.notes.append("crossing 0 after reset has no tick")
+            start = crossing.tick
+            window = self.config["window"].at(start)
+            closer = absolute + window + 1
+            latest = timeline.tick.get(closer) if timeline.era_of.get(closer) is era \
+                and closer not in timeline.dead else None
+            latest = NEVER if latest is None else latest
+            links = [link for link in range(LINKS) if enable.at(start) >> link & 1]
+            done = max((complete[link].get(absolute, NEVER) for link in links), default=NEVER)
+            following = timeline.tick.get(absolute + 1) or start
+            lo = max(following, min(done, latest))
+            hi = min(done + options.slack if done < NEVER else NEVER,
+                     latest + TICK_DELAY if latest < NEVER else NEVER)
+            crossing.latest = latest
+            crossing.links = links
+            if done + options.slack < latest:
+                crossing.closing = "early"
+            elif done >= latest + 2:
+                crossing.closing = "latest"
+            else:
+                crossing.closing = "either"
+            if crossing.closing != "early" and latest < NEVER:
+                for link in links:
+                    when = complete[link].get(absolute, NEVER)
+                    if when >= latest + 2:
+                        crossing.must |= F_INCOMPLETE if crossing.closing == "latest" else 0
+                        crossing.may |= F_INCOMPLETE
+                    elif when + options.slack > latest:
+                        crossing.may |= F_INCOMPLETE
+
+            # Resync and reset end the era
+            if era.resync_write < NEVER and hi > era.resync_write:
+                crossing.may |= F_RESYNC | DESC_FLAGS
+                if lo >= era.resync_write:
+                    crossing.must |= F_RESYNC
+                    crossing.must &= ~F_INCOMPLETE
+                    crossing.closing = "resync"
+                    lo = era.resync_write
+                    hi = era.resync_write + RESYNC_MAX
+                else:
+                    crossing.closing = "either"
+                    hi = era.resync_write + RESYNC_MAX
+            elif era.end < NEVER and hi > era.end:
+                crossing.optional = crossing.wild = True
+                crossing.notes.append("open when reset was asserted")
+            crossing.lo, crossing.hi = lo, hi
+            if hi + options.zone_slack > timeline.end:
+                crossing.optional = True
+            if absolute in self.wild:
+                crossing.wild = True
+        self.progress(f"[model] close windows: {len(self.crossings)} crossings, "
+                      f"{sum(c.closing == 'early' for c in self.crossings.values())} early, "
+                      f"{sum(c.closing == 'latest' for c in self.crossings.values())} at the latest, "
+                      f"{sum(c.closing == 'either' for c in self.crossings.values())} timing-dependent, "
+                      f"{sum(c.closing == 'resync' for c in self.crossings.values())} by resync")
+
+    # Translator swaps
+    def swaps(self):
+        for cycle, first_cn in self.swap_requests:
+            current = self.timeline.current(cycle)
+            cn = self.timeline.cn.get(current, 0)
+            ahead = (first_cn - cn) % CN_MOD
+            first = current + ahead
+            if ahead == 0 or ahead >= CN_MOD // 2:
+                self.notes.append(f"swap at cycle {cycle} names crossing {first_cn}, which has been ticked; "
+                                  "crossings near it are tolerated")
+                for absolute in range(current - 2, current + 3):
+                    if absolute in self.crossings:
+                        self.crossings[absolute].wild = True
+            pending = [entry for entry in self.tables.swaps
+                       if self.crossings.get(entry[1] - 1) is not None
+                       and self.crossings[entry[1] - 1].hi > cycle]
+            if pending:
+                self.notes.append(f"TIMING: swap request at cycle {cycle} may meet a pending swap; "
+                                  "the model followed the logged PSLVERR")
+            new_copy = 1 - self.tables.active_copy(cycle)
+            self.tables.swaps.append((cycle, first, new_copy))
+
+    # Writer: stored, late and timing-dependent hits, token flags
+    def write(self):
+        options = self.options
+        late = ambiguous = stored = 0
+        for item in self.items:
+            if isinstance(item, Cluster):
+                crossing = self.crossings.get(item.crossing)
+                if crossing is None or crossing.tick > item.cycle:
+                    self.notes.append(f"link {item.link} hit for crossing {item.crossing} at cycle "
+                                      f"{item.cycle} names no ticked crossing of the era")
+                    continue
+                completing = self.complete[item.link].get(item.crossing, NEVER) >= item.cycle
+                low = crossing.latest if completing else crossing.lo
+                high = crossing.latest + 2 if completing else crossing.hi
+                entry, must, may, uncorrectable = self.tables.xlt_lookup(
+                    item.crossing, item.device, item.column, item.cycle)
+                record = translate(entry, item)
+                must |= item.must
+                may |= item.may
+                if uncorrectable:
+                    crossing.wild = True
+                if item.cycle + options.slack <= low:
+                    crossing.stored.append((item.cycle, record, True, must, may))
+                    stored += 1
+                elif item.cycle >= high:
+                    crossing.late.append(item.cycle)
+                    late += 1
+                else:
+                    crossing.stored.append((item.cycle, record, False, must, may))
+                    crossing.may |= F_LATE
+                    crossing.late.append(-item.cycle)
+                    ambiguous += 1
+                continue
+            if item.kind == "end" or not item.flags:
+                continue
+            for absolute in range(item.first, item.last + 1):
+                crossing = self.crossings.get(absolute)
+                if crossing is None:
+                    continue
+                completing = self.complete[item.link].get(absolute, NEVER) >= item.cycle \
+                    or item.kind == "range"
+                low = crossing.latest if completing else crossing.lo
+                high = crossing.latest + 2 if completing else crossing.hi
+                if item.cycle + options.slack <= low:
+                    crossing.must |= item.flags
+                    crossing.may |= item.flags
+                elif item.cycle < high:
+                    crossing.may |= item.flags
+        self.counters["late_hits"] = late
+        self.progress(f"[model] writer: {stored} hits stored, {late} late, {ambiguous} timing-dependent")
+
+    # Event timing bounds for the store and the queue
+    def trigger_timing(self):
+        timeline = self.timeline
+        options = self.options
+        self.accepts = []
+        number = {}
+        departure_lo = departure_hi = -NEVER
+        queued = []         # (departure_lo, departure_hi, definite)
+        for cycle, cid in sorted(self.stim.accepts):
+            if timeline.in_reset(cycle):
+                continue
+            era = None
+            for candidate in timeline.eras:
+                if candidate.start <= cycle:
+                    era = candidate
+            if era is None:
+                continue
+            count = number.get(id(era), 0)
+            number[id(era)] = count + 1
+            entry = {"cycle": cycle, "cid": cid, "number": count & 0xFF, "alternatives": [],
+                     "optional": False}
+            self.accepts.append(entry)
+            if cycle >= era.resync_write or cycle < era.ready - 8:
+                entry["alternatives"].append(("resync", None))
+            else:
+                if cycle <= era.ready + 8:
+                    entry["alternatives"].append(("resync", None))
+                for probe in sorted({cycle, cycle + 2}):
+                    current = timeline.current(probe)
+                    cn = timeline.cn.get(current, 0)
+                    age = (cn - cid) % CID_MOD
+                    absolute = current - age
+                    latency = self.config["latency"].at(cycle)
+                    crossing = self.crossings.get(absolute)
+                    live = age <= latency and absolute >= era.base and crossing is not None \
+                        and absolute not in timeline.dead
+                    alternative = ("full", absolute) if live else ("expired", None)
+                    if alternative not in entry["alternatives"]:
+                        entry["alternatives"].append(alternative)
+                if era.resync_write < NEVER:
+                    entry["alternatives"].append(("resync", None))
+
+            # Queue occupancy and departure bounds
+            records_hi = records_lo = 0
+            close_lo = close_hi = cycle
+            for kind, absolute in entry["alternatives"]:
+                if kind == "full":
+                    crossing = self.crossings[absolute]
+                    records_hi = max(records_hi, len(crossing.stored))
+                    close_lo = max(close_lo, min(crossing.lo, cycle))
+                    close_hi = max(close_hi, crossing.hi)
+            waiting_lo = sum(1 for lo, _, definite in queued if definite and lo > cycle)
+            waiting_hi = sum(1 for _, hi, _ in queued if hi > cycle)
+            if waiting_lo >= QUEUE_DEPTH:
+                entry["alternatives"] = [("overflow", None)]
+                continue
+            definite = waiting_hi < QUEUE_DEPTH
+            if not definite:
+                entry["alternatives"].append(("overflow", None))
+            departure_lo = max(departure_lo, cycle + 1, close_lo) + 2 + records_lo
+            departure_hi = max(departure_hi, cycle + options.event_latency,
+                               close_hi + options.event_latency) + (2 + records_hi) * options.readout_factor
+            entry["departure"] = (departure_lo, departure_hi)
+            queued.append((departure_lo, departure_hi, definite))
+            if departure_hi > timeline.end:
+                entry["optional"] = True
+        self.progress(f"[model] trigger: {len(self.accepts)} accepts, "
+                      f"{sum(len(entry['alternatives']) > 1 for entry in self.accepts)} timing-dependent")
+
+    # Store pages: full store and peak occupancy
+    def store(self):
+        timeline = self.timeline
+        capacity = PAGES - FREE_LISTS
+        frees = {}
+        for absolute, crossing in self.crossings.items():
+            latency = self.config["latency"].at(crossing.tick)
+            era = timeline.era_of.get(absolute)
+            expiry = timeline.tick.get(absolute + latency + 1)
+            if era is None or timeline.era_of.get(absolute + latency + 1) is not era:
+                expiry = None
+            low = expiry if expiry is not None else NEVER
+            high = low + self.options.slack if expiry is not None else NEVER
+            for entry in self.accepts:
+                if ("full", absolute) in entry["alternatives"] and "departure" in entry:
+                    high = max(high, entry["departure"][1])
+            frees[absolute] = (low, high)
+
+        stores = []
+        for crossing in self.crossings.values():
+            crossing.stored.sort(key=lambda entry: entry[0])
+            stores += [(entry[0], crossing.absolute, index) for index, entry in enumerate(crossing.stored)]
+        stores.sort()
+        starts = sorted(era.start for era in timeline.eras)
+        used_lo = used_hi = peak_lo = peak_hi = 0
+        count_lo, count_hi = {}, {}
+        free_lo, free_hi = [], []
+        drops = maybes = 0
+        era_position = 0
+        for cycle, absolute, index in stores:
+            while era_position < len(starts) and starts[era_position] <= cycle:
+                used_lo = used_hi = 0
+                free_lo, free_hi = [], []
+                era_position += 1
+            while free_lo and free_lo[0][0] <= cycle:
+                _, freed = heapq.heappop(free_lo)
+                used_lo -= (count_lo.get(freed, 0) + 3) // 4
+            while free_hi and free_hi[0][0] <= cycle:
+                _, freed = heapq.heappop(free_hi)
+                used_hi -= (count_hi.get(freed, 0) + 3) // 4
+            crossing = self.crossings[absolute]
+            _, record, definite, must, may = crossing.stored[index]
+            if absolute not in count_hi:
+                count_lo[absolute] = count_hi[absolute] = 0
+                heapq.heappush(free_lo, (frees[absolute][0], absolute))
+                heapq.heappush(free_hi, (frees[absolute][1], absolute))
+            need_lo = definite and count_lo[absolute] % 4 == 0
+            need_hi = count_hi[absolute] % 4 == 0
+            if need_lo and used_lo + 1 > capacity:
+                crossing.must |= F_FULL
+                crossing.may |= F_FULL
+                crossing.stored[index] = (cycle, record, None, must, may)
+                drops += 1
+                continue
+            if need_hi and used_hi + 1 > capacity:
+                crossing.may |= F_FULL
+                definite = False
+                maybes += 1
+            if definite:
+                count_lo[absolute] += 1
+                used_lo += int(need_lo)
+                crossing.records.append(record)
+                crossing.must |= must
+                crossing.may |= may | must
+            else:
+                crossing.maybe.append(record)
+                crossing.may |= must | may
+            count_hi[absolute] += 1
+            used_hi += int(need_hi)
+            peak_lo, peak_hi = max(peak_lo, used_lo), max(peak_hi, used_hi)
+        self.counters.update(store_peak_lo=peak_lo, store_peak_hi=peak_hi, full_drops=drops,
+                             full_timing_dependent=maybes)
+        self.progress(f"[model] store: peak pages in use {peak_lo} to {peak_hi} of {capacity}, "
+                      f"{drops} hits dropped full, {maybes} timing-dependent")
+
+    # Events in accept order
+    def trigger(self):
+        kinds = {}
+        for entry in self.accepts:
+            alternatives = []
+            for kind, absolute in entry["alternatives"]:
+                kinds[kind] = kinds.get(kind, 0) + 1
+                if kind == "full":
+                    crossing = self.crossings[absolute]
+                    must = crossing.must & DESC_FLAGS
+                    may = (crossing.may | crossing.must) & DESC_FLAGS
+                    for late in crossing.late:
+                        if late > 0 and late + self.options.slack <= entry["cycle"]:
+                            must |= F_LATE
+                        may |= F_LATE
+                    alternatives.append({"kind": "full", "crossing": absolute, "cid": crossing.cn % CID_MOD,
+                                         "must": must, "may": may})
+                elif kind == "overflow":
+                    alternatives.append({"kind": kind, "cid": OVERFLOW_CID, "must": F_TRIG_OVERFLOW,
+                                         "may": F_TRIG_OVERFLOW})
+                else:
+                    flag = F_EXPIRED if kind == "expired" else F_RESYNC
+                    alternatives.append({"kind": kind, "cid": entry["cid"], "must": flag, "may": flag})
+            self.events.append({"cycle": entry["cycle"], "number": entry["number"],
+                                "optional": entry["optional"], "alternatives": alternatives})
+        self.progress("[model] events: " + ", ".join(f"{count} {kind}" for kind, count in sorted(kinds.items())))
+
+    # Store upsets tolerated on the crossings whose records they hit
+    def upsets(self):
+        for cycle, memory, index, flips, data in self.stim.upsets:
+            if memory not in ("store", "desc"):
+                continue
+            count = bin(flips).count("1")
+            flag = F_CORR if count == 1 else F_UNC
+            hits = []
+            for crossing in self.crossings.values():
+                if memory == "desc":
+                    if crossing.cn % CID_MOD == index and crossing.lo <= cycle:
+                        hits.append(crossing)
+                    continue
+                fields = translate_record(data)
+                if any(record[:6] == fields for record in crossing.records + crossing.maybe) \
+                        and crossing.tick <= cycle:
+                    hits.append(crossing)
+            if memory == "desc" and hits:
+                hits = [max(hits, key=lambda crossing: crossing.absolute)]
+            for crossing in hits:
+                crossing.may |= flag
+                crossing.ecc = True
+                if count > 1:
+                    crossing.wild = True
+            self.notes.append(f"upset of {count} bits in {memory} word {index} at cycle {cycle} "
+                              f"is tolerated on crossings {[c.absolute for c in hits]}")
+
+    # Expected output
+    def expectation(self):
+        self.upsets()
+        crossings = []
+        for absolute in sorted(self.crossings):
+            crossing = self.crossings[absolute]
+            if crossing.lo >= self.timeline.end and not crossing.wild:
+                continue
+            if crossing.closing == "open" and crossing.lo >= NEVER:
+                continue
+            crossings.append({
+                "crossing": absolute, "cn": crossing.cn, "cid": crossing.cn % CID_MOD, "tick": crossing.tick,
+                "closing": crossing.closing, "optional": crossing.optional, "wild": crossing.wild,
+                "ecc": crossing.ecc, "must": crossing.must, "may": crossing.may | crossing.must,
+                "records": sorted(crossing.records), "maybe": sorted(crossing.maybe),
+                "late": sum(1 for late in crossing.late if late > 0), "notes": crossing.notes})
+        return {"notes": self.notes, "apb": self.apb, "counters": self.counters,
+                "links": self.link_counters, "crossings": crossings, "events": self.events}
+
+
+def translate_record(word):
+    return ((word >> 12) & 0x7FFF, (word >> 27) & 0x7FFF, (word >> 42) & 1, (word >> 43) & 0xF,
+            (word >> 47) & 0xFFFF, (word >> 63) & 1)
+
+
+# Variants of the receiver where the specification leaves a choice
+
+def merge(first, second):
+    """Tolerate every crossing and event on which two model variants disagree."""
+    by_crossing = {entry["crossing"]: entry for entry in second["crossings"]}
+    merged = 0
+    for entry in first["crossings"]:
+        other = by_crossing.get(entry["crossing"])
+        if other is None:
+            entry["optional"] = True
+            continue
+        if (entry["records"], entry["maybe"], entry["must"], entry["may"]) != \
+                (other["records"], other["maybe"], other["must"], other["may"]):
+            common = [record for record in entry["records"] if record in other["records"]]
+            rest = [record for record in entry["records"] + entry["maybe"] + other["records"] + other["maybe"]
+                    if record not in common]
+            entry["records"], entry["maybe"] = common, sorted(set(map(tuple, rest)))
+            entry["must"] &= other["must"]
+            entry["may"] |= other["may"]
+            entry["notes"].append("relock choice of the receiver changes this crossing")
+            merged += 1
+    for event, other in zip(first["events"], second["events"]):
+        for alternative in other["alternatives"]:
+            if alternative not in event["alternatives"]:
+                event["alternatives"].append(alternative)
+    return merged
+
+
+def predict(stim, options, progress=print):
+    """Expectation of both relock choices, merged."""
+    result = Model(stim, options, progress=progress).run().expectation()
+    progress("[model] variant: the hunt restarts on the word that failed")
+    other = Model(stim, options, hunt_back=True, progress=lambda text: None).run().expectation()
+    merged = merge(result, other)
+    progress(f"[model] variant: {merged} crossings differ and are tolerated")
+    return result
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Ackee-PDC transaction model")
+    parser.add_argument("log", help="stimulus log written by the testbench")
+    parser.add_argument("-o", "--output", default="expected.json")
+    parser.add_argument("--slack", type=int, default=Options.slack)
+    parser.add_argument("--parse-slack", type=int, default=Options.parse_slack)
+    parser.add_argument("--readout-factor", type=int, default=Options.readout_factor)
+    args = parser.parse_args(argv)
+    options = Options(slack=args.slack, parse_slack=args.parse_slack, readout_factor=args.readout_factor)
+
+    stim = read_log(args.log)
+    result = predict(stim, options)
+
+    tolerant = [entry for entry in result["crossings"] if entry["maybe"] or entry["wild"] or
+                entry["closing"] == "either" or entry["may"] != entry["must"]]
+    print(f"[model] {len(result['crossings'])} crossings expected, {len(tolerant)} of them timing-dependent "
+          "or tolerated:")
+    for entry in tolerant[:40]:
+        reasons = []
+        if entry["maybe"]:
+            reasons.append(f"{len(entry['maybe'])} records may be absent")
+        if entry["wild"]:
+            reasons.append("contents not predicted")
+        if entry["may"] != entry["must"]:
+            reasons.append(f"flags 0x{entry['may'] & ~entry['must']:04x} may be set")
+        if entry["closing"] == "either":
+            reasons.append("close may be early or at the latest tick")
+        reasons += entry["notes"]
+        print(f"[model]   crossing {entry['cn']} (tick at cycle {entry['tick']}): " + "; ".join(reasons))
+    if len(tolerant) > 40:
+        print(f"[model]   and {len(tolerant) - 40} more, listed in {args.output}")
+    for note in result["notes"]:
+        print(f"[model] note: {note}")
+    for line in result["apb"]:
+        print(f"[model] APB mismatch: {line}")
+    with open(args.output, "w") as out:
+        json.dump(result, out)
+    print(f"[model] wrote {args.output}")
+    return 1 if result["apb"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,349 @@
+#!/usr/bin/env python3
+"""Ackee-PDC transaction model self-tests"""
+
+import os
+import sys
+import tempfile
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ak_compare import Compare                                     # noqa: E402
+from ak_crc import crc16_bytes, crc32_bytes, event_crc32            # noqa: E402
+from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_TIMESTAMP  # noqa: E402
+from ak_model import Model, Options, centroid, zone_code            # noqa: E402
+from ak_stim import read_log                                        # noqa: E402
+from ak_stimgen import Builder, body_words, frame                    # noqa: E402
+
+QUIET = lambda text: None  # noqa: E731
+START, PERIOD = 4200, 12
+
+
+def model_of(builder, **options):
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "stim.log")
+        builder.save(path)
+        stim = read_log(path, progress=QUIET)
+    return Model(stim, Options(**options), progress=QUIET).run().expectation()
+
+
+def by_cn(result):
+    return {entry["crossing"]: entry for entry in result["crossings"]}
+
+
+def one_link(frames, crossings=60, context=False, group=False, offset=0, setup=None):
+    builder = Builder(PERIOD, START)
+    builder.link(0, offset)
+    builder.write(100, 0x010, 1)
+    if context:
+        builder.write(101, 0x014, 1)
+    if group:
+        builder.write(102, 0x018, 1)
+    if setup:
+        setup(builder)
+    builder.run(crossings, frames)
+    return builder
+
+
+def plain(link, n, context=False, group=False):
+    hits = [(n, 2, 3, 40, 0x1234)] if group else [(n, 2, 3, 40, 7), (n, 2, 3, 41, 3)]
+    return frame(n, body_words(hits, context, group))
+
+
+def stream_of(result):
+    """Zone and readout streams of an ideal DUT, for the comparator tests."""
+    zones = {zone: [] for zone in range(8)}
+    cycle = 0
+    for entry in result["crossings"]:
+        if entry["optional"] or entry["wild"]:
+            continue
+        for zone in range(8):
+            mine = [r for r in entry["records"] if r[3] & 7 == zone or (r[3] & 8 and (r[3] + 1) & 7 == zone)]
+            for r in mine:
+                beat = 1 << 62 | entry["cid"] << 52 | r[0] << 37 | r[1] << 22 | r[2] << 21 | r[3] << 17 | r[5] << 16
+                zones[zone].append((cycle, beat, 0))
+            end = 2 << 62 | entry["cid"] << 52 | len(mine) << 38 | entry["must"] << 22
+            zones[zone].append((entry["tick"] + 100, end, 1))
+    crossings = {entry["crossing"]: entry for entry in result["crossings"]}
+    readout = []
+    for event in result["events"]:
+        alternative = event["alternatives"][0]
+        records = []
+        flags = alternative["must"]
+        if alternative["kind"] == "full":
+            entry = crossings[alternative["crossing"]]
+            records = [r[0] << 12 | r[1] << 27 | r[2] << 42 | r[3] << 43 | r[4] << 47 | r[5] << 63
+                       for r in entry["records"]]
+            header = 0xE << 60 | alternative["cid"] << 50 | len(records) << 36 | flags << 20 | event["number"] << 12
+        else:
+            header = 0xE << 60 | alternative["cid"] << 50 | event["number"] << 12
+        trailer = 3 << 62 | len(records) << 48 | flags << 32 | event_crc32([header] + records)
+        readout += [(0, beat, 0) for beat in [header] + records] + [(0, trailer, 1)]
+    return zones, readout
+
+
+# Check values
+
+def test_crc16_check_value():
+    assert crc16_bytes(b"123456789") == 0x29B1
+
+
+def test_crc32_check_value():
+    assert crc32_bytes(b"123456789") ^ 0xFFFFFFFF == 0xFC891918
+
+
+def test_centroid_exhaustive():
+    checked = 0
+    for pulses_word in range(1 << 16):
+        pulses = [(pulses_word >> (4 * slot)) & 0xF for slot in range(4)]
+        for hitmask in range(1, 16):
+            weights = pulses if any(pulses) else [hitmask >> slot & 1 for slot in range(4)]
+            exact = sum(slot * weights[slot] for slot in range(4)) / sum(weights)
+            value = centroid(pulses, hitmask)
+            assert 0 <= value <= 96
+            assert abs(value / 32 - exact) <= 1 / 64 + 1e-12, (pulses, hitmask, value, exact)
+            checked += 1
+    print(f"[test] centroid: {checked} cases within 1/64 pixel")
+
+
+def test_zone_code_table():
+    def entry(zone, boundary, margin):
+        return zone << 33 | boundary << 36 | margin << 45
+    cases = [(entry(7, 100, 3), 96, 0x7), (entry(7, 100, 3), 97, 0xF), (entry(7, 100, 3), 102, 0xF),
+             (entry(7, 100, 3), 103, 0x0), (entry(2, 100, 0), 99, 0x2), (entry(2, 100, 0), 100, 0x3),
+             (entry(4, 256, 0), 255, 0x4), (entry(4, 0, 0), 0, 0x5), (entry(1, 3, 5), 0, 0x9)]
+    for value, row, code in cases:
+        assert zone_code(value, row) == code, (row, zone_code(value, row), code)
+
+
+# Marker table
+
+def test_on_time_link_all_offsets():
+    for offset in (0, 1, 17, 31):
+        result = model_of(one_link(plain, crossings=30, offset=offset))
+        crossings = by_cn(result)
+        for n in range(1, 25):
+            assert len(crossings[n]["records"]) == 1 and crossings[n]["must"] == 0, (offset, crossings[n])
+            assert crossings[n]["closing"] == "early"
+
+
+def test_slip_flagged_every_frame():
+    def frames(link, n):
+        ts = n + 2 if n >= 20 else n
+        return frame(ts, body_words([(ts, 2, 3, 40, 7)], False, False))
+    crossings = by_cn(model_of(one_link(frames)))
+    assert crossings[19]["must"] == 0 and len(crossings[19]["records"]) == 1
+    for n in range(20, 50):
+        assert crossings[n]["must"] & F_TIMESTAMP, n
+        assert not crossings[n]["records"], n
+        assert crossings[n]["closing"] == "early"
+
+
+def test_one_lost_frame_flagged_once():
+    def frames(link, n):
+        words = frame(n, body_words([(n, 2, 3, 40, 7)] if n != 31 else [], False, False))
+        if n == 30:
+            words[-1] ^= 0x1
+        return words
+    crossings = by_cn(model_of(one_link(frames)))
+    assert crossings[30]["must"] == F_CRC and not crossings[30]["records"]
+    for n in list(range(1, 30)) + list(range(31, 55)):
+        assert crossings[n]["must"] == 0, (n, crossings[n])
+        assert crossings[n]["closing"] == "early", n
+    assert all(len(crossings[n]["records"]) == 1 for n in range(32, 55))
+
+
+def test_next_frame_hits_after_lost_frame_are_out_of_range():
+    def frames(link, n):
+        words = frame(n, body_words([(n, 2, 3, 40, 7)], False, False))
+        if n == 30:
+            words[-1] ^= 0x1
+        return words
+    crossings = by_cn(model_of(one_link(frames)))
+    assert crossings[30]["must"] == F_CRC | F_TIMESTAMP
+    assert not crossings[31]["records"] and crossings[31]["must"] == 0
+
+
+def test_silently_dropped_frame_is_a_lasting_slip():
+    def frames(link, n):
+        return [] if n == 30 else plain(link, n)
+    crossings = by_cn(model_of(one_link(frames)))
+    for n in range(31, 55):
+        assert crossings[n]["must"] & F_TIMESTAMP, n
+
+
+def test_adopt_mode():
+    def frames(link, n):
+        if n < 10:
+            return frame((n + 100) & 0xFF, [])
+        return plain(link, n)
+    result = model_of(one_link(frames))
+    crossings = by_cn(result)
+    assert result["links"][0]["timestamp"] == 10
+    assert crossings[1]["must"] == F_INCOMPLETE and crossings[1]["closing"] == "latest"
+
+    # Adoption of marker 10 completes the link through 10, so 8 and 9 close early unflagged
+    for n in range(3, 8):
+        assert crossings[n]["closing"] == "either" and crossings[n]["may"] == F_INCOMPLETE, n
+    for n in range(8, 10):
+        assert crossings[n]["must"] == 0 and crossings[n]["closing"] == "early", n
+    for n in range(11, 50):
+        assert crossings[n]["must"] == 0 and len(crossings[n]["records"]) == 2 - 1, n
+
+
+def test_forced_misalignment_relocks_with_one_flag():
+    builder = Builder(PERIOD, START)
+    stream = builder.link(0, 3)
+    builder.write(100, 0x010, 1)
+
+    # Slip the bit stream in an idle gap
+    def frames(link, n):
+        if n == 25:
+            stream.slip(5)
+        return plain(link, n)
+    builder.run(60, frames)
+    crossings = by_cn(model_of(builder))
+    flagged = [n for n in range(1, 55) if crossings[n]["must"]]
+    assert flagged and all(crossings[n]["must"] & F_ALIGN for n in flagged), flagged
+    assert len(flagged) <= 2 and min(flagged) >= 25, flagged
+    assert all(crossings[n]["must"] == 0 for n in range(30, 55))
+
+
+# Clustering, mask and formats
+
+def test_clusters_single_and_group():
+    def single(link, n):
+        hits = [(n, 1, 5, row, 2) for row in (10, 11, 12, 13, 14)] + [(n, 1, 6, 14, 0)]
+        return frame(n, body_words(hits, True, False))
+    crossings = by_cn(model_of(one_link(single, context=True)))
+    assert len(crossings[20]["records"]) == 3
+    pulses = sorted(record[4] for record in crossings[20]["records"])
+    assert pulses == [0x0, 0x2, 0x2222]
+
+    def group(link, n):
+        return frame(n, body_words([(n, 1, 5, 3, 0x0F00), (n, 1, 5, 4, 0x0000)], False, True))
+    crossings = by_cn(model_of(one_link(group, group=True)))
+    assert len(crossings[20]["records"]) == 1 and crossings[20]["records"][0][4] == 0x00F0
+
+
+def test_mask_removes_pixels():
+    def setup(builder):
+        index = (1 << 7) | (5 << 2) | 0
+        builder.write(4500, 0x800, 2 << 28 | index)
+        builder.write(4501, 0x804, 1 << 11)
+        builder.write(4502, 0x808, 0)
+    def frames(link, n):
+        return frame(n, body_words([(n, 1, 5, row, 3) for row in (10, 11, 12)], False, False))
+    crossings = by_cn(model_of(one_link(frames, setup=setup)))
+    assert len(crossings[5]["records"]) == 1
+    assert len(crossings[60 - 10]["records"]) == 2
+
+
+def test_malformed_context_hit_before_context():
+    def frames(link, n):
+        body = body_words([(n, 1, 5, 10, 3)], True, False)
+        return frame(n, [body[1]] + body)
+    crossings = by_cn(model_of(one_link(frames, context=True)))
+    assert crossings[20]["must"] & 0x8 and len(crossings[20]["records"]) == 1
+
+
+# Late hits and close rules
+
+def test_late_hit_of_earlier_crossing():
+    def frames(link, n):
+        hits = [(n, 2, 3, 40, 7)] + ([(n - 12, 2, 3, 90, 1)] if n == 40 else [])
+        return frame(n, body_words(hits, False, False))
+    result = model_of(one_link(frames))
+    crossings = by_cn(result)
+    assert crossings[28]["late"] == 1 and len(crossings[28]["records"]) == 1
+    assert result["counters"]["late_hits"] == 1
+
+
+def test_latest_close_incomplete_with_silent_link():
+    builder = one_link(plain, setup=lambda builder: builder.write(200, 0x010, 3))
+    crossings = by_cn(model_of(builder))
+    for n in range(5, 40):
+        assert crossings[n]["must"] == F_INCOMPLETE and crossings[n]["closing"] == "latest"
+        assert len(crossings[n]["records"]) == 1
+
+
+# Trigger
+
+def test_two_accepts_for_one_crossing():
+    def setup(builder):
+        cycle = START + 50 * PERIOD + 3
+        builder.accept(cycle, 45)
+        builder.accept(cycle + 1, 45)
+    result = model_of(one_link(plain, crossings=80, setup=setup))
+    first, second = result["events"]
+    assert [alt["kind"] for alt in first["alternatives"]] == ["full"]
+    assert first["alternatives"] == second["alternatives"] and first["alternatives"][0]["crossing"] == 45
+    assert (first["number"], second["number"]) == (0, 1)
+
+
+def test_expiry_boundary():
+    def setup(builder):
+        builder.write(300, 0x020, 20)
+        strobe = START + 60 * PERIOD
+        builder.accept(strobe + 5, 41)          # age 20, live
+        builder.accept(strobe + 12 + 5, 41)     # age 21, expired
+        builder.accept(strobe + 12, 41)         # same cycle as the strobe
+    result = model_of(one_link(plain, crossings=80, setup=setup))
+    kinds = [[alt["kind"] for alt in event["alternatives"]] for event in result["events"]]
+    assert kinds[0] == ["full"] and set(kinds[1]) == {"full", "expired"} and kinds[2] == ["expired"], kinds
+
+
+def test_queue_overflow():
+    def setup(builder):
+        for index in range(40):
+            builder.accept(START + 70 * PERIOD + index, (69 - index % 3) & 0x3FF)
+    result = model_of(one_link(plain, crossings=90, setup=setup))
+    kinds = [[alt["kind"] for alt in event["alternatives"]] for event in result["events"]]
+    assert kinds[0] == ["full"] and kinds[39] == ["full", "overflow"] or "overflow" in kinds[39]
+
+
+def test_accept_during_sweep_is_resync():
+    def setup(builder):
+        builder.accept(1000, 3)
+    result = model_of(one_link(plain, crossings=20, setup=setup))
+    assert result["events"][0]["alternatives"][0]["kind"] == "resync"
+
+
+# Comparator
+
+def test_comparator_accepts_ideal_and_rejects_errors():
+    def setup(builder):
+        builder.accept(START + 40 * PERIOD + 3, 30)
+    result = model_of(one_link(plain, crossings=60, setup=setup))
+    zones, readout = stream_of(result)
+    good = Compare(result)
+    good.zones(zones)
+    good.events(readout)
+    assert not good.errors, good.errors
+    for zone, beats in zones.items():
+        for index, (cycle, beat, last) in enumerate(beats):
+            if not last:
+                beats[index] = (cycle, beat ^ (1 << 40), last)
+                break
+    readout[1] = (0, readout[1][1] ^ (1 << 20), 0)
+    bad = Compare(result, limit=0)
+    bad.zones(zones)
+    bad.events(readout)
+    assert len(bad.errors) >= 2
+
+
+def main():
+    tests = [(name, test) for name, test in globals().items() if name.startswith("test_")]
+    failed = 0
+    for name, test in tests:
+        try:
+            test()
+            print(f"[test] {name}: PASS")
+        except AssertionError as error:
+            failed += 1
+            print(f"[test] {name}: FAIL {error}")
+    print(f"[test] {len(tests) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
