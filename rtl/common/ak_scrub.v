@@ -28,7 +28,7 @@ module ak_scrub (
   localparam [1:0] ST_READ = 2'd1;
   localparam [1:0] ST_RETURN = 2'd2;
   localparam [1:0] ST_WRITE = 2'd3;
-  localparam [ADDR_W-1:0] LAST_ADDR = DEPTH - 1;
+  localparam integer LAST_ADDR = DEPTH - 1;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -57,7 +57,7 @@ module ak_scrub (
 
   wire wait_done = (wait_q >= ak_interval);
   wire hit_write = ak_mem_wr && (ak_mem_wr_addr == addr_q);
-  wire [ADDR_W-1:0] addr_next = (addr_q == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_q + 1'b1;
+  wire [ADDR_W-1:0] addr_next = (addr_q == LAST_ADDR[ADDR_W-1:0]) ? {ADDR_W{1'b0}} : addr_q + 1'b1;
 
   assign ak_scrub_req = (state_q == ST_READ) || ((state_q == ST_WRITE) && !hit_write);
   assign ak_scrub_we = (state_q == ST_WRITE);

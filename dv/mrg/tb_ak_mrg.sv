@@ -1,0 +1,914 @@
+// Merger unit testbench
+module tb_ak_mrg;
+  // verilator lint_off UNUSEDPARAM
+  `include "ak_pdc_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam int FILL_W = 7;
+  localparam int LINKS = AK_LINKS;
+  localparam int BEAT_W = AK_LBEAT_W;
+  localparam logic [AK_CN_W-1:0] CN_MASK = '1;
+
+  // Bounds that the merger's pipelining is allowed to use. Once a head has been at the front
+  // of its link for SETTLE cycles, the clusters already granted ahead of it may still pass it.
+  // Past AGE_EXACT crossings the merger orders heads a few cycles late, so it gets more slack.
+  // A head of equal age may wait for 15 grants plus the same slack.
+  localparam int SETTLE = 2;
+  localparam int AGE_EXACT = 31;
+  localparam int OVERTAKE_MAX = 4;
+  localparam int OVERTAKE_LATE_MAX = 16;
+  localparam int FAIR_MAX = 15 + OVERTAKE_MAX;
+  // A claim that became due this many cycles before a strobe must show in that tick's mask
+  localparam int LIVE_DELAY = 4;
+  localparam int ENABLE_SETTLE = 200;
+
+  // Test case configuration
+  string case_name;
+  int seed;
+  int period;
+  int window;
+  int hot_link;
+  real link_rate;
+  real hot_factor;
+  int bp_pct;
+  int err_pct;
+  int loss_pct;
+  int stall_link;
+  int stall_from;
+  int stall_len;
+  bit toggle_enable;
+  int restarts;
+  int resets;
+  bit throughput;
+  bit fe_strobe;
+  bit rand_init;
+  int run_crossings;
+  int watchdog;
+  bit verbose;
+
+  // DUT ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [LINKS-1:0] lb_valid;
+  wire [LINKS-1:0] lb_ready;
+  logic [LINKS*BEAT_W-1:0] lb_data;
+  logic strobe;
+  logic [AK_CN_W-1:0] cn;
+  logic [AK_WINDOW_W-1:0] cfg_window;
+  logic [LINKS-1:0] cfg_enable;
+  logic restart;
+  logic [LINKS*FILL_W-1:0] rx_fill;
+  logic [FILL_W-1:0] cfg_busy;
+  wire mrg_busy;
+  wire mrg_valid;
+  logic mrg_ready;
+  wire mrg_clu_valid;
+  wire [AK_CLU_W-1:0] mrg_clu;
+  wire mrg_tick_valid;
+  wire [AK_CN_W-1:0] mrg_tick_cn;
+  wire [LINKS-1:0] mrg_tick_mask;
+  wire mrg_prog_valid;
+  wire [AK_CN_W-1:0] mrg_prog_cn;
+  wire mrg_tok_valid;
+  wire [AK_TOK_W-1:0] mrg_tok;
+
+  ak_mrg u_dut (
+      .ak_clk(clk),
+      .ak_rst_n(rst_n),
+      .ak_lb_valid(lb_valid),
+      .ak_lb_ready(lb_ready),
+      .ak_lb_data(lb_data),
+      .ak_strobe(strobe),
+      .ak_cn(cn),
+      .ak_cfg_window(cfg_window),
+      .ak_cfg_link_enable(cfg_enable),
+      .ak_resync_restart(restart),
+      .ak_rx_fill(rx_fill),
+      .ak_cfg_mrg_busy(cfg_busy),
+      .ak_mrg_busy(mrg_busy),
+      .ak_mrg_valid(mrg_valid),
+      .ak_mrg_ready(mrg_ready),
+      .ak_mrg_clu_valid(mrg_clu_valid),
+      .ak_mrg_clu(mrg_clu),
+      .ak_mrg_tick_valid(mrg_tick_valid),
+      .ak_mrg_tick_cn(mrg_tick_cn),
+      .ak_mrg_tick_mask(mrg_tick_mask),
+      .ak_mrg_prog_valid(mrg_prog_valid),
+      .ak_mrg_prog_cn(mrg_prog_cn),
+      .ak_mrg_tok_valid(mrg_tok_valid),
+      .ak_mrg_tok(mrg_tok)
+  );
+
+  always #5 clk = ~clk;
+
+  // Model records
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic [31:0] cycle;
+  } item_t;
+
+  typedef struct packed {
+    logic [AK_CN_W-1:0] crossing;
+    logic [31:0] cycle;
+    logic [31:0] stalls;
+    logic [LINKS-1:0] must_clear;
+  } tick_t;
+
+  typedef struct packed {
+    logic [AK_CN_W-1:0] crossing;
+    logic [31:0] due;
+  } claim_t;
+
+  // Upstream of each link: beats scheduled by the frame generator, then presented one by one
+  item_t sched[LINKS][$];
+  item_t upstream[LINKS][$];
+  // Beats accepted by the merger and not yet resolved at its output
+  item_t inq[LINKS][$];
+  // Expected ticks, oldest first
+  tick_t ticks[$];
+  // Claims that will show in the pointer after their due cycle
+  claim_t pending_claims[LINKS][$];
+
+  logic [AK_CN_W-1:0] upper[LINKS];
+  logic [AK_CN_W-1:0] lower[LINKS];
+  logic [AK_CN_W-1:0] gen_claim[LINKS];
+  int gen_lost[LINKS];
+  bit gen_pending[LINKS];
+  logic [31:0] fe_free[LINKS];
+  logic [31:0] front_since[LINKS];
+  int overtakes[LINKS];
+  int equal_waits[LINKS];
+  logic [31:0] enable_change[LINKS];
+  logic [31:0] last_release[LINKS];
+  logic [AK_CN_W-1:0] last_prog;
+  bit prog_seen;
+
+  longint cycle;
+  int strobe_count;
+  int period_count;
+  int stall_count;
+  int restart_pending;
+  bit generate_on;
+  bit in_reset;
+  bit busy_prev;
+  bit rst_prev;
+
+  // Statistics and check counters
+  longint n_in_clusters;
+  longint n_out_clusters;
+  longint n_out_tokens;
+  longint n_ticks;
+  longint n_progress;
+  longint n_older_checks;
+  longint n_equal_checks;
+  int max_overtake;
+  int max_equal_wait;
+  longint n_mask_set;
+  longint n_mask_clear;
+  longint n_mask_forced;
+  longint n_range_moves;
+  int n_restarts;
+  int n_resets;
+  int n_enable_rises;
+  int max_tick_delay;
+  longint tp_window;
+  longint tp_clusters;
+  longint n_fe_clear;
+  longint n_fe_set;
+  longint n_busy_checks;
+
+  function automatic logic [AK_CN_W-1:0] age(input logic [AK_CN_W-1:0] crossing);
+    return cn - crossing;
+  endfunction
+
+  function automatic logic [AK_CN_W-1:0] newer(input logic [AK_CN_W-1:0] a,
+                                               input logic [AK_CN_W-1:0] b);
+    return age(a) < age(b) ? a : b;
+  endfunction
+
+  function automatic bit reached(input logic [AK_CN_W-1:0] pointer,
+                                 input logic [AK_CN_W-1:0] crossing);
+    return age(pointer) <= age(crossing);
+  endfunction
+
+  function automatic logic [1:0] beat_type(input logic [BEAT_W-1:0] beat);
+    return beat[AK_LBEAT_TYPE_LSB+:2];
+  endfunction
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d, crossing %0d)", reason, cycle, cn);
+    $fatal(1, reason);
+  endtask
+
+  // Beat builders
+  function automatic logic [BEAT_W-1:0] make_cluster(input int link,
+                                                     input logic [AK_CN_W-1:0] crossing);
+    logic [BEAT_W-1:0] beat;
+    beat = {$urandom, $urandom};
+    beat[AK_LBEAT_TYPE_LSB+:2] = AK_LBEAT_CLUSTER;
+    beat[AK_CLU_CN_LSB+:AK_CN_W] = crossing;
+    beat[AK_CLU_LINK_LSB+:AK_LINK_W] = link[AK_LINK_W-1:0];
+    return beat;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] make_token(
+      input logic [1:0] kind, input int link, input logic [AK_CN_W-1:0] first,
+      input logic [AK_CN_W-1:0] last, input logic [15:0] cause);
+    logic [BEAT_W-1:0] beat;
+    beat = '0;
+    beat[AK_LBEAT_TYPE_LSB+:2] = kind;
+    beat[AK_TOK_FIRST_LSB+:AK_CN_W] = first;
+    beat[AK_TOK_LAST_LSB+:AK_CN_W] = last;
+    beat[AK_TOK_CAUSE_LSB+:16] = kind == AK_LBEAT_FRAME_END ? 16'h0 : cause;
+    beat[AK_TOK_LINK_LSB+:AK_LINK_W] = link[AK_LINK_W-1:0];
+    return beat;
+  endfunction
+
+  function automatic int poisson_count(input real mean);
+    real limit;
+    real product;
+    int  count;
+    limit   = $exp(-mean);
+    product = 1.0;
+    count   = -1;
+    do begin
+      count++;
+      product = product * ($urandom_range(1000000) / 1000000.0);
+    end while (product > limit && count < 62);
+    return count;
+  endfunction
+
+  // Schedule the frame of crossing n on one link, like the parser would send it
+  task automatic schedule_frame(input int link, input logic [AK_CN_W-1:0] n, input longint due);
+    int clusters;
+    real mean;
+    item_t item;
+    if (age(n) >= age(gen_claim[link])) return;
+    item.cycle = due > last_release[link] ? 32'(due) : last_release[link];
+    last_release[link] = item.cycle;
+    mean = link == hot_link ? link_rate * hot_factor : link_rate;
+    if (throughput) clusters = upstream[link].size() + sched[link].size() > 24 ? 0 : 5;
+    else if (fe_strobe && link == 5) clusters = 1;
+    else clusters = poisson_count(mean);
+
+    // Lose frames: an error token on the expected crossing, a range token at the next good marker
+    if (gen_lost[link] > 0) begin
+      gen_lost[link]--;
+      return;
+    end
+    if (loss_pct != 0 && $urandom_range(99) < loss_pct) begin
+      gen_lost[link] = $urandom_range(2);
+      gen_pending[link] = 1;
+      item.data = make_token(
+          AK_LBEAT_ERROR,
+          link,
+          gen_claim[link] + 1'b1,
+          gen_claim[link] + 1'b1,
+          16'h1 << $urandom_range(
+              2)
+      );
+      sched[link].push_back(item);
+      return;
+    end
+
+    for (int i = 0; i < clusters; i++) begin
+      logic [AK_CN_W-1:0] crossing;
+      crossing = n;
+      if ($urandom_range(3) == 0 && age(gen_claim[link]) > age(n) + 1) crossing = n - 1'b1;
+      item.data = make_cluster(link, crossing);
+      sched[link].push_back(item);
+      if (err_pct != 0 && $urandom_range(99) < err_pct) begin
+        item.data =
+            make_token(AK_LBEAT_ERROR, link, gen_claim[link] + 1'b1, gen_claim[link] + 1'b1, 16'h8);
+        sched[link].push_back(item);
+      end
+    end
+    if (gen_pending[link] && age(gen_claim[link] + 1'b1) > age(n)) begin
+      item.data = make_token(AK_LBEAT_RANGE, link, gen_claim[link] + 1'b1, n - 1'b1, 16'h3);
+      sched[link].push_back(item);
+    end
+    gen_pending[link] = 0;
+    item.data = make_token(AK_LBEAT_FRAME_END, link, n, n, 16'h0);
+    sched[link].push_back(item);
+    gen_claim[link] = n;
+  endtask
+
+  // Forget everything that a reset clears, upstream included
+  task automatic model_reset();
+    for (int l = 0; l < LINKS; l++) begin
+      sched[l].delete();
+      upstream[l].delete();
+      inq[l].delete();
+      pending_claims[l].delete();
+      overtakes[l] = 0;
+      equal_waits[l] = 0;
+      fe_free[l] = 0;
+      last_release[l] = 0;
+      gen_lost[l] = 0;
+      gen_pending[l] = 0;
+    end
+    ticks.delete();
+    prog_seen = 0;
+  endtask
+
+  // Set a link's pointer bounds to the crossing before the one the merger sees next
+  task automatic reload(input int link, input logic [AK_CN_W-1:0] next_cn);
+    upper[link] = next_cn - 1'b1;
+    lower[link] = next_cn - 1'b1;
+    pending_claims[link].delete();
+    gen_claim[link] = next_cn - 1'b1;
+    gen_pending[link] = 0;
+    gen_lost[link] = 0;
+  endtask
+
+  // Resolve frame ends that reached the front of a link, one per cycle for the lower bound
+  task automatic settle(input int link);
+    while (inq[link].size() != 0 && beat_type(
+        inq[link][0].data
+    ) == AK_LBEAT_FRAME_END) begin
+      claim_t claim;
+      claim.crossing = inq[link][0].data[AK_TOK_FIRST_LSB+:AK_CN_W];
+      fe_free[link] = (fe_free[link] > cycle ? fe_free[link] : 32'(cycle)) + 1;
+      claim.due = fe_free[link];
+      upper[link] = newer(upper[link], claim.crossing);
+      pending_claims[link].push_back(claim);
+      void'(inq[link].pop_front());
+      front_since[link] = 32'(cycle);
+    end
+  endtask
+
+  // Check a cluster against the heads that it overtook
+  task automatic check_order(input int link, input logic [AK_CN_W-1:0] crossing);
+    for (int j = 0; j < LINKS; j++) begin
+      if (j == link || inq[j].size() == 0) continue;
+      if (beat_type(inq[j][0].data) != AK_LBEAT_CLUSTER) continue;
+      if (cycle - front_since[j] < SETTLE) continue;
+      if (age(inq[j][0].data[AK_CLU_CN_LSB+:AK_CN_W]) > age(crossing)) begin
+        overtakes[j]++;
+        n_older_checks++;
+        if (overtakes[j] > max_overtake) max_overtake = overtakes[j];
+        if (overtakes[j] > (age(
+                inq[j][0].data[AK_CLU_CN_LSB+:AK_CN_W]
+            ) > AGE_EXACT ? OVERTAKE_LATE_MAX : OVERTAKE_MAX))
+          fail($sformatf(
+               "link %0d head of crossing %0d overtaken %0d times by younger clusters",
+               j,
+               inq[j][0].data[AK_CLU_CN_LSB+:AK_CN_W],
+               overtakes[j]
+               ));
+      end else if (age(inq[j][0].data[AK_CLU_CN_LSB+:AK_CN_W]) == age(crossing)) begin
+        equal_waits[j]++;
+        n_equal_checks++;
+        if (equal_waits[j] > max_equal_wait) max_equal_wait = equal_waits[j];
+        if (equal_waits[j] > FAIR_MAX)
+          fail($sformatf("link %0d waited %0d grants among heads of equal age", j, equal_waits[j]));
+      end
+    end
+  endtask
+
+  // Output side of the model, in beat order: cluster, token, progress, tick
+  task automatic take_output();
+    int link;
+    if (mrg_clu_valid) begin
+      logic [BEAT_W-1:0] expect_beat;
+      link = mrg_clu[AK_CLU_LINK_LSB+:AK_LINK_W];
+      settle(link);
+      if (inq[link].size() == 0) fail($sformatf("unexpected cluster on link %0d", link));
+      expect_beat = inq[link][0].data;
+      if (beat_type(expect_beat) != AK_LBEAT_CLUSTER)
+        fail($sformatf("cluster on link %0d ahead of a token of its link", link));
+      if (mrg_clu !== expect_beat[AK_CLU_W-1:0])
+        fail($sformatf(
+             "cluster on link %0d is %h, expected %h", link, mrg_clu, expect_beat[AK_CLU_W-1:0]));
+      foreach (ticks[i])
+      if (ticks[i].crossing == mrg_clu[AK_CLU_CN_LSB+:AK_CN_W])
+        fail($sformatf("cluster of crossing %0d ahead of its tick", ticks[i].crossing));
+      if (prog_seen && cfg_enable[link] && cycle - enable_change[link] > ENABLE_SETTLE && reached(
+              last_prog, mrg_clu[AK_CLU_CN_LSB+:AK_CN_W]
+          ))
+        fail($sformatf(
+             "cluster of crossing %0d on link %0d behind progress %0d",
+             mrg_clu[AK_CLU_CN_LSB+:AK_CN_W],
+             link,
+             last_prog
+             ));
+      if (verbose)
+        $display(
+            "[tb] %0d out link %0d crossing %0d (age %0d)",
+            cycle,
+            link,
+            mrg_clu[AK_CLU_CN_LSB+:AK_CN_W],
+            age(
+                mrg_clu[AK_CLU_CN_LSB+:AK_CN_W]
+            )
+        );
+      check_order(link, mrg_clu[AK_CLU_CN_LSB+:AK_CN_W]);
+      void'(inq[link].pop_front());
+      front_since[link] = 32'(cycle);
+      overtakes[link]   = 0;
+      equal_waits[link] = 0;
+      settle(link);
+      n_out_clusters++;
+    end
+
+    if (mrg_tok_valid) begin
+      logic [BEAT_W-1:0] expect_beat;
+      link = mrg_tok[AK_TOK_LINK_LSB+:AK_LINK_W];
+      settle(link);
+      if (inq[link].size() == 0) fail($sformatf("unexpected token on link %0d", link));
+      expect_beat = inq[link][0].data;
+      if (beat_type(expect_beat) == AK_LBEAT_CLUSTER)
+        fail($sformatf("token on link %0d ahead of a cluster of its link", link));
+      if (mrg_tok !== expect_beat[AK_TOK_W-1:0])
+        fail($sformatf(
+             "token on link %0d is %h, expected %h", link, mrg_tok, expect_beat[AK_TOK_W-1:0]));
+      if (beat_type(expect_beat) == AK_LBEAT_RANGE) begin
+        claim_t claim;
+        claim.crossing = expect_beat[AK_TOK_LAST_LSB+:AK_CN_W];
+        claim.due = 32'(cycle) + 1;
+        if (age(claim.crossing) < age(upper[link])) n_range_moves++;
+        upper[link] = newer(upper[link], claim.crossing);
+        pending_claims[link].push_back(claim);
+      end
+      void'(inq[link].pop_front());
+      front_since[link] = 32'(cycle);
+      overtakes[link]   = 0;
+      equal_waits[link] = 0;
+      settle(link);
+      n_out_tokens++;
+    end
+
+    if (mrg_prog_valid) begin
+      logic [AK_CN_W-1:0] p;
+      p = mrg_prog_cn;
+      if (age(p) == 0) fail($sformatf("progress %0d names the current crossing", p));
+      if (prog_seen && age(p) >= age(last_prog))
+        fail($sformatf("progress %0d does not advance from %0d", p, last_prog));
+      for (int l = 0; l < LINKS; l++) begin
+        if (cfg_enable[l] && cycle - enable_change[l] > ENABLE_SETTLE && !reached(upper[l], p))
+          fail($sformatf(
+               "progress %0d ahead of link %0d, complete through %0d at most", p, l, upper[l]));
+      end
+      last_prog = p;
+      prog_seen = 1;
+      n_progress++;
+    end
+
+    if (mrg_tick_valid) begin
+      tick_t expected;
+      logic [AK_CN_W-1:0] closes;
+      int delay;
+      if (ticks.size() == 0) fail($sformatf("tick %0d without a strobe", mrg_tick_cn));
+      expected = ticks.pop_front();
+      if (mrg_tick_cn != expected.crossing)
+        fail($sformatf("tick %0d, expected %0d", mrg_tick_cn, expected.crossing));
+      delay = int'(cycle - expected.cycle) - int'(stall_count - expected.stalls);
+      if (delay > max_tick_delay) max_tick_delay = delay;
+      if (delay > AK_TICK_DELAY_MAX)
+        fail($sformatf("tick %0d arrived %0d unstalled cycles after its strobe", mrg_tick_cn, delay
+             ));
+      closes = mrg_tick_cn - cfg_window - 1'b1;
+      for (int l = 0; l < LINKS; l++) begin
+        bit steady;
+        steady = enable_change[l] + 2 < expected.cycle;
+        if (!steady) continue;
+        if (!cfg_enable[l]) begin
+          if (mrg_tick_mask[l]) fail($sformatf("tick %0d marks disabled link %0d", mrg_tick_cn, l));
+          continue;
+        end
+        if (!mrg_tick_mask[l] && !reached(upper[l], closes))
+          fail($sformatf(
+               "tick %0d declares link %0d complete through %0d, it is complete through %0d at most",
+               mrg_tick_cn,
+               l,
+               closes,
+               upper[l]
+               ));
+        if (mrg_tick_mask[l] && expected.must_clear[l])
+          fail($sformatf(
+               "tick %0d marks link %0d incomplete though it was complete through %0d",
+               mrg_tick_cn,
+               l,
+               closes
+               ));
+        if (mrg_tick_mask[l]) n_mask_set++;
+        else n_mask_clear++;
+        if (expected.must_clear[l]) n_mask_forced++;
+        if (fe_strobe && l == 5) begin
+          if (mrg_tick_mask[l]) n_fe_set++;
+          else n_fe_clear++;
+        end
+      end
+      n_ticks++;
+    end
+  endtask
+
+  // Record a strobe and the claims its tick must reflect
+  task automatic record_strobe(input logic [AK_CN_W-1:0] new_cn);
+    tick_t entry;
+    logic [AK_CN_W-1:0] closes;
+    entry.crossing = new_cn;
+    entry.cycle = 32'(cycle);
+    entry.stalls = 32'(stall_count);
+    entry.must_clear = '0;
+    closes = new_cn - cfg_window - 1'b1;
+    for (int l = 0; l < LINKS; l++) begin
+      // Compare against the crossing the merger will see, one cycle on
+      if (cfg_enable[l] && ((new_cn - lower[l]) & CN_MASK) <= ((new_cn - closes) & CN_MASK))
+        entry.must_clear[l] = 1'b1;
+    end
+    ticks.push_back(entry);
+  endtask
+
+  // Read the configuration of the case
+  task automatic configure();
+    if (!$value$plusargs("case=%s", case_name)) case_name = "hot";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    period = 12;
+    window = 8;
+    hot_link = 3;
+    link_rate = 9.0 / 16.0;
+    hot_factor = 3.0;
+    bp_pct = 0;
+    err_pct = 0;
+    loss_pct = 0;
+    stall_link = -1;
+    stall_from = 0;
+    stall_len = 0;
+    toggle_enable = 0;
+    restarts = 0;
+    resets = 0;
+    throughput = 0;
+    fe_strobe = 0;
+    rand_init = 0;
+    run_crossings = 400;
+    case (case_name)
+      "hot": ;
+      "lag": begin
+        stall_link = 9;
+        stall_from = 40;
+        stall_len = 25;
+        bp_pct = 12;
+        run_crossings = 300;
+      end
+      "backpressure": begin
+        bp_pct  = 15;
+        err_pct = 2;
+      end
+      "fe_strobe": begin
+        fe_strobe = 1;
+        window = 1;
+        bp_pct = 5;
+        link_rate = 0.3;
+        hot_link = -1;
+        run_crossings = 300;
+      end
+      "range": begin
+        loss_pct = 8;
+        err_pct  = 3;
+        window   = 4;
+        bp_pct   = 5;
+      end
+      "enable": begin
+        toggle_enable = 1;
+        err_pct = 2;
+        bp_pct = 5;
+        run_crossings = 500;
+      end
+      "resync": begin
+        restarts = 3;
+        run_crossings = 400;
+      end
+      "reset": begin
+        resets = 3;
+        bp_pct = 10;
+        run_crossings = 400;
+      end
+      "rand_init": begin
+        rand_init = 1;
+        period = 8 + $urandom_range(56);
+        window = 1 + $urandom_range(29);
+        bp_pct = $urandom_range(20);
+        err_pct = $urandom_range(5);
+        loss_pct = $urandom_range(5);
+        link_rate = (1.0 + $urandom_range(8)) / 16.0 * period / 12.0;
+        run_crossings = 200;
+      end
+      "throughput": begin
+        // Five clusters a frame per link outrun the merger, so every input stays full of clusters
+        throughput = 1;
+        period = 64;
+        hot_link = -1;
+        run_crossings = 200;
+      end
+      default: begin
+        $display("TEST FAILED: unknown case %s", case_name);
+        $fatal(1, "unknown case");
+      end
+    endcase
+    watchdog = (run_crossings + 60) * period * 4 + 20000;
+    $display(
+        "[tb] case %s seed %0d: period %0d, W %0d, hot link %0d, rate %0.3f, backpressure %0d%%",
+        case_name, seed, period, window, hot_link, link_rate, bp_pct);
+  endtask
+
+  // Cycle loop: model the output, accept link beats, then drive the next inputs
+  int drain_crossings;
+  bit draining;
+  int reset_hold;
+  int next_event;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog) fail("watchdog expired");
+
+    if (!in_reset) begin
+      if (mrg_valid && !mrg_ready) stall_count++;
+      if (mrg_valid && mrg_ready) take_output();
+
+      // Accept link beats
+      for (int l = 0; l < LINKS; l++) begin
+        if (lb_valid[l] && lb_ready[l]) begin
+          item_t item;
+          item.data  = lb_data[l*BEAT_W+:BEAT_W];
+          item.cycle = 32'(cycle);
+          if (inq[l].size() == 0) front_since[l] = 32'(cycle);
+          inq[l].push_back(item);
+          if (beat_type(item.data) == AK_LBEAT_CLUSTER) n_in_clusters++;
+          void'(upstream[l].pop_front());
+          settle(l);
+        end
+      end
+
+      // Bring due claims into the lower bound
+      for (int l = 0; l < LINKS; l++) begin
+        while (pending_claims[l].size() != 0 && pending_claims[l][0].due + LIVE_DELAY <= cycle) begin
+          lower[l] = newer(lower[l], pending_claims[l][0].crossing);
+          void'(pending_claims[l].pop_front());
+        end
+      end
+
+      // Check the busy flag against the fill levels one cycle back
+      begin
+        bit expect_busy;
+        expect_busy = 0;
+        for (int l = 0; l < LINKS; l++)
+        if (cfg_enable[l] && rx_fill[l*FILL_W+:FILL_W] > cfg_busy) expect_busy = 1;
+        if (rst_prev && mrg_busy !== busy_prev && mrg_busy !== expect_busy)
+          fail($sformatf("busy flag %0d, expected %0d", mrg_busy, busy_prev));
+        busy_prev = expect_busy;
+        n_busy_checks++;
+      end
+    end
+
+    rst_prev = rst_n && !in_reset;
+    drive_inputs();
+  end
+
+  // Drive strobes, crossings, frames, link beats, enables, resets and output readiness
+  task automatic drive_inputs();
+    logic [AK_CN_W-1:0] next_cn;
+    logic [LINKS-1:0] next_enable;
+    bit next_strobe;
+    bit next_restart;
+
+    next_cn = cn;
+    next_enable = cfg_enable;
+    next_strobe = 0;
+    next_restart = 0;
+
+    // Reset in mid-traffic
+    if (in_reset) begin
+      reset_hold--;
+      if (reset_hold == 0) begin
+        in_reset = 0;
+        rst_n <= 1'b1;
+        for (int l = 0; l < LINKS; l++) begin
+          reload(l, cn);
+          enable_change[l] = 32'(cycle);
+        end
+        $display("[tb] reset released at cycle %0d", cycle);
+      end
+    end else if (resets != 0 && n_resets < resets && cycle == next_event) begin
+      in_reset   = 1;
+      reset_hold = 3 + $urandom_range(5);
+      rst_n <= 1'b0;
+      model_reset();
+      lb_valid <= '0;
+      next_cn = 0;
+      n_resets++;
+      next_event = int'(cycle) + 1000 + $urandom_range(800);
+      $display("[tb] reset asserted at cycle %0d with traffic in flight", cycle);
+    end
+
+    // The crossing moves in the cycle after a strobe, and holds in reset
+    if (strobe && !in_reset) begin
+      next_cn = restart ? '0 : cn + 1'b1;
+      if (!in_reset && rst_n) begin
+        if (restart) begin
+          for (int l = 0; l < LINKS; l++) reload(l, next_cn);
+          prog_seen = 0;
+        end
+        record_strobe(next_cn);
+        strobe_count++;
+        if (!draining && strobe_count >= run_crossings) begin
+          draining = 1;
+          $display("[tb] stopping traffic after %0d strobes, draining", strobe_count);
+        end
+        if (draining) drain_crossings++;
+        if (strobe_count % 50 == 0)
+          $display(
+              "[tb] strobe %0d: crossing %0d, clusters in %0d out %0d, ticks %0d, tokens %0d",
+              strobe_count,
+              next_cn,
+              n_in_clusters,
+              n_out_clusters,
+              n_ticks,
+              n_out_tokens
+          );
+
+        // Generate the frame of the crossing that has just ended
+        if (!draining && generate_on) begin
+          for (int l = 0; l < LINKS; l++) begin
+            longint due;
+            if (!cfg_enable[l]) continue;
+            due = cycle + 1 + $urandom_range(period / 2);
+            if (fe_strobe && l == 5) begin
+              // Send this frame late, around the strobe that closes it at the latest
+              due = cycle + 1 + longint'(window) * period + (strobe_count % 13) - 6;
+              if (due <= cycle) due = cycle + 1;
+            end
+            schedule_frame(l, next_cn - 1'b1, due);
+          end
+        end
+      end
+    end
+
+    // Strobe timing
+    period_count++;
+    if (period_count >= period) begin
+      period_count = 0;
+      next_strobe  = 1;
+      if (restart_pending == 1) begin
+        next_restart = 1;
+        restart_pending = 0;
+        n_restarts++;
+        $display("[tb] resync restart at cycle %0d", cycle + 1);
+      end
+    end
+
+    // Resync: stop the front end, drain, then restart at a marked strobe
+    if (restarts != 0 && n_restarts < restarts && !draining && !in_reset) begin
+      if (restart_pending == 0 && strobe_count == (n_restarts + 1) * (run_crossings / (restarts + 1))) begin
+        restart_pending = 2;
+        generate_on = 0;
+        $display("[tb] resync: front end stopped at strobe %0d", strobe_count);
+      end else if (restart_pending == 2 && strobe_count >= (n_restarts + 1) * (run_crossings / (restarts + 1)) + 15) begin
+        restart_pending = 1;
+      end
+    end
+    if (next_restart) generate_on = 1;
+
+    // Toggle link enables
+    if (toggle_enable && !draining && !in_reset && cycle % 97 == 0) begin
+      int l;
+      l = $urandom_range(LINKS - 1);
+      next_enable[l] = !next_enable[l];
+      enable_change[l] = 32'(cycle);
+      if (next_enable[l]) begin
+        reload(l, next_cn);
+        n_enable_rises++;
+      end else begin
+        sched[l].delete();
+        while (upstream[l].size() > 1) void'(upstream[l].pop_back());
+        if (!lb_valid[l]) upstream[l].delete();
+      end
+    end
+
+    // Release scheduled beats upstream
+    for (int l = 0; l < LINKS; l++)
+      while (sched[l].size() != 0 && sched[l][0].cycle <= cycle)
+        upstream[l].push_back(sched[l].pop_front());
+
+    // Present link beats, holding each until it is taken
+    for (int l = 0; l < LINKS; l++) begin
+      bit stalled;
+      bit taken;
+      stalled = l == stall_link && strobe_count >= stall_from && strobe_count < stall_from + stall_len;
+      taken = lb_valid[l] && lb_ready[l];
+      if (in_reset) begin
+        lb_valid[l] <= 1'b0;
+      end else if (!lb_valid[l] || taken) begin
+        if (upstream[l].size() != 0 && !stalled) begin
+          lb_valid[l] <= 1'b1;
+          lb_data[l*BEAT_W+:BEAT_W] <= upstream[l][0].data;
+        end else begin
+          lb_valid[l] <= 1'b0;
+        end
+      end
+    end
+
+    // Fill levels for the busy flag
+    if (cycle % 5 == 0) begin
+      for (int l = 0; l < LINKS; l++) rx_fill[l*FILL_W+:FILL_W] <= 7'($urandom_range(64));
+    end
+
+    mrg_ready <= draining || $urandom_range(99) >= bp_pct;
+    cn <= next_cn;
+    strobe <= next_strobe;
+    restart <= next_restart;
+    cfg_enable <= next_enable;
+  endtask
+
+  // Throughput window: every input full, output always ready
+  always @(posedge clk) begin
+    if (throughput && !draining && strobe_count > 20 && rst_n) begin
+      tp_window++;
+      if (mrg_valid && mrg_ready && mrg_clu_valid) tp_clusters++;
+    end
+  end
+
+  initial begin
+    configure();
+    lb_valid = '0;
+    lb_data = '0;
+    strobe = 0;
+    restart = 0;
+    cn = rand_init ? 12'($urandom) : '0;
+    cfg_window = 5'(window);
+    cfg_enable = rand_init ? 16'($urandom) | 16'h0101 : '1;
+    rx_fill = '0;
+    cfg_busy = rand_init ? 7'($urandom_range(64)) : AK_DEFAULT_MRG_BUSY;
+    mrg_ready = 1;
+    in_reset = 1;
+    generate_on = 1;
+    restart_pending = 0;
+    next_event = 1000 + $urandom_range(500);
+    for (int l = 0; l < LINKS; l++) begin
+      enable_change[l] = 0;
+      gen_lost[l] = 0;
+    end
+    model_reset();
+    reset_hold = 4;
+    #1 rst_n = 0;
+
+    // Wait for the drain to finish
+    wait (draining && drain_crossings >= window + 12);
+    repeat (4 * period) @(posedge clk);
+
+    $display("[tb] drained: clusters in %0d out %0d, tokens %0d, ticks %0d, progress %0d",
+             n_in_clusters, n_out_clusters, n_out_tokens, n_ticks, n_progress);
+    for (int l = 0; l < LINKS; l++) begin
+      settle(l);
+      if (inq[l].size() != 0 || upstream[l].size() != 0)
+        fail($sformatf("link %0d left %0d beats in the merger", l, inq[l].size()));
+    end
+    foreach (ticks[i])
+    if (ticks[i].cycle + 20 < cycle) fail($sformatf("tick %0d never sent", ticks[i].crossing));
+    if (n_out_clusters == 0 || n_ticks == 0) fail("no traffic was checked");
+
+    // The final progress must name the oldest pointer over the enabled links
+    begin
+      logic [AK_CN_W-1:0] expect_prog;
+      bit any;
+      any = 0;
+      expect_prog = cn - 1'b1;
+      for (int l = 0; l < LINKS; l++) begin
+        if (!cfg_enable[l]) continue;
+        if (!any || age(upper[l]) > age(expect_prog)) expect_prog = upper[l];
+        any = 1;
+      end
+      if (!prog_seen || last_prog != expect_prog)
+        fail($sformatf("final progress %0d, expected %0d", last_prog, expect_prog));
+    end
+
+    // Case-specific evidence that the case did what it is for
+    $display("[tb] order checks: %0d older, %0d equal; worst overtake %0d, worst equal wait %0d",
+             n_older_checks, n_equal_checks, max_overtake, max_equal_wait);
+    $display("[tb] masks: %0d bits set, %0d clear, %0d forced clear; worst tick delay %0d",
+             n_mask_set, n_mask_clear, n_mask_forced, max_tick_delay);
+    if (n_mask_forced == 0 && !throughput) fail("no tick mask was checked for liveness");
+    if (case_name == "throughput") begin
+      $display("[tb] throughput: %0d clusters in %0d cycles", tp_clusters, tp_window);
+      if (tp_window < 1000 || tp_clusters < tp_window)
+        fail($sformatf(
+             "throughput %0d clusters in %0d cycles, expected one per cycle", tp_clusters, tp_window
+             ));
+    end
+    if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
+    if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
+    if (case_name == "resync" && n_restarts != restarts) fail("not every restart took place");
+    if (case_name == "reset" && n_resets != resets) fail("not every reset took place");
+    if (case_name == "enable" && n_enable_rises == 0) fail("no link was enabled");
+    if (case_name == "fe_strobe") begin
+      $display("[tb] late link at the closing tick: %0d complete, %0d incomplete", n_fe_clear,
+               n_fe_set);
+      if (n_fe_clear == 0 || n_fe_set == 0)
+        fail("the late frame end never straddled the closing tick");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,242 @@
+// Merger assertions
+module ak_mrg_sva (
+    ak_clk,
+    ak_rst_n,
+    ak_lb_valid,
+    ak_lb_ready,
+    ak_lb_data,
+    ak_strobe,
+    ak_cn,
+    ak_cfg_window,
+    ak_cfg_link_enable,
+    ak_resync_restart,
+    ak_mrg_valid,
+    ak_mrg_ready,
+    ak_mrg_clu_valid,
+    ak_mrg_clu,
+    ak_mrg_tick_valid,
+    ak_mrg_tick_cn,
+    ak_mrg_tick_mask,
+    ak_mrg_prog_valid,
+    ak_mrg_prog_cn,
+    ak_mrg_tok_valid,
+    ak_mrg_tok
+);
+  // verilator lint_off UNUSEDPARAM
+  `include "ak_pdc_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire ak_clk;
+  input wire ak_rst_n;
+  input wire [AK_LINKS-1:0] ak_lb_valid;
+  input wire [AK_LINKS-1:0] ak_lb_ready;
+  input wire [AK_LINKS*AK_LBEAT_W-1:0] ak_lb_data;
+  input wire ak_strobe;
+  input wire [AK_CN_W-1:0] ak_cn;
+  input wire [AK_WINDOW_W-1:0] ak_cfg_window;
+  input wire [AK_LINKS-1:0] ak_cfg_link_enable;
+  input wire ak_resync_restart;
+  input wire ak_mrg_valid;
+  input wire ak_mrg_ready;
+  input wire ak_mrg_clu_valid;
+  input wire [AK_CLU_W-1:0] ak_mrg_clu;
+  input wire ak_mrg_tick_valid;
+  input wire [AK_CN_W-1:0] ak_mrg_tick_cn;
+  input wire [AK_LINKS-1:0] ak_mrg_tick_mask;
+  input wire ak_mrg_prog_valid;
+  input wire [AK_CN_W-1:0] ak_mrg_prog_cn;
+  input wire ak_mrg_tok_valid;
+  input wire [AK_TOK_W-1:0] ak_mrg_tok;
+
+  // A cluster is checked against ticks only while its link keeps the epoch it was accepted in,
+  // and only if no claim of its own link already covered it at the input.
+  typedef struct packed {
+    logic [31:0] epoch;
+    logic conforming;
+  } tag_t;
+
+  tag_t tags[AK_LINKS][$];
+  logic [31:0] epoch[AK_LINKS];
+  logic [AK_CN_W-1:0] claim[AK_LINKS];
+  logic declared[AK_LINKS];
+  logic [AK_CN_W-1:0] declared_cn[AK_LINKS];
+  longint enable_change[AK_LINKS];
+  longint strobe_cycle[$];
+  logic [AK_CN_W-1:0] tick_pending[$];
+  longint cycle;
+  logic strobe_seen;
+  logic restart_seen;
+  logic [AK_LINKS-1:0] enable_prev;
+
+  wire out_fire = ak_mrg_valid && ak_mrg_ready;
+  wire [AK_LINK_W-1:0] clu_link = ak_mrg_clu[AK_CLU_LINK_LSB+:AK_LINK_W];
+  wire [AK_CN_W-1:0] clu_cn = ak_mrg_clu[AK_CLU_CN_LSB+:AK_CN_W];
+
+  function automatic logic [AK_CN_W-1:0] age(input logic [AK_CN_W-1:0] crossing);
+    return ak_cn - crossing;
+  endfunction
+
+  // Look up whether the cluster on the output is covered by a tick or still waits for one
+  logic clu_declared;
+  logic clu_ahead_of_tick;
+  tag_t clu_tag;
+  always_comb begin
+    clu_declared = 1'b0;
+    clu_ahead_of_tick = 1'b0;
+    clu_tag = '0;
+    if (ak_mrg_clu_valid && tags[clu_link].size() != 0) begin
+      clu_tag = tags[clu_link][0];
+      clu_declared = clu_tag.conforming && clu_tag.epoch == epoch[clu_link] &&
+          declared[clu_link] && age(clu_cn) >= age(declared_cn[clu_link]);
+    end
+    foreach (tick_pending[i])
+    if (ak_mrg_clu_valid && tick_pending[i] == clu_cn) clu_ahead_of_tick = 1'b1;
+  end
+
+  // Track accepted beats, epochs, strobes and declaring ticks
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      for (int l = 0; l < AK_LINKS; l++) begin
+        tags[l].delete();
+        epoch[l] <= 0;
+        declared[l] <= 1'b0;
+        claim[l] <= ak_cn - 1;
+        enable_change[l] <= 0;
+      end
+      strobe_cycle.delete();
+      tick_pending.delete();
+      cycle <= 0;
+      strobe_seen <= 1'b0;
+      restart_seen <= 1'b0;
+      enable_prev <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      strobe_seen <= ak_strobe;
+      restart_seen <= ak_resync_restart;
+      enable_prev <= ak_cfg_link_enable;
+
+      if (strobe_seen) begin
+        // A restart drops the ticks of the old crossing range that are still waiting
+        if (restart_seen) begin
+          tick_pending.delete();
+          strobe_cycle.delete();
+        end
+        tick_pending.push_back(ak_cn);
+        strobe_cycle.push_back(cycle);
+      end
+
+      for (int l = 0; l < AK_LINKS; l++) begin
+        logic [AK_LBEAT_W-1:0] beat;
+        logic [AK_CN_W-1:0] first;
+        logic [AK_CN_W-1:0] last;
+        beat  = ak_lb_data[l*AK_LBEAT_W+:AK_LBEAT_W];
+        first = beat[AK_TOK_FIRST_LSB+:AK_CN_W];
+        last  = beat[AK_TOK_LAST_LSB+:AK_CN_W];
+        if (ak_cfg_link_enable[l] != enable_prev[l]) enable_change[l] <= cycle;
+        if (ak_lb_valid[l] && ak_lb_ready[l]) begin
+          case (beat[AK_LBEAT_TYPE_LSB+:2])
+            AK_LBEAT_CLUSTER: tags[l].push_back('{epoch[l], age(first) < age(claim[l])});
+            AK_LBEAT_FRAME_END: if (age(first) < age(claim[l])) claim[l] <= first;
+            AK_LBEAT_RANGE: if (age(last) < age(claim[l])) claim[l] <= last;
+            default: ;
+          endcase
+        end
+        if (restart_seen || (ak_cfg_link_enable[l] && !enable_prev[l])) begin
+          epoch[l] <= epoch[l] + 1;
+          declared[l] <= 1'b0;
+          claim[l] <= ak_cn - 1;
+        end
+      end
+
+      if (out_fire && ak_mrg_clu_valid && tags[clu_link].size() != 0)
+        void'(tags[clu_link].pop_front());
+
+      if (out_fire && ak_mrg_tick_valid) begin
+        longint strobed;
+        strobed = strobe_cycle.size() != 0 ? strobe_cycle[0] : cycle;
+        if (tick_pending.size() != 0) void'(tick_pending.pop_front());
+        if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
+        for (int l = 0; l < AK_LINKS; l++) begin
+          if (!ak_mrg_tick_mask[l] && ak_cfg_link_enable[l] && enable_change[l] < strobed - 1) begin
+            declared[l] <= 1'b1;
+            declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Handshakes
+  a_out_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_mrg_valid && !ak_mrg_ready |=> ak_mrg_valid && $stable(
+      {ak_mrg_clu_valid, ak_mrg_clu, ak_mrg_tick_valid, ak_mrg_tick_cn, ak_mrg_tick_mask,
+       ak_mrg_prog_valid, ak_mrg_prog_cn, ak_mrg_tok_valid, ak_mrg_tok}
+  ))
+  else $error("ak_mrg_sva: output beat changed while stalled");
+
+  a_out_nonempty :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_mrg_valid |-> ak_mrg_clu_valid || ak_mrg_tick_valid || ak_mrg_prog_valid || ak_mrg_tok_valid)
+  else $error("ak_mrg_sva: empty output beat");
+
+  a_side_valid :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_mrg_clu_valid || ak_mrg_tick_valid || ak_mrg_prog_valid || ak_mrg_tok_valid |-> ak_mrg_valid)
+  else $error("ak_mrg_sva: side band valid without beat valid");
+
+  a_reset_quiet :
+  assert property (@(posedge ak_clk) !ak_rst_n |-> !ak_mrg_valid && ak_lb_ready == '0)
+  else $error("ak_mrg_sva: output or input active in reset");
+
+  genvar g;
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_link
+      a_in_hold :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          ak_lb_valid[g] && !ak_lb_ready[g] |=> ak_lb_valid[g] && $stable(
+          ak_lb_data[g*AK_LBEAT_W+:AK_LBEAT_W]
+      ))
+      else $error("ak_mrg_sva: link %0d beat changed while stalled", g);
+    end
+  endgenerate
+
+  // Ordering against ticks
+  a_no_cluster_after_complete :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) out_fire && ak_mrg_clu_valid |-> !clu_declared)
+  else
+    $error(
+        "ak_mrg_sva: cluster of crossing %0d on link %0d follows a tick that declared the link complete through %0d",
+        clu_cn,
+        clu_link,
+        declared_cn[clu_link]
+    );
+
+  a_no_cluster_before_tick :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) out_fire && ak_mrg_clu_valid |-> !clu_ahead_of_tick)
+  else $error("ak_mrg_sva: cluster of crossing %0d passes its own tick", clu_cn);
+endmodule
+
+bind ak_mrg ak_mrg_sva u_sva (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .ak_lb_valid(ak_lb_valid),
+    .ak_lb_ready(ak_lb_ready),
+    .ak_lb_data(ak_lb_data),
+    .ak_strobe(ak_strobe),
+    .ak_cn(ak_cn),
+    .ak_cfg_window(ak_cfg_window),
+    .ak_cfg_link_enable(ak_cfg_link_enable),
+    .ak_resync_restart(ak_resync_restart),
+    .ak_mrg_valid(ak_mrg_valid),
+    .ak_mrg_ready(ak_mrg_ready),
+    .ak_mrg_clu_valid(ak_mrg_clu_valid),
+    .ak_mrg_clu(ak_mrg_clu),
+    .ak_mrg_tick_valid(ak_mrg_tick_valid),
+    .ak_mrg_tick_cn(ak_mrg_tick_cn),
+    .ak_mrg_tick_mask(ak_mrg_tick_mask),
+    .ak_mrg_prog_valid(ak_mrg_prog_valid),
+    .ak_mrg_prog_cn(ak_mrg_prog_cn),
+    .ak_mrg_tok_valid(ak_mrg_tok_valid),
+    .ak_mrg_tok(ak_mrg_tok)
+);

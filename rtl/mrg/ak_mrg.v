@@ -1,0 +1,440 @@
+// Cluster merger
+module ak_mrg (
+    ak_clk,
+    ak_rst_n,
+    ak_lb_valid,
+    ak_lb_ready,
+    ak_lb_data,
+    ak_strobe,
+    ak_cn,
+    ak_cfg_window,
+    ak_cfg_link_enable,
+    ak_resync_restart,
+    ak_rx_fill,
+    ak_cfg_mrg_busy,
+    ak_mrg_busy,
+    ak_mrg_valid,
+    ak_mrg_ready,
+    ak_mrg_clu_valid,
+    ak_mrg_clu,
+    ak_mrg_tick_valid,
+    ak_mrg_tick_cn,
+    ak_mrg_tick_mask,
+    ak_mrg_prog_valid,
+    ak_mrg_prog_cn,
+    ak_mrg_tok_valid,
+    ak_mrg_tok
+);
+  // verilator lint_off UNUSEDPARAM
+  `include "ak_pdc_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  parameter integer QUEUE_DEPTH = 4;
+  parameter integer LEVELS = 31;
+
+  localparam integer FILL_W = 7;
+  localparam integer TYPE_W = 2;
+  localparam [AK_CN_W-1:0] CN_ONE = 1;
+  localparam [AK_CN_W-1:0] PTR_AGE_MAX = 12'h800;
+  localparam [AK_CN_W-1:0] TICK_COUNT_MAX = {AK_CN_W{1'b1}};
+
+  // Output beat fields, cluster first
+  localparam integer BEAT_MASK_LSB = 0;
+  localparam integer BEAT_TICK_CN_LSB = BEAT_MASK_LSB + AK_LINKS;
+  localparam integer BEAT_TICK_BIT = BEAT_TICK_CN_LSB + AK_CN_W;
+  localparam integer BEAT_PROG_CN_LSB = BEAT_TICK_BIT + 1;
+  localparam integer BEAT_PROG_BIT = BEAT_PROG_CN_LSB + AK_CN_W;
+  localparam integer BEAT_TOK_LSB = BEAT_PROG_BIT + 1;
+  localparam integer BEAT_TOK_BIT = BEAT_TOK_LSB + AK_TOK_W;
+  localparam integer BEAT_CLU_LSB = BEAT_TOK_BIT + 1;
+  localparam integer BEAT_CLU_BIT = BEAT_CLU_LSB + AK_CLU_W;
+  localparam integer BEAT_W = BEAT_CLU_BIT + 1;
+
+  input wire ak_clk;
+  input wire ak_rst_n;
+  input wire [AK_LINKS-1:0] ak_lb_valid;
+  output wire [AK_LINKS-1:0] ak_lb_ready;
+  input wire [AK_LINKS*AK_LBEAT_W-1:0] ak_lb_data;
+  input wire ak_strobe;
+  input wire [AK_CN_W-1:0] ak_cn;
+  input wire [AK_WINDOW_W-1:0] ak_cfg_window;
+  input wire [AK_LINKS-1:0] ak_cfg_link_enable;
+  input wire ak_resync_restart;
+  input wire [AK_LINKS*FILL_W-1:0] ak_rx_fill;
+  input wire [FILL_W-1:0] ak_cfg_mrg_busy;
+  output reg ak_mrg_busy;
+  output wire ak_mrg_valid;
+  input wire ak_mrg_ready;
+  output wire ak_mrg_clu_valid;
+  output wire [AK_CLU_W-1:0] ak_mrg_clu;
+  output wire ak_mrg_tick_valid;
+  output wire [AK_CN_W-1:0] ak_mrg_tick_cn;
+  output wire [AK_LINKS-1:0] ak_mrg_tick_mask;
+  output wire ak_mrg_prog_valid;
+  output wire [AK_CN_W-1:0] ak_mrg_prog_cn;
+  output wire ak_mrg_tok_valid;
+  output wire [AK_TOK_W-1:0] ak_mrg_tok;
+
+  // Shared input registers
+  reg run_q;
+  reg strobe_q;
+  reg restart_q;
+  reg [AK_CN_W-1:0] cn_q;
+  reg [AK_LINKS-1:0] enable_q;
+
+  // Link heads
+  wire [AK_LINKS-1:0] head_valid;
+  wire [AK_LINKS*AK_LBEAT_W-1:0] head_data;
+  wire [AK_LINKS*AK_CN_W-1:0] head_age;
+  wire [AK_LINKS-1:0] head_elig;
+  wire [AK_LINKS*LEVELS-1:0] head_level;
+  reg [LEVELS-1:0] level_max;
+  wire [AK_LINKS-1:0] head_oldest;
+  wire [AK_LINKS-1:0] head_pop;
+  wire oldest_valid;
+  wire [AK_CN_W-1:0] oldest_cn;
+
+  wire [AK_LINKS-1:0] head_cluster;
+  wire [AK_LINKS-1:0] head_frame_end;
+  wire [AK_LINKS-1:0] head_error;
+  wire [AK_LINKS-1:0] head_range;
+  wire [AK_LINKS*AK_CN_W-1:0] head_cn;
+
+  // Grant and the granted cluster
+  wire [AK_LINKS-1:0] grant_req;
+  wire [AK_LINKS-1:0] grant_arb;
+  wire [AK_LINKS-1:0] grant;
+  wire grant_enable;
+  wire [AK_LINKS*AK_CLU_W-1:0] grant_terms;
+  wire [AK_LINKS*AK_LINK_W-1:0] link_terms;
+  reg [AK_CLU_W-1:0] grant_clu;
+  reg [AK_LINK_W-1:0] grant_link;
+  reg clu_valid_s2;
+  reg [AK_CLU_W-1:0] clu_s2;
+  reg [AK_LINK_W-1:0] clu_link_s2;
+
+  // Tokens
+  wire [AK_LINKS-1:0] token_blocked;
+  wire [AK_LINKS-1:0] token_req;
+  wire [AK_LINKS-1:0] token_gnt;
+  wire token_window;
+  wire [AK_LINKS-1:0] frame_end_take;
+  wire [AK_LINKS-1:0] token_take;
+  wire [AK_LINKS*AK_TOK_W-1:0] token_terms;
+  reg [AK_TOK_W-1:0] token_out;
+
+  // Completion pointers
+  reg [AK_LINKS*AK_CN_W-1:0] ptr_q;
+  reg [AK_LINKS*AK_CN_W-1:0] ptr_age_q;
+
+  // Progress
+  wire tree_valid;
+  wire [AK_CN_W-1:0] tree_cn;
+  wire [AK_CN_W-1:0] prog_cand;
+  reg [AK_CN_W-1:0] prog_q;
+  wire prog_advance;
+  wire prog_take;
+
+  // Ticks
+  reg [AK_CN_W-1:0] tick_count_q;
+  reg [AK_CN_W-1:0] tick_cn_q;
+  wire tick_pending;
+  wire tick_take;
+  wire tick_add;
+  wire tick_last;
+  wire [AK_CN_W-1:0] close_age;
+  wire [AK_LINKS-1:0] tick_mask;
+  wire [AK_LINKS-1:0] busy_terms;
+
+  // Beat insertion
+  wire [AK_CN_W-1:0] clu_tick_gap;
+  wire clu_before_tick;
+  wire clu_take;
+  wire beat_valid;
+  wire beat_ready;
+  wire [BEAT_W-1:0] beat;
+  wire [BEAT_W-1:0] out_beat;
+
+  genvar g;
+
+  // Register the shared inputs
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      run_q <= 1'b0;
+      strobe_q <= 1'b0;
+      restart_q <= 1'b0;
+      cn_q <= {AK_CN_W{1'b0}};
+      enable_q <= {AK_LINKS{1'b0}};
+    end else begin
+      run_q <= 1'b1;
+      strobe_q <= ak_strobe;
+      restart_q <= ak_resync_restart;
+      cn_q <= ak_cn;
+      enable_q <= ak_cfg_link_enable;
+    end
+  end
+
+  // Queue each link
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_link
+      ak_mrg_link #(
+          .QUEUE_DEPTH(QUEUE_DEPTH),
+          .LEVELS(LEVELS)
+      ) u_link (
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_rst_n),
+          .ak_run(run_q),
+          .ak_lb_valid(ak_lb_valid[g]),
+          .ak_lb_ready(ak_lb_ready[g]),
+          .ak_lb_data(ak_lb_data[g*AK_LBEAT_W+:AK_LBEAT_W]),
+          .ak_cn(ak_cn),
+          .ak_oldest_valid(oldest_valid),
+          .ak_oldest_cn(oldest_cn),
+          .ak_pop(head_pop[g]),
+          .ak_head_valid(head_valid[g]),
+          .ak_head_data(head_data[g*AK_LBEAT_W+:AK_LBEAT_W]),
+          .ak_head_age(head_age[g*AK_CN_W+:AK_CN_W]),
+          .ak_head_level(head_level[g*LEVELS+:LEVELS]),
+          .ak_head_elig(head_elig[g])
+      );
+    end
+  endgenerate
+
+  // Decode the heads
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_head
+      wire [TYPE_W-1:0] head_type = head_data[g*AK_LBEAT_W+AK_LBEAT_TYPE_LSB+:TYPE_W];
+      assign head_cluster[g] = head_valid[g] && head_type == AK_LBEAT_CLUSTER;
+      assign head_frame_end[g] = head_valid[g] && head_type == AK_LBEAT_FRAME_END;
+      assign head_error[g] = head_valid[g] && head_type == AK_LBEAT_ERROR;
+      assign head_range[g] = head_valid[g] && head_type == AK_LBEAT_RANGE;
+      assign head_cn[g*AK_CN_W+:AK_CN_W] = head_range[g] ?
+          head_data[g*AK_LBEAT_W+AK_TOK_LAST_LSB+:AK_CN_W] :
+          head_data[g*AK_LBEAT_W+AK_TOK_FIRST_LSB+:AK_CN_W];
+    end
+  endgenerate
+
+  // Track the oldest cluster head for ages past the top level, two stages behind the heads
+  ak_mrg_oldest u_oldest (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_valid(head_cluster),
+      .ak_age(head_age),
+      .ak_cn(head_cn),
+      .ak_oldest_valid(oldest_valid),
+      .ak_oldest_cn(oldest_cn)
+  );
+
+  // Find the oldest class of cluster heads exactly up to the top level
+  integer level_link;
+  always @* begin
+    level_max = {LEVELS{1'b0}};
+    for (level_link = 0; level_link < AK_LINKS; level_link = level_link + 1)
+    if (head_cluster[level_link]) level_max = level_max | head_level[level_link*LEVELS+:LEVELS];
+  end
+
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_class
+      assign head_oldest[g] = head_cluster[g] && &(head_level[g*LEVELS+:LEVELS] | ~level_max);
+    end
+  endgenerate
+
+  // Order the heads past the top level by the tree, a few cycles late
+  assign grant_req = (|(head_oldest & head_elig)) ? (head_oldest & head_elig) : head_oldest;
+  assign grant_enable = !clu_valid_s2 || clu_take;
+
+  ak_rr_arb #(
+      .N(AK_LINKS)
+  ) u_grant_arb (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .ak_req(grant_req),
+      .ak_advance(grant_enable),
+      .ak_gnt(grant_arb)
+  );
+
+  assign grant = grant_enable ? grant_arb : {AK_LINKS{1'b0}};
+
+  // Select the granted cluster and the granted token
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_select
+      assign grant_terms[g*AK_CLU_W+:AK_CLU_W] = grant_arb[g] ?
+          head_data[g*AK_LBEAT_W+:AK_CLU_W] : {AK_CLU_W{1'b0}};
+      assign token_terms[g*AK_TOK_W+:AK_TOK_W] = token_gnt[g] ?
+          {g[AK_LINK_W-1:0], head_data[g*AK_LBEAT_W+:AK_TOK_LINK_LSB]} : {AK_TOK_W{1'b0}};
+      assign link_terms[g*AK_LINK_W+:AK_LINK_W] = grant_arb[g] ?
+          g[AK_LINK_W-1:0] : {AK_LINK_W{1'b0}};
+    end
+  endgenerate
+
+  integer term;
+  always @* begin
+    grant_clu  = {AK_CLU_W{1'b0}};
+    grant_link = {AK_LINK_W{1'b0}};
+    token_out  = {AK_TOK_W{1'b0}};
+    for (term = 0; term < AK_LINKS; term = term + 1) begin
+      grant_clu  = grant_clu | grant_terms[term*AK_CLU_W+:AK_CLU_W];
+      grant_link = grant_link | link_terms[term*AK_LINK_W+:AK_LINK_W];
+      token_out  = token_out | token_terms[term*AK_TOK_W+:AK_TOK_W];
+    end
+  end
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) clu_valid_s2 <= 1'b0;
+    else if (grant_enable) clu_valid_s2 <= |grant_arb;
+  end
+
+  // Stamp the link on the record
+  always @(posedge ak_clk) begin
+    if (grant_enable) begin
+      clu_s2 <= {grant_link, grant_clu[AK_CLU_LINK_LSB-1:0]};
+      clu_link_s2 <= grant_link;
+    end
+  end
+
+  // Send error and range tokens one per beat, and only when every strobe is ticked
+  assign token_window = beat_ready && tick_count_q == {AK_CN_W{1'b0}} && !strobe_q;
+  assign token_req = (head_error | head_range) & ~token_blocked & {AK_LINKS{token_window}};
+
+  ak_rr_arb #(
+      .N(AK_LINKS)
+  ) u_token_arb (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .ak_req(token_req),
+      .ak_advance(1'b1),
+      .ak_gnt(token_gnt)
+  );
+
+  assign frame_end_take = head_frame_end & ~token_blocked;
+  assign token_take = token_gnt;
+  assign head_pop = grant | frame_end_take | token_take;
+
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_ptr
+      wire [AK_CN_W-1:0] ptr = ptr_q[g*AK_CN_W+:AK_CN_W];
+      wire [AK_CN_W-1:0] ptr_age = ptr_age_q[g*AK_CN_W+:AK_CN_W];
+      wire [AK_CN_W-1:0] token_cn = head_cn[g*AK_CN_W+:AK_CN_W];
+      wire [AK_CN_W-1:0] stay_age = ak_cn - ptr;
+      wire reload = restart_q || (ak_cfg_link_enable[g] && !enable_q[g]);
+      wire take = (frame_end_take[g] || (token_take[g] && head_range[g])) &&
+          head_age[g*AK_CN_W+:AK_CN_W] < ptr_age;
+      wire drag = stay_age > PTR_AGE_MAX;
+
+      // Hold a token while a cluster of its link is still ahead of the insertion point
+      assign token_blocked[g] = clu_valid_s2 && clu_link_s2 == g[AK_LINK_W-1:0];
+
+      // Move the pointer forward at the insertion point, reload it at enable and restart
+      always @(posedge ak_clk or negedge ak_rst_n) begin
+        if (!ak_rst_n) begin
+          ptr_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
+          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
+        end else if (reload) begin
+          ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - CN_ONE;
+          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= CN_ONE;
+        end else if (take) begin
+          ptr_q[g*AK_CN_W+:AK_CN_W] <= token_cn;
+          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - token_cn;
+        end else if (drag) begin
+          // Drag a pointer that falls half the crossing range behind, so its age never wraps
+          ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - PTR_AGE_MAX;
+          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= PTR_AGE_MAX;
+        end else begin
+          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= stay_age;
+        end
+      end
+
+      // Mark the link incomplete when its pointer has not reached the crossing the tick closes
+      assign tick_mask[g] = enable_q[g] && ptr_age > close_age;
+
+      assign busy_terms[g] = ak_cfg_link_enable[g] &&
+          ak_rx_fill[g*FILL_W+:FILL_W] > ak_cfg_mrg_busy;
+    end
+  endgenerate
+
+  // Find the oldest pointer over the enabled links
+  ak_mrg_oldest u_progress (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_valid(enable_q),
+      .ak_age(ptr_age_q),
+      .ak_cn(ptr_q),
+      .ak_oldest_valid(tree_valid),
+      .ak_oldest_cn(tree_cn)
+  );
+
+  assign prog_cand = tree_valid ? tree_cn : cn_q - CN_ONE;
+  assign prog_advance = (cn_q - prog_cand) < (cn_q - prog_q);
+  assign prog_take = prog_advance && token_window;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) prog_q <= {AK_CN_W{1'b0}};
+    else if (!run_q || restart_q) prog_q <= ak_cn - CN_ONE;
+    else if (prog_take) prog_q <= prog_cand;
+  end
+
+  // Count the ticks waiting for a beat; a restart drops those of the old crossing range
+  assign tick_pending = tick_count_q != {AK_CN_W{1'b0}};
+  assign tick_take = tick_pending && beat_ready;
+
+  assign tick_add = strobe_q && (tick_take || tick_count_q != TICK_COUNT_MAX);
+  assign tick_last = tick_count_q == CN_ONE;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      tick_count_q <= {AK_CN_W{1'b0}};
+      tick_cn_q <= {AK_CN_W{1'b0}};
+    end else if (restart_q && strobe_q) begin
+      tick_count_q <= CN_ONE;
+      tick_cn_q <= ak_cn;
+    end else begin
+      if (tick_take && !tick_add) tick_count_q <= tick_count_q - CN_ONE;
+      else if (tick_add && !tick_take) tick_count_q <= tick_count_q + CN_ONE;
+      if (tick_add && (!tick_pending || (tick_take && tick_last))) tick_cn_q <= ak_cn;
+      else if (tick_take) tick_cn_q <= tick_cn_q + CN_ONE;
+    end
+  end
+
+  // Age the crossing that a waiting tick closes
+  assign close_age = cn_q - tick_cn_q + {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} + CN_ONE;
+
+  // Let a cluster ride ahead of a waiting tick only when it is older than the tick
+  assign clu_tick_gap = tick_cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
+  assign clu_before_tick = clu_tick_gap != {AK_CN_W{1'b0}} && !clu_tick_gap[AK_CN_W-1];
+  assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || clu_before_tick);
+
+  // Form the beat
+  assign beat_valid = clu_take || (|token_take) || prog_take || tick_take;
+  assign beat = {
+    clu_take, clu_s2, |token_take, token_out, prog_take, prog_cand, tick_take, tick_cn_q, tick_mask
+  };
+
+  ak_pipe_reg #(
+      .WIDTH(BEAT_W)
+  ) u_out (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .in_valid(beat_valid),
+      .in_ready(beat_ready),
+      .in_data(beat),
+      .out_valid(ak_mrg_valid),
+      .out_ready(ak_mrg_ready),
+      .out_data(out_beat)
+  );
+
+  assign ak_mrg_clu_valid = ak_mrg_valid && out_beat[BEAT_CLU_BIT];
+  assign ak_mrg_clu = out_beat[BEAT_CLU_LSB+:AK_CLU_W];
+  assign ak_mrg_tok_valid = ak_mrg_valid && out_beat[BEAT_TOK_BIT];
+  assign ak_mrg_tok = out_beat[BEAT_TOK_LSB+:AK_TOK_W];
+  assign ak_mrg_prog_valid = ak_mrg_valid && out_beat[BEAT_PROG_BIT];
+  assign ak_mrg_prog_cn = out_beat[BEAT_PROG_CN_LSB+:AK_CN_W];
+  assign ak_mrg_tick_valid = ak_mrg_valid && out_beat[BEAT_TICK_BIT];
+  assign ak_mrg_tick_cn = out_beat[BEAT_TICK_CN_LSB+:AK_CN_W];
+  assign ak_mrg_tick_mask = out_beat[BEAT_MASK_LSB+:AK_LINKS];
+
+  // Flag a link whose frame FIFO fills past the threshold
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) ak_mrg_busy <= 1'b0;
+    else ak_mrg_busy <= |busy_terms;
+  end
+endmodule
