@@ -44,8 +44,9 @@ ak_xlt, ak_com   ``ak_xlt_valid``,          the merger's side bands renamed ``ak
                                             ORed in), ``ak_xlt_entry[63:0]`` (corrected entry)
 ak_com, ak_wr    ``ak_com_valid``,          the side bands renamed ``ak_com_*``,
                  ``ak_com_ready``           ``ak_com_hit_valid``, ``ak_com_hit[69:0]``
-ak_wr, ak_zrd    ``ak_desc_valid``,         ``ak_desc[63:0]``, ``ak_desc_cn[11:0]``: closed
-                 ``ak_desc_ready``          crossings in close order
+ak_wr, ak_zrd    ``ak_desc_valid``,         ``ak_desc[63:0]``, ``ak_desc_cn[11:0]``,
+                 ``ak_desc_ready``          ``ak_desc_resync`` (closed by a resync): closed
+                                            crossings in close order
 ================ ========================== ===================================================
 
 A beat between the merger and the writer may carry a cluster and any of the

@@ -294,8 +294,8 @@ Case                                 Action
 adopt mode, age of ``m`` 1 to 32     frame end ``m``, ``e = m + 1``, leave adopt mode
 adopt mode, other age                time-stamp error counted, no crossing flagged, adopt mode kept
 ``m = e``, age 1 to 32               frame end ``m``, ``e = m + 1``, clear pending
-pending, ``m - e`` in 1 to 31        range token ``[e, m - 1]`` with the pending causes, then frame
-                                     end ``m``, ``e = m + 1``, clear pending
+pending, ``m - e`` in 1 to 31, age   range token ``[e, m - 1]`` with the pending causes, then frame
+of ``m`` 1 to 32                     end ``m``, ``e = m + 1``, clear pending
 any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
                                      32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
 ==================================== ===============================================================
@@ -664,8 +664,10 @@ Scrubber
 
 The scrubber reads every word of every SECDED memory in turn (store banks,
 descriptor table, both translator tables, mask banks), one word of each memory
-every ``SCRUB.INTERVAL`` cycles (default 16) and only in a cycle in which no
-other requester is granted that memory. A corrected word is written back
+every ``SCRUB.INTERVAL`` cycles (default 16, at least 8) and only in a cycle in
+which no other requester is granted that memory. The next read of a memory
+is issued ``SCRUB.INTERVAL`` cycles after the previous one, or later when the
+memory is busy then. A corrected word is written back
 corrected, unless the word was written after the scrub read, in which case the
 write-back is dropped. Scrub results are counted and logged like every other
 ECC result but flag no crossing.
@@ -922,7 +924,7 @@ Address Name                  Type Reset         Fields
 0x028   L1_BUSY_THRESH        RW   24            ``[5:0]`` queue entries
 0x02C   STARVE_LIMIT          RW   16            ``[7:0]`` cycles, 1 to 255
 0x030   MON_PERIOD            RW   1024          ``[15:0]`` crossings per hit-map period, 0 stops swaps
-0x034   SCRUB                 RW   0x00100001    0 ENABLE, ``[31:16]`` INTERVAL, 1 to 65,535
+0x034   SCRUB                 RW   0x00100001    0 ENABLE, ``[31:16]`` INTERVAL, 8 to 65,535
 0x038   XLT_SWAP_CN           RW   0             ``[11:0]`` first crossing of the new table
 0x03C   CROSSING              RO   0             ``[11:0]`` current crossing
 0x040   IRQ_STATUS            W1C  0             0 ERRLOG, 1 COUNTER, 2 RETIRED, 3 RESYNC_DONE,

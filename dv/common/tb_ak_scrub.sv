@@ -67,11 +67,11 @@ module tb_ak_scrub;
   int dropped;
   int corr_seen;
   int unc_seen;
-  int idle_since;
   int errors;
   logic busy_other;
   logic outstanding;
-  logic req_seen;
+  int since_read;
+  logic waited_idle;
   logic awaiting_writeback;
   logic pending_corr;
   logic pending_stale;
@@ -143,10 +143,14 @@ module tb_ak_scrub;
       end
       if (corr_evt) corr_seen++;
       if (unc_evt) unc_seen++;
-      if (scrub_req && !scrub_we && !req_seen) begin
-        if (idle_since < INTERVAL) fail($sformatf("read request after %0d idle cycles", idle_since));
+      if (scrub_gnt && !scrub_we) begin
+        if (since_read < INTERVAL) fail($sformatf("read %0d cycles after the previous one", since_read));
+        if (since_read > INTERVAL && waited_idle) fail($sformatf("read %0d cycles after the previous one on an idle memory", since_read));
+        since_read = 0;
+        waited_idle = 1'b1;
       end
-      req_seen = scrub_req;
+      since_read++;
+      if (busy_other || awaiting_writeback) waited_idle = 1'b0;
       if (scrub_gnt && !scrub_we) outstanding = 1'b1;
       if (scrub_rvalid) begin
         outstanding = 1'b0;
@@ -163,7 +167,6 @@ module tb_ak_scrub;
         awaiting_writeback = 1'b0;
         next_addr = (next_addr + 1) % DEPTH;
       end
-      idle_since = (scrub_req || outstanding || awaiting_writeback) ? 0 : idle_since + 1;
     end
   end
 
@@ -171,11 +174,11 @@ module tb_ak_scrub;
     enable = 1'b1;
     interval = INTERVAL[15:0];
     next_addr = 0;
-    idle_since = INTERVAL;
     pending_corr = 1'b0;
     pending_stale = 1'b0;
     outstanding = 1'b0;
-    req_seen = 1'b0;
+    since_read = INTERVAL;
+    waited_idle = 1'b0;
     awaiting_writeback = 1'b0;
     mem_wr = 1'b0;
     mem_wr_addr = '0;

@@ -55,7 +55,7 @@ module ak_scrub (
   reg [DATA_W-1:0] data_q;
   reg stale_q;
 
-  wire wait_done = (wait_q >= ak_interval);
+  wire wait_done = ({1'b0, wait_q} + 17'd1 >= {1'b0, ak_interval});
   wire hit_write = ak_mem_wr && (ak_mem_wr_addr == addr_q);
   wire [ADDR_W-1:0] addr_next = (addr_q == LAST_ADDR[ADDR_W-1:0]) ? {ADDR_W{1'b0}} : addr_q + 1'b1;
 
@@ -78,14 +78,18 @@ module ak_scrub (
     end else begin
       ak_scrub_corr_evt <= 1'b0;
       ak_scrub_unc_evt <= 1'b0;
+
+      // Count cycles since the last read grant
+      if ((state_q == ST_READ) && ak_scrub_gnt) begin
+        wait_q <= 16'd1;
+      end else if (wait_q != 16'hFFFF) begin
+        wait_q <= wait_q + 16'd1;
+      end
+
       case (state_q)
         ST_WAIT: begin
-          if (!ak_enable) begin
-            wait_q <= 16'd0;
-          end else if (wait_done) begin
+          if (ak_enable && wait_done) begin
             state_q <= ST_READ;
-          end else begin
-            wait_q <= wait_q + 16'd1;
           end
         end
 
@@ -109,7 +113,6 @@ module ak_scrub (
               state_q <= ST_WRITE;
             end else begin
               state_q <= ST_WAIT;
-              wait_q <= 16'd0;
               addr_q <= addr_next;
             end
           end
@@ -119,7 +122,6 @@ module ak_scrub (
           // Drop the write-back when the word was rewritten since the read
           if (hit_write || ak_scrub_gnt) begin
             state_q <= ST_WAIT;
-            wait_q <= 16'd0;
             addr_q <= addr_next;
           end
         end

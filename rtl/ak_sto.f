@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/store/ak_sto_arb.v
+rtl/store/ak_sto.v

@@ -1,0 +1,3 @@
+# Event store and zone reader: lint and elaboration tops
+LINT_UNITS += ak_sto ak_zrd
+ELAB_UNITS += ak_sto ak_zrd
