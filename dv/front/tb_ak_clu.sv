@@ -1,0 +1,417 @@
+// Clusterizer unit test
+module tb_ak_clu;
+
+`include "ak_pdc_defs.vh"
+`include "ak_front_defs.vh"
+
+  localparam int WATCHDOG = 600000;
+  localparam int LINK = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic prs_valid = 1'b0;
+  logic prs_ready;
+  logic [AK_PITEM_W-1:0] prs_data = '0;
+  logic mask_req;
+  logic [12:0] mask_addr;
+  logic mask_gnt = 1'b0;
+  logic mask_rvalid;
+  logic [63:0] mask_rdata;
+  logic mask_corr;
+  logic mask_unc;
+  logic mask_flush = 1'b0;
+  logic lb_valid;
+  logic lb_ready = 1'b0;
+  logic [AK_LBEAT_W-1:0] lb_data;
+  logic [2:0] masked_evt;
+
+  ak_clu #(
+      .LINK(LINK)
+  ) u_dut (
+      .ak_clk(clk),
+      .ak_rst_n(rst_n),
+      .ak_prs_valid(prs_valid),
+      .ak_prs_ready(prs_ready),
+      .ak_prs_data(prs_data),
+      .ak_mask_req(mask_req),
+      .ak_mask_addr(mask_addr),
+      .ak_mask_gnt(mask_gnt),
+      .ak_mask_rvalid(mask_rvalid),
+      .ak_mask_rdata(mask_rdata),
+      .ak_mask_corr(mask_corr),
+      .ak_mask_unc(mask_unc),
+      .ak_mask_flush(mask_flush),
+      .ak_lb_valid(lb_valid),
+      .ak_lb_ready(lb_ready),
+      .ak_lb_data(lb_data),
+      .ak_clu_masked_evt(masked_evt)
+  );
+
+  logic [AK_PITEM_W-1:0] inq[$];
+  logic [AK_LBEAT_W-1:0] expq[$];
+  logic [63:0] mask_mem[8192];
+  int ecc_kind[8192];
+  int valid_pct = 90;
+  int ready_pct = 80;
+  int gnt_pct = 60;
+  int flush_pct = 0;
+  bit flush_now = 1'b0;
+  int cycle = 0;
+  int exp_masked, got_masked, lookups, beats, clusters, cut_clusters, tokens, flagged;
+  int pixel_items;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) fail("watchdog expired");
+  end
+
+  // Drive the parser stream and the output backpressure
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prs_valid <= 1'b0;
+    end else begin
+      if (prs_valid && prs_ready) void'(inq.pop_front());
+      if (!prs_valid || prs_ready) begin
+        if (inq.size() != 0 && ($urandom % 100) < valid_pct) begin
+          prs_valid <= 1'b1;
+          prs_data  <= inq[0];
+        end else begin
+          prs_valid <= 1'b0;
+          prs_data  <= AK_PITEM_W'({$urandom, $urandom});
+        end
+      end
+      lb_ready <= ($urandom % 100) < ready_pct;
+    end
+  end
+
+  // Model mask port: grants after a random delay, data three cycles later
+  logic [2:0] rv_pipe;
+  logic [63:0] rd_pipe[3];
+  logic [1:0] fl_pipe[3];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_gnt <= 1'b0;
+      rv_pipe <= '0;
+    end else begin
+      mask_gnt <= mask_req && !mask_gnt && (($urandom % 100) < gnt_pct);
+      rv_pipe <= {rv_pipe[1:0], mask_req && mask_gnt};
+      rd_pipe[2] <= rd_pipe[1];
+      rd_pipe[1] <= rd_pipe[0];
+      fl_pipe[2] <= fl_pipe[1];
+      fl_pipe[1] <= fl_pipe[0];
+      if (mask_req && mask_gnt) begin
+        lookups++;
+        rd_pipe[0] <= ecc_kind[mask_addr] == 2 ? mask_mem[mask_addr] ^ 64'($urandom) : mask_mem[mask_addr];
+        fl_pipe[0] <= 2'(ecc_kind[mask_addr]);
+      end
+      mask_flush <= flush_now || (($urandom % 1000) < flush_pct);
+    end
+  end
+
+  assign mask_rvalid = rv_pipe[2];
+  assign mask_rdata = rv_pipe[2] ? rd_pipe[2] : 64'($urandom);
+  assign mask_corr = rv_pipe[2] && fl_pipe[2] == 2'd1;
+  assign mask_unc = rv_pipe[2] && fl_pipe[2] == 2'd2;
+
+  // Check every link beat against the model
+  always @(posedge clk) begin
+    if (rst_n) begin
+      got_masked += int'(masked_evt);
+      if (lb_valid && lb_ready) begin
+        if (expq.size() == 0) fail($sformatf("unexpected beat %h", lb_data));
+        if (lb_data !== expq[0]) fail($sformatf("beat %h, expected %h", lb_data, expq[0]));
+        void'(expq.pop_front());
+        beats++;
+        if (lb_data[AK_LBEAT_TYPE_LSB+:2] == AK_LBEAT_CLUSTER) begin
+          clusters++;
+          if (lb_data[AK_CLU_CUT_BIT]) cut_clusters++;
+          if (lb_data[AK_CLU_CORR_BIT] || lb_data[AK_CLU_UNC_BIT]) flagged++;
+        end else begin
+          tokens++;
+        end
+      end
+    end
+  end
+
+  // Reference clusterizer, written from the interface reference
+  bit o_valid;
+  logic [11:0] o_cn;
+  logic [5:0] o_dev;
+  logic [4:0] o_col;
+  logic [7:0] o_row;
+  int o_n;
+  logic [15:0] o_ph;
+  logic [3:0] o_hm;
+  bit o_corr, o_unc;
+
+  function automatic logic [AK_LBEAT_W-1:0] cluster(input logic [11:0] c, input logic [5:0] dev,
+                                                    input logic [4:0] col, input logic [7:0] row,
+                                                    input logic [15:0] ph, input logic [3:0] hm, input bit cut,
+                                                    input bit corr, input bit unc);
+    logic [AK_LBEAT_W-1:0] b = '0;
+    b[AK_LBEAT_TYPE_LSB+:2] = AK_LBEAT_CLUSTER;
+    b[AK_CLU_CN_LSB+:12] = c;
+    b[AK_CLU_DEV_LSB+:6] = dev;
+    b[AK_CLU_COL_LSB+:5] = col;
+    b[AK_CLU_ROW_LSB+:8] = row;
+    b[AK_CLU_PH_LSB+:16] = ph;
+    b[AK_CLU_HMASK_LSB+:4] = hm;
+    b[AK_CLU_CUT_BIT] = cut;
+    b[AK_CLU_CORR_BIT] = corr;
+    b[AK_CLU_UNC_BIT] = unc;
+    b[AK_CLU_LINK_LSB+:4] = 4'(LINK);
+    return b;
+  endfunction
+
+  function automatic void close_open(input bit cut);
+    if (o_valid) expq.push_back(cluster(o_cn, o_dev, o_col, o_row, o_ph, o_hm, cut, o_corr, o_unc));
+    o_valid = 0;
+  endfunction
+
+  function automatic int word_index(input logic [5:0] dev, input logic [4:0] col, input logic [7:0] row);
+    return int'({dev[1:0], dev[5:2], col, row[7:6]});
+  endfunction
+
+  function automatic void model_item(input logic [AK_PITEM_W-1:0] it);
+    logic [1:0] t = it[AK_PITEM_TYPE_LSB+:2];
+    logic [11:0] c = it[AK_CLU_CN_LSB+:12];
+    logic [5:0] dev = it[AK_CLU_DEV_LSB+:6];
+    logic [4:0] col = it[AK_CLU_COL_LSB+:5];
+    logic [7:0] row = it[AK_CLU_ROW_LSB+:8];
+    logic [15:0] ph = it[AK_CLU_PH_LSB+:16];
+    if (t != AK_LBEAT_CLUSTER) begin
+      logic [AK_LBEAT_W-1:0] b = '0;
+      close_open(t == AK_LBEAT_ERROR);
+      b[AK_LBEAT_TYPE_LSB+:2] = t;
+      b[AK_TOK_W-1:0] = it[AK_TOK_W-1:0];
+      b[AK_TOK_LINK_LSB+:4] = 4'(LINK);
+      expq.push_back(b);
+      return;
+    end
+    pixel_items++;
+    begin
+      int idx = word_index(dev, col, row);
+      bit corr = ecc_kind[idx] == 1;
+      bit unc = ecc_kind[idx] == 2;
+      if (it[AK_PITEM_GROUP_BIT]) begin
+        logic [15:0] kept = 0;
+        logic [3:0] hm = 0;
+        for (int i = 0; i < 4; i++) begin
+          if (ph[4*i+:4] != 0) begin
+            if (!unc && mask_mem[idx][int'(row[5:0]) + i]) exp_masked++;
+            else begin
+              kept[4*i+:4] = ph[4*i+:4];
+              hm[i] = 1;
+            end
+          end
+        end
+        close_open(0);
+        if (hm != 0) expq.push_back(cluster(c, dev, col, row, kept, hm, 0, corr, unc));
+      end else begin
+        if (!unc && mask_mem[idx][row[5:0]]) begin
+          exp_masked++;
+          return;
+        end
+        if (o_valid && c == o_cn && dev == o_dev && col == o_col && int'(row) == int'(o_row) + o_n && o_n < 4) begin
+          o_ph[4*o_n+:4] = ph[3:0];
+          o_hm[o_n] = 1;
+          o_n++;
+          o_corr |= corr;
+          o_unc |= unc;
+          // A full cluster can take no more hits, so it closes at its size
+          if (o_n == 4) close_open(0);
+        end else begin
+          close_open(0);
+          o_valid = 1;
+          o_cn = c; o_dev = dev; o_col = col; o_row = row; o_n = 1;
+          o_ph = {12'd0, ph[3:0]};
+          o_hm = 4'b0001;
+          o_corr = corr;
+          o_unc = unc;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [AK_PITEM_W-1:0] hit(input logic [11:0] c, input logic [5:0] dev, input logic [4:0] col,
+                                                input logic [7:0] row, input logic [15:0] ph, input bit group);
+    logic [AK_PITEM_W-1:0] it = '0;
+    it[AK_PITEM_TYPE_LSB+:2] = AK_LBEAT_CLUSTER;
+    it[AK_PITEM_GROUP_BIT] = group;
+    it[AK_CLU_CN_LSB+:12] = c;
+    it[AK_CLU_DEV_LSB+:6] = dev;
+    it[AK_CLU_COL_LSB+:5] = col;
+    it[AK_CLU_ROW_LSB+:8] = row;
+    it[AK_CLU_PH_LSB+:16] = ph;
+    return it;
+  endfunction
+
+  function automatic logic [AK_PITEM_W-1:0] tok(input logic [1:0] t, input logic [11:0] first,
+                                                input logic [11:0] last, input logic [15:0] cause);
+    logic [AK_PITEM_W-1:0] it = '0;
+    it[AK_PITEM_TYPE_LSB+:2] = t;
+    it[AK_TOK_FIRST_LSB+:12] = first;
+    it[AK_TOK_LAST_LSB+:12] = last;
+    it[AK_TOK_CAUSE_LSB+:16] = cause;
+    return it;
+  endfunction
+
+  task automatic push(input logic [AK_PITEM_W-1:0] it);
+    inq.push_back(it);
+    model_item(it);
+  endtask
+
+  // Fill the model mask; devices and columns are kept few so words are shared
+  task automatic fill_mask(input int density_pct, input int corr_pct, input int unc_pct);
+    for (int i = 0; i < 8192; i++) begin
+      logic [63:0] w = 0;
+      for (int k = 0; k < 64; k++) w[k] = ($urandom % 100) < density_pct;
+      mask_mem[i] = w;
+      ecc_kind[i] = (($urandom % 100) < unc_pct) ? 2 : (($urandom % 100) < corr_pct) ? 1 : 0;
+    end
+  endtask
+
+  // One frame of hits for crossing c
+  task automatic frame(input logic [11:0] c, input bit group);
+    int runs = $urandom % 6;
+    for (int r = 0; r < runs; r++) begin
+      logic [5:0] dev = 6'($urandom % 6);
+      logic [4:0] col = 5'($urandom % 4);
+      logic [7:0] row = 8'($urandom);
+      logic [11:0] hc = ($urandom % 4 == 0) ? c - 1 : c;
+      int len = 1 + $urandom % 7;
+      if ($urandom % 8 == 0) row = 8'd252;
+      for (int k = 0; k < len; k++) begin
+        if (group) begin
+          logic [15:0] ph = 16'($urandom);
+          if ($urandom % 6 == 0) ph = 0;
+          push(hit(hc, dev, col, {6'($urandom), 2'b00}, ph, 1));
+        end else begin
+          push(hit(hc, dev, col, row, 16'($urandom % 16), 0));
+          row = row + 8'(($urandom % 6 == 0) ? 2 : 1);
+          if ($urandom % 12 == 0) col = col + 1;
+        end
+      end
+      if ($urandom % 10 == 0) push(tok(AK_LBEAT_ERROR, c, c, 16'h0010));
+    end
+    if ($urandom % 8 == 0) push(tok(AK_LBEAT_RANGE, c - 3, c - 1, 16'h0003));
+    push(tok(AK_LBEAT_FRAME_END, c, c, 16'h0000));
+  endtask
+
+  task automatic drain();
+    while (inq.size() != 0 || expq.size() != 0 || prs_valid) @(posedge clk);
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    inq.delete();
+    expq.delete();
+    o_valid = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic report(input string where);
+    drain();
+    if (got_masked != exp_masked) fail($sformatf("%s: %0d masked hits counted, expected %0d", where, got_masked, exp_masked));
+    $display("[clu] %s: %0d beats, %0d clusters (%0d cut, %0d ECC flagged), %0d tokens, %0d masked, %0d lookups for %0d hits",
+             where, beats, clusters, cut_clusters, flagged, tokens, got_masked, lookups, pixel_items);
+  endtask
+
+  // One hit word per cycle from a cached mask word
+  task automatic throughput();
+    int first_cycle, last_cycle, taken;
+    drain();
+    valid_pct = 100;
+    ready_pct = 100;
+    for (int k = 0; k < 200; k++) push(hit(12'd7, 6'd3, 5'd2, (k < 100) ? 8'(64 + (k % 60)) : 8'(64 + 4 * (k % 15)), 16'd5, k >= 100));
+    push(tok(AK_LBEAT_FRAME_END, 12'd7, 12'd7, 16'h0));
+    taken = 0;
+    while (taken < 201) begin
+      @(posedge clk);
+      if (prs_valid && prs_ready) begin
+        if (taken == 1) first_cycle = cycle;
+        last_cycle = cycle;
+        taken++;
+      end
+    end
+    if (last_cycle - first_cycle > 201) fail($sformatf("200 cached hits took %0d cycles", last_cycle - first_cycle));
+    $display("[clu] throughput: 200 cached hit words in %0d cycles", last_cycle - first_cycle);
+  endtask
+
+  initial begin
+    fill_mask(8, 5, 3);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    $display("[clu] directed joins and closes");
+    for (int i = 0; i < 8192; i++) ecc_kind[i] = 0;
+    mask_mem[word_index(6'd1, 5'd1, 8'd10)] = 64'h0000_0000_0000_0800;  // row 11 masked
+    push(hit(12'd5, 6'd1, 5'd1, 8'd8, 16'd1, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd9, 16'd2, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd10, 16'd3, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd11, 16'd4, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd12, 16'd5, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd13, 16'd6, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd14, 16'd7, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd15, 16'd8, 0));
+    push(hit(12'd5, 6'd1, 5'd1, 8'd16, 16'd9, 0));
+    push(hit(12'd6, 6'd1, 5'd1, 8'd17, 16'd1, 0));
+    push(tok(AK_LBEAT_ERROR, 12'd6, 12'd6, 16'h8));
+    push(hit(12'd6, 6'd1, 5'd1, 8'd255, 16'd1, 0));
+    push(hit(12'd6, 6'd1, 5'd1, 8'd0, 16'd1, 0));
+    push(hit(12'd6, 6'd1, 5'd1, {6'd3, 2'b00}, 16'h1230, 1));
+    push(hit(12'd6, 6'd1, 5'd1, {6'd2, 2'b00}, 16'h0f00, 1));
+    push(tok(AK_LBEAT_FRAME_END, 12'd6, 12'd6, 16'h0));
+    report("directed");
+    throughput();
+    report("throughput");
+
+    $display("[clu] random frames with a random mask");
+    fill_mask(8, 5, 3);
+    for (int i = 0; i < 3000; i++) begin
+      valid_pct = 30 + $urandom % 71;
+      ready_pct = 20 + $urandom % 81;
+      gnt_pct = 20 + $urandom % 81;
+      frame(12'(i), $urandom % 3 == 0);
+      if (i % 200 == 199) begin
+        // Change the mask while idle and tell the cache
+        drain();
+        fill_mask(15, 10, 5);
+        flush_now = 1'b1;
+        @(posedge clk);
+        flush_now = 1'b0;
+      end
+      if (i % 500 == 250) begin
+        repeat ($urandom % 30) @(posedge clk);
+        do_reset();
+        got_masked = exp_masked;
+      end
+    end
+    report("random");
+
+    $display("[clu] random flushes on an unchanged mask");
+    flush_pct = 50;
+    for (int i = 0; i < 1500; i++) begin
+      valid_pct = 50 + $urandom % 51;
+      ready_pct = 50 + $urandom % 51;
+      frame(12'(i), $urandom % 3 == 0);
+    end
+    report("flushes");
+    if (cut_clusters < 50 || flagged < 50 || lookups >= pixel_items || clusters < 5000)
+      fail("coverage too low");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

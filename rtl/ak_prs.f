@@ -1,0 +1,3 @@
+-f rtl/common.f
++incdir+rtl/front
+rtl/front/ak_prs.v

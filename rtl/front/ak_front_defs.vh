@@ -1,0 +1,17 @@
+// Front-end stream definitions
+//
+// Included inside ak_prs, ak_clu and their checkers after ak_pdc_defs.vh.
+
+// Parser items: {type, group, payload}
+// A pixel hit or group uses the cluster record fields AK_CLU_CN_LSB to
+// AK_CLU_PH_LSB, with a single hit's pulse height in slot 0. A token uses the
+// AK_TOK_* fields with the link left zero.
+localparam integer AK_PITEM_W = 50;
+localparam integer AK_PITEM_TYPE_LSB = 48;
+localparam integer AK_PITEM_GROUP_BIT = 47;
+localparam integer AK_PITEM_HIT_W = 47;
+
+// Mask lookup port
+localparam integer AK_MASK_PORT_ADDR_W = 13;
+localparam integer AK_MASK_WORD_W = 64;
+localparam integer AK_MASK_READ_LATENCY = 3;
