@@ -1,0 +1,797 @@
+// Translator testbench
+module tb_ak_xlt;
+
+  `include "ak_pdc_defs.vh"
+  `include "ak_csr_regs.vh"
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int SWEEP_LIMIT = 2048 + 4;
+  localparam int TABLE_LIMIT = 200;
+
+  typedef struct packed {
+    logic clu_valid;
+    logic [AK_CLU_W-1:0] clu;
+    logic tick_valid;
+    logic [AK_CN_W-1:0] tick_cn;
+    logic [AK_LINKS-1:0] tick_mask;
+    logic prog_valid;
+    logic [AK_CN_W-1:0] prog_cn;
+    logic tok_valid;
+    logic [AK_TOK_W-1:0] tok;
+  } beat_t;
+
+  typedef struct packed {
+    logic [63:0] entry;
+    logic [AK_ZONE_W-1:0] zone;
+    beat_t beat;
+  } result_t;
+
+  logic ak_clk = 1'b0;
+  logic ak_rst_n = 1'b1;
+  logic [AK_CN_W-1:0] cn = '0;
+  logic scrub_enable = 1'b0;
+  logic [15:0] scrub_interval = 16'd16;
+  beat_t in_beat;
+  logic in_valid = 1'b0;
+  logic in_ready;
+  result_t out_beat;
+  logic out_valid;
+  logic out_ready = 1'b0;
+  logic swap_req = 1'b0;
+  logic [AK_CN_W-1:0] swap_cn = '0;
+  logic swap_pending;
+  logic swap_done;
+  logic closed_valid = 1'b0;
+  logic [AK_CN_W-1:0] closed_cn = '0;
+  logic tbl_req = 1'b0;
+  logic tbl_we = 1'b0;
+  logic [2:0] tbl_sel = '0;
+  logic [23:0] tbl_idx = '0;
+  logic [63:0] tbl_wdata = '0;
+  logic tbl_ack;
+  logic [63:0] tbl_rdata;
+  logic tbl_corr;
+  logic tbl_unc;
+  logic sweep_done;
+  logic ecc_corr;
+  logic ecc_unc;
+  logic log_valid;
+  logic [37:0] log_entry;
+
+  always #5 ak_clk = ~ak_clk;
+
+  ak_xlt u_dut (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cn(cn),
+      .ak_cfg_scrub_enable(scrub_enable),
+      .ak_cfg_scrub_interval(scrub_interval),
+      .ak_mrg_valid(in_valid),
+      .ak_mrg_ready(in_ready),
+      .ak_mrg_clu_valid(in_beat.clu_valid),
+      .ak_mrg_clu(in_beat.clu),
+      .ak_mrg_tick_valid(in_beat.tick_valid),
+      .ak_mrg_tick_cn(in_beat.tick_cn),
+      .ak_mrg_tick_mask(in_beat.tick_mask),
+      .ak_mrg_prog_valid(in_beat.prog_valid),
+      .ak_mrg_prog_cn(in_beat.prog_cn),
+      .ak_mrg_tok_valid(in_beat.tok_valid),
+      .ak_mrg_tok(in_beat.tok),
+      .ak_xlt_valid(out_valid),
+      .ak_xlt_ready(out_ready),
+      .ak_xlt_clu_valid(out_beat.beat.clu_valid),
+      .ak_xlt_clu(out_beat.beat.clu),
+      .ak_xlt_entry(out_beat.entry),
+      .ak_xlt_zone(out_beat.zone),
+      .ak_xlt_tick_valid(out_beat.beat.tick_valid),
+      .ak_xlt_tick_cn(out_beat.beat.tick_cn),
+      .ak_xlt_tick_mask(out_beat.beat.tick_mask),
+      .ak_xlt_prog_valid(out_beat.beat.prog_valid),
+      .ak_xlt_prog_cn(out_beat.beat.prog_cn),
+      .ak_xlt_tok_valid(out_beat.beat.tok_valid),
+      .ak_xlt_tok(out_beat.beat.tok),
+      .ak_swap_req(swap_req),
+      .ak_swap_cn(swap_cn),
+      .ak_swap_pending(swap_pending),
+      .ak_swap_done(swap_done),
+      .ak_wr_closed_valid(closed_valid),
+      .ak_wr_closed_cn(closed_cn),
+      .ak_tbl_req(tbl_req),
+      .ak_tbl_we(tbl_we),
+      .ak_tbl_sel(tbl_sel),
+      .ak_tbl_idx(tbl_idx),
+      .ak_tbl_wdata(tbl_wdata),
+      .ak_tbl_ack(tbl_ack),
+      .ak_tbl_rdata(tbl_rdata),
+      .ak_tbl_corr(tbl_corr),
+      .ak_tbl_unc(tbl_unc),
+      .ak_xlt_sweep_done(sweep_done),
+      .ak_xlt_ecc_corr(ecc_corr),
+      .ak_xlt_ecc_unc(ecc_unc),
+      .ak_xlt_log_valid(log_valid),
+      .ak_xlt_log(log_entry)
+  );
+
+  // Reference tables and swap state
+  logic [63:0] active_table[AK_XLT_DEPTH];
+  logic [63:0] shadow_table[AK_XLT_DEPTH];
+  bit model_pending = 1'b0;
+  bit model_reached = 1'b0;
+  logic [AK_CN_W-1:0] model_swap_cn = '0;
+  int upset_kind[int];
+  logic [63:0] upset_flip[int];
+
+  // Test state
+  string test_case;
+  int unsigned cycle = 0;
+  int unsigned received = 0;
+  int unsigned clusters_checked = 0;
+  int unsigned accepted = 0;
+  int unsigned corr_events = 0;
+  int unsigned unc_events = 0;
+  int unsigned done_pulses = 0;
+  int valid_percent = 80;
+  int ready_percent = 70;
+  int side_percent = 15;
+  beat_t send_queue[$];
+  result_t expected_queue[$];
+  logic [37:0] log_queue[$];
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // Zone code by the rows table of the translator
+  function automatic logic [AK_ZONE_W-1:0] reference_zone(input int row, input logic [63:0] entry);
+    int bound = entry[AK_XLT_BOUND_LSB+:AK_XLT_BOUND_W];
+    int margin = entry[AK_XLT_MARGIN_LSB+:AK_XLT_MARGIN_W];
+    logic [2:0] zone = entry[AK_XLT_ZONE_LSB+:3];
+    if (row < bound - margin) return {1'b0, zone};
+    if (row < bound + margin) return {1'b1, zone};
+    return {1'b0, 3'(zone + 3'd1)};
+  endfunction
+
+  // A cluster of crossing c reads the new copy from S on, while the swap is pending
+  function automatic bit reads_new(input logic [AK_CN_W-1:0] crossing);
+    logic [AK_CN_W-1:0] distance = crossing - model_swap_cn;
+    return model_pending && model_reached && distance < 12'd2048;
+  endfunction
+
+  // Entry as the decoder returns it, with the flags of an upset word
+  function automatic void apply_upset(input int index, inout logic [63:0] entry, output bit corr,
+                                      output bit unc);
+    corr = 1'b0;
+    unc  = 1'b0;
+    if (upset_kind.exists(index)) begin
+      if (upset_kind[index] == 1) corr = 1'b1;
+      else begin
+        unc   = 1'b1;
+        entry = entry ^ upset_flip[index];
+      end
+    end
+  endfunction
+
+  function automatic result_t reference_result(input beat_t beat);
+    result_t result;
+    int index;
+    bit corr;
+    bit unc;
+    result = '0;
+    result.beat = beat;
+    if (beat.clu_valid) begin
+      index = {beat.clu[AK_CLU_DEV_LSB+:AK_DEV_W], beat.clu[AK_CLU_COL_LSB+:AK_COL_W]};
+      result.entry = reads_new(beat.clu[AK_CLU_CN_LSB+:AK_CN_W]) ? shadow_table[index] :
+          active_table[index];
+      apply_upset(index, result.entry, corr, unc);
+      result.zone = reference_zone(beat.clu[AK_CLU_ROW_LSB+:AK_ROW_W], result.entry);
+      result.beat.clu[AK_CLU_CORR_BIT] |= corr;
+      result.beat.clu[AK_CLU_UNC_BIT] |= unc;
+    end
+    return result;
+  endfunction
+
+  // Drive beats, check outputs and count events
+  always @(posedge ak_clk) begin
+    bit moved;
+    result_t expected;
+    result_t observed;
+    logic [255:0] junk;
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+    moved = in_valid && in_ready && ak_rst_n;
+    if (ak_rst_n) begin
+      if (out_valid && out_ready) begin
+        if (expected_queue.size() == 0) fail("output beat with nothing sent");
+        expected = expected_queue.pop_front();
+        observed = out_beat;
+        if (!observed.beat.clu_valid) begin
+          observed.entry = '0;
+          observed.zone = '0;
+          observed.beat.clu = expected.beat.clu;
+        end
+        if (observed !== expected)
+          fail($sformatf("beat %0d: got %h expected %h", received, observed, expected));
+        if (expected.beat.clu_valid) clusters_checked++;
+        received++;
+      end
+      if (moved) begin
+        expected_queue.push_back(reference_result(in_beat));
+        accepted++;
+      end
+      if (ecc_corr) corr_events++;
+      if (ecc_unc) unc_events++;
+      if (log_valid) log_queue.push_back(log_entry);
+      if (swap_done) done_pulses++;
+    end else begin
+      if (out_valid || in_ready || tbl_ack) fail("activity in reset");
+    end
+    #1;
+    if (!ak_rst_n) begin
+      in_valid <= 1'b0;
+    end else if (!in_valid || moved) begin
+      if (send_queue.size() != 0 && ($urandom % 100) < valid_percent) begin
+        in_beat  <= send_queue.pop_front();
+        in_valid <= 1'b1;
+      end else begin
+        junk = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        in_beat  <= junk[$bits(beat_t)-1:0];
+        in_valid <= 1'b0;
+      end
+    end
+    out_ready <= ($urandom % 100) < ready_percent;
+  end
+
+  // Beat builders
+  function automatic beat_t side_beat();
+    beat_t beat;
+    beat.clu_valid = 1'b0;
+    beat.clu = AK_CLU_W'({$urandom, $urandom});
+    beat.tick_valid = ($urandom % 100) < 50;
+    beat.tick_cn = AK_CN_W'($urandom);
+    beat.tick_mask = AK_LINKS'($urandom);
+    beat.prog_valid = ($urandom % 100) < 50;
+    beat.prog_cn = AK_CN_W'($urandom);
+    beat.tok_valid = ($urandom % 100) < 50;
+    beat.tok = AK_TOK_W'({$urandom, $urandom});
+    return beat;
+  endfunction
+
+  function automatic beat_t cluster_beat(input logic [AK_CN_W-1:0] crossing, input int index,
+                                         input int row);
+    beat_t beat;
+    beat = side_beat();
+    if (($urandom % 100) >= side_percent) begin
+      beat.tick_valid = 1'b0;
+      beat.prog_valid = 1'b0;
+      beat.tok_valid  = 1'b0;
+    end
+    beat.clu_valid = 1'b1;
+    beat.clu[AK_CLU_CN_LSB+:AK_CN_W] = crossing;
+    beat.clu[AK_CLU_DEV_LSB+:AK_DEV_W] = AK_DEV_W'(index >> AK_COL_W);
+    beat.clu[AK_CLU_COL_LSB+:AK_COL_W] = AK_COL_W'(index);
+    beat.clu[AK_CLU_ROW_LSB+:AK_ROW_W] = AK_ROW_W'(row);
+    return beat;
+  endfunction
+
+  // Queue a cluster of a recent crossing, with side-band beats between clusters
+  task automatic send_cluster(input logic [AK_CN_W-1:0] crossing, input int index, input int row);
+    if (($urandom % 100) < side_percent) send_queue.push_back(side_beat());
+    send_queue.push_back(cluster_beat(crossing, index, row));
+  endtask
+
+  task automatic send_random(input int count, input int oldest);
+    for (int i = 0; i < count; i++)
+      send_cluster(cn - AK_CN_W'($urandom % (oldest + 1)), $urandom % AK_XLT_DEPTH, $urandom % 256);
+  endtask
+
+  // Wait until every queued beat has come out
+  task automatic drain();
+    int waited = 0;
+    int limit = 20 * (send_queue.size() + 100);
+    while (send_queue.size() != 0 || in_valid || expected_queue.size() != 0) begin
+      @(posedge ak_clk);
+      waited++;
+      if (waited > limit) fail("drain timed out");
+    end
+    #1;
+  endtask
+
+  // One table access, checked against the reference tables
+  task automatic table_access(input bit write, input logic [2:0] sel, input int index,
+                              input logic [63:0] data, output logic [63:0] rdata, output bit corr,
+                              output bit unc, output int latency);
+    latency = 0;
+    @(posedge ak_clk);
+    #1;
+    tbl_req = 1'b1;
+    tbl_we = write;
+    tbl_sel = sel;
+    tbl_idx = 24'(index);
+    tbl_wdata = data;
+    do begin
+      @(posedge ak_clk);
+      latency++;
+      if (latency > TABLE_LIMIT + 4 * AK_XLT_DEPTH) fail("table access never acknowledged");
+    end while (!tbl_ack);
+    rdata = tbl_rdata;
+    corr  = tbl_corr;
+    unc   = tbl_unc;
+    if (write && sel == AK_TBL_XLT_SHADOW) shadow_table[index] = data;
+    #1;
+    tbl_req   = 1'b0;
+    tbl_wdata = 64'({$urandom, $urandom});
+  endtask
+
+  task automatic table_write(input int index, input logic [63:0] data);
+    logic [63:0] rdata;
+    bit corr;
+    bit unc;
+    int latency;
+    table_access(1'b1, AK_TBL_XLT_SHADOW, index, data, rdata, corr, unc, latency);
+  endtask
+
+  task automatic table_check(input logic [2:0] sel, input int index);
+    logic [63:0] rdata;
+    logic [63:0] expected;
+    bit corr;
+    bit unc;
+    bit expected_corr;
+    bit expected_unc;
+    int latency;
+    table_access(1'b0, sel, index, '0, rdata, corr, unc, latency);
+    expected = (sel == AK_TBL_XLT_ACTIVE) ? active_table[index] : shadow_table[index];
+    apply_upset(index, expected, expected_corr, expected_unc);
+    if (rdata !== expected || corr !== expected_corr || unc !== expected_unc)
+      fail($sformatf(
+           "table %0d index %0d: read %h %b%b expected %h %b%b",
+           sel,
+           index,
+           rdata,
+           corr,
+           unc,
+           expected,
+           expected_corr,
+           expected_unc
+           ));
+  endtask
+
+  // Crossing strobe, swap request and close, with the reference kept in step
+  task automatic strobe();
+    @(posedge ak_clk);
+    #1;
+    cn = cn + 1'b1;
+    if (model_pending && cn == model_swap_cn) model_reached = 1'b1;
+  endtask
+
+  task automatic request_swap(input logic [AK_CN_W-1:0] first);
+    @(posedge ak_clk);
+    #1;
+    swap_req = 1'b1;
+    swap_cn  = first;
+    if (!model_pending) begin
+      model_pending = 1'b1;
+      model_swap_cn = first;
+      model_reached = (cn == first);
+    end
+    @(posedge ak_clk);
+    #1;
+    swap_req = 1'b0;
+    swap_cn  = AK_CN_W'($urandom);
+  endtask
+
+  task automatic close(input logic [AK_CN_W-1:0] crossing);
+    logic [63:0] table_copy[AK_XLT_DEPTH];
+    @(posedge ak_clk);
+    #1;
+    closed_valid = 1'b1;
+    closed_cn = crossing;
+    if (model_pending && model_reached && crossing == model_swap_cn - 1'b1) begin
+      table_copy = active_table;
+      active_table = shadow_table;
+      shadow_table = table_copy;
+      model_pending = 1'b0;
+    end
+    @(posedge ak_clk);
+    #1;
+    closed_valid = 1'b0;
+    closed_cn = AK_CN_W'($urandom);
+  endtask
+
+  // Make the shadow active with a swap at the next crossing
+  task automatic swap_now();
+    logic [AK_CN_W-1:0] first = cn + 1'b1;
+    int done_before = done_pulses;
+    request_swap(first);
+    strobe();
+    close(first - 1'b1);
+    repeat (2) @(posedge ak_clk);
+    if (done_pulses != done_before + 1 || swap_pending) fail("swap did not complete");
+  endtask
+
+  task automatic wait_sweep();
+    int waited = 0;
+    while (!sweep_done) begin
+      @(posedge ak_clk);
+      waited++;
+      if (waited > SWEEP_LIMIT) fail("sweep did not end");
+    end
+  endtask
+
+  // The sweep leaves both tables zero
+  function automatic void clear_model();
+    foreach (active_table[i]) begin
+      active_table[i] = '0;
+      shadow_table[i] = '0;
+    end
+    model_pending = 1'b0;
+    model_reached = 1'b0;
+  endfunction
+
+  // Reset, with the tables zero after the sweep
+  task automatic reset_block();
+    #3 ak_rst_n = 1'b0;
+    repeat (2) @(posedge ak_clk);
+    send_queue.delete();
+    expected_queue.delete();
+    log_queue.delete();
+    clear_model();
+    tbl_req = 1'b0;
+    swap_req = 1'b0;
+    closed_valid = 1'b0;
+    #3 ak_rst_n = 1'b1;
+  endtask
+
+  function automatic logic [63:0] random_entry();
+    logic [63:0] entry;
+    entry = {$urandom, $urandom};
+    entry[63:49] = '0;
+    return entry;
+  endfunction
+
+  // Flip bits of one word in both copies
+  task automatic upset(input int index, input int first_bit, input int second_bit);
+    logic [71:0] flip = 72'd1 << first_bit;
+    if (second_bit >= 0) flip |= 72'd1 << second_bit;
+    u_dut.g_copy[0].u_ram.mem[index] = u_dut.g_copy[0].u_ram.mem[index] ^ flip;
+    u_dut.g_copy[1].u_ram.mem[index] = u_dut.g_copy[1].u_ram.mem[index] ^ flip;
+    upset_kind[index] = (second_bit >= 0) ? 2 : 1;
+    upset_flip[index] = flip[63:0];
+  endtask
+
+  // Test cases
+
+  // Sweep with a table write held from the first cycle after reset
+  task automatic test_sweep();
+    int release_cycle = 0;
+    int ack_cycle = 0;
+    int sweep_cycle = 0;
+    int index = $urandom % AK_XLT_DEPTH;
+    logic [63:0] data = random_entry();
+    #3 ak_rst_n = 1'b1;
+    release_cycle = cycle;
+    tbl_req = 1'b1;
+    tbl_we = 1'b1;
+    tbl_sel = AK_TBL_XLT_SHADOW;
+    tbl_idx = 24'(index);
+    tbl_wdata = data;
+    for (int i = 0; i < 40; i++) send_queue.push_back(side_beat());
+    do begin
+      @(posedge ak_clk);
+      if (sweep_done && sweep_cycle == 0) sweep_cycle = cycle;
+      if (cycle - release_cycle > SWEEP_LIMIT + TABLE_LIMIT) fail("write never acknowledged");
+    end while (!tbl_ack);
+    ack_cycle = cycle;
+    if (!sweep_done) fail("write acknowledged before the sweep ended");
+    #1 tbl_req = 1'b0;
+    shadow_table[index] = data;
+    $display("[%0d] sweep ended after %0d cycles, write acknowledged after %0d", cycle,
+             sweep_cycle - release_cycle, ack_cycle - release_cycle);
+    if (sweep_cycle - release_cycle > SWEEP_LIMIT) fail("sweep too long");
+
+    // Copy 0 is active after reset, so the shadow write lands in copy 1
+    if (u_dut.g_copy[1].u_ram.mem[index][63:0] !== data || u_dut.g_copy[0].u_ram.mem[index] !== '0)
+      fail("shadow write not in copy 1");
+    if (received < 40) fail("side bands held during the sweep");
+    for (int i = 0; i < AK_XLT_DEPTH; i++) begin
+      table_check(AK_TBL_XLT_ACTIVE, i);
+      table_check(AK_TBL_XLT_SHADOW, i);
+    end
+    if (corr_events != 0 || unc_events != 0) fail("ECC events after the sweep");
+    $display("[%0d] both tables read back zero with valid check bits", cycle);
+  endtask
+
+  // Table writes and reads beside cluster traffic
+  task automatic test_table();
+    int index;
+    wait_sweep();
+    for (int round = 0; round < 400; round++) begin
+      send_random(4, 20);
+      index = $urandom % AK_XLT_DEPTH;
+      case ($urandom % 4)
+        0, 1: table_write(index, random_entry());
+        2: table_check(AK_TBL_XLT_SHADOW, index);
+        default: table_check(AK_TBL_XLT_ACTIVE, index);
+      endcase
+      if (round % 100 == 99) $display("[%0d] %0d table accesses", cycle, round + 1);
+    end
+    drain();
+
+    // Write to the read-only copy has no effect
+    begin
+      logic [63:0] rdata;
+      bit corr;
+      bit unc;
+      int latency;
+      index = 7;
+      table_access(1'b1, AK_TBL_XLT_ACTIVE, index, 64'hFFFF, rdata, corr, unc, latency);
+      table_check(AK_TBL_XLT_ACTIVE, index);
+    end
+
+    // Swap the written copy in and read both through clusters and the port
+    swap_now();
+    for (int i = 0; i < 64; i++) begin
+      index = $urandom % AK_XLT_DEPTH;
+      send_cluster(cn, index, $urandom % 256);
+      table_check(AK_TBL_XLT_ACTIVE, index);
+    end
+    drain();
+
+    // Full rate with no table access
+    begin
+      int start;
+      valid_percent = 100;
+      ready_percent = 100;
+      side_percent  = 0;
+      send_random(400, 10);
+      repeat (50) @(posedge ak_clk);
+      start = received;
+      repeat (200) @(posedge ak_clk);
+      if (received - start != 200) fail($sformatf("%0d beats in 200 cycles", received - start));
+      $display("[%0d] full rate: 200 beats in 200 cycles", cycle);
+      drain();
+    end
+  endtask
+
+  // Zone code over every row
+  task automatic test_zone();
+    int bounds[9] = '{0, 1, 4, 100, 128, 255, 256, 300, 511};
+    int margins[4] = '{0, 1, 3, 15};
+    int zones[3] = '{0, 3, 7};
+    int index = 0;
+    logic [63:0] entry;
+    wait_sweep();
+    foreach (bounds[b])
+      foreach (margins[m]) begin
+        entry = random_entry();
+        entry[AK_XLT_BOUND_LSB+:AK_XLT_BOUND_W] = AK_XLT_BOUND_W'(bounds[b]);
+        entry[AK_XLT_MARGIN_LSB+:AK_XLT_MARGIN_W] = AK_XLT_MARGIN_W'(margins[m]);
+        entry[AK_XLT_ZONE_LSB+:3] = 3'(zones[index%3]);
+        table_write(index * 37, entry);
+        index++;
+      end
+    swap_now();
+    for (int i = 0; i < index; i++) begin
+      for (int row = 0; row < 256; row++) send_cluster(cn - AK_CN_W'($urandom % 4), i * 37, row);
+      drain();
+    end
+    $display("[%0d] %0d entries, every row, %0d clusters checked", cycle, index, clusters_checked);
+    if (clusters_checked != index * 256) fail("not every row checked");
+  endtask
+
+  // Swap at a named crossing with clusters of both sides interleaved
+  task automatic test_swap();
+    logic [AK_CN_W-1:0] first;
+    logic [63:0] held_data = random_entry();
+    logic [63:0] rdata;
+    int held_index = 5;
+    int latency;
+    int old_seen = 0;
+    int new_seen = 0;
+    bit corr;
+    bit unc;
+    wait_sweep();
+    cn = 12'd4090;
+
+    // Old copy active, new copy in the shadow
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
+    swap_now();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() & ~64'h1);
+    first = cn + 3;
+    request_swap(first);
+    if (!swap_pending) fail("swap not pending");
+    $display("[%0d] swap requested at crossing %0d, current %0d", cycle, first, cn);
+
+    // A second request while pending is ignored
+    request_swap(first + 7);
+
+    // Crossings before S use the old copy
+    for (int step = 0; step < 6; step++) begin
+      for (int i = 0; i < 80; i++) begin
+        logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'($urandom % 6);
+        if (reads_new(crossing)) new_seen++;
+        else old_seen++;
+        send_cluster(crossing, $urandom % 64, $urandom % 256);
+      end
+      if (step == 3) begin
+        // Reads go ahead while pending
+        table_check(AK_TBL_XLT_SHADOW, 9);
+        table_check(AK_TBL_XLT_ACTIVE, 9);
+      end
+      if (step == 4) begin
+        // Shadow write waits for the swap
+        fork
+          table_access(1'b1, AK_TBL_XLT_SHADOW, held_index, held_data, rdata, corr, unc, latency);
+        join_none
+      end
+      drain();
+      strobe();
+    end
+    $display("[%0d] %0d old and %0d new clusters while pending", cycle, old_seen, new_seen);
+    if (old_seen == 0 || new_seen == 0) fail("clusters not on both sides of S");
+    if (!tbl_req || tbl_ack) fail("held write finished while the swap is pending");
+    if (done_pulses != 1) fail("swap finished early");
+
+    // Close S - 2, then only new clusters around the close of S - 1
+    close(first - 2);
+    repeat (4) @(posedge ak_clk);
+    if (!swap_pending || done_pulses != 1) fail("swap finished at the wrong close");
+    for (int i = 0; i < 40; i++) send_cluster(first + AK_CN_W'($urandom % 3), $urandom % 64, 9);
+    close(first - 1);
+    for (int i = 0; i < 40; i++) send_cluster(first + AK_CN_W'($urandom % 3), $urandom % 64, 9);
+    drain();
+    if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1");
+    wait (!tbl_req);
+    $display("[%0d] swap done, held write acknowledged", cycle);
+
+    // After the swap every crossing uses the new copy, and the held write reached the new shadow
+    send_random(200, 30);
+    drain();
+    table_check(AK_TBL_XLT_SHADOW, held_index);
+    if (shadow_table[held_index] !== held_data) fail("held write lost");
+  endtask
+
+  // Single and double upsets through lookups and table reads
+  task automatic test_ecc();
+    int expected_corr = 0;
+    int expected_unc = 0;
+    logic [37:0] log;
+    wait_sweep();
+    for (int i = 0; i < 32; i++) table_write(i, random_entry());
+    swap_now();
+    for (int i = 0; i < 32; i++) table_write(i, random_entry());
+    drain();
+
+    // Upset data bits, check bits and pairs
+    for (int i = 0; i < 8; i++) upset(i, $urandom % 64, -1);
+    for (int i = 8; i < 12; i++) upset(i, 64 + $urandom % 8, -1);
+    for (int i = 12; i < 18; i++) upset(i, $urandom % 32, 32 + $urandom % 40);
+    for (int i = 18; i < 20; i++) upset(i, 64, 71);
+
+    // Lookups, one at a time so that the events can be matched
+    for (int i = 0; i < 24; i++) begin
+      send_cluster(cn, i, $urandom % 256);
+      drain();
+      repeat (2) @(posedge ak_clk);
+      if (upset_kind.exists(i)) begin
+        if (upset_kind[i] == 1) expected_corr++;
+        else expected_unc++;
+        if (log_queue.size() != 1)
+          fail($sformatf("index %0d: %0d log entries", i, log_queue.size()));
+        log = log_queue.pop_front();
+        if (log[11:0] !== cn || log[21:17] !== AK_SRC_XLT || log[16:12] !== 5'(upset_kind[i] == 1 ?
+            AK_FLAG_ECC_CORR : AK_FLAG_ECC_UNC) || log[32:22] !== 11'(i))
+          fail($sformatf("index %0d: log entry %h", i, log));
+      end else if (log_queue.size() != 0) begin
+        fail($sformatf("index %0d: log entry without an upset", i));
+      end
+    end
+    if (corr_events != expected_corr || unc_events != expected_unc)
+      fail($sformatf("%0d corrected and %0d uncorrectable events", corr_events, unc_events));
+    $display("[%0d] lookups: %0d corrected, %0d uncorrectable", cycle, corr_events, unc_events);
+
+    // Table reads see the same errors
+    for (int i = 0; i < 24; i++) table_check(AK_TBL_XLT_ACTIVE, i);
+    $display("[%0d] table reads: %0d corrected, %0d uncorrectable", cycle, corr_events, unc_events);
+    if (corr_events != 2 * expected_corr || unc_events != 2 * expected_unc)
+      fail("table reads not counted");
+
+    // Mixed traffic over upset words
+    send_random(500, 20);
+    for (int i = 0; i < 300; i++) send_cluster(cn, $urandom % 24, $urandom % 256);
+    drain();
+  endtask
+
+  // Scrub corrects single upsets in idle cycles and leaves double ones
+  task automatic test_scrub();
+    logic [71:0] clean[2][16];
+    int single_count = 0;
+    wait_sweep();
+    for (int i = 0; i < 16; i++) table_write(i * 128, random_entry());
+    for (int i = 0; i < 16; i++) begin
+      clean[0][i] = u_dut.g_copy[0].u_ram.mem[i*128];
+      clean[1][i] = u_dut.g_copy[1].u_ram.mem[i*128];
+    end
+    for (int i = 0; i < 12; i++) upset(i * 128, $urandom % 72, -1);
+    for (int i = 12; i < 16; i++) upset(i * 128, 3, 40);
+    scrub_interval = 16'd2;
+    scrub_enable   = 1'b1;
+
+    // Light traffic on other words while the scrubbers pass every word
+    valid_percent  = 30;
+    for (int pass = 0; pass < 16; pass++) begin
+      for (int i = 0; i < 300; i++)
+      send_cluster(cn - AK_CN_W'($urandom % 20), 1 + 2 * ($urandom % 1024), $urandom % 256);
+      drain();
+      $display("[%0d] scrub: %0d corrected, %0d uncorrectable", cycle, corr_events, unc_events);
+    end
+    for (int i = 0; i < 16; i++) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        logic [71:0] word = (copy == 0) ? u_dut.g_copy[0].u_ram.mem[i*128] :
+            u_dut.g_copy[1].u_ram.mem[i*128];
+        if (i < 12 && word !== clean[copy][i])
+          fail($sformatf("word %0d copy %0d not corrected", i * 128, copy));
+        if (i >= 12 && word === clean[copy][i])
+          fail($sformatf("word %0d copy %0d rewritten", i * 128, copy));
+      end
+    end
+    if (corr_events < 24 || unc_events < 8) fail("scrub results not reported");
+    $display("[%0d] 24 words corrected in place, 8 left uncorrectable", cycle);
+  endtask
+
+  // Reset in mid-traffic, several times
+  task automatic test_reset();
+    for (int round = 0; round < 5; round++) begin
+      wait_sweep();
+      for (int i = 0; i < 16; i++) table_write($urandom % AK_XLT_DEPTH, random_entry());
+      swap_now();
+      for (int i = 0; i < 16; i++) table_write($urandom % AK_XLT_DEPTH, random_entry());
+      send_random(2000, 25);
+      request_swap(cn + 2);
+      repeat (200 + $urandom % 800) @(posedge ak_clk);
+      if (($urandom % 2) == 0) begin
+        // Leave a table read in flight
+        tbl_req = 1'b1;
+        tbl_we  = 1'b0;
+        tbl_sel = AK_TBL_XLT_SHADOW;
+        tbl_idx = 24'($urandom % AK_XLT_DEPTH);
+        repeat ($urandom % 3) @(posedge ak_clk);
+      end
+      $display("[%0d] reset with %0d beats queued or in flight, %0d checked", cycle,
+               expected_queue.size() + send_queue.size(), clusters_checked);
+      reset_block();
+      for (int i = 0; i < 8; i++) send_queue.push_back(side_beat());
+    end
+    wait_sweep();
+    send_random(500, 25);
+    drain();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) test_case = "table";
+    $display("[0] ak_xlt test %s", test_case);
+    #1 ak_rst_n = 1'b0;
+    clear_model();
+    repeat (3) @(posedge ak_clk);
+    case (test_case)
+      "sweep": test_sweep();
+      default: begin
+        #3 ak_rst_n = 1'b1;
+        case (test_case)
+          "table": test_table();
+          "zone":  test_zone();
+          "swap":  test_swap();
+          "ecc":   test_ecc();
+          "scrub": test_scrub();
+          "reset": test_reset();
+          default: fail({"unknown case ", test_case});
+        endcase
+      end
+    endcase
+    drain();
+    $display("[%0d] %0d beats, %0d clusters checked", cycle, received, clusters_checked);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/mid/ak_com_div.v
+rtl/mid/ak_com.v

@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/mid/ak_xlt.v
