@@ -294,13 +294,15 @@ Case                                 Action
 adopt mode, age of ``m`` 1 to 32     frame end ``m``, ``e = m + 1``, leave adopt mode
 adopt mode, other age                time-stamp error counted, no crossing flagged, adopt mode kept
 ``m = e``, age 1 to 32               frame end ``m``, ``e = m + 1``, clear pending
-pending, ``m - e`` in 1 to 31, age   range token ``[e, m - 1]`` with the pending causes, then frame
-of ``m`` 1 to 32                     end ``m``, ``e = m + 1``, clear pending
+pending, ``m - e`` in 1 to 31        range token ``[e, m - 1]`` with the pending causes, then frame
+                                     end ``m``, ``e = m + 1``, clear pending
 any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
                                      32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
 ==================================== ===============================================================
 
-The last row is a link whose time stamps have slipped. Because ``e`` advances
+Outside adopt mode every row also needs the age of ``m`` to be 1 to 32, and a
+marker that fails that falls to the last row. The last row is a link whose
+time stamps have slipped. Because ``e`` advances
 by one per frame and is reloaded only in adopt mode, a lasting slip flags the
 reported and the expected crossing of every frame until a resync or until the
 link is disabled and enabled again.
