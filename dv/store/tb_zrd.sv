@@ -21,6 +21,7 @@ module tb_zrd;
   wire desc_ready;
   logic [63:0] desc = '0;
   logic [AK_CN_W-1:0] desc_cn = '0;
+  logic desc_resync = 1'b0;
 
   // Store ports
   wire [NB-1:0] zrd_req;
@@ -124,6 +125,7 @@ module tb_zrd;
       .ak_desc_ready(desc_ready),
       .ak_desc(desc),
       .ak_desc_cn(desc_cn),
+      .ak_desc_resync(desc_resync),
       .ak_zrd_req(zrd_req),
       .ak_zrd_we(zrd_we),
       .ak_zrd_addr(zrd_addr),
@@ -152,6 +154,7 @@ module tb_zrd;
     int cn;
     int count;
     logic [9:0] flags;
+    logic resync;
     int pages[$];
     logic [63:0] desc;
   } crossing_t;
@@ -230,6 +233,7 @@ module tb_zrd;
     next_cn = (next_cn + 1 + $urandom_range(0, 2)) % (1 << AK_CN_W);
     c.count = count;
     c.flags = 10'($urandom);
+    c.resync = ($urandom_range(0, 7) == 0);
     npages = (count + 3) / 4;
     c.pages.delete();
     for (int k = 0; k < npages; k++) begin
@@ -337,7 +341,7 @@ module tb_zrd;
       mark[63:62] = AK_ZBEAT_END;
       mark[61:52] = 10'(c.cn);
       mark[51:38] = 14'(zcount[z]);
-      mark[37:22] = {6'b0, c.flags | {any_unc, any_corr, 8'b0}};
+      mark[37:22] = {3'b0, c.resync, 2'b0, c.flags | {any_unc, any_corr, 8'b0}};
       exp_beat[z].push_back(mark);
     end
     exp_done_cn.push_back(c.cn);
@@ -419,6 +423,7 @@ module tb_zrd;
       desc_valid = 1'b1;
       desc = batch[desc_sent].desc;
       desc_cn = 12'(batch[desc_sent].cn);
+      desc_resync = batch[desc_sent].resync;
     end
     for (int z = 0; z < NZ; z++) zone_tready[z] = chance(ready_p);
     for (int b = 0; b < NB; b++) begin

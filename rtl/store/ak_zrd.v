@@ -6,6 +6,7 @@ module ak_zrd (
     ak_desc_ready,
     ak_desc,
     ak_desc_cn,
+    ak_desc_resync,
     ak_zrd_req,
     ak_zrd_we,
     ak_zrd_addr,
@@ -56,11 +57,14 @@ module ak_zrd (
   localparam [FILL_W:0] ROOM_LIMIT = ROOM_LIMIT_I[FILL_W:0];
 
   // Descriptor fields kept by the walk
+  // Carried flags: the descriptor's flags and the resync close
+  localparam integer ZF_W = AK_DESC_FLAGS_W + 1;
+
   localparam integer D_PREV_LSB = 0;
   localparam integer D_TAIL_LSB = D_PREV_LSB + PAGE_W;
   localparam integer D_COUNT_LSB = D_TAIL_LSB + PAGE_W;
   localparam integer D_FLAGS_LSB = D_COUNT_LSB + AK_COUNT_W;
-  localparam integer D_CN_LSB = D_FLAGS_LSB + AK_DESC_FLAGS_W;
+  localparam integer D_CN_LSB = D_FLAGS_LSB + ZF_W;
   localparam integer D_W = D_CN_LSB + AK_CN_W;
 
   // Request tag fields
@@ -72,7 +76,7 @@ module ak_zrd (
   localparam integer T_ADDR_LSB = T_BANK_LSB + AK_BANK_W;
   localparam integer T_CN_LSB = T_ADDR_LSB + ADDR_W;
   localparam integer T_FLAGS_LSB = T_CN_LSB + AK_CN_W;
-  localparam integer T_W = T_FLAGS_LSB + AK_DESC_FLAGS_W;
+  localparam integer T_W = T_FLAGS_LSB + ZF_W;
 
   localparam [AK_SLOT_W-1:0] SLOT_FIRST = {AK_SLOT_W{1'b0}};
   localparam [AK_SLOT_W-1:0] SLOT_LAST = {AK_SLOT_W{1'b1}};
@@ -83,6 +87,7 @@ module ak_zrd (
   output wire ak_desc_ready;
   input wire [AK_REC_W-1:0] ak_desc;
   input wire [AK_CN_W-1:0] ak_desc_cn;
+  input wire ak_desc_resync;
   output wire [AK_BANKS-1:0] ak_zrd_req;
   output wire [AK_BANKS-1:0] ak_zrd_we;
   output wire [AK_BANKS*ADDR_W-1:0] ak_zrd_addr;
@@ -123,6 +128,7 @@ module ak_zrd (
       .in_ready(ak_desc_ready),
       .in_data({
         ak_desc_cn,
+        ak_desc_resync,
         ak_desc[AK_DESC_FLAGS_LSB+:AK_DESC_FLAGS_W],
         ak_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W],
         ak_desc[AK_DESC_TAIL_LSB+:PAGE_W],
@@ -139,7 +145,7 @@ module ak_zrd (
   reg pos_valid_q;
   reg pos_mark_q;
   reg [AK_CN_W-1:0] pos_cn_q;
-  reg [AK_DESC_FLAGS_W-1:0] pos_flags_q;
+  reg [ZF_W-1:0] pos_flags_q;
   reg [PAGE_W-1:0] pos_page_q;
   reg [PAGE_W-1:0] pos_prev_q;
   reg pos_tail_q;
@@ -178,7 +184,7 @@ module ak_zrd (
   reg s4_corr_q;
   reg s4_unc_q;
   reg [AK_CN_W-1:0] s4_cn_q;
-  reg [AK_DESC_FLAGS_W-1:0] s4_flags_q;
+  reg [ZF_W-1:0] s4_flags_q;
   reg [AK_REC_W-1:0] s4_data_q;
 
   // Crossing totals
@@ -224,7 +230,7 @@ module ak_zrd (
   assign create_tag[T_BANK_LSB+:AK_BANK_W] = page[PAGE_W-1-:AK_BANK_W];
   assign create_tag[T_ADDR_LSB+:ADDR_W] = {page[IDX_W-1:0], pos_slot_q};
   assign create_tag[T_CN_LSB+:AK_CN_W] = pos_cn_q;
-  assign create_tag[T_FLAGS_LSB+:AK_DESC_FLAGS_W] = pos_flags_q;
+  assign create_tag[T_FLAGS_LSB+:ZF_W] = pos_flags_q;
 
   assign desc_load = desc_valid && (!pos_valid_q || (create && crossing_done));
 
@@ -241,7 +247,7 @@ module ak_zrd (
       pos_rem_one_q <= 1'b0;
       pos_rem_many_q <= 1'b0;
       pos_cn_q <= {AK_CN_W{1'b0}};
-      pos_flags_q <= {AK_DESC_FLAGS_W{1'b0}};
+      pos_flags_q <= {ZF_W{1'b0}};
       pos_page_q <= {PAGE_W{1'b0}};
       pos_prev_q <= {PAGE_W{1'b0}};
     end else if (desc_load) begin
@@ -255,7 +261,7 @@ module ak_zrd (
       pos_rem_one_q <= desc_count == 1;
       pos_rem_many_q <= desc_count > 4;
       pos_cn_q <= desc[D_CN_LSB+:AK_CN_W];
-      pos_flags_q <= desc[D_FLAGS_LSB+:AK_DESC_FLAGS_W];
+      pos_flags_q <= desc[D_FLAGS_LSB+:ZF_W];
       pos_page_q <= desc[D_TAIL_LSB+:PAGE_W];
       pos_prev_q <= desc[D_PREV_LSB+:PAGE_W];
     end else if (create) begin
@@ -377,7 +383,7 @@ module ak_zrd (
 
   always @(posedge ak_clk) begin
     s4_cn_q <= tag_s3_q[T_CN_LSB+:AK_CN_W];
-    s4_flags_q <= tag_s3_q[T_FLAGS_LSB+:AK_DESC_FLAGS_W];
+    s4_flags_q <= tag_s3_q[T_FLAGS_LSB+:ZF_W];
     if (ret_valid) s4_data_q <= ret_data;
   end
 
@@ -399,7 +405,8 @@ module ak_zrd (
   wire [AK_FLAGS_W-1:0] end_flags;
   wire [BEAT_W-1:0] rec_beat;
 
-  assign end_flags = {{(AK_FLAGS_W - AK_DESC_FLAGS_W) {1'b0}}, s4_flags_q}
+  assign end_flags = {{(AK_FLAGS_W - AK_DESC_FLAGS_W) {1'b0}}, s4_flags_q[AK_DESC_FLAGS_W-1:0]}
+      | ({{(AK_FLAGS_W - 1) {1'b0}}, s4_flags_q[AK_DESC_FLAGS_W]} << AK_FLAG_RESYNC)
       | ({{(AK_FLAGS_W - 1) {1'b0}}, end_corr} << AK_FLAG_ECC_CORR)
       | ({{(AK_FLAGS_W - 1) {1'b0}}, end_unc} << AK_FLAG_ECC_UNC);
 
