@@ -148,7 +148,7 @@ module tb_ak_prs;
                                     input logic [7:0] row, input logic [15:0] ph, input bit group);
     logic [AK_PITEM_W-1:0] it = '0;
     int lag = int'(12'(m_e - h));
-    bit ok = m_adopt ? (age(h) >= 1 && age(h) <= 32) : (lag <= 31);
+    bit ok = (m_adopt || m_pend) ? (age(h) >= 1 && age(h) <= 32) : (lag <= 31);
     if (!ok) begin
       exp_ts++;
       model_error(AK_FLAG_TIMESTAMP);
@@ -192,7 +192,7 @@ module tb_ak_prs;
     end else if (m == m_e && age_ok) begin
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
       m_e = m + 1; m_pend = 0; m_cause = 0;
-    end else if (m_pend && ahead >= 1 && ahead <= 31) begin
+    end else if (m_pend && age_ok && ahead >= 1 && ahead <= 31) begin
       expq.push_back(tok(AK_LBEAT_RANGE, m_e, m - 1, m_cause));
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
       m_e = m + 1; m_pend = 0; m_cause = 0;

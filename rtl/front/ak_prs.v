@@ -171,10 +171,10 @@ module ak_prs (
     end
   end
 
-  // Check the hit crossing against e, or against the age in adopt mode
+  // Check the hit crossing against e, or against the age while e is not known
   wire [AK_CN_W-1:0] hit_age_s1 = ak_cn - hit_cn_s1;
   wire [AK_CN_W-1:0] hit_lag_s1 = expect_q - hit_cn_s1;
-  wire hit_in_range_s1 = adopt_q ? ((hit_age_s1 != {AK_CN_W{1'b0}}) && (hit_age_s1 <= AGE_VALID_MAX)) :
+  wire hit_in_range_s1 = (adopt_q || pending_q) ? ((hit_age_s1 != {AK_CN_W{1'b0}}) && (hit_age_s1 <= AGE_VALID_MAX)) :
       (hit_lag_s1 < AGE_WINDOW);
 
   // Check the word against the frame format
@@ -235,7 +235,7 @@ module ak_prs (
   wire marker_age_ok_s1 = (marker_age_s1 != {AK_CN_W{1'b0}}) && (marker_age_s1 <= AGE_VALID_MAX);
   wire marker_adopt_s1 = adopt_q && marker_age_ok_s1;
   wire marker_expected_s1 = !adopt_q && (marker_cn_s1 == expect_q) && marker_age_ok_s1;
-  wire marker_range_s1 = !adopt_q && !marker_expected_s1 && pending_q &&
+  wire marker_range_s1 = !adopt_q && !marker_expected_s1 && pending_q && marker_age_ok_s1 &&
       (marker_ahead_s1 != {AK_CN_W{1'b0}}) && (marker_ahead_s1 < AGE_WINDOW);
   wire marker_slip_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1;
 
