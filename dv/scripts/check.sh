@@ -51,8 +51,10 @@ if [ -x dv/mutants/run_mutants.sh ]; then
   else
     killed=$(echo "$line" | awk '{print $2}')
     survived=$(echo "$line" | awk '{print $4}')
-    pass=$((pass + killed))
-    fail=$((fail + survived))
+    waived=$(echo "$line" | awk '{print $6}')
+    errors=$(echo "$line" | awk '{print $8}')
+    pass=$((pass + killed + waived))
+    fail=$((fail + survived + errors))
   fi
 fi
 

@@ -13,7 +13,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
      --Mdir "$dir/obj" --top-module "$top" -o "V$top" $files >"$dir/build.log" 2>&1; then
   echo "[test] $name: FAIL (build error, see $dir/build.log)"
-  echo FAIL >"$results/$name.result"
+  echo BUILD_ERROR >"$results/$name.result"
   exit 0
 fi
 

@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Apply each mutant of the joined units to a copy of the tree and run its test
+set -u
+table=dv/mutants/mutants.tsv
+units=$(grep -v '^#' dv/mutants/units.txt | awk '{print $1}')
+work=${BUILD:-build}/mutants
+rm -rf "$work"
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 unit class file line old new test
+  IFS=$'\t' read -r id unit class file line old new test < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  local copy=$work/$id
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv "$copy"/
+
+  # Check that the drawn line is still there, then apply the fault
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "[mutant] $id: ERROR line $file:$line no longer holds the drawn text"
+    echo ERROR >"$work/$id.verdict"
+    return
+  fi
+  MUT_OLD=$old MUT_NEW=$new python3 - "$copy/$file" "$line" <<'PY'
+import os, sys
+path, number = sys.argv[1], int(sys.argv[2])
+lines = open(path).read().split("\n")
+text = lines[number - 1]
+indent = text[: len(text) - len(text.lstrip())]
+lines[number - 1] = indent + os.environ["MUT_NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+
+  (cd "$copy" && BUILD=build make -s --no-print-directory "test-$test" >run.log 2>&1)
+  local result
+  result=$(cat "$copy/build/results/$test.result" 2>/dev/null || echo MISSING)
+  case $result in
+    FAIL) echo "[mutant] $id: killed by $test"; echo KILLED >"$work/$id.verdict" ;;
+    PASS) echo "[mutant] $id: SURVIVED $test ($file:$line)"; echo SURVIVED >"$work/$id.verdict" ;;
+    *) echo "[mutant] $id: ERROR ($result) in $test"; echo ERROR >"$work/$id.verdict" ;;
+  esac
+  rm -rf "$copy/build/tests"
+}
+export -f run_one
+export work
+
+# Run the rows of the joined units in parallel
+rows=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1, $2}' "$table" | while read -r id unit; do
+  if grep -qx "$unit" <<<"$units"; then echo "$id"; fi
+done)
+echo "[mutant] running $(echo "$rows" | grep -c .) mutants"
+export table
+echo "$rows" | grep . | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
+
+# Count verdicts, with the waived survivors listed in waivers.txt
+killed=0 survived=0 waived=0 errors=0
+for id in $rows; do
+  case $(cat "$work/$id.verdict" 2>/dev/null) in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED)
+      if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) errors=$((errors + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors"
+[ $survived -eq 0 ] && [ $errors -eq 0 ]
