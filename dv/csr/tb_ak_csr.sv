@@ -1,0 +1,1298 @@
+// Control unit testbench
+`timescale 1ns / 1ps
+module tb_ak_csr;
+
+  `include "ak_pdc_defs.vh"
+  `include "ak_csr_regs.vh"
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int LOG_PORTS = 24;
+  localparam int LOG_W = 38;
+  localparam int GLOBAL_COUNTERS = 24;
+  localparam int LINK_TOTAL = 128;
+  localparam int STROBE_PERIOD = 12;
+
+  logic ak_clk = 1'b0;
+  logic ak_rst_n = 1'b0;
+  always #5 ak_clk = ~ak_clk;
+
+  // APB master
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+  wire busy;
+
+  // Unit models
+  logic strobe_i = 1'b0;
+  logic mark_i = 1'b0;
+  logic [3:0] sweep_done = '0;
+  logic swap_done = 1'b0;
+  logic front_idle = 1'b0;
+  logic wr_idle = 1'b0;
+  logic zrd_idle = 1'b0;
+  logic l1_idle = 1'b0;
+  logic rebuild_done = 1'b0;
+  logic mrg_busy = 1'b0;
+  logic l1_busy = 1'b0;
+  logic [12:0] store_used = '0;
+  logic [12:0] retired = '0;
+  logic retired_evt = 1'b0;
+  logic hmap_idle = 1'b0;
+  logic hmap_swap_evt = 1'b0;
+  logic [GLOBAL_COUNTERS-1:0] cnt_evt = '0;
+  logic [LINK_TOTAL-1:0] link_evt = '0;
+  logic [LOG_PORTS-1:0] log_valid = '0;
+  logic [LOG_PORTS*LOG_W-1:0] log_data = '0;
+  logic [3:0] tbl_ack = '0;
+  logic [4*64-1:0] tbl_rdata = '0;
+  logic [3:0] tbl_corr = '0;
+  logic [3:0] tbl_unc = '0;
+
+  wire strobe;
+  wire [11:0] cn;
+  wire ready;
+  wire [15:0] cfg_link_enable;
+  wire [15:0] cfg_link_format;
+  wire [15:0] cfg_hit_mode;
+  wire [4:0] cfg_window;
+  wire [9:0] cfg_latency;
+  wire [6:0] cfg_mrg_busy;
+  wire [5:0] cfg_l1_busy;
+  wire [7:0] cfg_starve;
+  wire [15:0] cfg_mon_period;
+  wire cfg_scrub_enable;
+  wire [15:0] cfg_scrub_interval;
+  wire swap_req;
+  wire [11:0] swap_cn;
+  wire resync_hold;
+  wire resync_close;
+  wire resync_rebuild;
+  wire resync_restart;
+  wire [3:0] tbl_req;
+  wire tbl_we;
+  wire [2:0] tbl_sel;
+  wire [23:0] tbl_idx;
+  wire [63:0] tbl_wdata;
+
+  ak_csr u_dut (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_psel_i(psel),
+      .ak_penable_i(penable),
+      .ak_pwrite_i(pwrite),
+      .ak_paddr_i(paddr),
+      .ak_pwdata_i(pwdata),
+      .ak_pstrb_i(pstrb),
+      .ak_pprot_i(pprot),
+      .ak_prdata_o(prdata),
+      .ak_pready_o(pready),
+      .ak_pslverr_o(pslverr),
+      .ak_irq_o(irq),
+      .ak_busy_o(busy),
+      .ak_bx_strobe_i(strobe_i),
+      .ak_bx_mark_i(mark_i),
+      .ak_strobe(strobe),
+      .ak_cn(cn),
+      .ak_ready(ready),
+      .ak_sweep_done(sweep_done),
+      .ak_cfg_link_enable(cfg_link_enable),
+      .ak_cfg_link_format(cfg_link_format),
+      .ak_cfg_hit_mode(cfg_hit_mode),
+      .ak_cfg_window(cfg_window),
+      .ak_cfg_latency(cfg_latency),
+      .ak_cfg_mrg_busy(cfg_mrg_busy),
+      .ak_cfg_l1_busy(cfg_l1_busy),
+      .ak_cfg_starve(cfg_starve),
+      .ak_cfg_mon_period(cfg_mon_period),
+      .ak_cfg_scrub_enable(cfg_scrub_enable),
+      .ak_cfg_scrub_interval(cfg_scrub_interval),
+      .ak_swap_req(swap_req),
+      .ak_swap_cn(swap_cn),
+      .ak_swap_done(swap_done),
+      .ak_resync_hold(resync_hold),
+      .ak_resync_close(resync_close),
+      .ak_resync_rebuild(resync_rebuild),
+      .ak_resync_restart(resync_restart),
+      .ak_front_idle(front_idle),
+      .ak_wr_idle(wr_idle),
+      .ak_zrd_idle(zrd_idle),
+      .ak_l1_idle(l1_idle),
+      .ak_rebuild_done(rebuild_done),
+      .ak_mrg_busy(mrg_busy),
+      .ak_l1_busy(l1_busy),
+      .ak_store_used(store_used),
+      .ak_retired(retired),
+      .ak_retired_evt(retired_evt),
+      .ak_hmap_idle(hmap_idle),
+      .ak_hmap_swap_evt(hmap_swap_evt),
+      .ak_cnt_evt(cnt_evt),
+      .ak_link_evt(link_evt),
+      .ak_log_valid(log_valid),
+      .ak_log(log_data),
+      .ak_tbl_req(tbl_req),
+      .ak_tbl_we(tbl_we),
+      .ak_tbl_sel(tbl_sel),
+      .ak_tbl_idx(tbl_idx),
+      .ak_tbl_wdata(tbl_wdata),
+      .ak_tbl_ack(tbl_ack),
+      .ak_tbl_rdata(tbl_rdata),
+      .ak_tbl_corr(tbl_corr),
+      .ak_tbl_unc(tbl_unc)
+  );
+
+  // Test state
+  string test_name;
+  int unsigned cycle = 0;
+  int unsigned checks = 0;
+  bit strobes_on = 1'b0;
+  int mark_every = 0;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  task automatic expect_eq(input string what, input logic [31:0] got, input logic [31:0] want);
+    checks++;
+    if (got !== want) fail($sformatf("%s: got 0x%08h, expected 0x%08h", what, got, want));
+  endtask
+
+  // Watchdog and cycle count
+  always @(posedge ak_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
+  end
+
+  // Wait for the negedge of a given cycle
+  task automatic at_negedge(input int unsigned n);
+    if (cycle >= n) fail($sformatf("cycle %0d already passed at %0d", n, cycle));
+    do @(negedge ak_clk); while (cycle != n);
+  endtask
+
+  // Register transfers
+  int unsigned last_setup_cycle;
+  logic [11:0] setup_cn;
+  int last_waits;
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int waits = 0;
+    @(negedge ak_clk);
+    last_setup_cycle = cycle;
+    setup_cn = ref_cn;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    @(negedge ak_clk);
+    penable = 1'b1;
+    while (!pready) begin
+      @(negedge ak_clk);
+      waits++;
+      if (waits > 50_000) fail($sformatf("transfer to 0x%04h never completed", addr));
+    end
+    last_waits = waits;
+    rdata = prdata;
+    err = pslverr;
+    note_commit(write, addr, data, err);
+    @(posedge ak_clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, rdata, err);
+    if (err) fail($sformatf("write 0x%08h to 0x%04h refused", data, addr));
+    if (last_waits != 0) fail($sformatf("write to 0x%04h took %0d wait states", addr, last_waits));
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, 32'd0, 4'h0, data, err);
+    if (err) fail($sformatf("read of 0x%04h refused", addr));
+  endtask
+
+  task automatic check_reg(input logic [15:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    read_reg(addr, data);
+    if (last_waits != 0) fail($sformatf("read of 0x%04h took %0d wait states", addr, last_waits));
+    expect_eq($sformatf("register 0x%04h", addr), data, want);
+  endtask
+
+  task automatic expect_error(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb);
+    logic [31:0] rdata;
+    bit err;
+    apb(write, addr, data, strb, rdata, err);
+    checks++;
+    if (!err)
+      fail($sformatf(
+           "%s of 0x%04h (data 0x%08h, strobes %h) not refused",
+           write ? "write" : "read",
+           addr,
+           data,
+           strb
+           ));
+  endtask
+
+  // Resync reference model: the steps of the specification as level handshakes
+  typedef enum int {
+    REF_IDLE,
+    REF_DRAIN,
+    REF_CLOSE,
+    REF_FINISH,
+    REF_REBUILD,
+    REF_MARK
+  } ref_state_t;
+  ref_state_t ref_state = REF_IDLE;
+  bit resync_commit = 1'b0;
+  bit ref_strobe = 1'b0;
+  bit ref_restart = 1'b0;
+  logic [11:0] ref_cn = '0;
+  int restarts = 0;
+
+  task automatic note_commit(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                             input bit err);
+    if (write && !err && addr == AK_REG_CTRL && data[AK_CTRL_RESYNC]) resync_commit = 1'b1;
+  endtask
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      ref_state <= REF_IDLE;
+      ref_strobe <= 1'b0;
+      ref_restart <= 1'b0;
+      ref_cn <= '0;
+      resync_commit <= 1'b0;
+    end else begin
+      ref_strobe  <= strobe_i;
+      ref_restart <= strobe_i && mark_i && ref_state == REF_MARK;
+      if (ref_restart) ref_cn <= '0;
+      else if (ref_strobe) ref_cn <= ref_cn + 12'd1;
+      resync_commit <= 1'b0;
+      case (ref_state)
+        REF_IDLE: if (resync_commit) ref_state <= REF_DRAIN;
+        REF_DRAIN: if (front_idle) ref_state <= REF_CLOSE;
+        REF_CLOSE: if (wr_idle) ref_state <= REF_FINISH;
+        REF_FINISH: if (zrd_idle && l1_idle) ref_state <= REF_REBUILD;
+        REF_REBUILD: if (rebuild_done) ref_state <= REF_MARK;
+        default: if (ref_restart) ref_state <= REF_IDLE;
+      endcase
+      if (ref_restart) restarts <= restarts + 1;
+    end
+  end
+
+  // Compare the shared outputs with the model
+  always @(negedge ak_clk) begin
+    if (ak_rst_n) begin
+      if (strobe !== ref_strobe) fail("ak_strobe differs from the registered port strobe");
+      if (cn !== ref_cn) fail($sformatf("ak_cn %0d, expected %0d", cn, ref_cn));
+      if (resync_hold !== (ref_state != REF_IDLE)) fail("ak_resync_hold differs from the model");
+      if (resync_close !== (ref_state inside {REF_CLOSE, REF_FINISH, REF_REBUILD, REF_MARK}))
+        fail("ak_resync_close differs from the model");
+      if (resync_rebuild !== (ref_state == REF_REBUILD))
+        fail("ak_resync_rebuild differs from the model");
+      if (resync_restart !== ref_restart) fail("ak_resync_restart differs from the model");
+    end
+  end
+
+  // Units answer the resync steps after a few cycles
+  int front_delay = 5;
+  int wr_delay = 7;
+  int zrd_delay = 3;
+  int l1_delay = 9;
+  int rebuild_delay = 20;
+  int front_count = 0;
+  int wr_count = 0;
+  int zrd_count = 0;
+  int l1_count = 0;
+  int rebuild_count = 0;
+
+  always @(negedge ak_clk) begin
+    front_count = resync_hold ? front_count + 1 : 0;
+    wr_count = resync_close ? wr_count + 1 : 0;
+    zrd_count = (resync_close && wr_idle) ? zrd_count + 1 : 0;
+    l1_count = resync_close ? l1_count + 1 : 0;
+    rebuild_count = resync_rebuild ? rebuild_count + 1 : 0;
+    front_idle <= resync_hold && front_count > front_delay;
+    wr_idle <= resync_close && wr_count > wr_delay;
+    zrd_idle <= resync_close && zrd_count > zrd_delay;
+    l1_idle <= resync_close && l1_count > l1_delay;
+    if (resync_rebuild && rebuild_count > rebuild_delay) rebuild_done <= 1'b1;
+    else if (!resync_rebuild) rebuild_done <= 1'b0;
+  end
+
+  // Strobes, every mark_every-th one marked
+  int strobe_phase = 0;
+  int strobe_number = 0;
+  always @(negedge ak_clk) begin
+    strobe_i <= 1'b0;
+    mark_i   <= 1'b0;
+    if (strobes_on) begin
+      strobe_phase = strobe_phase + 1;
+      if (strobe_phase >= STROBE_PERIOD) begin
+        strobe_phase = 0;
+        strobe_number++;
+        strobe_i <= 1'b1;
+        mark_i   <= (mark_every != 0) && (strobe_number % mark_every == 0);
+      end
+    end
+  end
+
+  // Table owners: a memory per table, answered after a random delay
+  logic [63:0] tables[5][int];
+  bit tables_written[5][int];
+  bit owner_busy[4];
+  int owner_waits = 0;
+  int owner_max_delay = 6;
+  logic [1:0] last_ecc;
+
+  function automatic int owner_of(input int table_number);
+    case (table_number)
+      0, 1: return 0;
+      2: return 1;
+      3: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] table_default(input int table_number, input int index);
+    return {8'(table_number), 24'(index), ~32'(index * 7 + table_number)};
+  endfunction
+
+  function automatic logic [63:0] table_value(input int table_number, input int index);
+    if (tables_written[table_number].exists(index)) return tables[table_number][index];
+    return table_default(table_number, index);
+  endfunction
+
+  for (genvar o = 0; o < 4; o++) begin : g_owner
+    initial begin
+      forever begin
+        @(negedge ak_clk);
+        if (ak_rst_n && tbl_req[o]) begin
+          int delay;
+          delay = $urandom_range(0, owner_max_delay);
+          if (owner_of(int'(tbl_sel)) != o)
+            fail($sformatf("table %0d sent to owner %0d", tbl_sel, o));
+          owner_waits += delay;
+          repeat (delay) begin
+            @(negedge ak_clk);
+            if (!tbl_req[o]) break;
+          end
+          if (ak_rst_n && tbl_req[o]) begin
+            logic [1:0] ecc;
+            ecc = 2'($urandom_range(0, 2));
+            if (tbl_we) begin
+              tables[tbl_sel][tbl_idx] = tbl_wdata;
+              tables_written[tbl_sel][tbl_idx] = 1'b1;
+              ecc = 2'b00;
+            end
+            tbl_rdata[o*64+:64] <= tbl_we ? 64'hDEAD_BEEF_DEAD_BEEF : table_value(
+                int'(tbl_sel), int'(tbl_idx)
+            );
+            tbl_corr[o] <= ecc == 2'd1;
+            tbl_unc[o] <= ecc == 2'd2;
+            last_ecc = {ecc == 2'd2, ecc == 2'd1};
+            tbl_ack[o] <= 1'b1;
+            @(negedge ak_clk);
+            tbl_ack[o]  <= 1'b0;
+            tbl_corr[o] <= 1'b0;
+            tbl_unc[o]  <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Reset and bring-up
+  task automatic reset_dut(input bit finish_sweep);
+    ak_rst_n = 1'b0;
+    repeat (4) @(negedge ak_clk);
+    ak_rst_n = 1'b1;
+    if (finish_sweep) begin
+      repeat (8) @(negedge ak_clk);
+      sweep_done = 4'hF;
+      repeat (3) @(negedge ak_clk);
+    end
+  endtask
+
+  // Measure the cycles from an input pulse at a negedge to an interrupt, through ak_irq_o
+  task automatic measure_irq_latency(input int bit_number, output int latency);
+    write_reg(AK_REG_IRQ_ENABLE, 32'd1 << bit_number);
+    write_reg(AK_REG_IRQ_STATUS, 32'h3F);
+    if (irq) fail("interrupt pending before the measurement");
+    pulse_source(bit_number, 0);
+    latency = 1;
+    while (!irq) begin
+      @(negedge ak_clk);
+      latency++;
+      if (latency > 100) fail("interrupt never raised");
+    end
+  endtask
+
+  // Drive one event of an interrupt source in this negedge cycle
+  task automatic pulse_source(input int bit_number, input int port);
+    @(negedge ak_clk);
+    case (bit_number)
+      AK_IRQ_ERRLOG: begin
+        log_valid[port] = 1'b1;
+        log_data[port*LOG_W+:LOG_W] = {16'hA000 + 16'(cycle), 5'(port), 5'd3, 12'(cycle)};
+      end
+      AK_IRQ_RETIRED: retired_evt = 1'b1;
+      AK_IRQ_SWAP_DONE: swap_done = 1'b1;
+      default: fail("no pulse for that source");
+    endcase
+    @(negedge ak_clk);
+    log_valid   = '0;
+    retired_evt = 1'b0;
+    swap_done   = 1'b0;
+  endtask
+
+  // Log entry helpers
+  function automatic logic [LOG_W-1:0] log_entry(input int port, input int serial);
+    return {
+      16'(serial * 3 + port), 5'(port < 16 ? port : 16 + (port % 8)), 5'(serial % 13), 12'(serial)
+    };
+  endfunction
+
+  task automatic read_log(output logic [LOG_W-1:0] entry, output bit valid);
+    logic [31:0] word0;
+    logic [31:0] word1;
+    read_reg(AK_REG_ERRLOG0, word0);
+    read_reg(AK_REG_ERRLOG1, word1);
+    valid = word0[31];
+    entry = {word1[15:0], word0[25:21], word0[30:26], word0[11:0]};
+  endtask
+
+  // Register map of the specification: address, reset value, writable mask
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] reset_value;
+    string name;
+  } reg_t;
+
+  reg_t reset_table[$] = '{
+      '{AK_REG_ID, 32'h414B5044, "ID"},
+      '{AK_REG_VERSION, 32'h00010000, "VERSION"},
+      '{AK_REG_CTRL, 32'h0, "CTRL"},
+      '{AK_REG_STATUS, 32'h1, "STATUS"},
+      '{AK_REG_LINK_ENABLE, 32'hFFFF, "LINK_ENABLE"},
+      '{AK_REG_LINK_FORMAT, 32'h0, "LINK_FORMAT"},
+      '{AK_REG_HIT_MODE, 32'h0, "HIT_MODE"},
+      '{AK_REG_WINDOW, 32'd8, "WINDOW"},
+      '{AK_REG_LATENCY, 32'd1000, "LATENCY"},
+      '{AK_REG_MRG_BUSY_THRESH, 32'd48, "MRG_BUSY_THRESH"},
+      '{AK_REG_L1_BUSY_THRESH, 32'd24, "L1_BUSY_THRESH"},
+      '{AK_REG_STARVE_LIMIT, 32'd16, "STARVE_LIMIT"},
+      '{AK_REG_MON_PERIOD, 32'd1024, "MON_PERIOD"},
+      '{AK_REG_SCRUB, 32'h00100001, "SCRUB"},
+      '{AK_REG_XLT_SWAP_CN, 32'h0, "XLT_SWAP_CN"},
+      '{AK_REG_CROSSING, 32'h0, "CROSSING"},
+      '{AK_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS"},
+      '{AK_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE"},
+      '{AK_REG_ERRLOG0, 32'h0, "ERRLOG0"},
+      '{AK_REG_ERRLOG1, 32'h0, "ERRLOG1"},
+      '{AK_REG_ERRLOG_STATUS, 32'h0, "ERRLOG_STATUS"},
+      '{AK_REG_STORE_USED, 32'h0, "STORE_USED"},
+      '{AK_REG_STORE_PEAK, 32'h0, "STORE_PEAK"},
+      '{AK_REG_RETIRED, 32'h0, "RETIRED"},
+      '{AK_REG_TMR_ERRORS, 32'h0, "TMR_ERRORS"},
+      '{AK_REG_HMAP_STATUS, 32'h0, "HMAP_STATUS"},
+      '{AK_REG_TBL_ADDR, 32'h0, "TBL_ADDR"},
+      '{AK_REG_TBL_WDATA_LO, 32'h0, "TBL_WDATA_LO"},
+      '{AK_REG_TBL_WDATA_HI, 32'h0, "TBL_WDATA_HI"},
+      '{AK_REG_TBL_RDATA_HI, 32'h0, "TBL_RDATA_HI"},
+      '{AK_REG_TBL_STATUS, 32'h0, "TBL_STATUS"}
+  };
+
+  // Test cases
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] last_starve;
+    reset_dut(1'b1);
+    $display("[%0d] reset values of %0d registers", cycle, reset_table.size());
+    foreach (reset_table[i]) check_reg(reset_table[i].addr, reset_table[i].reset_value);
+    for (int i = 0; i <= 12; i++) check_reg(AK_REG_FLAG_COUNT + 16'(4 * i), 32'd0);
+    for (int a = AK_REG_LATE_HITS; a <= AK_REG_CLOSED; a += 4) check_reg(16'(a), 32'd0);
+    for (int l = 0; l < 16; l++)
+      for (int k = 0; k < 8; k++) check_reg(AK_REG_LINK_BASE + 16'(32 * l + 4 * k), 32'd0);
+
+    $display("[%0d] read back written values", cycle);
+    for (int round = 0; round < 20; round++) begin
+      value = $urandom & 32'hFFFF;
+      write_reg(AK_REG_LINK_ENABLE, value);
+      check_reg(AK_REG_LINK_ENABLE, value);
+      expect_eq("ak_cfg_link_enable", 32'(cfg_link_enable), value);
+      value = $urandom & 32'hFFFF;
+      write_reg(AK_REG_LINK_FORMAT, value);
+      check_reg(AK_REG_LINK_FORMAT, value);
+      expect_eq("ak_cfg_link_format", 32'(cfg_link_format), value);
+      value = $urandom & 32'hFFFF;
+      write_reg(AK_REG_HIT_MODE, value);
+      check_reg(AK_REG_HIT_MODE, value);
+      expect_eq("ak_cfg_hit_mode", 32'(cfg_hit_mode), value);
+      value = $urandom_range(1, 30);
+      write_reg(AK_REG_WINDOW, value);
+      check_reg(AK_REG_WINDOW, value);
+      expect_eq("ak_cfg_window", 32'(cfg_window), value);
+      value = $urandom_range(32, 1000);
+      write_reg(AK_REG_LATENCY, value);
+      check_reg(AK_REG_LATENCY, value);
+      expect_eq("ak_cfg_latency", 32'(cfg_latency), value);
+      value = $urandom & 32'h7F;
+      write_reg(AK_REG_MRG_BUSY_THRESH, value);
+      check_reg(AK_REG_MRG_BUSY_THRESH, value);
+      expect_eq("ak_cfg_mrg_busy", 32'(cfg_mrg_busy), value);
+      value = $urandom & 32'h3F;
+      write_reg(AK_REG_L1_BUSY_THRESH, value);
+      check_reg(AK_REG_L1_BUSY_THRESH, value);
+      expect_eq("ak_cfg_l1_busy", 32'(cfg_l1_busy), value);
+      value = $urandom_range(1, 255);
+      last_starve = value;
+      write_reg(AK_REG_STARVE_LIMIT, value);
+      check_reg(AK_REG_STARVE_LIMIT, value);
+      expect_eq("ak_cfg_starve", 32'(cfg_starve), value);
+      value = $urandom & 32'hFFFF;
+      write_reg(AK_REG_MON_PERIOD, value);
+      check_reg(AK_REG_MON_PERIOD, value);
+      expect_eq("ak_cfg_mon_period", 32'(cfg_mon_period), value);
+      value = {16'($urandom_range(8, 65535)), 15'd0, 1'($urandom)};
+      write_reg(AK_REG_SCRUB, value);
+      check_reg(AK_REG_SCRUB, value);
+      expect_eq("ak_cfg_scrub_interval", 32'(cfg_scrub_interval), 32'(value[31:16]));
+      expect_eq("ak_cfg_scrub_enable", 32'(cfg_scrub_enable), 32'(value[0]));
+      value = $urandom & 32'hFFF;
+      write_reg(AK_REG_XLT_SWAP_CN, value);
+      check_reg(AK_REG_XLT_SWAP_CN, value);
+      expect_eq("ak_swap_cn", 32'(swap_cn), value);
+      value = $urandom & 32'h3F;
+      write_reg(AK_REG_IRQ_ENABLE, value);
+      check_reg(AK_REG_IRQ_ENABLE, value);
+      value = {$urandom & 32'h7, 4'd0, 24'($urandom)};
+      if (value[30:28] > 4) value[30:28] = 3'd4;
+      write_reg(AK_REG_TBL_ADDR, value);
+      check_reg(AK_REG_TBL_ADDR, value);
+      value = $urandom;
+      write_reg(AK_REG_TBL_WDATA_LO, value);
+      check_reg(AK_REG_TBL_WDATA_LO, value);
+    end
+    write_reg(AK_REG_IRQ_ENABLE, 32'd0);
+
+    $display("[%0d] window and latency limits", cycle);
+    write_reg(AK_REG_LATENCY, 32'd1000);
+    write_reg(AK_REG_WINDOW, 32'd30);
+    write_reg(AK_REG_LATENCY, 32'd32);
+    expect_error(1'b1, AK_REG_LATENCY, 32'd31, 4'hF);
+    expect_error(1'b1, AK_REG_LATENCY, 32'd1001, 4'hF);
+    expect_error(1'b1, AK_REG_LATENCY, 32'h0001_0064, 4'hF);
+    write_reg(AK_REG_WINDOW, 32'd1);
+    write_reg(AK_REG_LATENCY, 32'd3);
+    expect_error(1'b1, AK_REG_WINDOW, 32'd2, 4'hF);
+    expect_error(1'b1, AK_REG_WINDOW, 32'd0, 4'hF);
+    write_reg(AK_REG_LATENCY, 32'd1000);
+    expect_error(1'b1, AK_REG_WINDOW, 32'd31, 4'hF);
+    expect_error(1'b1, AK_REG_WINDOW, 32'd0, 4'hF);
+    check_reg(AK_REG_WINDOW, 32'd1);
+    check_reg(AK_REG_LATENCY, 32'd1000);
+
+    $display("[%0d] refused writes leave the registers", cycle);
+    write_reg(AK_REG_LINK_ENABLE, 32'h1234);
+    expect_error(1'b1, AK_REG_LINK_ENABLE, 32'h0001_FFFF, 4'hF);
+    for (int s = 0; s < 15; s++) expect_error(1'b1, AK_REG_LINK_ENABLE, 32'h5555, 4'(s));
+    check_reg(AK_REG_LINK_ENABLE, 32'h1234);
+    expect_error(1'b1, AK_REG_STARVE_LIMIT, 32'd0, 4'hF);
+    expect_error(1'b1, AK_REG_STARVE_LIMIT, 32'd256, 4'hF);
+    expect_error(1'b1, AK_REG_MRG_BUSY_THRESH, 32'd128, 4'hF);
+    expect_error(1'b1, AK_REG_L1_BUSY_THRESH, 32'd64, 4'hF);
+    expect_error(1'b1, AK_REG_MON_PERIOD, 32'h0001_0000, 4'hF);
+    expect_error(1'b1, AK_REG_SCRUB, 32'h0000_0001, 4'hF);
+    expect_error(1'b1, AK_REG_SCRUB, 32'h0007_0001, 4'hF);
+    write_reg(AK_REG_SCRUB, 32'h0008_0000);
+    check_reg(AK_REG_SCRUB, 32'h0008_0000);
+    expect_error(1'b1, AK_REG_SCRUB, 32'h0010_0002, 4'hF);
+    expect_error(1'b1, AK_REG_XLT_SWAP_CN, 32'h1000, 4'hF);
+    expect_error(1'b1, AK_REG_IRQ_ENABLE, 32'h40, 4'hF);
+    expect_error(1'b1, AK_REG_IRQ_STATUS, 32'h80, 4'hF);
+    expect_error(1'b1, AK_REG_CTRL, 32'h10, 4'hF);
+    expect_error(1'b1, AK_REG_TBL_ADDR, 32'h5000_0000, 4'hF);
+    expect_error(1'b1, AK_REG_TBL_ADDR, 32'h0100_0000, 4'hF);
+    check_reg(AK_REG_STARVE_LIMIT, last_starve);
+
+    $display("[%0d] read-only and unmapped addresses", cycle);
+    foreach (reset_table[i]) begin
+      if (reset_table[i].addr inside {AK_REG_ID, AK_REG_VERSION, AK_REG_STATUS, AK_REG_CROSSING,
+                                      AK_REG_ERRLOG0, AK_REG_ERRLOG1, AK_REG_ERRLOG_STATUS,
+                                      AK_REG_STORE_USED, AK_REG_RETIRED, AK_REG_TMR_ERRORS,
+                                      AK_REG_HMAP_STATUS, AK_REG_TBL_RDATA_HI, AK_REG_TBL_STATUS})
+        expect_error(1'b1, reset_table[i].addr, 32'd0, 4'hF);
+    end
+    expect_error(1'b1, AK_REG_TBL_RDATA_LO, 32'd0, 4'hF);
+    expect_error(1'b1, AK_REG_FLAG_COUNT, 32'd0, 4'hF);
+    expect_error(1'b1, AK_REG_CLOSED, 32'd0, 4'hF);
+    expect_error(1'b1, AK_REG_LINK_BASE + 16'h1FC, 32'd0, 4'hF);
+    check_reg(AK_REG_ID, 32'h414B5044);
+    check_reg(AK_REG_STATUS, 32'h1);
+    check_reg(AK_REG_TBL_STATUS, 32'h0);
+    expect_error(1'b0, 16'h0068, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h0134, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h013C, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h016C, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h0400, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h0818, 32'd0, 4'h0);
+    expect_error(1'b0, 16'hFFFC, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h0002, 32'd0, 4'h0);
+    expect_error(1'b1, 16'h0068, 32'd0, 4'hF);
+    expect_error(1'b1, 16'h0011, 32'd0, 4'hF);
+
+    $display("[%0d] status inputs and the store peak", cycle);
+    mrg_busy = 1'b1;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_STATUS, 32'h19);
+    mrg_busy = 1'b0;
+    repeat (2) @(negedge ak_clk);
+    l1_busy = 1'b1;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_STATUS, 32'h29);
+    l1_busy = 1'b0;
+    repeat (2) @(negedge ak_clk);
+    retired = 13'd5;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_STATUS, 32'h81);
+    check_reg(AK_REG_RETIRED, 32'd5);
+    retired = 13'd0;
+    store_used = 13'd100;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_STORE_USED, 32'd100);
+    store_used = 13'd40;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_STORE_PEAK, 32'd100);
+    write_reg(AK_REG_STORE_PEAK, 32'd0);
+    check_reg(AK_REG_STORE_PEAK, 32'd40);
+    store_used = 13'd4095;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_STORE_PEAK, 32'd4095);
+    hmap_idle = 1'b1;
+    repeat (2) @(negedge ak_clk);
+    check_reg(AK_REG_HMAP_STATUS, 32'd1);
+    hmap_idle = 1'b0;
+    check_reg(AK_REG_CTRL, 32'd0);
+  endtask
+
+  task automatic test_counters();
+    int unsigned model_global[GLOBAL_COUNTERS];
+    int unsigned model_link[LINK_TOTAL];
+    logic [31:0] data;
+    reset_dut(1'b1);
+    $display("[%0d] random increments of every counter", cycle);
+    for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] = 0;
+    for (int i = 0; i < LINK_TOTAL; i++) model_link[i] = 0;
+    for (int step = 0; step < 3000; step++) begin
+      @(negedge ak_clk);
+      cnt_evt = {$urandom, $urandom} & {$urandom, $urandom};
+      link_evt = {$urandom, $urandom, $urandom, $urandom} & {$urandom, $urandom, $urandom, $urandom};
+      for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] += cnt_evt[i];
+      for (int i = 0; i < LINK_TOTAL; i++) model_link[i] += link_evt[i];
+    end
+    @(negedge ak_clk);
+    cnt_evt  = '0;
+    link_evt = '0;
+    for (int i = 0; i < 13; i++) check_reg(AK_REG_FLAG_COUNT + 16'(4 * i), model_global[i]);
+    for (int i = 13; i < GLOBAL_COUNTERS; i++)
+      check_reg(AK_REG_LATE_HITS + 16'(4 * (i - 13)), model_global[i]);
+    for (int l = 0; l < 16; l++)
+      for (int k = 0; k < 8; k++)
+        check_reg(AK_REG_LINK_BASE + 16'(32 * l + 4 * k), model_link[8*l+k]);
+
+    $display("[%0d] hit-map swaps in HMAP_STATUS", cycle);
+    for (int i = 0; i < 7; i++) begin
+      @(negedge ak_clk);
+      hmap_swap_evt = 1'b1;
+      @(negedge ak_clk);
+      hmap_swap_evt = 1'b0;
+    end
+    check_reg(AK_REG_HMAP_STATUS, 32'h0007_0000);
+
+    $display("[%0d] clear against increment in one cycle", cycle);
+    for (int offset = -1; offset <= 1; offset++) begin
+      int unsigned setup;
+      write_reg(AK_REG_CTRL, 32'h8);
+      check_reg(AK_REG_ACCEPTS, 32'd0);
+      setup = cycle + 4;
+      fork
+        begin
+          at_negedge(setup - 1);
+          write_reg(AK_REG_CTRL, 32'h8);
+          if (last_setup_cycle != setup) fail("clear transfer started late");
+        end
+        begin
+          // The completion cycle of the clear is the one after its setup
+          at_negedge(setup + 1 + offset);
+          cnt_evt[17] = 1'b1;
+          link_evt[8*3+2] = 1'b1;
+          @(negedge ak_clk);
+          cnt_evt  = '0;
+          link_evt = '0;
+        end
+      join
+      check_reg(AK_REG_ACCEPTS, offset > 0 ? 32'd1 : 32'd0);
+      check_reg(AK_REG_LINK_BASE + 16'(32 * 3 + 8), offset > 0 ? 32'd1 : 32'd0);
+    end
+    check_reg(AK_REG_HMAP_STATUS, 32'h0000_0000);
+
+    $display("[%0d] saturation", cycle);
+    write_reg(AK_REG_IRQ_STATUS, 32'h3F);
+    write_reg(AK_REG_IRQ_ENABLE, 32'h2);
+    u_dut.u_cnt.u_global[18].u_counter.ak_value = 32'hFFFF_FFFC;
+    u_dut.u_cnt.u_link[77].u_counter.ak_value   = 32'hFFFF_FFFE;
+    for (int i = 0; i < 6; i++) begin
+      @(negedge ak_clk);
+      cnt_evt[18]  = 1'b1;
+      link_evt[77] = 1'b1;
+      @(negedge ak_clk);
+      cnt_evt  = '0;
+      link_evt = '0;
+    end
+    check_reg(AK_REG_EVENTS, 32'hFFFF_FFFF);
+    check_reg(AK_REG_LINK_BASE + 16'(32 * 9 + 4 * 5), 32'hFFFF_FFFF);
+    check_reg(AK_REG_IRQ_STATUS, 32'h2);
+    if (!irq) fail("counter interrupt not raised");
+    write_reg(AK_REG_CTRL, 32'h8);
+    check_reg(AK_REG_EVENTS, 32'd0);
+    check_reg(AK_REG_LINK_BASE + 16'(32 * 9 + 4 * 5), 32'd0);
+  endtask
+
+  task automatic test_errlog();
+    logic [LOG_W-1:0] sent[$];
+    logic [LOG_W-1:0] entry;
+    logic [LOG_W-1:0] per_port[LOG_PORTS][$];
+    logic [31:0] data;
+    bit valid;
+    logic [LOG_W-1:0] sent_entry;
+    int latency;
+    int pushed = 0;
+    reset_dut(1'b1);
+
+    $display("[%0d] entries of one source in order", cycle);
+    for (int i = 0; i < 20; i++) begin
+      @(negedge ak_clk);
+      log_valid[5] = 1'b1;
+      log_data[5*LOG_W+:LOG_W] = log_entry(5, i);
+      sent.push_back(log_entry(5, i));
+      @(negedge ak_clk);
+      log_valid = '0;
+    end
+    repeat (10) @(negedge ak_clk);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd20);
+    check_reg(AK_REG_STATUS, 32'h41);
+    foreach (sent[i]) begin
+      read_log(entry, valid);
+      if (!valid) fail("log entry not valid");
+      expect_eq("log entry crossing and cause", 32'(entry[21:0]), 32'(sent[i][21:0]));
+      expect_eq("log entry detail", 32'(entry[37:22]), 32'(sent[i][37:22]));
+    end
+    read_log(entry, valid);
+    if (valid || entry != '0) fail("empty log reads an entry");
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+
+    $display("[%0d] every source at once, full log and LOST", cycle);
+    for (int burst = 0; burst < 3; burst++) begin
+      @(negedge ak_clk);
+      log_valid = '1;
+      for (int p = 0; p < LOG_PORTS; p++) begin
+        log_data[p*LOG_W+:LOG_W] = log_entry(p, 100 + burst);
+        per_port[p].push_back(log_entry(p, 100 + burst));
+        pushed++;
+      end
+    end
+    @(negedge ak_clk);
+    log_valid = '0;
+    repeat (100) @(negedge ak_clk);
+    read_reg(AK_REG_ERRLOG_STATUS, data);
+    expect_eq("log fill when full", 32'(data[5:0]), 32'd32);
+    expect_eq("entries lost", 32'(data[31:16]), 32'(pushed - 32));
+    for (int i = 0; i < 32; i++) begin
+      int port;
+      read_log(entry, valid);
+      if (!valid) fail("log entry not valid");
+      port = -1;
+      for (int p = 0; p < LOG_PORTS; p++)
+      if (per_port[p].size() != 0 && per_port[p][0] == entry) port = p;
+      if (port < 0) begin
+        // A later entry of a port whose earlier entry was dropped
+        for (int p = 0; p < LOG_PORTS; p++)
+        for (int k = 0; k < per_port[p].size(); k++)
+        if (per_port[p][k] == entry) begin
+          port = p;
+          per_port[p] = per_port[p][k:$];
+        end
+      end
+      if (port < 0) fail($sformatf("log entry %h was never sent or came out of order", entry));
+      void'(per_port[port].pop_front());
+    end
+    check_reg(AK_REG_STATUS, 32'h1);
+    write_reg(AK_REG_CTRL, 32'h4);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+
+    $display("[%0d] push and pop in one cycle", cycle);
+    measure_irq_latency(AK_IRQ_ERRLOG, latency);
+    $display("[%0d] a port entry reaches the log %0d cycles after it is sent", cycle, latency);
+    for (int offset = -1; offset <= 1; offset++) begin
+      int unsigned setup;
+      write_reg(AK_REG_CTRL, 32'h4);
+      for (int i = 0; i < 32; i++) begin
+        @(negedge ak_clk);
+        log_valid[7] = 1'b1;
+        log_data[7*LOG_W+:LOG_W] = log_entry(7, i);
+        @(negedge ak_clk);
+        log_valid = '0;
+      end
+      repeat (10) @(negedge ak_clk);
+      check_reg(AK_REG_ERRLOG_STATUS, 32'd32);
+      read_reg(AK_REG_ERRLOG0, data);
+      // Pop at the completion of the next transfer, the push timed to land with it
+      setup = cycle + 10;
+      fork
+        begin
+          at_negedge(setup - 1);
+          read_reg(AK_REG_ERRLOG1, data);
+          if (last_setup_cycle != setup) fail("pop transfer started late");
+        end
+        begin
+          // The pop lands at the edge after the completion cycle, setup + 1
+          at_negedge(setup + 2 - latency + offset);
+          log_valid[9] = 1'b1;
+          log_data[9*LOG_W+:LOG_W] = log_entry(9, 500);
+          @(negedge ak_clk);
+          log_valid = '0;
+        end
+      join
+      repeat (10) @(negedge ak_clk);
+      read_reg(AK_REG_ERRLOG_STATUS, data);
+      expect_eq($sformatf("fill after push and pop, offset %0d", offset), 32'(data[5:0]),
+                offset < 0 ? 32'd31 : 32'd32);
+      expect_eq($sformatf("lost after push and pop, offset %0d", offset), 32'(data[31:16]),
+                offset < 0 ? 32'd1 : 32'd0);
+      for (int i = 1; i < 32; i++) begin
+        read_log(entry, valid);
+        sent_entry = log_entry(7, i);
+        expect_eq("entry after the pop", 32'(entry), 32'(sent_entry));
+        expect_eq("detail after the pop", 32'(entry[37:22]), 32'(sent_entry[37:22]));
+      end
+      read_log(entry, valid);
+      expect_eq("pushed entry", 32'(valid), offset < 0 ? 32'd0 : 32'd1);
+      sent_entry = log_entry(9, 500);
+      if (offset >= 0) expect_eq("pushed entry", 32'(entry), 32'(sent_entry));
+    end
+  endtask
+
+  task automatic test_irq();
+    int latency;
+    logic [31:0] data;
+    reset_dut(1'b1);
+    $display("[%0d] interrupt sources and the enable", cycle);
+    write_reg(AK_REG_IRQ_ENABLE, 32'h0);
+    pulse_source(AK_IRQ_RETIRED, 0);
+    pulse_source(AK_IRQ_SWAP_DONE, 0);
+    repeat (3) @(negedge ak_clk);
+    check_reg(AK_REG_IRQ_STATUS, 32'h14);
+    if (irq) fail("interrupt raised while disabled");
+    write_reg(AK_REG_IRQ_ENABLE, 32'h10);
+    @(negedge ak_clk);
+    if (!irq) fail("enabled interrupt not raised");
+    write_reg(AK_REG_IRQ_STATUS, 32'h10);
+    @(negedge ak_clk);
+    if (irq) fail("interrupt stays after its clear");
+    check_reg(AK_REG_IRQ_STATUS, 32'h04);
+    write_reg(AK_REG_IRQ_STATUS, 32'h3F);
+    check_reg(AK_REG_IRQ_STATUS, 32'h00);
+
+    $display("[%0d] set and clear in one cycle", cycle);
+    measure_irq_latency(AK_IRQ_RETIRED, latency);
+    $display("[%0d] an interrupt source reaches IRQ_STATUS %0d cycles after its pulse", cycle,
+             latency);
+    for (int offset = -1; offset <= 1; offset++) begin
+      int unsigned setup;
+      write_reg(AK_REG_IRQ_STATUS, 32'h3F);
+      setup = cycle + 10;
+      fork
+        begin
+          at_negedge(setup - 1);
+          write_reg(AK_REG_IRQ_STATUS, 32'h04);
+          if (last_setup_cycle != setup) fail("clear transfer started late");
+        end
+        begin
+          at_negedge(setup + 2 - latency + offset);
+          retired_evt = 1'b1;
+          @(negedge ak_clk);
+          retired_evt = 1'b0;
+        end
+      join
+      repeat (4) @(negedge ak_clk);
+      read_reg(AK_REG_IRQ_STATUS, data);
+      expect_eq($sformatf("RETIRED after set and clear, offset %0d", offset), data,
+                offset < 0 ? 32'h0 : 32'h4);
+      expect_eq("ak_irq_o", 32'(irq), offset < 0 ? 32'h0 : 32'h1);
+    end
+  endtask
+
+  task automatic test_tmr();
+    logic [LOG_W-1:0] entry;
+    bit valid;
+    reset_dut(1'b1);
+    write_reg(AK_REG_IRQ_ENABLE, 32'h20);
+    write_reg(AK_REG_WINDOW, 32'd13);
+    $display("[%0d] upset one copy of WINDOW", cycle);
+    @(negedge ak_clk);
+    u_dut.u_cfg.u_window.u_copy1.q = 5'd13 ^ 5'b10100;
+    #1;
+    expect_eq("voted window during the upset", 32'(cfg_window), 32'd13);
+    repeat (2) @(negedge ak_clk);
+    expect_eq("repaired copy", 32'(u_dut.u_cfg.u_window.u_copy1.q), 32'd13);
+    repeat (10) @(negedge ak_clk);
+    check_reg(AK_REG_WINDOW, 32'd13);
+    check_reg(AK_REG_TMR_ERRORS, 32'd1);
+    check_reg(AK_REG_IRQ_STATUS, 32'h21);
+    if (!irq) fail("TMR interrupt not raised");
+    read_log(entry, valid);
+    if (!valid) fail("no log entry for the TMR correction");
+    expect_eq("TMR log cause", 32'(entry[16:12]), 32'(AK_CAUSE_TMR));
+    expect_eq("TMR log source", 32'(entry[21:17]), 32'(AK_SRC_CSR));
+    expect_eq("TMR log detail", 32'(entry[37:22]), 32'(AK_REG_WINDOW));
+
+    $display("[%0d] upsets of LINK_ENABLE, IRQ_ENABLE and the crossing counter", cycle);
+    u_dut.u_cfg.u_link_enable.u_copy2.q = 16'h0F0F;
+    repeat (10) @(negedge ak_clk);
+    expect_eq("voted link enable", 32'(cfg_link_enable), 32'hFFFF);
+    u_dut.u_cfg.u_irq_enable.u_copy0.q = 6'h00;
+    repeat (10) @(negedge ak_clk);
+    u_dut.u_resync.u_cn.u_copy0.q = 12'hABC;
+    repeat (10) @(negedge ak_clk);
+    check_reg(AK_REG_TMR_ERRORS, 32'd4);
+    check_reg(AK_REG_IRQ_ENABLE, 32'h20);
+    check_reg(AK_REG_CROSSING, 32'd0);
+    read_log(entry, valid);
+    expect_eq("LINK_ENABLE detail", 32'(entry[37:22]), 32'(AK_REG_LINK_ENABLE));
+    read_log(entry, valid);
+    expect_eq("IRQ_ENABLE detail", 32'(entry[37:22]), 32'(AK_REG_IRQ_ENABLE));
+    read_log(entry, valid);
+    expect_eq("CROSSING detail", 32'(entry[37:22]), 32'(AK_REG_CROSSING));
+    write_reg(AK_REG_CTRL, 32'h8);
+    check_reg(AK_REG_TMR_ERRORS, 32'd0);
+  endtask
+
+  task automatic table_read(input int table_number, input int index, input bit expect_refused);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [63:0] want;
+    bit err;
+    apb(1'b0, AK_REG_TBL_RDATA_LO, 32'd0, 4'h0, lo, err);
+    checks++;
+    if (err != expect_refused)
+      fail($sformatf("table %0d read at %0d: error %0d", table_number, index, err));
+    if (err) return;
+    want = table_value(table_number, index);
+    expect_eq($sformatf("table %0d entry %0d low", table_number, index), lo, want[31:0]);
+    check_reg(AK_REG_TBL_STATUS, 32'(last_ecc));
+    read_reg(AK_REG_TBL_RDATA_HI, hi);
+    expect_eq($sformatf("table %0d entry %0d high", table_number, index), hi, want[63:32]);
+  endtask
+
+  task automatic table_write(input int table_number, input int index, input logic [63:0] value,
+                             input bit expect_refused);
+    logic [31:0] rdata;
+    bit err;
+    write_reg(AK_REG_TBL_WDATA_LO, value[31:0]);
+    apb(1'b1, AK_REG_TBL_WDATA_HI, value[63:32], 4'hF, rdata, err);
+    checks++;
+    if (err != expect_refused)
+      fail($sformatf("table %0d write at %0d: error %0d", table_number, index, err));
+  endtask
+
+  task automatic test_table();
+    int limits[5] = '{2048, 2048, 8192, 8192, 1024};
+    logic [63:0] value;
+    int waits_seen = 0;
+    reset_dut(1'b1);
+    $display("[%0d] random table accesses with auto-increment", cycle);
+    for (int round = 0; round < 150; round++) begin
+      int table_number = $urandom_range(0, 4);
+      int index = $urandom_range(0, limits[table_number] - 1);
+      int length = $urandom_range(1, 5);
+      if ($urandom_range(0, 3) == 0) index = limits[table_number] - $urandom_range(1, 3);
+      write_reg(AK_REG_TBL_ADDR, {4'(table_number), 4'd0, 24'(index)});
+      for (int i = 0; i < length; i++) begin
+        bit beyond = (index + i) >= limits[table_number];
+        if ($urandom_range(0, 1) == 0) begin
+          bit read_only = !(table_number inside {0, 2});
+          value = {$urandom, $urandom};
+          table_write(table_number, index + i, value, beyond || read_only);
+          waits_seen += last_waits;
+          if (beyond || read_only) begin
+            check_reg(AK_REG_TBL_ADDR, {4'(table_number), 4'd0, 24'(index + i)});
+            break;
+          end
+          if (!tables_written[table_number].exists(
+                  index + i
+              ) || tables[table_number][index+i] != value)
+            fail("table write not seen by the owner");
+          check_reg(AK_REG_TBL_WDATA_HI, value[63:32]);
+        end else begin
+          table_read(table_number, index + i, beyond);
+          waits_seen += last_waits;
+          if (beyond) begin
+            check_reg(AK_REG_TBL_ADDR, {4'(table_number), 4'd0, 24'(index + i)});
+            break;
+          end
+        end
+        check_reg(AK_REG_TBL_ADDR, {4'(table_number), 4'd0, 24'(index + i + 1)});
+      end
+    end
+    if (waits_seen == 0) fail("no table access waited");
+    $display("[%0d] %0d wait states in table accesses", cycle, waits_seen);
+
+    $display("[%0d] index wraps at 24 bits and refused accesses do not advance", cycle);
+    write_reg(AK_REG_TBL_ADDR, 32'h20FF_FFFF);
+    table_read(2, 24'hFFFFFF, 1'b1);
+    check_reg(AK_REG_TBL_ADDR, 32'h20FF_FFFF);
+    read_reg(AK_REG_TBL_RDATA_HI, value[31:0]);
+    check_reg(AK_REG_TBL_ADDR, 32'h2000_0000);
+  endtask
+
+  task automatic test_sweep();
+    logic [31:0] data;
+    bit err;
+    int unsigned start;
+    reset_dut(1'b0);
+    $display("[%0d] register access during the sweep", cycle);
+    check_reg(AK_REG_STATUS, 32'h8);
+    if (!busy) fail("busy low during the sweep");
+    write_reg(AK_REG_TBL_ADDR, 32'h2000_0010);
+    $display("[%0d] table write held until the sweep ends", cycle);
+    start = cycle;
+    fork
+      table_write(2, 16, 64'h0123_4567_89AB_CDEF, 1'b0);
+      begin
+        wait (psel && penable && paddr == AK_REG_TBL_WDATA_HI);
+        repeat (200) begin
+          @(negedge ak_clk);
+          if (tbl_req != 0) fail("table request during the sweep");
+          if (pready) fail("table access completed during the sweep");
+        end
+        sweep_done = 4'b0111;
+        repeat (20) @(negedge ak_clk);
+        if (tbl_req != 0) fail("table request before every owner finished");
+        sweep_done = 4'hF;
+      end
+    join
+    if (cycle - start < 220) fail("table write completed before the sweep ended");
+    if (tables[2][16] != 64'h0123_4567_89AB_CDEF) fail("held table write lost");
+    repeat (3) @(negedge ak_clk);
+    check_reg(AK_REG_STATUS, 32'h1);
+    if (busy) fail("busy high after the sweep");
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    bit err;
+    int waits;
+    $display("[%0d] transfer in the first cycle after reset", cycle);
+    ak_rst_n = 1'b0;
+    repeat (3) @(negedge ak_clk);
+    // Release the reset at an edge and present the setup phase in the cycle after it
+    @(posedge ak_clk);
+    #1 ak_rst_n = 1'b1;
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = AK_REG_LINK_FORMAT;
+    pwdata = 32'h00AA;
+    pstrb  = 4'hF;
+    @(posedge ak_clk);
+    #1 penable = 1'b1;
+    @(negedge ak_clk);
+    if (!pready || pslverr) fail("first transfer after reset waited or was refused");
+    @(posedge ak_clk);
+    #1 psel = 1'b0;
+    penable = 1'b0;
+    check_reg(AK_REG_LINK_FORMAT, 32'h00AA);
+
+    $display("[%0d] transfer presented during reset", cycle);
+    ak_rst_n = 1'b0;
+    @(negedge ak_clk);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = AK_REG_ID;
+    @(negedge ak_clk);
+    penable = 1'b1;
+    repeat (5) begin
+      @(negedge ak_clk);
+      if (pready || pslverr || prdata != 0 || irq || !busy) fail("outputs not quiet in reset");
+    end
+    ak_rst_n = 1'b1;
+    waits = 0;
+    while (!pready) begin
+      @(negedge ak_clk);
+      if (++waits > 3) fail("held transfer not completed after reset");
+    end
+    expect_eq("ID after reset", prdata, 32'h414B5044);
+    @(posedge ak_clk);
+    #1 psel = 1'b0;
+    penable = 1'b0;
+
+    $display("[%0d] reset in the middle of a table access", cycle);
+    sweep_done = 4'hF;
+    owner_max_delay = 40;
+    repeat (4) @(negedge ak_clk);
+    write_reg(AK_REG_TBL_ADDR, 32'h0000_0005);
+    @(negedge ak_clk);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = AK_REG_TBL_RDATA_LO;
+    @(negedge ak_clk);
+    penable = 1'b1;
+    wait (tbl_req != 0);
+    @(negedge ak_clk);
+    ak_rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge ak_clk);
+      if (pready || pslverr || tbl_req != 0 || !busy) fail("outputs not quiet in reset");
+    end
+    owner_max_delay = 6;
+    ak_rst_n = 1'b1;
+    waits = 0;
+    while (!pready) begin
+      @(negedge ak_clk);
+      if (++waits > 200) fail("table access not completed after reset");
+    end
+    if (pslverr) fail("table access after reset refused");
+    expect_eq("table 0 entry 0 after reset", prdata, table_value(0, 0) & 32'hFFFF_FFFF);
+    @(posedge ak_clk);
+    #1 psel = 1'b0;
+    penable = 1'b0;
+    check_reg(AK_REG_TBL_ADDR, 32'h0);
+  endtask
+
+  task automatic test_resync();
+    logic [31:0] data;
+    int waited;
+    reset_dut(1'b1);
+    strobes_on = 1'b1;
+    mark_every = 40;
+    write_reg(AK_REG_IRQ_ENABLE, 32'h08);
+    repeat (300) @(negedge ak_clk);
+    read_reg(AK_REG_CROSSING, data);
+    expect_eq("CROSSING", data, 32'(setup_cn));
+    for (int round = 0; round < 3; round++) begin
+      front_delay = $urandom_range(0, 30);
+      wr_delay = $urandom_range(0, 30);
+      zrd_delay = $urandom_range(0, 30);
+      l1_delay = $urandom_range(0, 30);
+      rebuild_delay = $urandom_range(20, 300);
+      $display("[%0d] resync %0d from crossing %0d", cycle, round, cn);
+      write_reg(AK_REG_CTRL, 32'h1);
+      check_reg(AK_REG_STATUS, 32'h0B);
+      check_reg(AK_REG_CTRL, 32'h1);
+      // A second request is ignored
+      write_reg(AK_REG_CTRL, 32'h1);
+      waited = 0;
+      while (!resync_rebuild) begin
+        @(negedge ak_clk);
+        if (++waited > 2000) fail("resync never reached the rebuild");
+        if (ref_state == REF_IDLE) fail("resync restarted or ended early");
+      end
+      if (!busy) fail("busy low during the resync");
+      write_reg(AK_REG_CTRL, 32'h1);
+      while (ref_state != REF_MARK) @(negedge ak_clk);
+      check_reg(AK_REG_STATUS, 32'h10B);
+      $display("[%0d] waiting for the marked strobe", cycle);
+      waited = 0;
+      while (!resync_restart) begin
+        @(negedge ak_clk);
+        if (++waited > 40 * STROBE_PERIOD + 10) fail("no restart at the marked strobe");
+      end
+      @(negedge ak_clk);
+      expect_eq("crossing after the restart", 32'(cn), 32'd0);
+      if (!irq) fail("RESYNC_DONE interrupt not raised");
+      check_reg(AK_REG_IRQ_STATUS, 32'h08);
+      write_reg(AK_REG_IRQ_STATUS, 32'h08);
+      check_reg(AK_REG_STATUS, 32'h01);
+      repeat (100) @(negedge ak_clk);
+      read_reg(AK_REG_CROSSING, data);
+      expect_eq("CROSSING after the restart", data, 32'(setup_cn));
+    end
+    expect_eq("restarts", restarts, 3);
+    repeat (3) @(negedge ak_clk);
+    if (busy) fail("busy high after the resync");
+    strobes_on = 1'b0;
+  endtask
+
+  task automatic test_swap();
+    reset_dut(1'b1);
+    write_reg(AK_REG_IRQ_ENABLE, 32'h10);
+    write_reg(AK_REG_XLT_SWAP_CN, 32'd300);
+    $display("[%0d] translator swap request", cycle);
+    fork
+      write_reg(AK_REG_CTRL, 32'h2);
+      begin
+        int waited = 0;
+        while (!swap_req) begin
+          @(negedge ak_clk);
+          if (++waited > 10) fail("no swap request");
+        end
+        expect_eq("swap crossing", 32'(swap_cn), 32'd300);
+        @(negedge ak_clk);
+        if (swap_req) fail("swap request longer than one cycle");
+      end
+    join
+    check_reg(AK_REG_STATUS, 32'h05);
+    check_reg(AK_REG_CTRL, 32'h02);
+    expect_error(1'b1, AK_REG_CTRL, 32'h2, 4'hF);
+    expect_error(1'b1, AK_REG_CTRL, 32'hA, 4'hF);
+    repeat (20) begin
+      @(negedge ak_clk);
+      if (swap_req) fail("refused swap sent");
+    end
+    pulse_source(AK_IRQ_SWAP_DONE, 0);
+    @(negedge ak_clk);
+    check_reg(AK_REG_STATUS, 32'h01);
+    check_reg(AK_REG_IRQ_STATUS, 32'h10);
+    if (!irq) fail("SWAP_DONE interrupt not raised");
+    write_reg(AK_REG_CTRL, 32'h2);
+    check_reg(AK_REG_STATUS, 32'h05);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
+    $display("[0] csr test %s", test_name);
+    case (test_name)
+      "regs": test_regs();
+      "counters": test_counters();
+      "errlog": test_errlog();
+      "irq": test_irq();
+      "tmr": test_tmr();
+      "table": test_table();
+      "sweep": test_sweep();
+      "reset": test_reset();
+      "resync": test_resync();
+      "swap": test_swap();
+      default: fail({"unknown test ", test_name});
+    endcase
+    repeat (5) @(negedge ak_clk);
+    $display("[%0d] %0d checks", cycle, checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/common.f
+rtl/mon/ak_mon_hmap.v
