@@ -73,9 +73,17 @@ Signal                    Width  Meaning
 ``ak_cfg_starve``         8      ``STARVE_LIMIT``
 ``ak_cfg_scrub_enable``   1      ``SCRUB.ENABLE``
 ``ak_cfg_scrub_interval`` 16     ``SCRUB.INTERVAL``
-``ak_resync_hold``        1      resync steps 1 to 7: stop committing link frames
+``ak_resync_hold``        1      from the resync write to the restart: stop committing
+                                 link frames
+``ak_resync_close``       1      from step 3 to the restart: close open crossings, and
+                                 answer accepts with resync events
+``ak_resync_rebuild``     1      step 7, held until ``ak_rebuild_done``
 ``ak_resync_restart``     1      one-cycle pulse at the restart strobe
 ========================= ====== ====================================================
+
+Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
+``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
+unit has seen its level and has nothing in flight.
 
 Memories and their ports
 ========================

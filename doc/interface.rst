@@ -54,7 +54,7 @@ word of every SECDED-protected memory (the four store banks, the descriptor
 table, both translator tables and the four mask banks) with zero data and valid
 check bits, and it builds the four free lists. The memories are swept in
 parallel, and the sweep takes 4,096 cycles (``AK_SWEEP_CYCLES``). Until it
-ends, ``STATUS.READY`` reads 0 and:
+ends, ``STATUS.READY`` reads 0, ``STATUS.BUSY`` reads 1, and:
 
 * link words are discarded and counted (``SWEEP_DISCARDS``);
 * strobes advance the crossing counter as usual, and ticks are issued;
@@ -226,7 +226,14 @@ In Locked the receiver declares lost alignment and returns to Hunt when:
 
 * a word other than idle or sync arrives between frames;
 * two frames in a row fail their CRC;
-* a frame body exceeds 62 words (the cause is then frame too long).
+* a frame body exceeds 62 words (the cause is then frame too long);
+* the search finds the sync word at another offset while the word at the
+  locked offset is not the sync word. The receiver then checks the frame of
+  that sync word at its offset at once, so a slip costs no more than the
+  frames it corrupts. In Check the same event drops the frame without a token.
+
+Note that the sync pattern can appear by chance across two data words, about
+31 times in 2^32 word pairs. Such a match costs a frame and is flagged.
 
 A receiver relocks on the first sync word, at any offset, whose frame closes
 with a good CRC, so it is locked again at the marker of that frame. If a frame
