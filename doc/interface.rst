@@ -379,9 +379,9 @@ corrected one flags it corrected. Masked hits are counted (``MASKED_HITS``).
 
 Single mode
    A pixel hit joins the open cluster when time stamp, device and column match,
-   its row is the next row after the cluster's last, and the cluster holds
-   fewer than four hits. Otherwise the open cluster closes and the hit opens a
-   new one.
+   and its row is the next row after the cluster's last. Otherwise the open
+   cluster closes and the hit opens a new one. A cluster closes as soon as it
+   holds four hits, so a later token never cuts it.
 Group mode
    Each group word is one cluster of first row ``4g``. Masked pixels are set to
    zero. A group left with no nonzero pulse height is dropped.
