@@ -18,6 +18,7 @@ ELAB_EXTRA  :=
 
 include $(sort $(wildcard rtl/*.mk))
 include $(sort $(wildcard dv/*/tests.mk))
+include $(sort $(wildcard dv/*/models.mk))
 
 
 .PHONY: all lint elab test model clean check $(addprefix lint-,$(LINT_UNITS)) \
