@@ -807,12 +807,30 @@ Expiry
 The expiry engine takes crossings in order as their age reaches ``L + 1`` and
 the zone reader has finished them. If no live accept for the crossing is queued
 or being read, it splices the chain onto a free list and marks the descriptor
-expired. Otherwise it copies the descriptor into every queue entry that names
-the crossing, and the newest of them frees the chain once its own event has
-been sent. Entries with a copy never read the descriptor table again. Events
+expired. Otherwise it copies the descriptor into every live queue entry that names
+the crossing and holds no copy yet, and the newest of them frees the chain
+once its own event has been sent. Entries with a copy never read the
+descriptor table again and never wait for an open crossing, so a readout
+stalled for a whole wrap of the crossing number still sends the right
+records. Events
 leave in queue order, so the newest matching entry is the last to read the
 chain. The copy and an entry's retirement happen in one stage, so a chain is
-never without an owner. A page is therefore always in exactly one place: a
+never without an owner.
+
+Ownership also follows these rules:
+
+* The writer closes crossing ``n``, which writes descriptor entry
+  ``n mod 1024``, only after the expiry engine has passed crossing ``n - 1024``.
+* A descriptor that is expired, spliced, handed over or quarantined answers
+  every later read as expired.
+* An uncorrectable link found by the trigger unit's walk goes to the entry
+  that frees the chain, which then quarantines it, or else to the expiry
+  engine if it has not passed the crossing yet.
+* A pop whose link read is uncorrectable still moves the head page into the
+  buffer, because its number came from the head register. A free that finds
+  every list retired quarantines the chain.
+* After a resync restart an accept for a crossing from before the restart is
+  not live and gets an empty event flagged expired. A page is therefore always in exactly one place: a
 free list or the buffer, an open or closed chain, a readout that owns its free,
 or retired.
 
@@ -881,9 +899,15 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
 4. Let the zone reader finish every closed crossing.
 5. Finish the event in progress, and answer queued and newly arriving accepts
    with empty events flagged resync.
-6. Freeze the expiry engine and the frees owned by queue entries.
+6. Freeze the expiry engine and the frees owned by queue entries. Queued
+   accepts that are not being read become empty resync events, and the
+   free-list manager starts no new pop. A crossing whose descriptor entry is
+   still held by the frozen engine is passed to the zone reader without a
+   descriptor write, and the rebuild reclaims its pages.
 7. Rebuild the free lists from every page, retired ones included, and
-   invalidate the descriptor table.
+   invalidate the descriptor table. The rebuild starts once the writer has
+   closed, the zone reader has no closed crossing left, the event in progress
+   has been sent, no pop is in flight and no splice request is pending.
 8. Wait for the next strobe with ``ak_bx_mark_i``. At that strobe the crossing
    counter restarts at 0, together with the writer's crossing, the expiry
    pointer and the zone reader's finished pointer, the parsers enter adopt
