@@ -155,6 +155,7 @@ Signal                    Width  From, to             Meaning
 ``ak_l1_free_expire``     1      ak_l1, ak_wr         also mark the descriptor of ``ak_l1_free_cn``
                                                       expired
 ``ak_l1_free_cn``         12     ak_l1, ak_wr
+``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain
 ========================= ====== ==================== ===============================================
 
 Events to the control unit

@@ -830,9 +830,10 @@ Ownership also follows these rules:
   buffer, because its number came from the head register. A free that finds
   every list retired quarantines the chain.
 * After a resync restart an accept for a crossing from before the restart is
-  not live and gets an empty event flagged expired. A page is therefore always in exactly one place: a
-free list or the buffer, an open or closed chain, a readout that owns its free,
-or retired.
+  not live and gets an empty event flagged expired.
+
+A page is therefore always in exactly one place: a free list or the buffer, an
+open or closed chain, a readout that owns its free, or retired.
 
 Trigger busy
 ------------

@@ -1,0 +1,1025 @@
+// Trigger unit testbench
+module tb_l1;
+
+  `include "ak_pdc_defs.vh"
+  `include "ak_secded.vh"
+  `include "tb_store_lib.svh"
+
+  localparam int NB = AK_BANKS;
+  localparam int AW = AK_BANK_ADDR_W;
+  localparam int PAGES = AK_PAGES;
+  localparam int DEPTH = AK_L1_QUEUE_DEPTH;
+  localparam int IDS = AK_DESC_DEPTH;
+
+  localparam int EV_LIVE = 0;
+  localparam int EV_EXPIRED = 1;
+  localparam int EV_RESYNC = 2;
+  localparam int EV_OVERFLOW = 3;
+
+  logic ak_clk = 1'b0;
+  logic ak_rst_n = 1'b0;
+  always #5 ak_clk = ~ak_clk;
+
+  // Control unit side
+  logic [11:0] cn = '0;
+  logic strobe = 1'b0;
+  logic ready = 1'b0;
+  logic [9:0] cfg_latency = AK_DEFAULT_LATENCY;
+  logic [5:0] cfg_busy = AK_DEFAULT_L1_BUSY;
+  logic hold = 1'b0;
+  logic restart = 1'b0;
+  logic l1a_valid = 1'b0;
+  logic [9:0] l1a_crossing = '0;
+
+  // Writer and zone reader side
+  logic closed_valid = 1'b0;
+  logic [11:0] closed_cn = '0;
+  logic zdone_valid = 1'b0;
+  logic [11:0] zdone_cn = '0;
+  logic zbad_valid = 1'b0;
+  wire dt_req;
+  wire [9:0] dt_idx;
+  logic dt_ack = 1'b0;
+  logic [63:0] dt_rdata = '0;
+  logic dt_corr = 1'b0;
+  logic dt_unc = 1'b0;
+  wire free_valid;
+  logic free_ready = 1'b0;
+  wire [11:0] free_head;
+  wire [11:0] free_tail;
+  wire free_quar;
+  wire free_expire;
+  wire [11:0] free_cn;
+  wire [13:0] free_count;
+
+  // Store ports
+  wire [NB-1:0] l1_req;
+  wire [NB-1:0] l1_we;
+  wire [NB*AW-1:0] l1_addr;
+  wire [NB*64-1:0] l1_wdata;
+  wire [NB-1:0] l1_gnt;
+  wire [NB-1:0] l1_rvalid;
+  wire [NB*64-1:0] l1_rdata;
+  wire [NB-1:0] l1_corr;
+  wire [NB-1:0] l1_unc;
+  logic [NB-1:0] zrd_req = '0;
+  logic [NB*AW-1:0] zrd_addr = '0;
+  wire [NB-1:0] zrd_gnt;
+  wire [NB-1:0] zrd_rvalid;
+  wire [NB*64-1:0] zrd_rdata;
+  wire [NB-1:0] zrd_corr;
+  wire [NB-1:0] zrd_unc;
+  wire [NB-1:0] wrq_gnt;
+  wire [NB-1:0] wrq_rvalid;
+  wire [NB*64-1:0] wrq_rdata;
+  wire [NB-1:0] wrq_corr;
+  wire [NB-1:0] wrq_unc;
+  wire [NB-1:0] fl_gnt;
+  wire [NB-1:0] fl_rvalid;
+  wire [NB*64-1:0] fl_rdata;
+  wire [NB-1:0] fl_corr;
+  wire [NB-1:0] fl_unc;
+  wire sto_ecc_corr;
+  wire sto_ecc_unc;
+  wire sto_log_valid;
+  wire [37:0] sto_log;
+  wire [NB-1:0] l1_bank;
+
+  // Readout and events
+  wire ro_tvalid;
+  logic ro_tready = 1'b0;
+  wire [63:0] ro_tdata;
+  wire ro_tlast;
+  wire l1_busy;
+  wire l1_idle;
+  wire cnt_accept;
+  wire cnt_event;
+  wire [2:0] cnt_flag;
+  wire ecc_corr;
+  wire ecc_unc;
+  wire log_valid;
+  wire [37:0] log_entry;
+
+  ak_sto u_sto (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cn(cn),
+      .ak_cfg_starve(AK_DEFAULT_STARVE),
+      .ak_cfg_scrub_enable(1'b0),
+      .ak_cfg_scrub_interval(AK_DEFAULT_SCRUB_INTERVAL),
+      .ak_zrd_req(zrd_req),
+      .ak_zrd_we({NB{1'b0}}),
+      .ak_zrd_addr(zrd_addr),
+      .ak_zrd_wdata({NB * 64{1'b0}}),
+      .ak_zrd_gnt(zrd_gnt),
+      .ak_zrd_rvalid(zrd_rvalid),
+      .ak_zrd_rdata(zrd_rdata),
+      .ak_zrd_corr(zrd_corr),
+      .ak_zrd_unc(zrd_unc),
+      .ak_wrq_req({NB{1'b0}}),
+      .ak_wrq_we({NB{1'b0}}),
+      .ak_wrq_addr({NB * AW{1'b0}}),
+      .ak_wrq_wdata({NB * 64{1'b0}}),
+      .ak_wrq_gnt(wrq_gnt),
+      .ak_wrq_rvalid(wrq_rvalid),
+      .ak_wrq_rdata(wrq_rdata),
+      .ak_wrq_corr(wrq_corr),
+      .ak_wrq_unc(wrq_unc),
+      .ak_fl_req({NB{1'b0}}),
+      .ak_fl_we({NB{1'b0}}),
+      .ak_fl_addr({NB * AW{1'b0}}),
+      .ak_fl_wdata({NB * 64{1'b0}}),
+      .ak_fl_gnt(fl_gnt),
+      .ak_fl_rvalid(fl_rvalid),
+      .ak_fl_rdata(fl_rdata),
+      .ak_fl_corr(fl_corr),
+      .ak_fl_unc(fl_unc),
+      .ak_l1_req(l1_req),
+      .ak_l1_we(l1_we),
+      .ak_l1_addr(l1_addr),
+      .ak_l1_wdata(l1_wdata),
+      .ak_l1_gnt(l1_gnt),
+      .ak_l1_rvalid(l1_rvalid),
+      .ak_l1_rdata(l1_rdata),
+      .ak_l1_corr(l1_corr),
+      .ak_l1_unc(l1_unc),
+      .ak_sto_ecc_corr(sto_ecc_corr),
+      .ak_sto_ecc_unc(sto_ecc_unc),
+      .ak_sto_log_valid(sto_log_valid),
+      .ak_sto_log(sto_log)
+  );
+
+  ak_l1 u_dut (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_l1a_valid(l1a_valid),
+      .ak_l1a_crossing(l1a_crossing),
+      .ak_cn(cn),
+      .ak_strobe(strobe),
+      .ak_ready(ready),
+      .ak_cfg_latency(cfg_latency),
+      .ak_cfg_l1_busy(cfg_busy),
+      .ak_resync_hold(hold),
+      .ak_resync_restart(restart),
+      .ak_wr_cn(cn),
+      .ak_wr_closed_valid(closed_valid),
+      .ak_wr_closed_cn(closed_cn),
+      .ak_zrd_done_valid(zdone_valid),
+      .ak_zrd_done_cn(zdone_cn),
+      .ak_zrd_badlink_valid(zbad_valid),
+      .ak_l1_dt_req(dt_req),
+      .ak_l1_dt_idx(dt_idx),
+      .ak_l1_dt_ack(dt_ack),
+      .ak_l1_dt_rdata(dt_rdata),
+      .ak_l1_dt_corr(dt_corr),
+      .ak_l1_dt_unc(dt_unc),
+      .ak_l1_free_valid(free_valid),
+      .ak_l1_free_ready(free_ready),
+      .ak_l1_free_head(free_head),
+      .ak_l1_free_tail(free_tail),
+      .ak_l1_free_quarantine(free_quar),
+      .ak_l1_free_expire(free_expire),
+      .ak_l1_free_cn(free_cn),
+      .ak_l1_free_count(free_count),
+      .ak_l1_req(l1_req),
+      .ak_l1_we(l1_we),
+      .ak_l1_addr(l1_addr),
+      .ak_l1_wdata(l1_wdata),
+      .ak_l1_gnt(l1_gnt),
+      .ak_l1_rvalid(l1_rvalid),
+      .ak_l1_rdata(l1_rdata),
+      .ak_l1_corr(l1_corr),
+      .ak_l1_unc(l1_unc),
+      .ak_l1_bank(l1_bank),
+      .ak_ro_tvalid(ro_tvalid),
+      .ak_ro_tready(ro_tready),
+      .ak_ro_tdata(ro_tdata),
+      .ak_ro_tlast(ro_tlast),
+      .ak_l1_busy(l1_busy),
+      .ak_l1_idle(l1_idle),
+      .ak_l1_cnt_accept(cnt_accept),
+      .ak_l1_cnt_event(cnt_event),
+      .ak_l1_cnt_flag(cnt_flag),
+      .ak_l1_ecc_corr(ecc_corr),
+      .ak_l1_ecc_unc(ecc_unc),
+      .ak_l1_log_valid(log_valid),
+      .ak_l1_log(log_entry)
+  );
+
+  // Store backdoor
+  function automatic logic [71:0] mem_get(input int bank, input int a);
+    case (bank)
+      0: return u_sto.u_bank[0].u_ram.mem[a];
+      1: return u_sto.u_bank[1].u_ram.mem[a];
+      2: return u_sto.u_bank[2].u_ram.mem[a];
+      default: return u_sto.u_bank[3].u_ram.mem[a];
+    endcase
+  endfunction
+
+  task automatic mem_put(input int bank, input int a, input logic [71:0] code);
+    case (bank)
+      0: u_sto.u_bank[0].u_ram.mem[a] = code;
+      1: u_sto.u_bank[1].u_ram.mem[a] = code;
+      2: u_sto.u_bank[2].u_ram.mem[a] = code;
+      default: u_sto.u_bank[3].u_ram.mem[a] = code;
+    endcase
+  endtask
+
+  function automatic int word_of(input int page, input int slot);
+    return ((page & 12'h3FF) << 2) | slot;
+  endfunction
+
+  // CRC-32/BZIP2, one bit at a time
+  function automatic logic [31:0] crc_bits(input logic [31:0] crc, input logic [63:0] data);
+    bit feedback;
+    for (int b = 63; b >= 0; b--) begin
+      feedback = crc[31] ^ data[b];
+      crc = {crc[30:0], 1'b0};
+      if (feedback) crc = crc ^ 32'h04C1_1DB7;
+    end
+    return crc;
+  endfunction
+
+  // Chains built by the writer model
+  class chain_c;
+    int key;
+    int n;
+    int count;
+    int pages[$];
+    logic [63:0] rec[$];
+    logic [71:0] flip[$];
+    logic [9:0] flags;
+    bit desc_bad;
+    bit cut;
+    bit freed;
+  endclass
+
+  typedef struct {
+    int kind;
+    int key;
+    logic [9:0] cid;
+    logic [7:0] num;
+  } expect_t;
+
+  chain_c chains[int];
+  int key_of_cn[4096];
+  int dt_key[IDS];
+  logic [71:0] dt_code[IDS];
+  int page_owner[PAGES];
+  int pool[$];
+  int retired_pages;
+  expect_t expq[$];
+  int epoch;
+
+  // Test controls
+  string test_name;
+  int seed;
+  int period = 12;
+  int acc_rate = 0;
+  int burst_rate = 0;
+  int ready_pct = 100;
+  int free_ready_pct = 80;
+  int interfere_pct = 30;
+  int max_records = 14;
+  int close_hold = 1 << 30;
+  int acc_age_max = 1023;
+  int cmd_q[$];
+  bit expect_overflow_model = 0;
+  int model_fill;
+  int zdone_hold = 1 << 30;
+  int fixed_count[int];
+  bit free_valid_prev = 0;
+  bit hold_prev = 0;
+
+  // Model state
+  longint cycle = 0;
+  int cn_total = 0;
+  int strobe_count = 0;
+  int sweep_left = 0;
+  bit in_resync = 0;
+  bit pending_acc = 0;
+  logic [9:0] pending_id;
+  int accept_number = 0;
+  int close_next = 0;
+  int zdone_next = 0;
+  int dt_wait = -1;
+  int accepts_sent = 0;
+  int events_seen = 0;
+  int accepts_counted = 0;
+  int events_counted = 0;
+  int flag_counted[3];
+  int flag_seen[3];
+  int frees = 0;
+  int quarantines = 0;
+  int log_unc = 0;
+  int log_corr = 0;
+  int log_retired = 0;
+  bit free_valid_seen = 0;
+  logic [63:0] beats[$];
+  longint watchdog = 2_000_000;
+
+  task automatic fail(input string reason);
+    tb_fail(reason);
+  endtask
+
+  // Build the chain of a closing crossing and write its descriptor
+  task automatic close_crossing(input int n);
+    chain_c c = new();
+    int pages_needed;
+    logic [63:0] desc;
+    c.key = epoch * 65536 + n;
+    c.n = n;
+    c.count = (ready && !in_resync) ? $urandom_range(max_records, 0) : 0;
+    if (c.count > 0 && $urandom_range(9, 0) == 0) c.count = 0;
+    if (fixed_count.exists(n)) c.count = fixed_count[n];
+    c.flags = (ready && !in_resync) ? 10'($urandom_range(1023, 0)) & 10'h0FF : 10'h000;
+    pages_needed = (c.count + 3) / 4;
+    if (pool.size() < pages_needed) fail($sformatf("store model ran out of pages at crossing %0d", n));
+    for (int j = 0; j < pages_needed; j++) begin
+      int pick = $urandom_range(pool.size() - 1, 0);
+      c.pages.push_back(pool[pick]);
+      pool.delete(pick);
+      page_owner[c.pages[j]] = c.key;
+    end
+    for (int k = 0; k < c.count; k++) begin
+      logic [63:0] r;
+      r = {$urandom(), $urandom()};
+      r[11:0] = (k / 4 == 0) ? 12'h000 : 12'(c.pages[k/4-1]);
+      c.rec.push_back(r);
+      c.flip.push_back('0);
+      mem_put(c.pages[k/4] >> 10, word_of(c.pages[k/4], k % 4), tb_encode(r));
+    end
+    desc = '0;
+    if (c.count > 0) begin
+      desc[AK_DESC_HEAD_LSB+:12] = 12'(c.pages[0]);
+      desc[AK_DESC_TAIL_LSB+:12] = 12'(c.pages[pages_needed-1]);
+      desc[AK_DESC_PREV_LSB+:12] = 12'(c.pages[(pages_needed > 1) ? pages_needed - 2 : 0]);
+    end
+    desc[AK_DESC_COUNT_LSB+:14] = 14'(c.count);
+    desc[AK_DESC_FLAGS_LSB+:10] = c.flags;
+    desc[AK_DESC_CNHI_LSB+:2] = 2'(n >> 10);
+    desc[AK_DESC_VALID_BIT] = 1'b1;
+    dt_code[n%IDS] = tb_encode(desc);
+    dt_key[n%IDS] = c.key;
+    chains[c.key] = c;
+    key_of_cn[n%4096] = c.key;
+  endtask
+
+  // Upset two bits of a record word, or one
+  task automatic upset_record(input int n, input int k, input int bits);
+    chain_c c = chains[epoch*65536+n];
+    logic [71:0] code;
+    logic [71:0] mask;
+    int page = c.pages[k/4];
+    mask = '0;
+    if (bits == 1) mask[40] = 1'b1;
+    else if (k % 4 == 0) mask[1:0] = 2'b11;
+    else mask[45:44] = 2'b11;
+    code = mem_get(page >> 10, word_of(page, k % 4)) ^ mask;
+    mem_put(page >> 10, word_of(page, k % 4), code);
+    c.flip[k] = mask;
+    if (bits == 2 && k % 4 == 0 && k / 4 >= 1 && k / 4 < (c.count + 3) / 4 - 1) c.cut = 1'b1;
+  endtask
+
+  task automatic upset_descriptor(input int n);
+    chain_c c = chains[epoch*65536+n];
+    dt_code[n%IDS] = dt_code[n%IDS] ^ (72'h3 << AK_DESC_FLAGS_LSB);
+    c.desc_bad = 1'b1;
+  endtask
+
+  // Expected beats of one event
+  task automatic expected_beats(input expect_t e, output logic [63:0] q[$]);
+    logic [15:0] flags;
+    logic [63:0] head;
+    logic [31:0] crc;
+    int sent = 0;
+    bit any_corr = 0;
+    bit any_unc = 0;
+    chain_c c;
+    q = {};
+    head = '0;
+    head[63:60] = AK_EVT_HEAD_MAGIC;
+    head[AK_EVT_CID_LSB+:10] = (e.kind == EV_OVERFLOW) ? 10'h3FF : e.cid;
+    head[AK_EVT_NUM_LSB+:8] = e.num;
+    flags = '0;
+    if (e.kind == EV_OVERFLOW) flags[AK_FLAG_TRIG_OVERFLOW] = 1'b1;
+    if (e.kind == EV_EXPIRED) flags[AK_FLAG_EXPIRED] = 1'b1;
+    if (e.kind == EV_RESYNC) flags[AK_FLAG_RESYNC] = 1'b1;
+    if (e.kind == EV_LIVE) begin
+      if (!chains.exists(e.key)) fail($sformatf("event for crossing key %0d that never closed", e.key));
+      c = chains[e.key];
+      if (c.desc_bad) begin
+        flags[AK_FLAG_ECC_UNC] = 1'b1;
+      end else begin
+        flags[9:0] = c.flags;
+        head[AK_EVT_COUNT_LSB+:14] = 14'(c.count);
+      end
+    end
+    head[AK_EVT_FLAGS_LSB+:16] = flags;
+    q.push_back(head);
+    crc = crc_bits(AK_CRC32_INIT, head);
+    if (e.kind == EV_LIVE && !c.desc_bad) begin
+      int m = (c.count + 3) / 4;
+      bit stop = 0;
+      for (int j = m - 1; j >= 0 && !stop; j--) begin
+        int in_page = (j == m - 1) ? ((c.count - 1) % 4) + 1 : 4;
+        for (int s = 0; s < in_page; s++) begin
+          int k = j * 4 + s;
+          logic [63:0] beat;
+          logic [63:0] data;
+          bit corr;
+          bit unc;
+          tb_decode(tb_encode(c.rec[k]) ^ c.flip[k], data, corr, unc);
+          beat = {data[63:12], 10'b0, unc, corr};
+          any_corr |= corr;
+          any_unc |= unc;
+          q.push_back(beat);
+          crc = crc_bits(crc, beat);
+          sent++;
+          if (s == 0 && unc && j >= 1 && j < m - 1) stop = 1;
+        end
+      end
+    end
+    if (any_corr) flags[AK_FLAG_ECC_CORR] = 1'b1;
+    if (any_unc) flags[AK_FLAG_ECC_UNC] = 1'b1;
+    q.push_back({2'b11, 14'(sent), flags, crc ^ AK_CRC32_XOROUT});
+  endtask
+
+  // Compare one received event with the oldest expected one
+  task automatic check_event();
+    expect_t e;
+    logic [63:0] want[$];
+    if (expq.size() == 0) fail("event received with no accept outstanding");
+    e = expq.pop_front();
+    expected_beats(e, want);
+    if (want.size() != beats.size()) begin
+      $display("[tb] kind %0d cid %03h num %0d: got %0d beats, want %0d", e.kind, e.cid, e.num,
+               beats.size(), want.size());
+      foreach (beats[i]) $display("[tb]   got  %016h", beats[i]);
+      foreach (want[i]) $display("[tb]   want %016h", want[i]);
+      fail($sformatf("event %0d has %0d beats, expected %0d", e.num, beats.size(), want.size()));
+    end
+    foreach (want[i]) begin
+      if (want[i] !== beats[i]) begin
+        foreach (beats[j]) $display("[tb]   got  %016h want %016h", beats[j], want[j]);
+        fail($sformatf("event %0d (kind %0d, crossing id %03h) beat %0d is %016h, expected %016h",
+                       e.num, e.kind, e.cid, i, beats[i], want[i]));
+      end
+    end
+    for (int f = 0; f < 3; f++) flag_seen[f] += want[want.size()-1][AK_EVT_TFLAGS_LSB+10+f];
+    events_seen++;
+  endtask
+
+  // Take a free command: check ownership, then splice or retire the pages
+  task automatic take_free();
+    int key;
+    chain_c c;
+    key = key_of_cn[free_cn];
+    if (key < 0 || !chains.exists(key)) fail($sformatf("free of crossing %03h that has no chain", free_cn));
+    c = chains[key];
+    if (c.freed) fail($sformatf("chain of crossing %03h freed twice", free_cn));
+    if (c.count == 0) fail($sformatf("free of the empty chain of crossing %03h", free_cn));
+    if (free_head != c.pages[0] || free_tail != c.pages[c.pages.size()-1] || free_count != c.count)
+      fail($sformatf("free of crossing %03h names head %03h tail %03h count %0d, chain has %03h %03h %0d",
+                     free_cn, free_head, free_tail, free_count, c.pages[0],
+                     c.pages[c.pages.size()-1], c.count));
+    if (free_quar != (c.cut || c.desc_bad))
+      fail($sformatf("free of crossing %03h has quarantine %0d, expected %0d", free_cn, free_quar,
+                     c.cut || c.desc_bad));
+    c.freed = 1'b1;
+    frees++;
+    if (free_quar) quarantines++;
+    foreach (c.pages[j]) begin
+      int p = c.pages[j];
+      for (int s = 0; s < 4; s++) mem_put(p >> 10, word_of(p, s), tb_encode(64'hDEAD_0000_0000_0000 | p));
+      page_owner[p] = free_quar ? -2 : -1;
+      if (free_quar) retired_pages++;
+      else pool.push_back(p);
+    end
+    if (free_expire && dt_key[free_cn%IDS] == key) begin
+      logic [63:0] d;
+      bit corr;
+      bit unc;
+      tb_decode(dt_code[free_cn%IDS], d, corr, unc);
+      d[AK_DESC_EXPIRED_BIT] = 1'b1;
+      dt_code[free_cn%IDS] = tb_encode(d);
+    end
+  endtask
+
+  // Forget every chain, as the sweep and the resync rebuild do
+  task automatic rebuild();
+    chains.delete();
+    pool = {};
+    for (int p = 0; p < PAGES; p++) begin
+      pool.push_back(p);
+      page_owner[p] = -1;
+    end
+    for (int i = 0; i < IDS; i++) begin
+      dt_code[i] = tb_encode(64'h0);
+      dt_key[i] = -1;
+    end
+    for (int i = 0; i < 4096; i++) key_of_cn[i] = -1;
+    retired_pages = 0;
+  endtask
+
+  // Decide what an accept should get, seen in the cycle after the port
+  task automatic judge_accept(input logic [9:0] id, input int total, input bit ready_now,
+                              input bit resync_now);
+    expect_t e;
+    int age = (total - id) % 1024;
+    if (age < 0) age += 1024;
+    e.cid = id;
+    e.num = 8'(accept_number);
+    e.key = epoch * 65536 + (total - age);
+    accept_number++;
+    if (!ready_now || resync_now) e.kind = EV_RESYNC;
+    else if (age <= cfg_latency && age <= total) e.kind = EV_LIVE;
+    else e.kind = EV_EXPIRED;
+    if (expect_overflow_model) begin
+      if (model_fill >= DEPTH) begin
+        e.kind = EV_OVERFLOW;
+        e.cid = 10'h3FF;
+      end else begin
+        model_fill++;
+      end
+    end
+    expq.push_back(e);
+  endtask
+
+  // One clock of the models around the unit
+  always @(posedge ak_clk) begin
+    cycle++;
+    if (cycle > watchdog) fail($sformatf("watchdog expired after %0d cycles", cycle));
+
+    // Readout
+    if (ak_rst_n && ro_tvalid && ro_tready) begin
+      beats.push_back(ro_tdata);
+      if (ro_tlast) begin
+        check_event();
+        beats = {};
+      end
+    end
+    ro_tready <= ($urandom_range(99, 0) < ready_pct);
+
+    // Counters and error log
+    if (ak_rst_n) begin
+      accepts_counted += cnt_accept;
+      events_counted += cnt_event;
+      for (int f = 0; f < 3; f++) flag_counted[f] += cnt_flag[f];
+      if (log_valid) begin
+        if (log_entry[21:17] != AK_SRC_L1) fail("error-log entry with a foreign source");
+        if (log_entry[16:12] == AK_FLAG_ECC_UNC) log_unc++;
+        else if (log_entry[16:12] == AK_FLAG_ECC_CORR) log_corr++;
+        else if (log_entry[16:12] == AK_CAUSE_RETIRED) log_retired++;
+        else fail($sformatf("error-log entry with cause %0d", log_entry[16:12]));
+      end
+    end
+
+    // Free port, frozen for new commands during a resync
+    if (ak_rst_n && free_valid && !free_valid_prev && hold_prev) fail("free command issued during a resync");
+    free_valid_prev = ak_rst_n && free_valid && !free_ready;
+    hold_prev = hold || in_resync;
+    if (ak_rst_n && free_valid && free_ready) take_free();
+    free_ready <= ($urandom_range(99, 0) < free_ready_pct) && ready;
+
+    // Store reads of the unit never touch a free page
+    for (int b = 0; b < NB; b++) begin
+      if (ak_rst_n && l1_req[b] && l1_gnt[b]) begin
+        automatic int p = (b << 10) | (l1_addr[b*AW+:AW] >> 2);
+        if (page_owner[p] < 0) begin
+          automatic int k = key_of_cn[u_dut.u_reader.ev_cn_q];
+          $display("[tb] key %0d close_next %0d chains %0d cn_total %0d dt %016h", k, close_next, chains.size(), cn_total, u_dut.u_reader.res_q);
+          if (k >= 0 && chains.exists(k)) $display("[tb] reading crossing %0d: pages %p count %0d", chains[k].n, chains[k].pages, chains[k].count);
+          fail($sformatf("event read of page %03h (crossing %03h), which no chain owns", p, u_dut.u_reader.ev_cn_q));
+        end
+      end
+    end
+
+    // Crossing counter: the count changes in the cycle after the strobe
+    restart <= 1'b0;
+    strobe <= 1'b0;
+    if (strobe) begin
+      cn <= cn + 1'b1;
+      cn_total++;
+    end else if (ak_rst_n) begin
+      strobe_count++;
+      if (strobe_count >= period) begin
+        strobe_count = 0;
+        strobe <= 1'b1;
+      end
+    end
+    if (sweep_left > 0) begin
+      sweep_left--;
+      if (sweep_left == 0) ready <= 1'b1;
+    end
+
+    // Accept seen by the unit in this cycle
+    if (pending_acc) begin
+      automatic int total_next = cn_total;
+      judge_accept(pending_id, total_next, ready_next(), hold || in_resync);
+      pending_acc = 0;
+    end
+    if (hold) in_resync = 1;
+
+    // Closes in order, then the zone reader
+    closed_valid <= 1'b0;
+    zdone_valid <= 1'b0;
+    zbad_valid <= 1'b0;
+    if (ak_rst_n && close_next < cn_total && close_next < close_hold && $urandom_range(1, 0) == 0) begin
+      close_crossing(close_next);
+      closed_valid <= 1'b1;
+      closed_cn <= 12'(close_next);
+      close_next++;
+    end else if (ak_rst_n && zdone_next < close_next && zdone_next < zdone_hold && $urandom_range(2, 0) == 0) begin
+      zdone_valid <= 1'b1;
+      zdone_cn <= 12'(zdone_next);
+      zbad_valid <= chains[epoch*65536+zdone_next].cut;
+      zdone_next++;
+    end
+
+    // Descriptor-table reads
+    dt_ack <= 1'b0;
+    if (ak_rst_n && dt_req && !dt_ack && ready) begin
+      if (dt_wait < 0) dt_wait = $urandom_range(3, 0);
+      if (dt_wait == 0) begin
+        logic [63:0] d;
+        bit corr;
+        bit unc;
+        tb_decode(dt_code[dt_idx], d, corr, unc);
+        dt_ack <= 1'b1;
+        dt_rdata <= d;
+        dt_corr <= corr;
+        dt_unc <= unc;
+        dt_wait = -1;
+      end else begin
+        dt_wait--;
+      end
+    end
+
+    // Other readers of the store
+    for (int b = 0; b < NB; b++) begin
+      if (zrd_req[b] && zrd_gnt[b]) zrd_req[b] <= 1'b0;
+      else if (!zrd_req[b] && $urandom_range(99, 0) < interfere_pct) begin
+        zrd_req[b] <= 1'b1;
+        zrd_addr[b*AW+:AW] <= AW'($urandom_range(4095, 0));
+      end
+    end
+
+    // New accepts: from the test, then at random
+    l1a_valid <= 1'b0;
+    if (ak_rst_n) begin
+      automatic int id = -1;
+      if (cmd_q.size() > 0) begin
+        id = cmd_q.pop_front();
+      end else if (acc_rate > 0 && $urandom_range(acc_rate - 1, 0) == 0) begin
+        automatic int age = $urandom_range(acc_age_max, 0);
+        id = (cn_total - age) & 10'h3FF;
+        if (burst_rate > 0 && $urandom_range(burst_rate - 1, 0) == 0) begin
+          automatic int n = $urandom_range(6, 1);
+          for (int i = 0; i < n; i++) cmd_q.push_back(($urandom_range(1, 0) == 0) ? id
+                                                      : ((cn_total - $urandom_range(40, 0)) & 10'h3FF));
+        end
+      end
+      if (id >= 0) begin
+        l1a_valid <= 1'b1;
+        l1a_crossing <= 10'(id);
+        pending_acc = 1;
+        pending_id = 10'(id);
+        accepts_sent++;
+      end
+    end
+  end
+
+  // The sweep ends after a fixed count, already decided when the count reaches 1
+  function automatic bit ready_next();
+    return ready || sweep_left == 0;
+  endfunction
+
+  // Reset the unit and the models around it
+  task automatic do_reset(input int cycles_low, input bit accept_first);
+    ak_rst_n <= 1'b0;
+    l1a_valid <= 1'b0;
+    repeat (cycles_low) @(posedge ak_clk);
+    pending_acc = 0;
+    epoch++;
+    rebuild();
+    expq = {};
+    beats = {};
+    cmd_q = {};
+    cn <= '0;
+    cn_total = 0;
+    strobe <= 1'b0;
+    strobe_count = 0;
+    ready <= 1'b0;
+    sweep_left = AK_SWEEP_CYCLES;
+    accept_number = 0;
+    close_next = 0;
+    zdone_next = 0;
+    dt_wait = -1;
+    in_resync = 0;
+    model_fill = 0;
+    accepts_sent = 0;
+    accepts_counted = 0;
+    events_seen = 0;
+    events_counted = 0;
+    flag_seen = '{0, 0, 0};
+    flag_counted = '{0, 0, 0};
+    if (accept_first) cmd_q.push_back(0);
+    @(negedge ak_clk);
+    ak_rst_n <= 1'b1;
+  endtask
+
+  // Wait, at a falling edge, until a condition holds
+  task automatic wait_crossing(input int total);
+    while (cn_total < total) @(negedge ak_clk);
+  endtask
+
+  task automatic drain(input int max_cycles);
+    int waited = 0;
+    while ((expq.size() > 0 || cmd_q.size() > 0 || pending_acc) && waited < max_cycles) begin
+      @(negedge ak_clk);
+      waited++;
+    end
+    if (expq.size() > 0) begin
+      $display("[tb] reader state %0d, queue fill %0d, head kind %0d crossing %03h copied %0d, beats promised %0d, readout valid %0d",
+               u_dut.u_reader.state_q, u_dut.fill, u_dut.head_kind, u_dut.head_cn, u_dut.head_copied,
+               u_dut.u_reader.used_q, ro_tvalid);
+      $display("[tb] pos %0d need_link %0d link %0d issue %0d req %b rem %0d page %03h", u_dut.u_reader.pos_valid_q, u_dut.u_reader.pos_need_link_q, u_dut.u_reader.link_valid_q, u_dut.u_reader.issue_valid_q, l1_req, u_dut.u_reader.pos_rem_q, u_dut.u_reader.pos_page_q);
+      fail($sformatf("%0d events still missing after %0d cycles", expq.size(), max_cycles));
+    end
+  endtask
+
+  // Every chain that has expired was freed exactly once, and no page was lost
+  task automatic check_frees();
+    int owned = 0;
+    int limit = cn_total - cfg_latency - 3;
+    foreach (chains[k]) begin
+      chain_c c = chains[k];
+      if (!c.freed) owned += c.pages.size();
+      if (c.count > 0 && !c.freed && c.n < limit && c.n < zdone_next)
+        fail($sformatf("chain of crossing %0d was never freed (count %0d, expiry pointer %0d, crossing %0d)", c.n, c.count, u_dut.u_expiry.expiry_q, cn_total));
+    end
+    if (owned + pool.size() + retired_pages != PAGES)
+      fail($sformatf("page count broken: %0d owned, %0d free, %0d retired", owned, pool.size(), retired_pages));
+    $display("[tb] %0d frees (%0d quarantines), %0d pages retired", frees, quarantines, retired_pages);
+  endtask
+
+  task automatic check_counters();
+    repeat (4) @(negedge ak_clk);
+    if (accepts_counted != accepts_sent)
+      fail($sformatf("ACCEPTS counted %0d, %0d accepts sent", accepts_counted, accepts_sent));
+    if (events_counted != events_seen)
+      fail($sformatf("EVENTS counted %0d, %0d events received", events_counted, events_seen));
+    for (int f = 0; f < 3; f++) begin
+      if (flag_counted[f] != flag_seen[f])
+        fail($sformatf("FLAG_COUNT[%0d] counted %0d, %0d events carry it", 10 + f, flag_counted[f], flag_seen[f]));
+    end
+  endtask
+
+  function automatic int id_of(input int total);
+    return total & 10'h3FF;
+  endfunction
+
+  // Tests
+  task automatic test_basic();
+    int base = cn_total;
+    wait_crossing(base + 10);
+    $display("[tb] accepts for closed crossings");
+    for (int i = 0; i < 20; i++) begin
+      wait_crossing(cn_total + 1);
+      cmd_q.push_back(id_of(cn_total - $urandom_range(30, 2)));
+    end
+    $display("[tb] expired crossings");
+    cmd_q.push_back(id_of(cn_total - 60));
+    cmd_q.push_back(id_of(cn_total - 41));
+    drain(20000);
+    wait_crossing(cn_total + 50);
+  endtask
+
+  task automatic test_random(input int crossings, input int readiness);
+    ready_pct = readiness;
+    acc_rate = readiness < 90 ? 100 : 40;
+    burst_rate = 20;
+    acc_age_max = 1023;
+    for (int k = 0; k < crossings / 500; k++) begin
+      wait_crossing(cn_total + 500);
+      $display("[tb] crossing %0d, %0d accepts, %0d events checked", cn_total, accepts_sent, events_seen);
+    end
+    acc_rate = 0;
+    burst_rate = 0;
+    drain(200000);
+    wait_crossing(cn_total + cfg_latency + 8);
+  endtask
+
+  task automatic test_open();
+    wait_crossing(cn_total + 20);
+    $display("[tb] accepts wait at the head for an open crossing");
+    close_hold = cn_total;
+    wait_crossing(cn_total + 3);
+    cmd_q.push_back(id_of(cn_total - 1));
+    cmd_q.push_back(id_of(cn_total - 5));
+    cmd_q.push_back(id_of(cn_total));
+    repeat (200) @(negedge ak_clk);
+    if (events_seen != 0) fail("an event left before its crossing closed");
+    close_hold = 1 << 30;
+    drain(20000);
+    wait_crossing(cn_total + 50);
+  endtask
+
+  task automatic test_boundary();
+    int n;
+    wait_crossing(cn_total + 30);
+    n = cn_total - 10;
+    $display("[tb] crossing %0d: accepts every cycle around age %0d and its expiry", n, cfg_latency);
+    wait_crossing(n + cfg_latency);
+    while (strobe_count != period - 4) @(negedge ak_clk);
+    for (int i = 0; i < 16; i++) begin
+      cmd_q.push_back(id_of(n));
+      @(negedge ak_clk);
+    end
+    cmd_q.push_back(id_of(n + 1));
+    drain(20000);
+    wait_crossing(cn_total + 20);
+  endtask
+
+  task automatic test_reuse();
+    int n;
+    wait_crossing(cn_total + 30);
+    n = cn_total - 5;
+    $display("[tb] two accepts for crossing %0d, readout stalled past the reuse of its table entry", n);
+    ready_pct = 0;
+    cmd_q.push_back(id_of(n - 2));
+    cmd_q.push_back(id_of(n - 1));
+    cmd_q.push_back(id_of(n));
+    cmd_q.push_back(id_of(n));
+    wait_crossing(n + 1024 + 20);
+    if (dt_key[n%IDS] == epoch * 65536 + n) fail("table entry was not reused");
+    $display("[tb] table entry reused, readout released");
+    ready_pct = 90;
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 20);
+  endtask
+
+  task automatic test_overflow();
+    wait_crossing(cn_total + 20);
+    $display("[tb] 32 entries behind an open crossing, then 5 more accepts");
+    close_hold = cn_total;
+    wait_crossing(cn_total + 2);
+    expect_overflow_model = 1;
+    model_fill = 0;
+    for (int i = 0; i < 24; i++) cmd_q.push_back(id_of(cn_total - (i % 3)));
+    repeat (40) @(negedge ak_clk);
+    if (l1_busy) fail("busy with 24 entries queued");
+    cmd_q.push_back(id_of(cn_total - 4));
+    repeat (10) @(negedge ak_clk);
+    if (!l1_busy) fail("not busy with 25 entries queued");
+    for (int i = 0; i < 7 + 5; i++) cmd_q.push_back(id_of(cn_total - 6));
+    repeat (40) @(negedge ak_clk);
+    if (events_seen != 0) fail("an event left before the head crossing closed");
+    expect_overflow_model = 0;
+    check_overflow_order();
+    close_hold = 1 << 30;
+    drain(40000);
+    repeat (10) @(negedge ak_clk);
+    if (l1_busy) fail("busy with an empty queue");
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  // The overflowed accepts come last, right behind the newest queued entry
+  task automatic check_overflow_order();
+    int over = 0;
+    foreach (expq[i]) begin
+      if (expq[i].kind == EV_OVERFLOW) over++;
+      else if (over > 0) fail("overflow model put an entry behind an overflowed accept");
+    end
+    if (over != 5) fail($sformatf("overflow model expected 5 overflowed accepts, has %0d", over));
+  endtask
+
+  task automatic test_ecc();
+    int n;
+    wait_crossing(cn_total + 20);
+    n = close_next + 2;
+    for (int i = 0; i < 4; i++) fixed_count[n+i] = 16;
+    zdone_hold = n;
+    while (close_next < n + 4) @(negedge ak_clk);
+    $display("[tb] upsets: record of %0d, link of %0d, descriptor of %0d, single bit of %0d", n, n + 1, n + 2, n + 3);
+    upset_record(n, 6, 2);
+    upset_record(n + 1, 8, 2);
+    upset_descriptor(n + 2);
+    upset_record(n + 3, 2, 1);
+    zdone_hold = 1 << 30;
+    cmd_q.push_back(id_of(n));
+    cmd_q.push_back(id_of(n + 1));
+    cmd_q.push_back(id_of(n + 2));
+    cmd_q.push_back(id_of(n + 3));
+    cmd_q.push_back(id_of(n + 1));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+    if (quarantines != 2) fail($sformatf("%0d quarantines, expected 2", quarantines));
+    if (log_unc < 3 || log_corr < 1 || log_retired < 2)
+      fail($sformatf("error log has %0d uncorrectable, %0d corrected, %0d retired entries", log_unc,
+                     log_corr, log_retired));
+  endtask
+
+  task automatic test_reset();
+    wait_crossing(cn_total + 10);
+    $display("[tb] reset in the middle of an event");
+    ready_pct = 30;
+    for (int i = 0; i < 6; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
+    while (!(ro_tvalid && !ro_tlast && events_seen >= 1)) @(negedge ak_clk);
+    do_reset(3, 1'b1);
+    $display("[tb] accept in the first cycle after reset, answered as resync");
+    ready_pct = 90;
+    drain(20000);
+    while (!ready) @(negedge ak_clk);
+    wait_crossing(cn_total + 400);
+    for (int i = 0; i < 10; i++) cmd_q.push_back(id_of(cn_total - 3 - i));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  task automatic test_resync();
+    wait_crossing(cn_total + 40);
+    drain(20000);
+    $display("[tb] queued accepts behind an open crossing, then a resync");
+    close_hold = cn_total;
+    wait_crossing(cn_total + 2);
+    for (int i = 0; i < 5; i++) cmd_q.push_back(id_of(cn_total - 1 - i));
+    repeat (20) @(negedge ak_clk);
+    foreach (expq[i]) expq[i].kind = EV_RESYNC;
+    hold <= 1'b1;
+    repeat (3) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - 3));
+    repeat (50) @(negedge ak_clk);
+    while (!l1_idle) @(negedge ak_clk);
+    drain(20000);
+    $display("[tb] rebuild, then restart at a strobe");
+    rebuild();
+    close_hold = 1 << 30;
+    hold <= 1'b0;
+    repeat (20) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - 1));
+    repeat (20) @(negedge ak_clk);
+    drain(20000);
+    restart <= 1'b1;
+    epoch++;
+    cn <= '0;
+    cn_total = 0;
+    strobe_count = 0;
+    close_next = 0;
+    zdone_next = 0;
+    accept_number = 0;
+    @(negedge ak_clk);
+    in_resync = 0;
+    wait_crossing(40);
+    $display("[tb] accepts after the restart");
+    for (int i = 0; i < 10; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    $display("[tb] test %s", test_name);
+    case (test_name)
+      "boundary": cfg_latency = 10'd1000;
+      "reuse": cfg_latency = 10'd100;
+      "random", "stall": cfg_latency = 10'd1000;
+      default: cfg_latency = 10'd40;
+    endcase
+    if (test_name == "boundary") max_records = 30;
+    if (test_name == "reuse" || test_name == "reset") max_records = 40;
+    epoch = 0;
+    rebuild();
+    do_reset(4, 1'b0);
+    @(negedge ak_clk);
+    while (!ready) @(negedge ak_clk);
+    $display("[tb] sweep done at cycle %0d", cycle);
+    if (cfg_latency < 500) begin
+      $display("[tb] letting the expiry engine pass the crossings of the sweep");
+      wait_crossing(cn_total + 400);
+    end
+    case (test_name)
+      "basic": test_basic();
+      "random": test_random(3000, 90);
+      "stall": test_random(1500, 50);
+      "open": test_open();
+      "boundary": test_boundary();
+      "reuse": test_reuse();
+      "overflow": test_overflow();
+      "ecc": test_ecc();
+      "reset": test_reset();
+      "resync": test_resync();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    check_frees();
+    check_counters();
+    $display("[tb] %0d accepts, %0d events checked, %0d cycles", accepts_sent, events_seen, cycle);
+    if (events_seen == 0) fail("no event was checked");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+// Trigger unit checker
+module ak_l1_sva #(
+    parameter integer DEPTH = 32,
+    parameter integer CN_W = 12,
+    parameter integer FILL_W = 6,
+    parameter integer NUM_W = 8
+) (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic ak_ro_tvalid,
+    input logic ak_ro_tready,
+    input logic [63:0] ak_ro_tdata,
+    input logic ak_ro_tlast,
+    input logic acc_valid_s1,
+    input logic [NUM_W-1:0] acc_num,
+    input logic [FILL_W-1:0] fill,
+    input logic push,
+    input logic pop,
+    input logic p_valid,
+    input logic fifo_in_ready,
+    input logic ak_l1_free_valid,
+    input logic ak_l1_free_ready,
+    input logic [CN_W-1:0] ak_l1_free_cn,
+    input logic [DEPTH-1:0] q_valid,
+    input logic [1:0] q_kind[DEPTH],
+    input logic [CN_W-1:0] q_cn[DEPTH],
+    input logic [DEPTH-1:0] q_copied,
+    input logic [1:0] q_stat[DEPTH],
+    input logic ak_l1_dt_req,
+    input logic ak_l1_dt_ack,
+    input logic [9:0] ak_l1_dt_idx
+);
+
+  localparam logic [1:0] KIND_LIVE = 2'd0;
+  localparam logic [1:0] STAT_OK = 2'd0;
+  localparam int NUMS = 1024;
+
+  // Readout follows AXI4-Stream
+  a_ro_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_ro_tvalid && !ak_ro_tready |=> ak_ro_tvalid && $stable(ak_ro_tdata) && $stable(ak_ro_tlast))
+  else $error("ak_l1: readout beat changed or dropped before it moved");
+
+  // Descriptor reads hold until acknowledged
+  a_dt_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_dt_req && !ak_l1_dt_ack |=> ak_l1_dt_req && $stable(ak_l1_dt_idx))
+  else $error("ak_l1: descriptor read withdrawn before its ack");
+
+  // Queue bounds
+  a_fill :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) fill <= FILL_W'(DEPTH))
+  else $error("ak_l1: queue holds %0d entries", fill);
+
+  a_pop_nonempty :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) pop |-> fill != '0)
+  else $error("ak_l1: pop from an empty queue");
+
+  a_push_room :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) push |-> fill != FILL_W'(DEPTH))
+  else $error("ak_l1: push into a full queue");
+
+  a_fifo_room :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) p_valid |-> fifo_in_ready)
+  else $error("ak_l1: readout FIFO pushed while full");
+
+  // One event per accept, in accept order
+  logic [NUM_W-1:0] num_of[NUMS];
+  int unsigned accepts;
+  int unsigned headers;
+  logic in_event;
+  wire beat = ak_ro_tvalid && ak_ro_tready;
+  wire header = beat && !in_event;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      accepts <= 0;
+      headers <= 0;
+      in_event <= 1'b0;
+    end else begin
+      if (acc_valid_s1) begin
+        num_of[accepts%NUMS] <= acc_num;
+        accepts <= accepts + 1;
+      end
+      if (header) headers <= headers + 1;
+      if (beat) in_event <= !ak_ro_tlast;
+    end
+  end
+
+  a_event_has_accept :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) header |-> headers < accepts)
+  else $error("ak_l1: event %0d without an accept", headers);
+
+  a_event_order :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      header |-> ak_ro_tdata[63:60] == 4'hE && ak_ro_tdata[19:12] == num_of[headers%NUMS])
+  else $error("ak_l1: event %0d carries number %0d, its accept had %0d", headers, ak_ro_tdata[19:12],
+              num_of[headers%NUMS]);
+
+  a_accepts_bounded :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) accepts - headers <= NUMS)
+  else $error("ak_l1: checker window too small for %0d open accepts", accepts - headers);
+
+  // No free while a queued entry still owns the crossing
+  logic [DEPTH-1:0] needs;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++)
+      needs[i] = q_valid[i] && q_kind[i] == KIND_LIVE && q_cn[i] == ak_l1_free_cn
+          && (!q_copied[i] || q_stat[i] == STAT_OK);
+  end
+
+  a_free_owner :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_free_valid && ak_l1_free_ready |-> needs == '0)
+  else $error("ak_l1: chain of crossing %03h freed while queue entries %b still need it", ak_l1_free_cn,
+              needs);
+
+  a_free_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_free_valid && !ak_l1_free_ready |=> ak_l1_free_valid && $stable(ak_l1_free_cn))
+  else $error("ak_l1: free command withdrawn before it was taken");
+
+endmodule
+
+bind ak_l1 ak_l1_sva #(
+    .DEPTH(QUEUE_DEPTH),
+    .CN_W(CN_W),
+    .FILL_W(FILL_W),
+    .NUM_W(NUM_W)
+) u_ak_l1_sva (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .ak_ro_tvalid(ak_ro_tvalid),
+    .ak_ro_tready(ak_ro_tready),
+    .ak_ro_tdata(ak_ro_tdata),
+    .ak_ro_tlast(ak_ro_tlast),
+    .acc_valid_s1(acc_valid_s1),
+    .acc_num(acc_num),
+    .fill(fill),
+    .push(push),
+    .pop(pop),
+    .p_valid(u_reader.p_valid_q),
+    .fifo_in_ready(u_reader.unused_fifo_in_ready),
+    .ak_l1_free_valid(ak_l1_free_valid),
+    .ak_l1_free_ready(ak_l1_free_ready),
+    .ak_l1_free_cn(ak_l1_free_cn),
+    .q_valid(u_queue.valid_q),
+    .q_kind(u_queue.kind_q),
+    .q_cn(u_queue.cn_q),
+    .q_copied(u_queue.copied_q),
+    .q_stat(u_queue.stat_q),
+    .ak_l1_dt_req(ak_l1_dt_req),
+    .ak_l1_dt_ack(ak_l1_dt_ack),
+    .ak_l1_dt_idx(ak_l1_dt_idx)
+);

@@ -1,0 +1,563 @@
+// Trigger unit
+module ak_l1 (
+    ak_clk,
+    ak_rst_n,
+    ak_l1a_valid,
+    ak_l1a_crossing,
+    ak_cn,
+    ak_strobe,
+    ak_ready,
+    ak_cfg_latency,
+    ak_cfg_l1_busy,
+    ak_resync_hold,
+    ak_resync_restart,
+    ak_wr_cn,
+    ak_wr_closed_valid,
+    ak_wr_closed_cn,
+    ak_zrd_done_valid,
+    ak_zrd_done_cn,
+    ak_zrd_badlink_valid,
+    ak_l1_dt_req,
+    ak_l1_dt_idx,
+    ak_l1_dt_ack,
+    ak_l1_dt_rdata,
+    ak_l1_dt_corr,
+    ak_l1_dt_unc,
+    ak_l1_free_valid,
+    ak_l1_free_ready,
+    ak_l1_free_head,
+    ak_l1_free_tail,
+    ak_l1_free_quarantine,
+    ak_l1_free_expire,
+    ak_l1_free_cn,
+    ak_l1_free_count,
+    ak_l1_req,
+    ak_l1_we,
+    ak_l1_addr,
+    ak_l1_wdata,
+    ak_l1_gnt,
+    ak_l1_rvalid,
+    ak_l1_rdata,
+    ak_l1_corr,
+    ak_l1_unc,
+    ak_l1_bank,
+    ak_ro_tvalid,
+    ak_ro_tready,
+    ak_ro_tdata,
+    ak_ro_tlast,
+    ak_l1_busy,
+    ak_l1_idle,
+    ak_l1_cnt_accept,
+    ak_l1_cnt_event,
+    ak_l1_cnt_flag,
+    ak_l1_ecc_corr,
+    ak_l1_ecc_unc,
+    ak_l1_log_valid,
+    ak_l1_log
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ak_pdc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer QUEUE_DEPTH = AK_L1_QUEUE_DEPTH;
+  parameter integer PAGES = AK_PAGES;
+  parameter integer CN_W = AK_CN_W;
+  parameter integer CID_W = AK_CID_W;
+  parameter integer OUT_DEPTH = 16;
+  parameter integer OVF_W = 10;
+
+  localparam integer PAGE_W = $clog2(PAGES);
+  localparam integer ADDR_W = PAGE_W;
+  localparam integer CNHI_W = CN_W - CID_W;
+  localparam integer FILL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam integer NUM_W = AK_EVT_NUM_W;
+  localparam integer DFLAGS_W = AK_DESC_FLAGS_W;
+  localparam integer BUSY_W = 6;
+  localparam integer EVT_FLAGS = 3;
+  localparam integer DETAIL_W = 16;
+  localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
+
+  localparam [1:0] KIND_LIVE = 2'd0;
+  localparam [1:0] KIND_EXPIRED = 2'd1;
+  localparam [1:0] KIND_RESYNC = 2'd2;
+  localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
+  localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
+
+  input wire ak_clk;
+  input wire ak_rst_n;
+  input wire ak_l1a_valid;
+  input wire [CID_W-1:0] ak_l1a_crossing;
+  input wire [CN_W-1:0] ak_cn;
+  input wire ak_strobe;
+  input wire ak_ready;
+  input wire [AK_LATENCY_W-1:0] ak_cfg_latency;
+  input wire [BUSY_W-1:0] ak_cfg_l1_busy;
+  input wire ak_resync_hold;
+  input wire ak_resync_restart;
+  input wire [CN_W-1:0] ak_wr_cn;
+  input wire ak_wr_closed_valid;
+  input wire [CN_W-1:0] ak_wr_closed_cn;
+  input wire ak_zrd_done_valid;
+  input wire [CN_W-1:0] ak_zrd_done_cn;
+  input wire ak_zrd_badlink_valid;
+  output reg ak_l1_dt_req;
+  output reg [CID_W-1:0] ak_l1_dt_idx;
+  input wire ak_l1_dt_ack;
+  input wire [AK_REC_W-1:0] ak_l1_dt_rdata;
+  input wire ak_l1_dt_corr;
+  input wire ak_l1_dt_unc;
+  output reg ak_l1_free_valid;
+  input wire ak_l1_free_ready;
+  output reg [PAGE_W-1:0] ak_l1_free_head;
+  output reg [PAGE_W-1:0] ak_l1_free_tail;
+  output reg ak_l1_free_quarantine;
+  output reg ak_l1_free_expire;
+  output reg [CN_W-1:0] ak_l1_free_cn;
+  output reg [AK_COUNT_W-1:0] ak_l1_free_count;
+  output wire [AK_BANKS-1:0] ak_l1_req;
+  output wire [AK_BANKS-1:0] ak_l1_we;
+  output wire [AK_BANKS*ADDR_W-1:0] ak_l1_addr;
+  output wire [AK_BANKS*AK_REC_W-1:0] ak_l1_wdata;
+  input wire [AK_BANKS-1:0] ak_l1_gnt;
+  input wire [AK_BANKS-1:0] ak_l1_rvalid;
+  input wire [AK_BANKS*AK_REC_W-1:0] ak_l1_rdata;
+  input wire [AK_BANKS-1:0] ak_l1_corr;
+  input wire [AK_BANKS-1:0] ak_l1_unc;
+  output wire [AK_BANKS-1:0] ak_l1_bank;
+  output wire ak_ro_tvalid;
+  input wire ak_ro_tready;
+  output wire [AK_AXIS_W-1:0] ak_ro_tdata;
+  output wire ak_ro_tlast;
+  output reg ak_l1_busy;
+  output wire ak_l1_idle;
+  output reg ak_l1_cnt_accept;
+  output wire ak_l1_cnt_event;
+  output wire [EVT_FLAGS-1:0] ak_l1_cnt_flag;
+  output reg ak_l1_ecc_corr;
+  output reg ak_l1_ecc_unc;
+  output reg ak_l1_log_valid;
+  output reg [LOG_W-1:0] ak_l1_log;
+
+  wire unused_inputs = ^{ak_strobe, ak_wr_cn};
+
+  // Resync from the hold until the restart
+  reg  resync_q;
+  wire resync = ak_resync_hold || resync_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      resync_q <= 1'b0;
+    end else begin
+      resync_q <= (resync_q || ak_resync_hold) && !ak_resync_restart;
+    end
+  end
+
+  // Register the accept port
+  reg acc_valid_s1;
+  reg [CID_W-1:0] acc_id_s1;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      acc_valid_s1 <= 1'b0;
+      acc_id_s1 <= {CID_W{1'b0}};
+    end else begin
+      acc_valid_s1 <= ak_l1a_valid;
+      acc_id_s1 <= ak_l1a_crossing;
+    end
+  end
+
+  // Extend the id to the latest crossing not after the current one
+  wire [CID_W-1:0] cn_low = ak_cn[CID_W-1:0];
+  wire acc_wrap = acc_id_s1 > cn_low;
+  wire [CNHI_W-1:0] acc_hi = ak_cn[CN_W-1:CID_W] - {{(CNHI_W - 1) {1'b0}}, acc_wrap};
+  wire [CID_W-1:0] acc_age = cn_low - acc_id_s1;
+
+  // Number every accept
+  reg [NUM_W-1:0] num_q;
+  wire [NUM_W-1:0] acc_num = ak_resync_restart ? {NUM_W{1'b0}} : num_q;
+
+  reg acc_valid_s2;
+  reg [CN_W-1:0] acc_cn_s2;
+  reg [CID_W-1:0] acc_age_s2;
+  reg acc_resync_s2;
+  reg [NUM_W-1:0] acc_num_s2;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      num_q <= {NUM_W{1'b0}};
+      acc_valid_s2 <= 1'b0;
+      acc_cn_s2 <= {CN_W{1'b0}};
+      acc_age_s2 <= {CID_W{1'b0}};
+      acc_resync_s2 <= 1'b0;
+      acc_num_s2 <= {NUM_W{1'b0}};
+      ak_l1_cnt_accept <= 1'b0;
+    end else begin
+      num_q <= acc_num + {{(NUM_W - 1) {1'b0}}, acc_valid_s1};
+      acc_valid_s2 <= acc_valid_s1;
+      acc_cn_s2 <= {acc_hi, acc_id_s1};
+      acc_age_s2 <= acc_age;
+      acc_resync_s2 <= !ak_ready || resync;
+      acc_num_s2 <= acc_num;
+      ak_l1_cnt_accept <= acc_valid_s1;
+    end
+  end
+
+  // Queue, expiry engine and event reader
+  wire [FILL_W-1:0] fill;
+  wire full;
+  wire head_valid;
+  wire [1:0] head_kind;
+  wire [CN_W-1:0] head_cn;
+  wire [NUM_W-1:0] head_num;
+  wire [OVF_W-1:0] head_ovf;
+  wire head_copied;
+  wire [1:0] head_stat;
+  wire head_duty;
+  wire head_quar;
+  wire [PAGE_W-1:0] head_page;
+  wire [PAGE_W-1:0] head_tail;
+  wire [PAGE_W-1:0] head_prev;
+  wire [AK_COUNT_W-1:0] head_count;
+  wire [DFLAGS_W-1:0] head_flags;
+
+  wire commit_valid;
+  wire [CN_W-1:0] commit_cn;
+  wire [1:0] commit_stat;
+  wire [PAGE_W-1:0] commit_head;
+  wire [PAGE_W-1:0] commit_tail;
+  wire [PAGE_W-1:0] commit_prev;
+  wire [AK_COUNT_W-1:0] commit_count;
+  wire [DFLAGS_W-1:0] commit_flags;
+  wire commit_quar;
+  wire commit_found;
+  wire commit_ok;
+  wire cmd_valid;
+  wire cmd_quar;
+  wire [CN_W-1:0] expiry_cn;
+  wire expiry_idle;
+
+  wire pop;
+  wire started;
+  wire trail;
+  wire reader_busy;
+  wire retire_ok;
+  wire bad_valid;
+  wire [CN_W-1:0] bad_cn;
+
+  wire x_dt_req;
+  wire [CID_W-1:0] x_dt_idx;
+  wire h_dt_req;
+  wire [CID_W-1:0] h_dt_idx;
+  reg dt_owner_q;
+  reg dt_last_q;
+  reg [CN_W-1:0] dt_cn_q;
+  wire x_dt_ack = ak_l1_dt_ack && !dt_owner_q;
+  wire h_dt_ack = ak_l1_dt_ack && dt_owner_q;
+
+  wire ecc_valid;
+  wire ecc_corr;
+  wire [CN_W-1:0] ecc_cn;
+  wire [DETAIL_W-1:0] ecc_detail;
+
+  // Decide liveness in the expiry engine's stage, seeing this cycle's expiry
+  wire [CN_W-1:0] acc_span = acc_cn_s2 - expiry_cn;
+  wire acc_passed = acc_span[CN_W-1] || (commit_valid && acc_cn_s2 == commit_cn);
+  wire [AK_LATENCY_W-1:0] acc_age_wide = acc_age_s2;
+  wire acc_live = acc_age_wide <= ak_cfg_latency && !acc_passed;
+  wire [1:0] acc_kind = acc_resync_s2 ? KIND_RESYNC : (acc_live ? KIND_LIVE : KIND_EXPIRED);
+  wire push = acc_valid_s2 && !full;
+  wire ovf_inc = acc_valid_s2 && full;
+
+  ak_l1_queue #(
+      .DEPTH(QUEUE_DEPTH),
+      .PAGES(PAGES),
+      .CN_W (CN_W),
+      .OVF_W(OVF_W)
+  ) u_queue (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_push_valid(push),
+      .ak_push_kind(acc_kind),
+      .ak_push_cn(acc_cn_s2),
+      .ak_push_num(acc_num_s2),
+      .ak_ovf_inc(ovf_inc),
+      .ak_pop(pop),
+      .ak_resync(resync),
+      .ak_head_started(started),
+      .ak_commit_valid(commit_valid),
+      .ak_commit_cn(commit_cn),
+      .ak_commit_stat(commit_stat),
+      .ak_commit_head(commit_head),
+      .ak_commit_tail(commit_tail),
+      .ak_commit_prev(commit_prev),
+      .ak_commit_count(commit_count),
+      .ak_commit_flags(commit_flags),
+      .ak_commit_quar(commit_quar),
+      .ak_commit_found(commit_found),
+      .ak_bad_valid(bad_valid),
+      .ak_bad_cn(bad_cn),
+      .ak_fill(fill),
+      .ak_full(full),
+      .ak_head_valid(head_valid),
+      .ak_head_kind(head_kind),
+      .ak_head_cn(head_cn),
+      .ak_head_num(head_num),
+      .ak_head_ovf(head_ovf),
+      .ak_head_copied(head_copied),
+      .ak_head_stat(head_stat),
+      .ak_head_duty(head_duty),
+      .ak_head_quar(head_quar),
+      .ak_head_page(head_page),
+      .ak_head_tail(head_tail),
+      .ak_head_prev(head_prev),
+      .ak_head_count(head_count),
+      .ak_head_flags(head_flags)
+  );
+
+  ak_l1_expiry #(
+      .PAGES(PAGES),
+      .CN_W (CN_W),
+      .CID_W(CID_W)
+  ) u_expiry (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cn(ak_cn),
+      .ak_cfg_latency(ak_cfg_latency),
+      .ak_resync(resync),
+      .ak_restart(ak_resync_restart),
+      .ak_zrd_done_valid(ak_zrd_done_valid),
+      .ak_zrd_done_cn(ak_zrd_done_cn),
+      .ak_zrd_badlink_valid(ak_zrd_badlink_valid),
+      .ak_bad_valid(bad_valid),
+      .ak_bad_cn(bad_cn),
+      .ak_dt_req(x_dt_req),
+      .ak_dt_idx(x_dt_idx),
+      .ak_dt_ack(x_dt_ack),
+      .ak_dt_rdata(ak_l1_dt_rdata),
+      .ak_dt_corr(ak_l1_dt_corr),
+      .ak_dt_unc(ak_l1_dt_unc),
+      .ak_commit_ok(commit_ok),
+      .ak_commit_found(commit_found),
+      .ak_commit_valid(commit_valid),
+      .ak_commit_cn(commit_cn),
+      .ak_commit_stat(commit_stat),
+      .ak_commit_head(commit_head),
+      .ak_commit_tail(commit_tail),
+      .ak_commit_prev(commit_prev),
+      .ak_commit_count(commit_count),
+      .ak_commit_flags(commit_flags),
+      .ak_commit_quar(commit_quar),
+      .ak_cmd_valid(cmd_valid),
+      .ak_cmd_quar(cmd_quar),
+      .ak_expiry_cn(expiry_cn),
+      .ak_idle(expiry_idle)
+  );
+
+  // Crossings close in order
+  reg [CN_W-1:0] closed_q;
+  wire [CN_W-1:0] closed_span = closed_q - head_cn;
+  wire head_closed = !closed_span[CN_W-1];
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      closed_q <= {CN_W{1'b1}};
+    end else if (ak_resync_restart) begin
+      closed_q <= {CN_W{1'b1}};
+    end else if (ak_wr_closed_valid) begin
+      closed_q <= ak_wr_closed_cn;
+    end
+  end
+
+  ak_l1_reader #(
+      .PAGES(PAGES),
+      .CN_W(CN_W),
+      .CID_W(CID_W),
+      .OVF_W(OVF_W),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_reader (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_head_valid(head_valid),
+      .ak_head_kind(head_kind),
+      .ak_head_cn(head_cn),
+      .ak_head_num(head_num),
+      .ak_head_ovf(head_ovf),
+      .ak_head_copied(head_copied),
+      .ak_head_stat(head_stat),
+      .ak_head_tail(head_tail),
+      .ak_head_prev(head_prev),
+      .ak_head_count(head_count),
+      .ak_head_flags(head_flags),
+      .ak_closed(head_closed),
+      .ak_retire_ok(retire_ok),
+      .ak_pop(pop),
+      .ak_started(started),
+      .ak_trail(trail),
+      .ak_busy(reader_busy),
+      .ak_dt_req(h_dt_req),
+      .ak_dt_idx(h_dt_idx),
+      .ak_dt_ack(h_dt_ack),
+      .ak_dt_rdata(ak_l1_dt_rdata),
+      .ak_dt_corr(ak_l1_dt_corr),
+      .ak_dt_unc(ak_l1_dt_unc),
+      .ak_bad_valid(bad_valid),
+      .ak_bad_cn(bad_cn),
+      .ak_l1_req(ak_l1_req),
+      .ak_l1_we(ak_l1_we),
+      .ak_l1_addr(ak_l1_addr),
+      .ak_l1_wdata(ak_l1_wdata),
+      .ak_l1_gnt(ak_l1_gnt),
+      .ak_l1_rvalid(ak_l1_rvalid),
+      .ak_l1_rdata(ak_l1_rdata),
+      .ak_l1_corr(ak_l1_corr),
+      .ak_l1_unc(ak_l1_unc),
+      .ak_l1_bank(ak_l1_bank),
+      .ak_ro_tvalid(ak_ro_tvalid),
+      .ak_ro_tready(ak_ro_tready),
+      .ak_ro_tdata(ak_ro_tdata),
+      .ak_ro_tlast(ak_ro_tlast),
+      .ak_cnt_event(ak_l1_cnt_event),
+      .ak_cnt_flag(ak_l1_cnt_flag),
+      .ak_ecc_valid(ecc_valid),
+      .ak_ecc_corr(ecc_corr),
+      .ak_ecc_cn(ecc_cn),
+      .ak_ecc_detail(ecc_detail)
+  );
+
+  // Share the descriptor-table port, alternating when both ask
+  reg dtlog_valid_q;
+  reg [LOG_W-1:0] dtlog_q;
+  wire dt_grant = !ak_l1_dt_req && !dtlog_valid_q && (x_dt_req || h_dt_req);
+  wire dt_pick_h = h_dt_req && (!x_dt_req || !dt_last_q);
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      ak_l1_dt_req <= 1'b0;
+      ak_l1_dt_idx <= {CID_W{1'b0}};
+      dt_owner_q <= 1'b0;
+      dt_last_q <= 1'b0;
+      dt_cn_q <= {CN_W{1'b0}};
+    end else if (dt_grant) begin
+      ak_l1_dt_req <= 1'b1;
+      ak_l1_dt_idx <= dt_pick_h ? h_dt_idx : x_dt_idx;
+      dt_owner_q <= dt_pick_h;
+      dt_last_q <= dt_pick_h;
+      dt_cn_q <= dt_pick_h ? head_cn : expiry_cn;
+    end else if (ak_l1_dt_ack) begin
+      ak_l1_dt_req <= 1'b0;
+    end
+  end
+
+  // Free a chain for the expiry engine or for the retiring head
+  reg qlog_valid_q;
+  reg [LOG_W-1:0] qlog_q;
+  wire free_busy = ak_l1_free_valid || qlog_valid_q;
+  wire duty_free = pop && head_duty && !resync;
+  assign commit_ok = !free_busy && !(trail && head_duty);
+  assign retire_ok = !head_duty || resync || !free_busy;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      ak_l1_free_valid <= 1'b0;
+      ak_l1_free_head <= {PAGE_W{1'b0}};
+      ak_l1_free_tail <= {PAGE_W{1'b0}};
+      ak_l1_free_quarantine <= 1'b0;
+      ak_l1_free_expire <= 1'b0;
+      ak_l1_free_cn <= {CN_W{1'b0}};
+      ak_l1_free_count <= {AK_COUNT_W{1'b0}};
+    end else if (cmd_valid) begin
+      ak_l1_free_valid <= 1'b1;
+      ak_l1_free_head <= commit_head;
+      ak_l1_free_tail <= commit_tail;
+      ak_l1_free_quarantine <= cmd_quar;
+      ak_l1_free_expire <= 1'b1;
+      ak_l1_free_cn <= commit_cn;
+      ak_l1_free_count <= commit_count;
+    end else if (duty_free) begin
+      ak_l1_free_valid <= 1'b1;
+      ak_l1_free_head <= head_page;
+      ak_l1_free_tail <= head_tail;
+      ak_l1_free_quarantine <= head_quar;
+      ak_l1_free_expire <= 1'b0;
+      ak_l1_free_cn <= head_cn;
+      ak_l1_free_count <= head_count;
+    end else if (ak_l1_free_ready) begin
+      ak_l1_free_valid <= 1'b0;
+    end
+  end
+
+  // Log descriptor ECC results and quarantines behind the walk's ECC results
+  wire quarantine = (cmd_valid && cmd_quar) || (duty_free && head_quar);
+  wire [PAGE_W-1:0] quarantine_head = cmd_valid ? commit_head : head_page;
+  wire [CN_W-1:0] quarantine_cn = cmd_valid ? commit_cn : head_cn;
+  wire [AK_CN_W-1:0] dt_cn_log = dt_cn_q;
+  wire [AK_CN_W-1:0] quarantine_cn_log = quarantine_cn;
+  wire [AK_CN_W-1:0] ecc_cn_log = ecc_cn;
+  wire dt_ecc = ak_l1_dt_ack && (ak_l1_dt_corr || ak_l1_dt_unc);
+  wire take_dtlog = !ecc_valid && dtlog_valid_q;
+  wire take_qlog = !ecc_valid && !dtlog_valid_q && qlog_valid_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      dtlog_valid_q <= 1'b0;
+      dtlog_q <= {LOG_W{1'b0}};
+      qlog_valid_q <= 1'b0;
+      qlog_q <= {LOG_W{1'b0}};
+      ak_l1_log_valid <= 1'b0;
+      ak_l1_log <= {LOG_W{1'b0}};
+      ak_l1_ecc_corr <= 1'b0;
+      ak_l1_ecc_unc <= 1'b0;
+    end else begin
+      if (dt_ecc) begin
+        dtlog_valid_q <= 1'b1;
+        dtlog_q <= {
+          {(DETAIL_W - CID_W) {1'b0}},
+          ak_l1_dt_idx,
+          AK_SRC_L1,
+          ak_l1_dt_unc ? CAUSE_UNC : CAUSE_CORR,
+          dt_cn_log
+        };
+      end else if (take_dtlog) begin
+        dtlog_valid_q <= 1'b0;
+      end
+      if (quarantine) begin
+        qlog_valid_q <= 1'b1;
+        qlog_q <= {
+          {(DETAIL_W - PAGE_W) {1'b0}},
+          quarantine_head,
+          AK_SRC_L1,
+          AK_CAUSE_RETIRED,
+          quarantine_cn_log
+        };
+      end else if (take_qlog) begin
+        qlog_valid_q <= 1'b0;
+      end
+      ak_l1_log_valid <= ecc_valid || dtlog_valid_q || qlog_valid_q;
+      ak_l1_ecc_corr <= ecc_valid ? ecc_corr : (take_dtlog && dtlog_q[AK_CN_W+:AK_CAUSE_W] == CAUSE_CORR);
+      ak_l1_ecc_unc <= ecc_valid ? !ecc_corr : (take_dtlog && dtlog_q[AK_CN_W+:AK_CAUSE_W] == CAUSE_UNC);
+      if (ecc_valid) begin
+        ak_l1_log <= {ecc_detail, AK_SRC_L1, ecc_corr ? CAUSE_CORR : CAUSE_UNC, ecc_cn_log};
+      end else if (take_dtlog) begin
+        ak_l1_log <= dtlog_q;
+      end else if (take_qlog) begin
+        ak_l1_log <= qlog_q;
+      end
+    end
+  end
+
+  // Busy above the threshold, idle once nothing owns a read or a free
+  localparam integer CMP_W = FILL_W > BUSY_W ? FILL_W : BUSY_W;
+  wire [CMP_W-1:0] fill_wide = fill;
+  wire [CMP_W-1:0] busy_wide = ak_cfg_l1_busy;
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      ak_l1_busy <= 1'b0;
+    end else begin
+      ak_l1_busy <= fill_wide > busy_wide;
+    end
+  end
+
+  assign ak_l1_idle = !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req && expiry_idle;
+
+endmodule

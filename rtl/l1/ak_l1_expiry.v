@@ -1,0 +1,199 @@
+// Trigger expiry engine
+module ak_l1_expiry (
+    ak_clk,
+    ak_rst_n,
+    ak_cn,
+    ak_cfg_latency,
+    ak_resync,
+    ak_restart,
+    ak_zrd_done_valid,
+    ak_zrd_done_cn,
+    ak_zrd_badlink_valid,
+    ak_bad_valid,
+    ak_bad_cn,
+    ak_dt_req,
+    ak_dt_idx,
+    ak_dt_ack,
+    ak_dt_rdata,
+    ak_dt_corr,
+    ak_dt_unc,
+    ak_commit_ok,
+    ak_commit_found,
+    ak_commit_valid,
+    ak_commit_cn,
+    ak_commit_stat,
+    ak_commit_head,
+    ak_commit_tail,
+    ak_commit_prev,
+    ak_commit_count,
+    ak_commit_flags,
+    ak_commit_quar,
+    ak_cmd_valid,
+    ak_cmd_quar,
+    ak_expiry_cn,
+    ak_idle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ak_pdc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer PAGES = AK_PAGES;
+  parameter integer CN_W = AK_CN_W;
+  parameter integer CID_W = AK_CID_W;
+
+  localparam integer PAGE_W = $clog2(PAGES);
+  localparam integer IDS = 1 << CID_W;
+  localparam integer CNHI_W = CN_W - CID_W;
+  localparam integer FLAGS_W = AK_DESC_FLAGS_W;
+  localparam integer CORR_BIT = AK_FLAG_ECC_CORR;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_READ = 2'd1;
+  localparam [1:0] ST_COMMIT = 2'd2;
+  localparam [1:0] STAT_OK = 2'd0;
+  localparam [1:0] STAT_UNC = 2'd1;
+  localparam [1:0] STAT_FOREIGN = 2'd2;
+
+  input wire ak_clk;
+  input wire ak_rst_n;
+  input wire [CN_W-1:0] ak_cn;
+  input wire [AK_LATENCY_W-1:0] ak_cfg_latency;
+  input wire ak_resync;
+  input wire ak_restart;
+  input wire ak_zrd_done_valid;
+  input wire [CN_W-1:0] ak_zrd_done_cn;
+  input wire ak_zrd_badlink_valid;
+  input wire ak_bad_valid;
+  input wire [CN_W-1:0] ak_bad_cn;
+  output wire ak_dt_req;
+  output wire [CID_W-1:0] ak_dt_idx;
+  input wire ak_dt_ack;
+  input wire [AK_REC_W-1:0] ak_dt_rdata;
+  input wire ak_dt_corr;
+  input wire ak_dt_unc;
+  input wire ak_commit_ok;
+  input wire ak_commit_found;
+  output wire ak_commit_valid;
+  output wire [CN_W-1:0] ak_commit_cn;
+  output wire [1:0] ak_commit_stat;
+  output wire [PAGE_W-1:0] ak_commit_head;
+  output wire [PAGE_W-1:0] ak_commit_tail;
+  output wire [PAGE_W-1:0] ak_commit_prev;
+  output wire [AK_COUNT_W-1:0] ak_commit_count;
+  output wire [FLAGS_W-1:0] ak_commit_flags;
+  output wire ak_commit_quar;
+  output wire ak_cmd_valid;
+  output wire ak_cmd_quar;
+  output wire [CN_W-1:0] ak_expiry_cn;
+  output wire ak_idle;
+
+  reg [1:0] state_q;
+  reg [CN_W-1:0] expiry_q;
+  reg [CN_W-1:0] done_q;
+  reg [AK_REC_W-1:0] desc_q;
+  reg corr_q;
+  reg unc_q;
+  reg [IDS-1:0] bad_q;
+
+  // Due when its age passes L and the zone reader has finished it, also for the next crossing
+  wire [CN_W-1:0] latency = {{(CN_W - AK_LATENCY_W) {1'b0}}, ak_cfg_latency};
+  wire [CN_W-1:0] expiry_next = expiry_q + 1'b1;
+  wire [CN_W-1:0] age = ak_cn - expiry_q;
+  wire [CN_W-1:0] age_next = ak_cn - expiry_next;
+  wire [CN_W-1:0] done_span = done_q - expiry_q;
+  wire [CN_W-1:0] done_span_next = done_q - expiry_next;
+  wire due = age > latency && !done_span[CN_W-1] && !ak_resync;
+  wire due_next = age_next > latency && !done_span_next[CN_W-1] && !ak_resync;
+
+  // Commit the read descriptor
+  wire [CID_W-1:0] expiry_id = expiry_q[CID_W-1:0];
+  wire names = desc_q[AK_DESC_VALID_BIT] && !desc_q[AK_DESC_EXPIRED_BIT]
+      && desc_q[AK_DESC_CNHI_LSB+:CNHI_W] == expiry_q[CN_W-1:CID_W];
+  wire [1:0] stat = unc_q ? STAT_UNC : (names ? STAT_OK : STAT_FOREIGN);
+  wire [FLAGS_W-1:0] corr_flag = {{(FLAGS_W - 1) {1'b0}}, corr_q} << CORR_BIT;
+  wire [AK_COUNT_W-1:0] count = desc_q[AK_DESC_COUNT_LSB+:AK_COUNT_W];
+  wire report_here = ak_bad_valid && ak_bad_cn == expiry_q;
+
+  assign ak_commit_valid = state_q == ST_COMMIT && !ak_resync && ak_commit_ok;
+  assign ak_commit_cn = expiry_q;
+  assign ak_commit_stat = stat;
+  assign ak_commit_head = desc_q[AK_DESC_HEAD_LSB+:PAGE_W];
+  assign ak_commit_tail = desc_q[AK_DESC_TAIL_LSB+:PAGE_W];
+  assign ak_commit_prev = desc_q[AK_DESC_PREV_LSB+:PAGE_W];
+  assign ak_commit_count = count;
+  assign ak_commit_flags = desc_q[AK_DESC_FLAGS_LSB+:FLAGS_W] | corr_flag;
+  assign ak_commit_quar = bad_q[expiry_id] || report_here;
+
+  // Splice or quarantine when no queued entry takes the chain
+  wire chain = stat == STAT_OK && count != {AK_COUNT_W{1'b0}};
+  assign ak_cmd_valid = ak_commit_valid && (stat == STAT_UNC || (chain && !ak_commit_found));
+  assign ak_cmd_quar = stat == STAT_UNC || ak_commit_quar;
+
+  assign ak_dt_req = state_q == ST_READ;
+  assign ak_dt_idx = expiry_id;
+  assign ak_expiry_cn = expiry_q;
+  assign ak_idle = state_q == ST_IDLE;
+
+  // Step the engine
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      state_q <= ST_IDLE;
+      expiry_q <= {CN_W{1'b0}};
+      done_q <= {CN_W{1'b1}};
+      desc_q <= {AK_REC_W{1'b0}};
+      corr_q <= 1'b0;
+      unc_q <= 1'b0;
+    end else if (ak_restart) begin
+      state_q  <= ST_IDLE;
+      expiry_q <= {CN_W{1'b0}};
+      done_q   <= {CN_W{1'b1}};
+    end else begin
+      if (ak_zrd_done_valid) done_q <= ak_zrd_done_cn;
+      case (state_q)
+        ST_IDLE: begin
+          if (due) state_q <= ST_READ;
+        end
+        ST_READ: begin
+          if (ak_dt_ack) begin
+            state_q <= ST_COMMIT;
+            desc_q  <= ak_dt_rdata;
+            corr_q  <= ak_dt_corr;
+            unc_q   <= ak_dt_unc;
+          end
+        end
+        default: begin
+          if (ak_resync) begin
+            state_q <= ST_IDLE;
+          end else if (ak_commit_ok) begin
+            state_q  <= due_next ? ST_READ : ST_IDLE;
+            expiry_q <= expiry_next;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Bad links per crossing id, set by readers and cleared at expiry
+  wire [CN_W-1:0] bad_span = ak_bad_cn - expiry_q;
+  wire bad_pending = ak_bad_valid && !bad_span[CN_W-1];
+  integer k;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      bad_q <= {IDS{1'b0}};
+    end else if (ak_restart) begin
+      bad_q <= {IDS{1'b0}};
+    end else begin
+      for (k = 0; k < IDS; k = k + 1) begin
+        if (ak_commit_valid && expiry_id == k[CID_W-1:0]) begin
+          bad_q[k] <= 1'b0;
+        end else if ((ak_zrd_done_valid && ak_zrd_badlink_valid && ak_zrd_done_cn[CID_W-1:0] == k[CID_W-1:0])
+            || (bad_pending && ak_bad_cn[CID_W-1:0] == k[CID_W-1:0])) begin
+          bad_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
