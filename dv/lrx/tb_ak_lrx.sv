@@ -93,6 +93,11 @@ module tb_ak_lrx;
   // Words delivered by the receiver
   logic [AK_RXW_W-1:0] got[$];
 
+  // Stream bits sent, and the cycle that sent the last bit of a marked sync word
+  longint bits_out;
+  longint mark_bit;
+  int mark_time;
+
   function automatic void fail(string reason);
     $display("TEST FAILED: %s", reason);
     $fatal(1, "%s", reason);
@@ -139,14 +144,14 @@ module tb_ak_lrx;
   logic [7:0] frame_ts;
 
   // Build sync, body and marker with its CRC
-  function automatic void build_frame(int body);
+  function automatic void build_frame(int body, bit hits_only = 1'b0);
     logic [15:0] crc;
     logic [31:0] word;
     frame_words.delete();
     frame_words.push_back(AK_WORD_SYNC);
     crc = crc_bits(AK_CRC16_INIT, AK_WORD_SYNC, 32);
     for (int i = 0; i < body; i++) begin
-      word = random_body_word();
+      word = hits_only ? {AK_KIND_CHIT, 28'($urandom)} : random_body_word();
       frame_words.push_back(word);
       crc = crc_bits(crc, word, 32);
     end
@@ -196,6 +201,19 @@ module tb_ak_lrx;
       if (options & F_SLIP_DEL) stream.delete(bit_index);
       else stream.insert(bit_index, 1'($urandom_range(1)));
     end
+    frames_sent++;
+  endfunction
+
+  // Queue a frame of hit words with one bit slipped halfway into body word index
+  // A shifted hit word, marker or sync word never reads as a marker, so the
+  // receiver keeps the slipped frame open until the next sync word.
+  function automatic void send_slipped(int body, int index, bit insert);
+    int position;
+    build_frame(body, 1'b1);
+    position = stream.size() + 32 * (index + 1) + 16;
+    foreach (frame_words[i]) push_word(frame_words[i]);
+    if (insert) stream.insert(position, 1'b1);
+    else stream.delete(position);
     frames_sent++;
   endfunction
 
@@ -349,6 +367,7 @@ module tb_ak_lrx;
     logic [CAUSE_W-1:0] cause;
     bit found;
     int found_offset;
+    bit slip;
     bit good;
     pair = {m_prev, raw};
     m_prev = raw;
@@ -363,13 +382,15 @@ module tb_ak_lrx;
     end
     word  = 32'(pair >> (32 - m_offset));
     cause = '0;
+    // Flag a sync word found away from the locked offset
+    slip  = found && found_offset != m_offset && word != AK_WORD_SYNC;
     case (m_state)
       ST_HUNT: if (found) m_enter_check(found_offset);
       ST_GAP: begin
         if (word == AK_WORD_SYNC) begin
           m_start(m_offset);
           m_state = ST_FRAME;
-        end else if (word != AK_WORD_IDLE) begin
+        end else if (word != AK_WORD_IDLE || slip) begin
           m_cnt_align++;
           m_event();
           m_fifo_op();
@@ -379,7 +400,16 @@ module tb_ak_lrx;
         end
       end
       default: begin
-        if (word == AK_WORD_SYNC) begin
+        if (slip) begin
+          if (m_state == ST_FRAME) begin
+            m_cnt_align++;
+            m_event();
+            m_end(1'b0, C_ALIGN, 1'b0);
+          end else begin
+            m_end(1'b0, '0, 1'b0);
+          end
+          m_enter_check(found_offset);
+        end else if (word == AK_WORD_SYNC) begin
           if (m_state == ST_FRAME) begin
             cause = C_CRC;
             m_cnt_crc++;
@@ -494,6 +524,8 @@ module tb_ak_lrx;
     if (send) begin
       if (stream.size() < 32) push_idle(1);
       for (int i = 31; i >= 0; i--) raw[i] = stream.pop_front();
+      if (mark_bit >= bits_out && mark_bit < bits_out + 32) mark_time = cyc;
+      bits_out += 32;
     end
     ak_link_valid = send;
     ak_link_data  = raw;
@@ -833,30 +865,148 @@ module tb_ak_lrx;
     expect_all_sent_tokens_removed("marker");
   endtask
 
+  // Send the first frame after a slip and wait for its marker, which must be
+  // delivered within 3 crossings of its sync word
+  task automatic send_relock(string tag);
+    logic [AK_RXW_W-1:0] marker;
+    int first;
+    int limit;
+    bit seen;
+    mark_bit = bits_out + stream.size() + 31;
+    mark_time = -1;
+    first = got.size();
+    send_frame($urandom_range(4, 1), 0);
+    marker = {1'b0, frame_words[frame_words.size()-1]};
+
+    // Find the cycle of its sync word
+    limit  = cyc + 4 * PERIOD;
+    while (mark_time < 0) begin
+      if (cyc > limit) fail($sformatf("%s: sync word after the slip never sent", tag));
+      run(1);
+    end
+
+    // Wait for its marker at the output
+    seen = 1'b0;
+    while (!seen) begin
+      if (cyc > mark_time + 3 * PERIOD)
+        fail($sformatf(
+             "%s: no relock within 3 crossings of the sync word at cycle %0d", tag, mark_time));
+      run(1);
+      for (int i = first; i < got.size(); i++) if (got[i] === marker) seen = 1'b1;
+    end
+    if (!ak_rx_locked) fail($sformatf("%s: marker delivered but not locked", tag));
+  endtask
+
   task automatic test_slip();
     int slips;
     int losses;
-    int relocks;
     deadline_on = 1'b1;
     push_shift(3);
     traffic(4, PERIOD, 0, 4, 0, 0);
     for (slips = 0; slips < 24; slips++) begin
-      relocks = m_relocks;
       send_frame($urandom_range(4, 1), (slips % 2) ? F_SLIP_INS : F_SLIP_DEL);
       run(PERIOD);
-      // Enough clean frames for the loss and the relock
-      for (int n = 0; n < 10 && m_relocks == relocks; n++) begin
-        send_frame($urandom_range(4), 0);
-        run(PERIOD);
-      end
+      send_relock($sformatf("slip %0d", slips));
       traffic(2, PERIOD, 0, 4, 0, 0);
-      if (m_relocks == relocks) fail($sformatf("no relock after slip %0d", slips));
       if (slips % 6 == 5) checkpoint($sformatf("slip %0d", slips));
     end
     drain("slip");
     checkpoint("slip");
     losses = tokens_with(C_ALIGN) + tokens_with(C_CRC | C_ALIGN) + tokens_with(C_LONG | C_ALIGN);
     if (losses != slips) fail($sformatf("%0d alignment losses for %0d slips", losses, slips));
+  endtask
+
+  // Restart the link with the sync words at a given offset
+  task automatic restart(int shift);
+    checkpoint($sformatf("before offset %0d", shift));
+    tb_enable = 1'b0;
+    run(4);
+    stream.delete();
+    push_shift(shift);
+    tb_enable = 1'b1;
+  endtask
+
+  // Compare the slip's tokens and counted events with the rule
+  task automatic expect_slip(string tag, int first, int align_before, int crc_before, bit loss);
+    int tokens;
+    checkpoint(tag);
+    tokens = 0;
+    for (int i = first; i < got.size(); i++) begin
+      if (got[i][AK_RXW_TOKEN_BIT]) begin
+        tokens++;
+        if (got[i] !== token_word(C_ALIGN))
+          fail($sformatf("%s: token %h, expected lost alignment only", tag, got[i]));
+      end
+    end
+    if (tokens != int'(loss) || seen_align - align_before != int'(loss))
+      fail($sformatf(
+           "%s: %0d tokens and %0d losses, expected %0d",
+           tag,
+           tokens,
+           seen_align - align_before,
+           loss
+           ));
+    if (seen_crc != crc_before) fail($sformatf("%s: CRC error counted", tag));
+  endtask
+
+  task automatic test_slip_cases();
+    int offsets[4] = '{0, 3, 17, 31};
+    int first;
+    int align_before;
+    int crc_before;
+    string tag;
+    deadline_on = 1'b1;
+    foreach (offsets[n]) begin
+      for (int insert = 0; insert < 2; insert++) begin
+        // Slip in the middle of a locked frame
+        tag = $sformatf("frame, offset %0d, %s", offsets[n], insert ? "insert" : "delete");
+        restart(offsets[n]);
+        traffic(3, PERIOD, 0, 4, 0, 0);
+        drain(tag);
+        checkpoint(tag);
+        first = got.size();
+        align_before = seen_align;
+        crc_before = seen_crc;
+        send_slipped(8, 4, insert[0]);
+        run(PERIOD);
+        send_relock(tag);
+        traffic(2, PERIOD, 0, 4, 0, 0);
+        drain(tag);
+        expect_slip(tag, first, align_before, crc_before, 1'b1);
+
+        // Slip in the idle words between frames
+        tag = $sformatf("gap, offset %0d, %s", offsets[n], insert ? "insert" : "delete");
+        restart(offsets[n]);
+        traffic(3, PERIOD, 0, 4, 0, 0);
+        drain(tag);
+        checkpoint(tag);
+        first = got.size();
+        align_before = seen_align;
+        crc_before = seen_crc;
+        push_idle(2);
+        if (insert) push_shift(1);
+        else void'(stream.pop_back());
+        run(4);
+        send_relock(tag);
+        traffic(2, PERIOD, 0, 4, 0, 0);
+        drain(tag);
+        expect_slip(tag, first, align_before, crc_before, 1'b1);
+
+        // Slip in the frame that Check takes after Hunt
+        tag = $sformatf("check, offset %0d, %s", offsets[n], insert ? "insert" : "delete");
+        restart(offsets[n]);
+        first = got.size();
+        align_before = seen_align;
+        crc_before = seen_crc;
+        send_slipped(8, 4, insert[0]);
+        run(PERIOD);
+        send_relock(tag);
+        traffic(2, PERIOD, 0, 4, 0, 0);
+        drain(tag);
+        expect_slip(tag, first, align_before, crc_before, 1'b0);
+      end
+    end
+    expect_all_sent_tokens_removed("slip cases");
   endtask
 
   task automatic test_overflow();
@@ -1157,6 +1307,9 @@ module tb_ak_lrx;
     valid_pct = 100;
     ready_pct = 100;
     frame_ts = 8'h00;
+    bits_out = 0;
+    mark_bit = -1;
+    mark_time = -1;
     last_refusal = -1000;
     last_fifo_op = -1000;
     last_event = -1000;
@@ -1178,6 +1331,7 @@ module tb_ak_lrx;
       "lrx_crc": test_crc();
       "lrx_marker": test_marker();
       "lrx_slip": test_slip();
+      "lrx_slip_cases": test_slip_cases();
       "lrx_overflow": test_overflow();
       "lrx_enable": test_enable();
       "lrx_ready": test_ready();

@@ -92,6 +92,7 @@ module ak_lrx_frame (
   wire is_idle;
   wire is_marker;
   wire crc_good;
+  wire slip_found;
 
   // Classify the aligned word
   assign is_sync   = word_s4 == AK_WORD_SYNC;
@@ -124,7 +125,10 @@ module ak_lrx_frame (
       .ak_crc_next(crc_mark)
   );
 
-  assign crc_good = crc_mark == word_s4[AK_MARK_CRC_LSB+:CRC_W];
+  assign crc_good   = crc_mark == word_s4[AK_MARK_CRC_LSB+:CRC_W];
+
+  // Catch a sync word away from the locked offset
+  assign slip_found = found_s4 && offset_s4 != offset_q && !is_sync;
 
   // Step the receiver state
   always @* begin
@@ -152,7 +156,7 @@ module ak_lrx_frame (
           if (is_sync) begin
             start      = 1'b1;
             state_next = ST_FRAME;
-          end else if (!is_idle) begin
+          end else if (!is_idle || slip_found) begin
             // Search the offending pair too, so a slip just ahead of a sync word costs no frame
             cause[AK_RXERR_ALIGN] = 1'b1;
             align_evt             = 1'b1;
@@ -162,7 +166,14 @@ module ak_lrx_frame (
         end
 
         default: begin
-          if (is_sync) begin
+          if (slip_found) begin
+            drop       = 1'b1;
+            take_found = 1'b1;
+            if (state_q == ST_FRAME) begin
+              cause[AK_RXERR_ALIGN] = 1'b1;
+              align_evt             = 1'b1;
+            end
+          end else if (is_sync) begin
             drop  = 1'b1;
             start = 1'b1;
             if (state_q == ST_FRAME) begin
