@@ -426,6 +426,42 @@ module tb_ak_prs;
     frame(e, 0, 0);
     strobe(1);
     check_counts("loss and range");
+    // hit of the current crossing while e is the current crossing (lag 0)
+    while (m_e != cn) begin
+      if (m_e == cn + 12'd1 || (m_e - cn) < 12'd2048) strobe(1);
+      else begin
+        frame(m_e, 0, 0);
+        strobe(0);
+      end
+    end
+    if (cfg_format) begin
+      push({1'b0, w_ctx(cn, 6'd9)});
+      if (cfg_group) push({1'b0, w_cgrp(5'd3, 6'd2, 16'h1234)});
+      else push({1'b0, w_chit(5'd3, 8'd17, 4'd5)});
+    end else if (cfg_group) begin
+      push({1'b0, w_ftd(cn, 6'd9)});
+      push({1'b0, w_cgrp(5'd3, 6'd2, 16'h1234)});
+    end else begin
+      push({1'b0, w_fhit(cn, 6'd9, 5'd3, 8'd17, 4'd5)});
+    end
+    strobe(1);
+    push({1'b0, w_marker(cn - 12'd1)});
+    strobe(1);
+    check_counts("hit of the current crossing");
+    // switch to the context format inside a frame that held a context word in the fixed format
+    if (!cfg_group) begin
+      logic saved_format = cfg_format;
+      cfg_format = 1'b0;
+      push({1'b0, w_ctx(cn - 12'd1, 6'd9)});
+      strobe(0);
+      cfg_format = 1'b1;
+      push({1'b0, w_chit(5'd3, 8'd17, 4'd5)});
+      strobe(1);
+      cfg_format = saved_format;
+      push({1'b0, w_marker(m_e)});
+      strobe(1);
+      check_counts("format switch inside a frame");
+    end
     // restart and enable drop to adopt mode
     drain();
     restart = 1'b1;

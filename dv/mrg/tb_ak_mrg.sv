@@ -34,6 +34,8 @@ module tb_ak_mrg;
   int err_pct;
   int loss_pct;
   int stall_link;
+  int hold_cycles;
+  int hold_every;
   int stall_from;
   int stall_len;
   bit toggle_enable;
@@ -544,6 +546,8 @@ module tb_ak_mrg;
     fe_strobe = 0;
     rand_init = 0;
     run_crossings = 400;
+    hold_cycles = 0;
+    hold_every = 1;
     case (case_name)
       "hot": ;
       "lag": begin
@@ -576,6 +580,15 @@ module tb_ak_mrg;
         err_pct = 2;
         bp_pct = 5;
         run_crossings = 500;
+      end
+      "tick_queue": begin
+        period = 8;
+        hold_cycles = 3 * period + 2;
+        hold_every = 97;
+        bp_pct = 5;
+        link_rate = 0.25;
+        hot_link = -1;
+        run_crossings = 400;
       end
       "resync": begin
         restarts = 3;
@@ -815,7 +828,9 @@ module tb_ak_mrg;
       for (int l = 0; l < LINKS; l++) rx_fill[l*FILL_W+:FILL_W] <= 7'($urandom_range(64));
     end
 
-    mrg_ready <= draining || $urandom_range(99) >= bp_pct;
+    // Hold the output for longer than two strobe periods, so ticks queue up
+    if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
+    else mrg_ready <= draining || $urandom_range(99) >= bp_pct;
     cn <= next_cn;
     strobe <= next_strobe;
     restart <= next_restart;
