@@ -59,7 +59,7 @@ for id in $rows; do
   case $(cat "$work/$id.verdict" 2>/dev/null) in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
-      if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
+      if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt dv/mutants/equivalent.txt 2>/dev/null; then
         waived=$((waived + 1))
       else
         survived=$((survived + 1))

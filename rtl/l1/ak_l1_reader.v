@@ -566,6 +566,8 @@ module ak_l1_reader (
   wire unused_fifo_in_ready;
   wire [USED_W-1:0] unused_fifo_count;
 
+  wire [BEAT_W:0] out_word;
+
   ak_fifo #(
       .WIDTH(BEAT_W + 1),
       .DEPTH(OUT_DEPTH)
@@ -577,9 +579,12 @@ module ak_l1_reader (
       .in_data({p_kind_q == BEAT_TRAILER, beat}),
       .out_valid(ak_ro_tvalid),
       .out_ready(ak_ro_tready),
-      .out_data({ak_ro_tlast, ak_ro_tdata}),
+      .out_data(out_word),
       .count(unused_fifo_count)
   );
+
+  // Drive zeros while no beat is offered, since the FIFO array is not reset
+  assign {ak_ro_tlast, ak_ro_tdata} = ak_ro_tvalid ? out_word : {(BEAT_W + 1) {1'b0}};
 
   // Count events as their trailers leave
   always @(posedge ak_clk or negedge ak_rst_n) begin
