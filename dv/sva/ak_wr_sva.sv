@@ -1,0 +1,212 @@
+// Store writer checker
+module ak_wr_sva #(
+    parameter integer PAGE_W = 12,
+    parameter integer CN_W = 12,
+    parameter integer ENTRY_W = 5
+) (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic ak_desc_valid,
+    input logic ak_desc_ready,
+    input logic [63:0] ak_desc,
+    input logic [CN_W-1:0] ak_desc_cn,
+    input logic ak_l1_free_valid,
+    input logic ak_l1_free_ready,
+    input logic [3:0] ak_wrq_req,
+    input logic [3:0] ak_wrq_gnt,
+    input logic [4*PAGE_W-1:0] ak_wrq_addr,
+    input logic [4*64-1:0] ak_wrq_wdata,
+    input logic [3:0] ak_fl_req,
+    input logic [3:0] ak_fl_gnt,
+    input logic [4*PAGE_W-1:0] ak_fl_addr,
+    input logic ak_take,
+    input logic [PAGE_W-1:0] ak_pick_page,
+    input logic s1_valid,
+    input logic s1_late,
+    input logic [ENTRY_W-1:0] s1_entry,
+    input logic s2_valid,
+    input logic s2_store,
+    input logic s2_need_page,
+    input logic [ENTRY_W-1:0] s2_entry,
+    input logic [CN_W-1:0] s2_cn,
+    input logic [PAGE_W-1:0] s2_page,
+    input logic [13:0] s2_count,
+    input logic tick_take,
+    input logic [ENTRY_W-1:0] tick_entry,
+    input logic close_go,
+    input logic [ENTRY_W-1:0] close_entry,
+    input logic [13:0] close_count,
+    input logic restart,
+    input logic [3:0] head_valid,
+    input logic [4*ENTRY_W-1:0] head_entry
+);
+
+  localparam integer ENTRIES = 1 << ENTRY_W;
+  localparam integer PAGES = 1 << PAGE_W;
+
+  // Descriptor stream holds until taken
+  a_desc_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_desc_valid && !ak_desc_ready |=> ak_desc_valid && $stable(
+      ak_desc
+  ) && $stable(
+      ak_desc_cn
+  ))
+  else $error("ak_wr: descriptor dropped or changed before it was taken");
+
+  // Store requests hold until granted
+  for (genvar b = 0; b < 4; b++) begin : g_bank
+    a_wrq_hold :
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+        ak_wrq_req[b] && !ak_wrq_gnt[b] |=> ak_wrq_req[b]
+        && $stable(
+        ak_wrq_addr[b*PAGE_W+:PAGE_W]
+    ) && $stable(
+        ak_wrq_wdata[b*64+:64]
+    ))
+    else $error("ak_wr: record write on bank %0d dropped or changed", b);
+
+    a_fl_hold :
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+        ak_fl_req[b] && !ak_fl_gnt[b] |=> ak_fl_req[b] && $stable(
+        ak_fl_addr[b*PAGE_W+:PAGE_W]
+    ))
+    else $error("ak_wr: free-list access on bank %0d dropped or changed", b);
+  end
+
+  // Owner of each page taken from the buffer, and the checker's own count per entry
+  logic [CN_W-1:0] owner_cn[PAGES];
+  logic owned[PAGES];
+  int records[ENTRIES];
+  int granted[ENTRIES];
+
+  function automatic int grants(int e);
+    int n;
+    n = 0;
+    for (int b = 0; b < 4; b++) begin
+      if (ak_wrq_req[b] && ak_wrq_gnt[b] && head_entry[b*ENTRY_W+:ENTRY_W] == ENTRY_W'(e)) n++;
+    end
+    return n;
+  endfunction
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      for (int p = 0; p < PAGES; p++) owned[p] <= 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        records[e] <= 0;
+        granted[e] <= 0;
+      end
+    end else begin
+      if (ak_take) begin
+        owned[ak_pick_page] <= 1'b1;
+        owner_cn[ak_pick_page] <= s2_cn;
+      end
+      if (s2_store) records[s2_entry] <= records[s2_entry] + 1;
+      for (int e = 0; e < ENTRIES; e++) granted[e] <= granted[e] + grants(e);
+      if (tick_take) begin
+        records[tick_entry] <= 0;
+        granted[tick_entry] <= 0;
+      end
+      if (restart) begin
+        records[0] <= 0;
+        granted[0] <= 0;
+      end
+    end
+  end
+
+  // Records go only to pages that their crossing took
+  a_owned_page :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      s2_store && !s2_need_page |-> owned[s2_page] && owner_cn[s2_page] == s2_cn)
+  else
+    $error(
+        "ak_wr: record of crossing %0d written to page %0d that it does not own", s2_cn, s2_page
+    );
+
+  // The read-modify-write sees every earlier record of its crossing, through the bypass too
+  a_bypass :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      s2_store |-> int'(s2_count) == records[s2_entry])
+  else
+    $error(
+        "ak_wr: entry %0d count %0d, %0d records before it", s2_entry, s2_count, records[s2_entry]
+    );
+
+  c_bypass :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      s2_store && s1_valid && !s1_late && s1_entry == s2_entry);
+
+  // A crossing closes only once every one of its writes has been granted
+  a_close_granted :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      close_go |-> int'(close_count) == granted[close_entry])
+  else
+    $error(
+        "ak_wr: entry %0d closed with %0d of %0d writes granted",
+        close_entry,
+        granted[close_entry],
+        close_count
+    );
+
+  a_close_not_pending :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      close_go |-> !(s2_valid && s2_entry == close_entry) && !(s1_valid && s1_entry == close_entry))
+  else $error("ak_wr: entry %0d closed with a hit in the pipeline", close_entry);
+
+  // Frees are only taken when ready
+  c_free :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_free_valid && ak_l1_free_ready);
+
+endmodule
+
+bind ak_wr ak_wr_sva #(
+    .PAGE_W (PAGE_W),
+    .CN_W   (CN_W),
+    .ENTRY_W(ENTRY_W)
+) u_ak_wr_sva (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .ak_desc_valid(ak_desc_valid),
+    .ak_desc_ready(ak_desc_ready),
+    .ak_desc(ak_desc),
+    .ak_desc_cn(ak_desc_cn),
+    .ak_l1_free_valid(ak_l1_free_valid),
+    .ak_l1_free_ready(ak_l1_free_ready),
+    .ak_wrq_req(ak_wrq_req),
+    .ak_wrq_gnt(ak_wrq_gnt),
+    .ak_wrq_addr(ak_wrq_addr),
+    .ak_wrq_wdata(ak_wrq_wdata),
+    .ak_fl_req(ak_fl_req),
+    .ak_fl_gnt(ak_fl_gnt),
+    .ak_fl_addr(ak_fl_addr),
+    .ak_take(s2_valid_q && s2_need_page && pick_valid),
+    .ak_pick_page(pick_page),
+    .s1_valid(s1_valid_q),
+    .s1_late(s1_late_q),
+    .s1_entry(s1_entry),
+    .s2_valid(s2_valid_q),
+    .s2_store(s2_store),
+    .s2_need_page(s2_need_page),
+    .s2_entry(s2_entry),
+    .s2_cn(s2_hit_q[CN_W-1:0]),
+    .s2_page(s2_page),
+    .s2_count(s2_count_q),
+    .tick_take(tick_take),
+    .tick_entry(tick_entry),
+    .close_go(close_go),
+    .close_entry(close_entry),
+    .close_count(close_count),
+    .restart(ak_resync_restart),
+    .head_valid({
+      g_queue[3].u_queue.used_q[g_queue[3].u_queue.rd_ptr_q],
+      g_queue[2].u_queue.used_q[g_queue[2].u_queue.rd_ptr_q],
+      g_queue[1].u_queue.used_q[g_queue[1].u_queue.rd_ptr_q],
+      g_queue[0].u_queue.used_q[g_queue[0].u_queue.rd_ptr_q]
+    }),
+    .head_entry({
+      g_queue[3].u_queue.entry_q[g_queue[3].u_queue.rd_ptr_q],
+      g_queue[2].u_queue.entry_q[g_queue[2].u_queue.rd_ptr_q],
+      g_queue[1].u_queue.entry_q[g_queue[1].u_queue.rd_ptr_q],
+      g_queue[0].u_queue.entry_q[g_queue[0].u_queue.rd_ptr_q]
+    })
+);

@@ -1,0 +1,1464 @@
+// Store writer testbench
+module tb_wr;
+
+  `include "ak_pdc_defs.vh"
+  `include "ak_secded.vh"
+  `include "tb_store_lib.svh"
+
+  localparam int NB = AK_BANKS;
+  localparam int AW = AK_BANK_ADDR_W;
+  localparam int PAGES = AK_PAGES;
+  localparam int CNS = 1 << AK_CN_W;
+  localparam int ENTRIES = 32;
+  localparam longint WATCHDOG = 3_000_000;
+
+  logic ak_clk = 1'b0;
+  logic ak_rst_n = 1'b0;
+  always #5 ak_clk = ~ak_clk;
+
+  // Configuration
+  logic [4:0] cfg_window = AK_DEFAULT_WINDOW;
+  logic cfg_scrub_enable = 1'b1;
+  logic [15:0] cfg_scrub_interval = 16'd8;
+
+  // Stream from the centroid unit
+  logic com_valid = 1'b0;
+  wire com_ready;
+  logic com_hit_valid = 1'b0;
+  logic [AK_HIT_W-1:0] com_hit = '0;
+  logic com_tick_valid = 1'b0;
+  logic [11:0] com_tick_cn = '0;
+  logic [15:0] com_tick_mask = '0;
+  logic com_prog_valid = 1'b0;
+  logic [11:0] com_prog_cn = '0;
+  logic com_tok_valid = 1'b0;
+  logic [AK_TOK_W-1:0] com_tok = '0;
+
+  // Readers
+  logic [NB-1:0] zrd_bank = '0;
+  logic [NB-1:0] l1_bank = '0;
+  logic [NB-1:0] zrd_req = '0;
+  logic [NB*AW-1:0] zrd_addr = '0;
+  wire [NB-1:0] zrd_gnt;
+  wire [NB-1:0] zrd_rvalid;
+  wire [NB*64-1:0] zrd_rdata;
+  wire [NB-1:0] zrd_corr;
+  wire [NB-1:0] zrd_unc;
+  wire [NB-1:0] l1_gnt;
+  wire [NB-1:0] l1_rvalid;
+  wire [NB*64-1:0] l1_rdata;
+  wire [NB-1:0] l1_corr;
+  wire [NB-1:0] l1_unc;
+
+  // Writer and free-list ports of the store
+  wire [NB-1:0] wrq_req;
+  wire [NB-1:0] wrq_we;
+  wire [NB*AW-1:0] wrq_addr;
+  wire [NB*64-1:0] wrq_wdata;
+  wire [NB-1:0] wrq_gnt;
+  wire [NB-1:0] wrq_rvalid;
+  wire [NB*64-1:0] wrq_rdata;
+  wire [NB-1:0] wrq_corr;
+  wire [NB-1:0] wrq_unc;
+  wire [NB-1:0] fl_req;
+  wire [NB-1:0] fl_we;
+  wire [NB*AW-1:0] fl_addr;
+  wire [NB*64-1:0] fl_wdata;
+  wire [NB-1:0] fl_gnt;
+  wire [NB-1:0] fl_rvalid;
+  wire [NB*64-1:0] fl_rdata;
+  wire [NB-1:0] fl_corr;
+  wire [NB-1:0] fl_unc;
+  wire sto_ecc_corr;
+  wire sto_ecc_unc;
+  wire sto_log_valid;
+  wire [37:0] sto_log;
+
+  // Descriptors, table port and frees
+  wire desc_valid;
+  logic desc_ready = 1'b0;
+  wire [63:0] desc;
+  wire [11:0] desc_cn;
+  logic dt_req = 1'b0;
+  logic dt_we = 1'b0;
+  logic [9:0] dt_idx = '0;
+  logic [63:0] dt_wdata = '0;
+  wire dt_ack;
+  wire [63:0] dt_rdata;
+  wire dt_corr;
+  wire dt_unc;
+  logic free_valid = 1'b0;
+  wire free_ready;
+  logic [11:0] free_head = '0;
+  logic [11:0] free_tail = '0;
+  logic free_quarantine = 1'b0;
+  logic free_expire = 1'b0;
+  logic [11:0] free_cn = '0;
+  logic [13:0] free_count = '0;
+  logic tbl_req = 1'b0;
+  logic tbl_we = 1'b0;
+  logic [2:0] tbl_sel = 3'd4;
+  logic [23:0] tbl_idx = '0;
+  wire tbl_ack;
+  wire [63:0] tbl_rdata;
+  wire tbl_corr;
+  wire tbl_unc;
+
+  // Resync and status
+  logic resync_close = 1'b0;
+  logic resync_rebuild = 1'b0;
+  logic resync_restart = 1'b0;
+  wire rebuild_done;
+  wire wr_idle;
+  wire wr_ready;
+  wire [11:0] wr_cn;
+  wire closed_valid;
+  wire [11:0] closed_cn;
+  logic peak_reset = 1'b0;
+  wire [12:0] store_used;
+  wire [12:0] store_peak;
+  wire [12:0] store_retired;
+  wire cnt_clusters;
+  wire cnt_closed;
+  wire cnt_late;
+  wire cnt_full;
+  wire [9:0] cnt_flags;
+  wire wr_ecc_corr;
+  wire wr_ecc_unc;
+  wire irq_retired;
+  wire log_valid;
+  wire [37:0] log_entry;
+
+  ak_sto u_sto (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cn(wr_cn),
+      .ak_cfg_starve(AK_DEFAULT_STARVE),
+      .ak_cfg_scrub_enable(cfg_scrub_enable),
+      .ak_cfg_scrub_interval(cfg_scrub_interval),
+      .ak_zrd_req(zrd_req),
+      .ak_zrd_we(4'b0),
+      .ak_zrd_addr(zrd_addr),
+      .ak_zrd_wdata('0),
+      .ak_zrd_gnt(zrd_gnt),
+      .ak_zrd_rvalid(zrd_rvalid),
+      .ak_zrd_rdata(zrd_rdata),
+      .ak_zrd_corr(zrd_corr),
+      .ak_zrd_unc(zrd_unc),
+      .ak_wrq_req(wrq_req),
+      .ak_wrq_we(wrq_we),
+      .ak_wrq_addr(wrq_addr),
+      .ak_wrq_wdata(wrq_wdata),
+      .ak_wrq_gnt(wrq_gnt),
+      .ak_wrq_rvalid(wrq_rvalid),
+      .ak_wrq_rdata(wrq_rdata),
+      .ak_wrq_corr(wrq_corr),
+      .ak_wrq_unc(wrq_unc),
+      .ak_fl_req(fl_req),
+      .ak_fl_we(fl_we),
+      .ak_fl_addr(fl_addr),
+      .ak_fl_wdata(fl_wdata),
+      .ak_fl_gnt(fl_gnt),
+      .ak_fl_rvalid(fl_rvalid),
+      .ak_fl_rdata(fl_rdata),
+      .ak_fl_corr(fl_corr),
+      .ak_fl_unc(fl_unc),
+      .ak_l1_req(4'b0),
+      .ak_l1_we(4'b0),
+      .ak_l1_addr('0),
+      .ak_l1_wdata('0),
+      .ak_l1_gnt(l1_gnt),
+      .ak_l1_rvalid(l1_rvalid),
+      .ak_l1_rdata(l1_rdata),
+      .ak_l1_corr(l1_corr),
+      .ak_l1_unc(l1_unc),
+      .ak_sto_ecc_corr(sto_ecc_corr),
+      .ak_sto_ecc_unc(sto_ecc_unc),
+      .ak_sto_log_valid(sto_log_valid),
+      .ak_sto_log(sto_log)
+  );
+
+  ak_wr dut (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cfg_window(cfg_window),
+      .ak_cfg_scrub_enable(cfg_scrub_enable),
+      .ak_cfg_scrub_interval(cfg_scrub_interval),
+      .ak_com_valid(com_valid),
+      .ak_com_ready(com_ready),
+      .ak_com_hit_valid(com_hit_valid),
+      .ak_com_hit(com_hit),
+      .ak_com_tick_valid(com_tick_valid),
+      .ak_com_tick_cn(com_tick_cn),
+      .ak_com_tick_mask(com_tick_mask),
+      .ak_com_prog_valid(com_prog_valid),
+      .ak_com_prog_cn(com_prog_cn),
+      .ak_com_tok_valid(com_tok_valid),
+      .ak_com_tok(com_tok),
+      .ak_zrd_bank(zrd_bank),
+      .ak_l1_bank(l1_bank),
+      .ak_wrq_req(wrq_req),
+      .ak_wrq_we(wrq_we),
+      .ak_wrq_addr(wrq_addr),
+      .ak_wrq_wdata(wrq_wdata),
+      .ak_wrq_gnt(wrq_gnt),
+      .ak_wrq_rvalid(wrq_rvalid),
+      .ak_wrq_rdata(wrq_rdata),
+      .ak_wrq_corr(wrq_corr),
+      .ak_wrq_unc(wrq_unc),
+      .ak_fl_req(fl_req),
+      .ak_fl_we(fl_we),
+      .ak_fl_addr(fl_addr),
+      .ak_fl_wdata(fl_wdata),
+      .ak_fl_gnt(fl_gnt),
+      .ak_fl_rvalid(fl_rvalid),
+      .ak_fl_rdata(fl_rdata),
+      .ak_fl_corr(fl_corr),
+      .ak_fl_unc(fl_unc),
+      .ak_desc_valid(desc_valid),
+      .ak_desc_ready(desc_ready),
+      .ak_desc(desc),
+      .ak_desc_cn(desc_cn),
+      .ak_l1_dt_req(dt_req),
+      .ak_l1_dt_we(dt_we),
+      .ak_l1_dt_idx(dt_idx),
+      .ak_l1_dt_wdata(dt_wdata),
+      .ak_l1_dt_ack(dt_ack),
+      .ak_l1_dt_rdata(dt_rdata),
+      .ak_l1_dt_corr(dt_corr),
+      .ak_l1_dt_unc(dt_unc),
+      .ak_l1_free_valid(free_valid),
+      .ak_l1_free_ready(free_ready),
+      .ak_l1_free_head(free_head),
+      .ak_l1_free_tail(free_tail),
+      .ak_l1_free_quarantine(free_quarantine),
+      .ak_l1_free_expire(free_expire),
+      .ak_l1_free_cn(free_cn),
+      .ak_l1_free_count(free_count),
+      .ak_tbl_req(tbl_req),
+      .ak_tbl_we(tbl_we),
+      .ak_tbl_sel(tbl_sel),
+      .ak_tbl_idx(tbl_idx),
+      .ak_tbl_wdata(64'h0),
+      .ak_tbl_ack(tbl_ack),
+      .ak_tbl_rdata(tbl_rdata),
+      .ak_tbl_corr(tbl_corr),
+      .ak_tbl_unc(tbl_unc),
+      .ak_resync_close(resync_close),
+      .ak_resync_rebuild(resync_rebuild),
+      .ak_resync_restart(resync_restart),
+      .ak_rebuild_done(rebuild_done),
+      .ak_wr_idle(wr_idle),
+      .ak_wr_ready(wr_ready),
+      .ak_wr_cn(wr_cn),
+      .ak_wr_closed_valid(closed_valid),
+      .ak_wr_closed_cn(closed_cn),
+      .ak_store_peak_reset(peak_reset),
+      .ak_store_used(store_used),
+      .ak_store_peak(store_peak),
+      .ak_store_retired(store_retired),
+      .ak_wr_cnt_clusters(cnt_clusters),
+      .ak_wr_cnt_closed(cnt_closed),
+      .ak_wr_cnt_late(cnt_late),
+      .ak_wr_cnt_full(cnt_full),
+      .ak_wr_cnt_flags(cnt_flags),
+      .ak_wr_ecc_corr(wr_ecc_corr),
+      .ak_wr_ecc_unc(wr_ecc_unc),
+      .ak_wr_irq_retired(irq_retired),
+      .ak_wr_log_valid(log_valid),
+      .ak_wr_log(log_entry)
+  );
+
+  // Backdoor views of the store and of the writer's structures
+
+  function automatic logic [71:0] mem_word(int b, int a);
+    case (b)
+      0: return u_sto.u_bank[0].u_ram.mem[a];
+      1: return u_sto.u_bank[1].u_ram.mem[a];
+      2: return u_sto.u_bank[2].u_ram.mem[a];
+      default: return u_sto.u_bank[3].u_ram.mem[a];
+    endcase
+  endfunction
+
+  task automatic mem_flip(int b, int a, int bit0, int bit1);
+    case (b)
+      0: begin
+        u_sto.u_bank[0].u_ram.mem[a][bit0] = ~u_sto.u_bank[0].u_ram.mem[a][bit0];
+        u_sto.u_bank[0].u_ram.mem[a][bit1] = ~u_sto.u_bank[0].u_ram.mem[a][bit1];
+      end
+      1: begin
+        u_sto.u_bank[1].u_ram.mem[a][bit0] = ~u_sto.u_bank[1].u_ram.mem[a][bit0];
+        u_sto.u_bank[1].u_ram.mem[a][bit1] = ~u_sto.u_bank[1].u_ram.mem[a][bit1];
+      end
+      2: begin
+        u_sto.u_bank[2].u_ram.mem[a][bit0] = ~u_sto.u_bank[2].u_ram.mem[a][bit0];
+        u_sto.u_bank[2].u_ram.mem[a][bit1] = ~u_sto.u_bank[2].u_ram.mem[a][bit1];
+      end
+      default: begin
+        u_sto.u_bank[3].u_ram.mem[a][bit0] = ~u_sto.u_bank[3].u_ram.mem[a][bit0];
+        u_sto.u_bank[3].u_ram.mem[a][bit1] = ~u_sto.u_bank[3].u_ram.mem[a][bit1];
+      end
+    endcase
+  endtask
+
+  function automatic int bank_of(int page);
+    return page >> AK_PAGE_IDX_W;
+  endfunction
+
+  function automatic int word_of(int page, int slot);
+    return ((page % (1 << AK_PAGE_IDX_W)) << AK_SLOT_W) | slot;
+  endfunction
+
+  // Pending record writes of the record queues
+  logic [3:0] q_used[NB];
+  logic [AW-1:0] q_addr[NB][4];
+  logic [63:0] q_data[NB][4];
+  for (genvar b = 0; b < NB; b++) begin : g_qview
+    always_comb begin
+      q_used[b] = dut.g_queue[b].u_queue.used_q;
+      for (int s = 0; s < 4; s++) begin
+        q_addr[b][s] = dut.g_queue[b].u_queue.addr_q[s];
+        q_data[b][s] = dut.g_queue[b].u_queue.data_q[s];
+      end
+    end
+  end
+
+  // Writer state copied out so the checks loop over it without unrolling
+  int n_entries = ENTRIES;
+  int n_lists = 4;
+  int n_slots = 8;
+  logic [ENTRIES-1:0] v_open;
+  logic [13:0] v_count[ENTRIES];
+  logic [11:0] v_tail[ENTRIES];
+  logic [11:0] v_head[ENTRIES];
+  logic [3:0] v_live;
+  logic [11:0] v_list_head[4];
+  logic [11:0] v_list_tail[4];
+  logic [7:0] v_buf_valid;
+  logic [11:0] v_buf_page[8];
+  logic [63:0] v_fifo[4];
+  always_comb begin
+    v_open = dut.open_q;
+    for (int e = 0; e < ENTRIES; e++) begin
+      v_count[e] = dut.count_q[e];
+      v_tail[e] = dut.tail_q[e];
+      v_head[e] = dut.head_q[e];
+    end
+    v_live = dut.u_free.live_q;
+    for (int j = 0; j < 4; j++) begin
+      v_list_head[j] = dut.u_free.head_q[j];
+      v_list_tail[j] = dut.u_free.tail_q[j];
+    end
+    v_buf_valid = dut.u_free.buf_valid_q;
+    for (int i = 0; i < 8; i++) v_buf_page[i] = dut.u_free.buf_page_q[i];
+    for (int i = 0; i < 4; i++) v_fifo[i] = dut.u_desc.u_fifo.mem[i][63:0];
+  end
+
+  // Page whose link the test upset, and its true link
+  int upset_page = -1;
+  int upset_link = 0;
+
+  // Link of a page: a pending write of its word 0 first, then the memory
+  function automatic int link_of(int page);
+    int b;
+    int a;
+    logic [63:0] data;
+    if (page == upset_page) return upset_link;
+    b = bank_of(page);
+    a = word_of(page, 0);
+    for (int s = 0; s < n_lists; s++) begin
+      if (q_used[b][s] && q_addr[b][s] == AW'(a)) return int'(q_data[b][s][11:0]);
+    end
+    if (dut.u_free.req_q[b] && dut.u_free.we_q[b] && dut.u_free.addr_q[b] == AW'(a))
+      return int'(dut.u_free.wdata_q[b][11:0]);
+    // Raw bits are enough because the checks upset only links that the writer retires
+    data = mem_word(b, a)[63:0];
+    return int'(data[11:0]);
+  endfunction
+
+  // Crossing model, indexed by the absolute crossing number of this era
+
+  typedef struct {
+    bit ticked;
+    bit accepting;
+    bit prog_reached;
+    bit closed_seen;
+    bit desc_seen;
+    bit late_sent;
+    bit incomplete;
+    bit freed;
+    bit expired;
+    bit in_table;
+    logic [9:0] flags;
+    int sent;
+    int stored;
+    logic [63:0] desc;
+    logic [51:0] records[$];
+  } xing_t;
+
+  xing_t x[int];
+  int era_k = 0;
+  int prog_k = -1;
+  int close_k = 0;
+  int desc_k = 0;
+  bit resync_mode = 1'b0;
+
+  // Counts from the model and from the pulses
+  longint n_sent = 0;
+  longint n_late = 0;
+  longint n_stored = 0;
+  longint n_drops = 0;
+  longint n_flag[10];
+  longint p_clusters = 0;
+  longint p_closed = 0;
+  longint p_late = 0;
+  longint p_full = 0;
+  longint p_flag[10];
+  longint p_retired_irq = 0;
+  int n_closed_tok_logs = 0;
+  int n_incomplete_logs = 0;
+  int n_retire_logs = 0;
+  int exp_incomplete_logs = 0;
+  int exp_tok_logs = 0;
+  int quarantined_pages = 0;
+  int max_used = 0;
+  int cycle = 0;
+  int full_drop_checks = 0;
+  longint n_stall = 0;
+  int prev_used = 0;
+
+  function automatic int cn_of(int k);
+    return ((k % CNS) + CNS) % CNS;
+  endfunction
+
+  function automatic void ensure(int k);
+    if (!x.exists(k)) begin
+      xing_t n;
+      n.ticked = 0;
+      n.accepting = 0;
+      n.prog_reached = 0;
+      n.closed_seen = 0;
+      n.desc_seen = 0;
+      n.late_sent = 0;
+      n.incomplete = 0;
+      n.freed = 0;
+      n.expired = 0;
+      n.in_table = 0;
+      n.flags = '0;
+      n.sent = 0;
+      n.stored = 0;
+      n.desc = '0;
+      x[k] = n;
+    end
+  endfunction
+
+  // Beats
+
+  typedef struct {
+    bit hit_valid;
+    int hit_k;
+    logic [AK_HIT_W-1:0] hit;
+    bit tick_valid;
+    int tick_k;
+    logic [15:0] mask;
+    bit prog_valid;
+    int prog_k;
+    bit tok_valid;
+    int tok_first;
+    int tok_last;
+    logic [AK_TOK_W-1:0] tok;
+  } beat_t;
+
+  beat_t beats[$];
+
+  function automatic beat_t empty_beat();
+    beat_t b;
+    b.hit_valid = 0;
+    b.hit_k = 0;
+    b.hit = '0;
+    b.tick_valid = 0;
+    b.tick_k = 0;
+    b.mask = '0;
+    b.prog_valid = 0;
+    b.prog_k = 0;
+    b.tok_valid = 0;
+    b.tok_first = 0;
+    b.tok_last = 0;
+    b.tok = '0;
+    return b;
+  endfunction
+
+  // Apply a beat to the model in stream order: cluster, token, progress, tick
+  function automatic void model_beat(beat_t b);
+    if (b.hit_valid) begin
+      ensure(b.hit_k);
+      n_sent++;
+      if (x[b.hit_k].accepting) begin
+        x[b.hit_k].records.push_back(b.hit[63:12]);
+        x[b.hit_k].sent++;
+        if (b.hit[AK_HIT_CORR_BIT]) x[b.hit_k].flags[AK_FLAG_ECC_CORR] = 1'b1;
+        if (b.hit[AK_HIT_UNC_BIT]) x[b.hit_k].flags[AK_FLAG_ECC_UNC] = 1'b1;
+      end else begin
+        n_late++;
+        x[b.hit_k].late_sent = 1'b1;
+      end
+    end
+    if (b.tok_valid) begin
+      bit any_open;
+      any_open = 1'b0;
+      for (int k = b.tok_first; k <= b.tok_last; k++) begin
+        ensure(k);
+        if (x[k].accepting) begin
+          x[k].flags |= b.tok[AK_TOK_CAUSE_LSB+:10];
+          any_open = 1'b1;
+        end
+      end
+      if (!any_open) exp_tok_logs++;
+    end
+    if (b.prog_valid) begin
+      prog_k = b.prog_k;
+      for (int k = b.prog_k; k >= 0 && x.exists(k) && !x[k].prog_reached; k--)
+        x[k].prog_reached = 1'b1;
+    end
+    if (b.tick_valid) begin
+      int cut;
+      ensure(b.tick_k);
+      era_k = b.tick_k;
+      x[b.tick_k].ticked = 1'b1;
+      x[b.tick_k].accepting = !resync_mode;
+      cut = b.tick_k - int'(cfg_window) - 1;
+      if (cut >= 0) begin
+        ensure(cut);
+        if (x[cut].accepting) begin
+          x[cut].accepting = 1'b0;
+          if (b.mask != 0) begin
+            x[cut].incomplete = 1'b1;
+            exp_incomplete_logs++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Stimulus generator
+
+  int period = 12;
+  int hits_min = 4;
+  int hits_max = 14;
+  real lag_p = 0.0;
+  int lag_extra = 3;
+  real late_p = 0.0;
+  real tok_p = 0.0;
+  real closed_tok_p = 0.0;
+  real hit_rate = 1.0;
+  real corr_p = 0.02;
+  bit gen_on = 1'b0;
+  bit gen_ticks = 1'b1;
+  int gen_k = 0;
+  int gen_prog = -1;
+  int last_tick = 0;
+  int hold_until[int];
+  int pend_k[$];
+  int max_k = -1;
+
+  function automatic bit chance(real p);
+    return ($urandom_range(0, 999_999) < int'(p * 1_000_000.0));
+  endfunction
+
+  function automatic logic [AK_HIT_W-1:0] make_hit(int k, bit flags_ok);
+    logic [AK_HIT_W-1:0] h;
+    h = {$urandom, $urandom, $urandom};
+    h[AK_HIT_CN_LSB+:12] = 12'(cn_of(k));
+    h[AK_HIT_CORR_BIT] = flags_ok && chance(corr_p);
+    h[AK_HIT_UNC_BIT] = flags_ok && chance(corr_p / 2.0);
+    return h;
+  endfunction
+
+  function automatic int pending_for(int k);
+    int n;
+    n = 0;
+    foreach (pend_k[i]) if (pend_k[i] <= k) n++;
+    return n;
+  endfunction
+
+  // Produce the next beat, or nothing this cycle
+  function automatic void generate_beat();
+    beat_t b;
+    b = empty_beat();
+    if (!gen_on) return;
+
+    // Tick at every strobe
+    if (gen_ticks && cycle - last_tick >= period) begin
+      int cut;
+      gen_k++;
+      last_tick = cycle;
+      b.tick_valid = 1'b1;
+      b.tick_k = gen_k;
+      cut = gen_k - int'(cfg_window) - 1;
+      b.mask = (cut >= 0 && gen_prog < cut) ? 16'($urandom_range(1, 16'hFFFF)) : 16'h0;
+      if (gen_k - 1 >= 0) begin
+        int n;
+        n = $urandom_range(hits_min, hits_max);
+        for (int i = 0; i < n; i++) pend_k.push_back(gen_k - 1);
+        if (chance(lag_p)) hold_until[gen_k-1] = gen_k + int'(cfg_window) + lag_extra;
+      end
+      beats.push_back(b);
+      return;
+    end
+
+    // Tokens on open crossings that progress has not reached
+    if (chance(tok_p) && gen_k - gen_prog >= 2) begin
+      int first;
+      int last;
+      first = $urandom_range(gen_prog + 1, gen_k);
+      last = $urandom_range(first, (first + 3 < gen_k) ? first + 3 : gen_k);
+      if (first >= 0 && x.exists(first) && x.exists(last) && x[first].accepting
+          && x[last].accepting) begin
+        b.tok_valid = 1'b1;
+        b.tok_first = first;
+        b.tok_last = last;
+        b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
+        b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(last));
+        b.tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << $urandom_range(0, 4));
+        b.tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
+      end
+    end else if (chance(closed_tok_p) && close_k - 3 > 0) begin
+      int first;
+      first = $urandom_range((close_k > 20) ? close_k - 20 : 0, close_k - 1);
+      if (x.exists(first) && x[first].closed_seen) begin
+        b.tok_valid = 1'b1;
+        b.tok_first = first;
+        b.tok_last = first;
+        b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
+        b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(first));
+        b.tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << $urandom_range(0, 4));
+        b.tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
+      end
+    end
+
+    // Late hits on crossings seen closed
+    if (chance(late_p) && close_k > 0) begin
+      int k;
+      k = $urandom_range((close_k > 40) ? close_k - 40 : 0, close_k - 1);
+      if (x.exists(k) && x[k].closed_seen) begin
+        b.hit_valid = 1'b1;
+        b.hit_k = k;
+        b.hit = make_hit(k, 1'b0);
+      end
+    end else if (pend_k.size() > 0 && chance(hit_rate)) begin
+      // On-time hits, oldest first
+      b.hit_valid = 1'b1;
+      b.hit_k = pend_k.pop_front();
+      b.hit = make_hit(b.hit_k, 1'b1);
+    end
+
+    // Progress once a crossing has sent every hit and is not held
+    if (gen_prog + 1 < gen_k) begin
+      int c;
+      c = gen_prog + 1;
+      if (pending_for(c) == 0 && !(b.hit_valid && b.hit_k > c && 0)
+          && (!hold_until.exists(c) || gen_k >= hold_until[c])) begin
+        b.prog_valid = 1'b1;
+        b.prog_k = c;
+        gen_prog = c;
+      end
+    end
+
+    if (b.hit_valid || b.prog_valid || b.tok_valid) beats.push_back(b);
+  endfunction
+
+  // Zone reader and trigger unit models
+
+  real desc_ready_p = 0.8;
+  real bank_busy_p = 0.03;
+  int free_delay_min = 50;
+  int free_delay_max = 400;
+  real quarantine_p = 0.0;
+  bit free_hold = 1'b0;
+  bit l1_on = 1'b1;
+  real dt_read_p = 0.02;
+
+  typedef struct {
+    int k;
+    int due;
+    logic [63:0] desc;
+  } held_t;
+  held_t held[$];
+  bit free_active = 1'b0;
+  held_t free_cur;
+  bit dt_active = 1'b0;
+  int dt_k;
+  int dt_reads = 0;
+  int zrd_hold[NB];
+
+  // Walk a closed chain and compare it with the model
+  task automatic check_chain(int k, logic [63:0] d);
+    int count;
+    int used;
+    int p;
+    int pages;
+    int prev_page;
+    logic [51:0] got[$];
+    logic [51:0] want[$];
+    count = int'(d[AK_DESC_COUNT_LSB+:AK_COUNT_W]);
+    if (count == 0) return;
+    p = int'(d[AK_DESC_TAIL_LSB+:12]);
+    used = ((count - 1) % 4) + 1;
+    pages = (count + 3) / 4;
+    prev_page = p;
+    for (int pg = 0; pg < pages; pg++) begin
+      int link;
+      for (int s = 0; s < used; s++) begin
+        logic [63:0] rec;
+        bit corr;
+        bit unc;
+        tb_decode(mem_word(bank_of(p), word_of(p, s)), rec, corr, unc);
+        if (corr || unc) tb_fail($sformatf("crossing %0d: ECC error in page %0d", k, p));
+        if (s == 0) link = int'(rec[11:0]);
+        else if (int'(rec[11:0]) != link)
+          tb_fail($sformatf("crossing %0d: records of page %0d carry different links", k, p));
+        got.push_back(rec[63:12]);
+      end
+      if (pg == 1) prev_page = p;
+      used = 4;
+      if (pg + 1 < pages) p = link;
+    end
+    if (p != int'(d[AK_DESC_HEAD_LSB+:12]))
+      tb_fail($sformatf("crossing %0d: chain ends at %0d, head %0d", k, p, d[AK_DESC_HEAD_LSB+:12]));
+    if (prev_page != int'(d[AK_DESC_PREV_LSB+:12]))
+      tb_fail($sformatf("crossing %0d: page before the tail %0d, descriptor %0d", k, prev_page,
+                        d[AK_DESC_PREV_LSB+:12]));
+    want = x[k].records;
+    got.sort();
+    want.sort();
+    // Every stored record was sent on time, each exactly once
+    begin
+      int j;
+      j = 0;
+      foreach (got[i]) begin
+        while (j < want.size() && want[j] < got[i]) j++;
+        if (j >= want.size() || want[j] != got[i])
+          tb_fail($sformatf("crossing %0d: stored record %h was not sent on time", k, got[i]));
+        j++;
+      end
+    end
+  endtask
+
+  // Check one descriptor taken by the zone reader model
+  task automatic take_descriptor(logic [63:0] d, logic [11:0] cn);
+    int k;
+    int count;
+    logic [9:0] want;
+    logic [9:0] got;
+    k = desc_k;
+    if (!x.exists(k) || !x[k].closed_seen)
+      tb_fail($sformatf("descriptor for crossing %0d ahead of its close", cn));
+    if (cn != 12'(cn_of(k))) tb_fail($sformatf("descriptor for crossing %0d, expected %0d", cn, cn_of(k)));
+    count = int'(d[AK_DESC_COUNT_LSB+:AK_COUNT_W]);
+    if (!d[AK_DESC_VALID_BIT] || d[AK_DESC_EXPIRED_BIT] || d[AK_DESC_CNHI_LSB+:2] != cn[11:10])
+      tb_fail($sformatf("crossing %0d: bad descriptor header %h", k, d));
+    if (count > x[k].sent)
+      tb_fail($sformatf("crossing %0d: count %0d above %0d hits sent", k, count, x[k].sent));
+    if (count < x[k].sent && !d[AK_DESC_FLAGS_LSB+AK_FLAG_FULL])
+      tb_fail($sformatf("crossing %0d: count %0d below %0d sent without store full", k, count,
+                        x[k].sent));
+    n_drops += x[k].sent - count;
+    n_stored += count;
+    want = x[k].flags;
+    if (x[k].incomplete) want[AK_FLAG_INCOMPLETE] = 1'b1;
+    if (count < x[k].sent) want[AK_FLAG_FULL] = 1'b1;
+    got = d[AK_DESC_FLAGS_LSB+:10];
+    if (x[k].late_sent) want[AK_FLAG_LATE] = got[AK_FLAG_LATE];
+    if (got != want) tb_fail($sformatf("crossing %0d: flags %b, expected %b", k, got, want));
+    for (int f = 0; f < 10; f++) if (want[f]) n_flag[f]++;
+    check_chain(k, d);
+    x[k].desc = d;
+    x[k].desc_seen = 1'b1;
+    x[k].stored = count;
+    // A crossing closed empty during a resync leaves the table alone
+    if (!(resync_mode && count == 0)) begin
+      x[k].in_table = 1'b1;
+      if (x.exists(k - 1024)) x[k-1024].in_table = 1'b0;
+    end
+    if (count > 0) begin
+      held_t h;
+      h.k = k;
+      h.desc = d;
+      h.due = cycle + $urandom_range(free_delay_min, free_delay_max);
+      held.push_back(h);
+    end
+    desc_k++;
+  endtask
+
+  // Ownership check: every page in one list or the buffer, one chain, or retired
+
+  int seen_page[PAGES];
+  string seen_where[PAGES];
+  int own_checks = 0;
+
+  task automatic mark(int p, string where);
+    if (p < 0 || p >= PAGES) tb_fail($sformatf("page %0d out of range in %s", p, where));
+    if (seen_page[p] != 0) begin
+      for (int j = 0; j < n_lists; j++)
+        $display("[tb_wr] list %0d: live %b head %0d tail %0d", j, v_live[j], v_list_head[j],
+                 v_list_tail[j]);
+      $display("[tb_wr] retired %0d, upset page %0d", store_retired, upset_page);
+    end
+    if (seen_page[p] != 0)
+      tb_fail($sformatf("page %0d owned twice (%s and %s)", p, seen_where[p], where));
+    seen_page[p] = 1;
+    seen_where[p] = where;
+  endtask
+
+  task automatic mark_chain(int count, int tail, int head, string where);
+    int p;
+    int pages;
+    if (count == 0) return;
+    pages = (count + 3) / 4;
+    p = tail;
+    for (int i = 0; i < pages; i++) begin
+      mark(p, where);
+      if (i + 1 < pages) p = link_of(p);
+    end
+    if (p != head) tb_fail($sformatf("%s chain ends at %0d, head %0d", where, p, head));
+  endtask
+
+  task automatic mark_desc(logic [63:0] d, string where);
+    mark_chain(int'(d[AK_DESC_COUNT_LSB+:AK_COUNT_W]), int'(d[AK_DESC_TAIL_LSB+:12]),
+               int'(d[AK_DESC_HEAD_LSB+:12]), where);
+  endtask
+
+  task automatic check_ownership();
+    int total;
+    total = 0;
+    foreach (seen_page[p]) seen_page[p] = 0;
+
+    // Free lists and the buffer
+    for (int j = 0; j < n_lists; j++) begin
+      if (v_live[j]) begin
+        int p;
+        int steps;
+        p = int'(v_list_head[j]);
+        steps = 0;
+        forever begin
+          mark(p, "list");
+          if (p == int'(v_list_tail[j])) break;
+          p = link_of(p);
+          steps++;
+          if (steps > PAGES) tb_fail($sformatf("list %0d does not reach its tail", j));
+        end
+      end
+    end
+    for (int i = 0; i < n_slots; i++) if (v_buf_valid[i]) mark(int'(v_buf_page[i]), "buffer");
+
+    // Open chains in the pointer cache
+    for (int e = 0; e < n_entries; e++) begin
+      if (v_open[e]) mark_chain(int'(v_count[e]), int'(v_tail[e]), int'(v_head[e]), "open entry");
+    end
+
+    // Closed chains on their way to the zone reader, held by the trigger model, or being freed
+    if (dut.close_valid_q) mark_desc(dut.close_desc_q, "close stage");
+    for (int i = 0; i < int'(dut.u_desc.u_fifo.count_q); i++)
+      mark_desc(v_fifo[(int'(dut.u_desc.u_fifo.rd_ptr_q) + i) % 4], "descriptor FIFO");
+    foreach (held[i]) mark_desc(held[i].desc, "held chain");
+    if (free_active) mark_desc(free_cur.desc, "free request");
+
+    foreach (seen_page[p]) total += seen_page[p];
+    if (total + int'(store_retired) != PAGES)
+      tb_fail($sformatf("%0d pages owned and %0d retired, expected %0d", total, store_retired,
+                        PAGES));
+    if (int'(store_used) != PAGES - free_pages())
+      tb_fail($sformatf("STORE_USED %0d, %0d pages free", store_used, free_pages()));
+    own_checks++;
+  endtask
+
+  function automatic int free_pages();
+    int n;
+    n = 0;
+    for (int j = 0; j < n_lists; j++) begin
+      if (v_live[j]) begin
+        int p;
+        p = int'(v_list_head[j]);
+        n++;
+        while (p != int'(v_list_tail[j]) && n <= PAGES) begin
+          p = link_of(p);
+          n++;
+        end
+      end
+    end
+    for (int i = 0; i < n_slots; i++) if (v_buf_valid[i]) n++;
+    return n;
+  endfunction
+
+  // Drive and sample every cycle
+
+  bit own_on = 1'b1;
+  int own_every = 1;
+  bit com_taken = 1'b0;
+  bit desc_taken = 1'b0;
+  bit free_taken = 1'b0;
+  logic [NB-1:0] zrd_gnt_seen = '0;
+  event sampled;
+
+  always begin
+    @(negedge ak_clk);
+    drive();
+    #4;
+    sample();
+    ->sampled;
+  end
+
+  task automatic step();
+    @(sampled);
+  endtask
+
+  task automatic drive();
+    resync_close = 1'b0;
+    resync_rebuild = 1'b0;
+    resync_restart = 1'b0;
+    peak_reset = 1'b0;
+    if (!ak_rst_n) begin
+      com_valid = 1'b0;
+      free_valid = 1'b0;
+      desc_ready = 1'b0;
+      return;
+    end
+
+    // Stream
+    if (com_taken) void'(beats.pop_front());
+    if (beats.size() < 2) generate_beat();
+    com_valid = beats.size() > 0;
+    if (com_valid) begin
+      com_hit_valid = beats[0].hit_valid;
+      com_hit = beats[0].hit;
+      com_tick_valid = beats[0].tick_valid;
+      com_tick_cn = 12'(cn_of(beats[0].tick_k));
+      com_tick_mask = beats[0].mask;
+      com_prog_valid = beats[0].prog_valid;
+      com_prog_cn = 12'(cn_of(beats[0].prog_k));
+      com_tok_valid = beats[0].tok_valid;
+      com_tok = beats[0].tok;
+    end else begin
+      com_hit_valid = 1'b0;
+      com_tick_valid = 1'b0;
+      com_prog_valid = 1'b0;
+      com_tok_valid = 1'b0;
+    end
+
+    // Zone reader: descriptor ready and banks held by reads
+    desc_ready = chance(desc_ready_p);
+    for (int b = 0; b < NB; b++) begin
+      if (zrd_req[b] && zrd_gnt_seen[b]) zrd_req[b] = 1'b0;
+      if (zrd_hold[b] > 0) zrd_hold[b]--;
+      else if (wr_ready && chance(bank_busy_p)) zrd_hold[b] = $urandom_range(1, 40);
+      zrd_bank[b] = zrd_hold[b] > 0;
+      if (zrd_hold[b] > 0 && !zrd_req[b]) begin
+        zrd_req[b] = 1'b1;
+        zrd_addr[b*AW+:AW] = AW'($urandom);
+      end
+      l1_bank[b] = wr_ready && chance(bank_busy_p / 2.0);
+    end
+
+    // Trigger unit: free held chains once due
+    if (free_taken) begin
+      free_active = 1'b0;
+      free_valid = 1'b0;
+    end
+    if (!free_active && l1_on && !free_hold && held.size() > 0 && cycle >= held[0].due) begin
+      free_cur = held.pop_front();
+      free_active = 1'b1;
+      free_valid = 1'b1;
+      free_head = free_cur.desc[AK_DESC_HEAD_LSB+:12];
+      free_tail = free_cur.desc[AK_DESC_TAIL_LSB+:12];
+      free_count = free_cur.desc[AK_DESC_COUNT_LSB+:14];
+      free_quarantine = chance(quarantine_p);
+      free_expire = 1'b1;
+      free_cn = 12'(cn_of(free_cur.k));
+    end
+
+    // Trigger unit: descriptor table reads
+    if (dt_active && dt_ack) begin
+      dt_active = 1'b0;
+      dt_req = 1'b0;
+      if (dt_unc) tb_fail("uncorrectable descriptor read");
+      if (x.exists(dt_k) && x[dt_k].in_table && x[dt_k].desc_seen) begin
+        logic [63:0] w;
+        w = x[dt_k].desc;
+        if ({dt_rdata[63:61], dt_rdata[49:0]} != {w[63:61], w[49:0]})
+          tb_fail($sformatf("table entry of crossing %0d is %h, expected %h", dt_k, dt_rdata, w));
+        dt_reads++;
+      end
+    end
+    if (!dt_active && l1_on && chance(dt_read_p) && desc_k > 0) begin
+      dt_k = $urandom_range((desc_k > 900) ? desc_k - 900 : 0, desc_k - 1);
+      dt_active = 1'b1;
+      dt_req = 1'b1;
+      dt_we = 1'b0;
+      dt_idx = 10'(cn_of(dt_k));
+    end
+  endtask
+
+  task automatic sample();
+    cycle++;
+    if (cycle > WATCHDOG) tb_fail("watchdog expired");
+    com_taken = com_valid && com_ready;
+    if (com_valid && !com_ready && wr_ready) n_stall++;
+    desc_taken = desc_valid && desc_ready;
+    free_taken = free_valid && free_ready;
+    zrd_gnt_seen = zrd_gnt;
+    if (!ak_rst_n) return;
+
+    // Ownership, once the lists exist, before this cycle's handshakes
+    if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0)) check_ownership();
+
+    if (com_taken) model_beat(beats[0]);
+    if (free_taken) begin
+      int pages;
+      pages = (int'(free_count) + 3) / 4;
+      if (free_quarantine) quarantined_pages += pages;
+      x[free_cur.k].freed = 1'b1;
+      x[free_cur.k].expired = 1'b1;
+    end
+
+    // Closes in order
+    if (closed_valid) begin
+      ensure(close_k);
+      if (closed_cn != 12'(cn_of(close_k)))
+        tb_fail($sformatf("closed crossing %0d, expected %0d", closed_cn, cn_of(close_k)));
+      if (!x[close_k].ticked) tb_fail($sformatf("crossing %0d closed ahead of its tick", close_k));
+      if (x[close_k].accepting && !x[close_k].prog_reached)
+        tb_fail($sformatf("crossing %0d closed early without progress", close_k));
+      x[close_k].accepting = 1'b0;
+      x[close_k].closed_seen = 1'b1;
+      close_k++;
+    end
+    if (desc_taken) take_descriptor(desc, desc_cn);
+
+    // Pulses
+    p_clusters += cnt_clusters;
+    p_closed += cnt_closed;
+    p_late += cnt_late;
+    p_full += cnt_full;
+    for (int f = 0; f < 10; f++) p_flag[f] += cnt_flags[f];
+    p_retired_irq += irq_retired;
+    if (cnt_full) begin
+      // Drop only with every list at its last page and the buffer empty
+      if (prev_used < PAGES - 4 - int'(store_retired))
+        tb_fail($sformatf("hit dropped with %0d pages in use", prev_used));
+      full_drop_checks++;
+    end
+    if (log_valid) begin
+      case (log_entry[16:12])
+        5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
+        AK_CAUSE_RETIRED: n_retire_logs++;
+        default: begin
+          if (log_entry[21:17] < 5'd16) n_closed_tok_logs++;
+        end
+      endcase
+    end
+    if (int'(store_used) > max_used) max_used = int'(store_used);
+    prev_used = int'(store_used);
+    if (upset_page >= 0 && !v_live[1]) upset_page = -1;
+    if (store_peak < store_used) tb_fail("STORE_PEAK below STORE_USED");
+  endtask
+
+  // Test sequences
+
+  task automatic reset_dut();
+    ak_rst_n = 1'b0;
+    repeat (3) @(posedge ak_clk);
+    #2;
+    ak_rst_n = 1'b1;
+    step();
+  endtask
+
+  task automatic clear_model();
+    x.delete();
+    beats.delete();
+    pend_k.delete();
+    hold_until.delete();
+    held.delete();
+    free_active = 1'b0;
+    dt_active = 1'b0;
+    era_k = 0;
+    prog_k = -1;
+    close_k = 0;
+    desc_k = 0;
+    gen_k = 0;
+    gen_prog = -1;
+    last_tick = cycle;
+    resync_mode = 1'b0;
+    ensure(0);
+    x[0].ticked = 1'b1;
+    x[0].accepting = 1'b1;
+    n_sent = 0;
+    n_late = 0;
+    n_stored = 0;
+    n_drops = 0;
+    p_clusters = 0;
+    p_closed = 0;
+    p_late = 0;
+    p_full = 0;
+    exp_incomplete_logs = 0;
+    n_incomplete_logs = 0;
+    exp_tok_logs = 0;
+    n_closed_tok_logs = 0;
+    for (int f = 0; f < 10; f++) begin
+      n_flag[f] = 0;
+      p_flag[f] = 0;
+    end
+  endtask
+
+  task automatic wait_ready();
+    int start;
+    start = cycle;
+    while (!wr_ready) begin
+      step();
+      if (cycle - start > AK_SWEEP_CYCLES + 200) tb_fail("sweep did not finish");
+    end
+    $display("[tb_wr] sweep done after %0d cycles", cycle - start);
+    if (cycle - start < AK_SWEEP_CYCLES) tb_fail("sweep shorter than every word of a bank");
+  endtask
+
+  // Run traffic until crossing `last` has been ticked, then close and free everything
+  task automatic run_crossings(int last);
+    int start;
+    start = cycle;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < last) begin
+      step();
+      if (cycle % 20000 == 0)
+        $display("[tb_wr] cycle %0d: crossing %0d, %0d stored, %0d late, %0d pages in use", cycle,
+                 gen_k, n_stored, n_late, store_used);
+    end
+    drain();
+  endtask
+
+  // Stop new hits, let every crossing close, and wait for the trigger model to free them
+  task automatic drain();
+    int start;
+    int target;
+    lag_p = 0.0;
+    late_p = 0.0;
+    tok_p = 0.0;
+    closed_tok_p = 0.0;
+    hold_until.delete();
+    hits_min = 0;
+    hits_max = 0;
+    start = cycle;
+    target = gen_k + int'(cfg_window) + 2;
+    while (close_k <= gen_k - int'(cfg_window) - 2 || gen_k < target || pend_k.size() > 0
+           || beats.size() > 0) begin
+      step();
+      if (cycle - start > 200000) tb_fail("crossings did not close");
+    end
+    gen_ticks = 1'b0;
+    while (beats.size() > 0 || desc_k < close_k) begin
+      step();
+      if (cycle - start > 300000) tb_fail("descriptors did not drain");
+    end
+    while (!free_hold && (held.size() > 0 || free_active)) begin
+      step();
+      if (cycle - start > 400000) tb_fail("chains were not freed");
+    end
+    repeat (20) step();
+  endtask
+
+  task automatic check_counts(string label);
+    if (p_clusters != n_stored)
+      tb_fail($sformatf("%s: CLUSTERS pulses %0d, stored %0d", label, p_clusters, n_stored));
+    if (p_closed != desc_k) tb_fail($sformatf("%s: CLOSED pulses %0d, closes %0d", label, p_closed, desc_k));
+    if (p_late != n_late) tb_fail($sformatf("%s: LATE_HITS pulses %0d, late hits %0d", label, p_late, n_late));
+    if (p_full != n_drops) tb_fail($sformatf("%s: FULL_DROPS pulses %0d, drops %0d", label, p_full, n_drops));
+    for (int f = 0; f < 10; f++) begin
+      if (f != AK_FLAG_LATE && p_flag[f] != n_flag[f])
+        tb_fail($sformatf("%s: FLAG_COUNT[%0d] pulses %0d, expected %0d", label, f, p_flag[f], n_flag[f]));
+    end
+    if (n_incomplete_logs != exp_incomplete_logs)
+      tb_fail($sformatf("%s: %0d incomplete log entries, expected %0d", label, n_incomplete_logs,
+                        exp_incomplete_logs));
+    $display("[tb_wr] %s: %0d hits, %0d stored, %0d late, %0d dropped, %0d crossings closed, %0d ownership checks",
+             label, n_sent, n_stored, n_late, n_drops, desc_k, own_checks);
+  endtask
+
+  // Read the descriptor table through the backdoor and compare with the descriptors seen
+  task automatic check_table(string label);
+    int checked;
+    checked = 0;
+    foreach (x[k]) begin
+      if (x[k].desc_seen && x[k].in_table) begin
+        logic [63:0] w;
+        bit corr;
+        bit unc;
+        logic [63:0] d;
+        tb_decode(dut.u_desc.u_ram.mem[cn_of(k) % 1024], w, corr, unc);
+        d = x[k].desc;
+        if (unc) tb_fail($sformatf("%s: table entry of crossing %0d uncorrectable", label, k));
+        if ({w[63:61], w[49:0]} != {d[63:61], d[49:0]})
+          tb_fail($sformatf("%s: table entry of crossing %0d is %h, expected %h", label, k, w, d));
+        if (w[AK_DESC_EXPIRED_BIT] != x[k].expired)
+          tb_fail($sformatf("%s: crossing %0d expired bit %b, expected %b", label, k,
+                            w[AK_DESC_EXPIRED_BIT], x[k].expired));
+        if (x[k].late_sent != w[AK_DESC_FLAGS_LSB+AK_FLAG_LATE])
+          tb_fail($sformatf("%s: crossing %0d late flag %b in the table, late hits %b", label, k,
+                            w[AK_DESC_FLAGS_LSB+AK_FLAG_LATE], x[k].late_sent));
+        checked++;
+      end
+    end
+    $display("[tb_wr] %s: %0d table entries checked", label, checked);
+  endtask
+
+  task automatic finish_checks(string label);
+    check_counts(label);
+    check_table(label);
+    check_ownership();
+  endtask
+
+
+  // Steady traffic with early closes, busy banks and frees
+  task automatic test_basic();
+    bank_busy_p = 0.03;
+    run_crossings(600);
+    finish_checks("basic");
+  endtask
+
+  // One hit per cycle, back to back in one crossing and alternating between two
+  task automatic test_rate();
+    longint stalls;
+    bank_busy_p = 0.0;
+    desc_ready_p = 1.0;
+    hits_min = 11;
+    hits_max = 11;
+    run_crossings(300);
+    stalls = n_stall;
+    $display("[tb_wr] rate: %0d stalled cycles for %0d hits", stalls, n_sent);
+    if (n_late != 0) tb_fail("late hits at one hit per cycle");
+    if (stalls * 100 > n_sent) tb_fail($sformatf("%0d stalls for %0d hits", stalls, n_sent));
+    finish_checks("rate");
+  endtask
+
+  // Links lag past the window, so crossings close at the latest tick with a mask
+  task automatic test_latest();
+    bank_busy_p = 0.02;
+    lag_p = 0.4;
+    lag_extra = 2;
+    run_crossings(300);
+    if (exp_incomplete_logs == 0) tb_fail("no crossing closed at the latest tick");
+    finish_checks("latest");
+  endtask
+
+  // Hits for closed crossings are dropped, counted and flagged in the table
+  task automatic test_late();
+    bank_busy_p = 0.02;
+    late_p = 0.08;
+    lag_p = 0.2;
+    run_crossings(400);
+    if (n_late < 50) tb_fail("too few late hits");
+    finish_checks("late");
+  endtask
+
+  // Window of one and thirty crossings
+  task automatic test_window(int w);
+    cfg_window = 5'(w);
+    bank_busy_p = 0.02;
+    lag_p = (w == 30) ? 0.5 : 0.2;
+    lag_extra = 0;
+    late_p = 0.02;
+    run_crossings((w == 30) ? 300 : 400);
+    finish_checks($sformatf("window %0d", w));
+  endtask
+
+  // Crossing numbers wrap through 4095 with the window straddling the wrap
+  task automatic test_wrap();
+    period = 8;
+    hits_min = 0;
+    hits_max = 4;
+    own_every = 8;
+    late_p = 0.01;
+    free_delay_min = 10;
+    free_delay_max = 100;
+    run_crossings(CNS + 200);
+    finish_checks("wrap");
+  endtask
+
+  // Error and range tokens on open crossings, and on closed ones
+  task automatic test_tokens();
+    tok_p = 0.05;
+    closed_tok_p = 0.02;
+    lag_p = 0.2;
+    run_crossings(300);
+    if (n_closed_tok_logs != exp_tok_logs)
+      tb_fail($sformatf("%0d token log entries, expected %0d", n_closed_tok_logs, exp_tok_logs));
+    if (exp_tok_logs == 0) tb_fail("no token on a closed crossing");
+    finish_checks("tokens");
+  endtask
+
+  // Fill the store, drop only at the last pages, then free and recover
+  task automatic test_full(real busy);
+    bank_busy_p = busy;
+    free_hold = 1'b1;
+    hits_min = 6;
+    hits_max = 12;
+    gen_on = 1'b1;
+    while (p_full < 200) begin
+      step();
+      if (cycle % 5000 == 0)
+        $display("[tb_wr] full: cycle %0d, crossing %0d, %0d pages in use, %0d stalled", cycle,
+                 gen_k, store_used, n_stall);
+      if (cycle > 400000) tb_fail("store never filled");
+    end
+    $display("[tb_wr] full: store full at crossing %0d, %0d pages in use", gen_k, store_used);
+    free_hold = 1'b0;
+    free_delay_min = 0;
+    free_delay_max = 20;
+    run_crossings(gen_k + 100);
+    if (n_drops == 0) tb_fail("no hit dropped");
+    if (full_drop_checks == 0) tb_fail("no drop checked");
+    finish_checks("full");
+  endtask
+
+  // A double-bit upset in a free-list link retires the rest of that list
+  task automatic test_upset();
+    int p;
+    int depth;
+    int before_retired;
+    bank_busy_p = 0.02;
+    run_crossings(20);
+    p = int'(dut.u_free.head_q[1]);
+    depth = $urandom_range(3, 12);
+    for (int i = 0; i < depth; i++) p = link_of(p);
+    upset_link = link_of(p);
+    upset_page = p;
+    mem_flip(bank_of(p), word_of(p, 0), $urandom_range(0, 5), $urandom_range(6, 11));
+    $display("[tb_wr] upset: word 0 of page %0d, %0d pages behind the head of list 1", p, depth);
+    hits_min = 6;
+    hits_max = 12;
+    run_crossings(gen_k + 200);
+    if (dut.u_free.live_q[1]) tb_fail("list 1 not retired");
+    if (store_retired == 0) tb_fail("RETIRED is zero");
+    if (p_retired_irq != 1) tb_fail($sformatf("%0d retired interrupts", p_retired_irq));
+    if (n_retire_logs != 1) tb_fail($sformatf("%0d retired log entries", n_retire_logs));
+    $display("[tb_wr] upset: %0d pages retired", store_retired);
+    finish_checks("upset");
+  endtask
+
+  // Quarantined chains are retired, not spliced
+  task automatic test_quarantine();
+    quarantine_p = 0.2;
+    run_crossings(200);
+    if (quarantined_pages == 0) tb_fail("nothing quarantined");
+    if (int'(store_retired) != quarantined_pages)
+      tb_fail($sformatf("RETIRED %0d, quarantined %0d", store_retired, quarantined_pages));
+    finish_checks("quarantine");
+  endtask
+
+  // Reset in mid-traffic, then traffic again from the new sweep
+  task automatic test_reset();
+    bank_busy_p = 0.03;
+    gen_on = 1'b1;
+    repeat ($urandom_range(3000, 6000)) step();
+    $display("[tb_wr] reset: at crossing %0d with %0d pages in use", gen_k, store_used);
+    gen_on = 1'b0;
+    #($urandom_range(1, 9));
+    ak_rst_n = 1'b0;
+    repeat (2) @(posedge ak_clk);
+    #3;
+    ak_rst_n = 1'b1;
+    clear_model();
+    wait_ready();
+    clear_model();
+    run_crossings(300);
+    finish_checks("reset");
+  endtask
+
+  // Resync: close everything, rebuild the lists, restart at crossing 0
+  task automatic test_resync();
+    int start;
+    bank_busy_p = 0.03;
+    run_crossings(100);
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    hits_min = 4;
+    hits_max = 14;
+    repeat (200) step();
+    gen_on = 1'b0;
+    while (beats.size() > 0) step();
+    resync_close = 1'b1;
+    @(negedge ak_clk);
+    resync_mode = 1'b1;
+    foreach (x[k]) if (x[k].accepting) x[k].accepting = 1'b0;
+    pend_k.delete();
+    gen_on = 1'b1;
+    hits_min = 0;
+    hits_max = 0;
+    start = cycle;
+    while (!(wr_idle && desc_k == close_k && close_k > gen_k)) begin
+      step();
+      if (cycle - start > 20000) tb_fail("resync close did not finish");
+    end
+    own_on = 1'b0;
+    l1_on = 1'b0;
+    held.delete();
+    free_active = 1'b0;
+    free_valid = 1'b0;
+    while (dt_active) step();
+    foreach (x[k]) x[k].in_table = 1'b0;
+    repeat (2) step();
+    resync_rebuild = 1'b1;
+    start = cycle;
+    while (!rebuild_done) begin
+      step();
+      if (cycle - start > 5000) tb_fail("rebuild did not finish");
+    end
+    repeat (10) step();
+    own_on = 1'b1;
+    check_ownership();
+    if (store_used != 0 || store_retired != 0)
+      tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
+    $display("[tb_wr] resync: rebuilt after %0d cycles, %0d crossings closed", cycle - start, close_k);
+    gen_on = 1'b0;
+    while (beats.size() > 0) step();
+    check_counts("resync first era");
+    resync_restart = 1'b1;
+    @(negedge ak_clk);
+    l1_on = 1'b1;
+    clear_model();
+    hits_min = 4;
+    hits_max = 14;
+    run_crossings(200);
+    finish_checks("resync");
+  endtask
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "basic";
+    $display("[tb_wr] test %s", name);
+    for (int b = 0; b < NB; b++) zrd_hold[b] = 0;
+    clear_model();
+    reset_dut();
+    wait_ready();
+    clear_model();
+    case (name)
+      "basic": test_basic();
+      "rate": test_rate();
+      "latest": test_latest();
+      "late": test_late();
+      "window1": test_window(1);
+      "window30": test_window(30);
+      "wrap": test_wrap();
+      "tokens": test_tokens();
+      "full": test_full(0.0);
+      "full_busy": test_full(0.08);
+      "upset": test_upset();
+      "quarantine": test_quarantine();
+      "reset": test_reset();
+      "resync": test_resync();
+      default: tb_fail({"unknown test ", name});
+    endcase
+    $display("[tb_wr] %0d cycles, %0d stalled, peak %0d pages in use", cycle, n_stall, max_used);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

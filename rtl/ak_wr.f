@@ -1,0 +1,5 @@
+-f rtl/common.f
+rtl/wr/ak_wr_queue.v
+rtl/wr/ak_wr_free.v
+rtl/wr/ak_wr_desc.v
+rtl/wr/ak_wr.v

@@ -1,0 +1,3 @@
+# Store writer: lint and elaboration tops
+LINT_UNITS += ak_wr
+ELAB_UNITS += ak_wr

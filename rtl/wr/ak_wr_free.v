@@ -1,0 +1,560 @@
+// Free-list manager and store sweep
+module ak_wr_free (
+    ak_clk,
+    ak_rst_n,
+    ak_cn,
+    ak_rebuild,
+    ak_rebuild_done,
+    ak_ready,
+    ak_idle,
+    ak_fl_req,
+    ak_fl_we,
+    ak_fl_addr,
+    ak_fl_wdata,
+    ak_fl_gnt,
+    ak_fl_rvalid,
+    ak_fl_rdata,
+    ak_fl_corr,
+    ak_fl_unc,
+    ak_qfull,
+    ak_busy,
+    ak_pick_valid,
+    ak_pick_page,
+    ak_take,
+    ak_store_full,
+    ak_free_valid,
+    ak_free_ready,
+    ak_free_head,
+    ak_free_tail,
+    ak_free_quarantine,
+    ak_free_count,
+    ak_peak_reset,
+    ak_used,
+    ak_peak,
+    ak_retired,
+    ak_ecc_corr,
+    ak_ecc_unc,
+    ak_irq_retired,
+    ak_log_valid,
+    ak_log
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ak_pdc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer PAGES = AK_PAGES;
+  parameter integer CN_W = AK_CN_W;
+
+  localparam integer PAGE_W = $clog2(PAGES);
+  localparam integer IDX_W = PAGE_W - AK_BANK_W;
+  localparam integer ADDR_W = PAGE_W;
+  localparam integer USED_W = PAGE_W + 1;
+  localparam integer PAGES_PER_BANK = PAGES / AK_BANKS;
+  localparam integer LISTS = AK_FREE_LISTS;
+  localparam integer LIST_W = 2;
+  localparam integer LISTS_USED = (PAGES_PER_BANK < LISTS) ? PAGES_PER_BANK : LISTS;
+  localparam integer LIST_PAGES = PAGES / LISTS_USED;
+  localparam integer SLOTS_PER_LIST = AK_FREE_BUFFER_DEPTH / LISTS;
+  localparam integer SLOTS = AK_FREE_BUFFER_DEPTH;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer DETAIL_W = 16;
+  localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
+  localparam integer READ_DELAY = 3;
+  localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
+  localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
+  localparam integer IDX_LAST_I = PAGES_PER_BANK - 1;
+  localparam [IDX_W-1:0] IDX_LAST = IDX_LAST_I[IDX_W-1:0];
+  localparam [IDX_W-1:0] IDX_STEP = LISTS_USED[IDX_W-1:0];
+  localparam [USED_W-1:0] ALL_PAGES = PAGES[USED_W-1:0];
+  localparam [USED_W-1:0] PAGES_OF_LIST = LIST_PAGES[USED_W-1:0];
+  localparam integer BANK_LAST_I = AK_BANKS - 1;
+  localparam [AK_BANK_W-1:0] BANK_LAST = BANK_LAST_I[AK_BANK_W-1:0];
+
+  input wire ak_clk;
+  input wire ak_rst_n;
+  input wire [CN_W-1:0] ak_cn;
+  input wire ak_rebuild;
+  output reg ak_rebuild_done;
+  output wire ak_ready;
+  output wire ak_idle;
+  output wire [AK_BANKS-1:0] ak_fl_req;
+  output wire [AK_BANKS-1:0] ak_fl_we;
+  output wire [AK_BANKS*ADDR_W-1:0] ak_fl_addr;
+  output wire [AK_BANKS*AK_REC_W-1:0] ak_fl_wdata;
+  input wire [AK_BANKS-1:0] ak_fl_gnt;
+  input wire [AK_BANKS-1:0] ak_fl_rvalid;
+  input wire [AK_BANKS*AK_REC_W-1:0] ak_fl_rdata;
+  input wire [AK_BANKS-1:0] ak_fl_corr;
+  input wire [AK_BANKS-1:0] ak_fl_unc;
+  input wire [AK_BANKS-1:0] ak_qfull;
+  input wire [AK_BANKS-1:0] ak_busy;
+  output wire ak_pick_valid;
+  output reg [PAGE_W-1:0] ak_pick_page;
+  input wire ak_take;
+  output wire ak_store_full;
+  input wire ak_free_valid;
+  output wire ak_free_ready;
+  input wire [PAGE_W-1:0] ak_free_head;
+  input wire [PAGE_W-1:0] ak_free_tail;
+  input wire ak_free_quarantine;
+  input wire [AK_COUNT_W-1:0] ak_free_count;
+  input wire ak_peak_reset;
+  output wire [USED_W-1:0] ak_used;
+  output reg [USED_W-1:0] ak_peak;
+  output reg [USED_W-1:0] ak_retired;
+  output reg ak_ecc_corr;
+  output reg ak_ecc_unc;
+  output reg ak_irq_retired;
+  output reg ak_log_valid;
+  output reg [LOG_W-1:0] ak_log;
+
+  // Lists
+  reg [LISTS-1:0] live_q;
+  reg [LISTS-1:0] popping_q;
+  reg [PAGE_W-1:0] head_q[0:LISTS-1];
+  reg [PAGE_W-1:0] tail_q[0:LISTS-1];
+  reg [USED_W-1:0] count_q[0:LISTS-1];
+  reg [LIST_W-1:0] pop_turn_q;
+  reg [LIST_W-1:0] splice_turn_q;
+
+  // Page buffer, two slots per list
+  reg [SLOTS-1:0] buf_valid_q;
+  reg [PAGE_W-1:0] buf_page_q[0:SLOTS-1];
+
+  // Bank request registers
+  reg [AK_BANKS-1:0] req_q;
+  reg [AK_BANKS-1:0] we_q;
+  reg [ADDR_W-1:0] addr_q[0:AK_BANKS-1];
+  reg [AK_REC_W-1:0] wdata_q[0:AK_BANKS-1];
+  reg [LIST_W-1:0] list_q[0:AK_BANKS-1];
+  reg [AK_BANKS*READ_DELAY-1:0] tag_valid_q;
+  reg [AK_BANKS*READ_DELAY*LIST_W-1:0] tag_list_q;
+
+  // Sweep
+  reg sweep_q;
+  reg rebuild_q;
+  reg rebuild_pend_q;
+  reg [AK_BANKS-1:0] sweep_done_q;
+  reg [ADDR_W-1:0] sweep_addr_q[0:AK_BANKS-1];
+
+  // Counts
+  reg [USED_W-1:0] free_total_q;
+
+  // Pending log entries
+  reg log_ret_q;
+  reg [LOG_W-1:0] log_ret_data_q;
+  reg log_ecc_q;
+  reg [LOG_W-1:0] log_ecc_data_q;
+
+  genvar g;
+  integer i;
+  integer j;
+  integer k;
+
+  // Drive the store port
+  generate
+    for (g = 0; g < AK_BANKS; g = g + 1) begin : g_port
+      assign ak_fl_req[g] = req_q[g];
+      assign ak_fl_we[g] = we_q[g];
+      assign ak_fl_addr[g*ADDR_W+:ADDR_W] = addr_q[g];
+      assign ak_fl_wdata[g*AK_REC_W+:AK_REC_W] = wdata_q[g];
+    end
+  endgenerate
+
+  wire [AK_CN_W-1:0] log_cn = ak_cn;
+
+  assign ak_ready = !sweep_q && !rebuild_pend_q;
+  assign ak_used  = ALL_PAGES - free_total_q;
+  assign ak_idle  = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
+
+  // Banks of the buffered pages and list heads
+  wire [AK_BANK_W-1:0] buf_bank [0:SLOTS-1];
+  wire [AK_BANK_W-1:0] head_bank[0:LISTS-1];
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_buf_bank
+      assign buf_bank[g] = buf_page_q[g][PAGE_W-1-:AK_BANK_W];
+    end
+    for (g = 0; g < LISTS; g = g + 1) begin : g_head_bank
+      assign head_bank[g] = head_q[g][PAGE_W-1-:AK_BANK_W];
+    end
+  endgenerate
+
+  // Pick a buffered page, preferring a bank that no reader holds
+  reg [SLOTS-1:0] cand;
+  reg [SLOTS-1:0] pref;
+  reg [SLOT_W-1:0] pick_slot;
+  reg pick_found;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      cand[i] = buf_valid_q[i] && !ak_qfull[buf_bank[i]];
+      pref[i] = cand[i] && !ak_busy[buf_bank[i]];
+    end
+    pick_slot  = {SLOT_W{1'b0}};
+    pick_found = 1'b0;
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (cand[i] && !(|pref)) begin
+        pick_slot  = i[SLOT_W-1:0];
+        pick_found = 1'b1;
+      end
+    end
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (pref[i]) begin
+        pick_slot  = i[SLOT_W-1:0];
+        pick_found = 1'b1;
+      end
+    end
+    ak_pick_page = buf_page_q[pick_slot];
+  end
+  assign ak_pick_valid = pick_found && ak_ready;
+
+  // Drop only when every list is down to its last page
+  reg lists_low;
+  always @(*) begin
+    lists_low = 1'b1;
+    for (i = 0; i < LISTS; i = i + 1) begin
+      if (live_q[i] && head_q[i] != tail_q[i]) lists_low = 1'b0;
+    end
+  end
+  assign ak_store_full = ak_ready && !(|buf_valid_q) && !(|popping_q) && lists_low;
+
+  // Choose the splice target in turn among the live lists
+  reg [LIST_W-1:0] splice_list;
+  reg splice_live;
+  reg [LIST_W-1:0] splice_turn;
+  always @(*) begin
+    splice_list = {LIST_W{1'b0}};
+    splice_live = 1'b0;
+    for (i = LISTS - 1; i >= 0; i = i - 1) begin
+      splice_turn = splice_turn_q + i[LIST_W-1:0];
+      if (live_q[splice_turn]) begin
+        splice_list = splice_turn;
+        splice_live = 1'b1;
+      end
+    end
+  end
+
+  wire [PAGE_W-1:0] splice_page = tail_q[splice_list];
+  wire [AK_BANK_W-1:0] splice_bank = splice_page[PAGE_W-1-:AK_BANK_W];
+  wire splice_retire = ak_free_quarantine || !splice_live;
+  assign ak_free_ready = ak_ready && (splice_retire || !req_q[splice_bank]);
+  wire splice_fire = ak_free_valid && ak_free_ready && !splice_retire;
+  wire retire_fire = ak_free_valid && ak_free_ready && splice_retire;
+  wire [AK_COUNT_W:0] chain_pages_full = ({1'b0, ak_free_count} + 3) >> AK_SLOT_W;
+  wire [USED_W-1:0] chain_pages = chain_pages_full[USED_W-1:0];
+  wire unused_pages = ^chain_pages_full[AK_COUNT_W:USED_W];
+
+  // Choose one pop in turn
+  reg [LIST_W-1:0] pop_list;
+  reg pop_fire;
+  reg [LISTS-1:0] pop_ok;
+  reg [LIST_W-1:0] pop_turn;
+  always @(*) begin
+    for (i = 0; i < LISTS; i = i + 1) begin
+      pop_ok[i] = ak_ready && live_q[i] && !popping_q[i] && head_q[i] != tail_q[i]
+          && !(&buf_valid_q[i*SLOTS_PER_LIST+:SLOTS_PER_LIST])
+          && !req_q[head_bank[i]]
+          && !(splice_fire && splice_bank == head_bank[i]);
+    end
+    pop_list = {LIST_W{1'b0}};
+    pop_fire = 1'b0;
+    for (i = LISTS - 1; i >= 0; i = i - 1) begin
+      pop_turn = pop_turn_q + i[LIST_W-1:0];
+      if (pop_ok[pop_turn]) begin
+        pop_list = pop_turn;
+        pop_fire = 1'b1;
+      end
+    end
+  end
+
+  wire [PAGE_W-1:0] pop_page = head_q[pop_list];
+  wire [AK_BANK_W-1:0] pop_bank = pop_page[PAGE_W-1-:AK_BANK_W];
+
+  // Collect returning pops
+  reg [AK_BANKS-1:0] ret_valid;
+  reg [LIST_W-1:0] ret_list[0:AK_BANKS-1];
+  always @(*) begin
+    for (i = 0; i < AK_BANKS; i = i + 1) begin
+      ret_valid[i] = ak_fl_rvalid[i] && tag_valid_q[i*READ_DELAY+READ_DELAY-1];
+      ret_list[i]  = tag_list_q[(i*READ_DELAY+READ_DELAY-1)*LIST_W+:LIST_W];
+    end
+  end
+
+
+  // Returns per list, at most one in flight each
+  reg [ LISTS-1:0] list_ret;
+  reg [ LISTS-1:0] list_ret_unc;
+  reg [ LISTS-1:0] list_ret_corr;
+  reg [PAGE_W-1:0] list_ret_link [0:LISTS-1];
+  always @(*) begin
+    for (j = 0; j < LISTS; j = j + 1) begin
+      list_ret[j] = 1'b0;
+      list_ret_unc[j] = 1'b0;
+      list_ret_corr[j] = 1'b0;
+      list_ret_link[j] = {PAGE_W{1'b0}};
+      for (i = 0; i < AK_BANKS; i = i + 1) begin
+        if (ret_valid[i] && ret_list[i] == j[LIST_W-1:0]) begin
+          list_ret[j] = 1'b1;
+          list_ret_unc[j] = ak_fl_unc[i];
+          list_ret_corr[j] = ak_fl_corr[i];
+          list_ret_link[j] = ak_fl_rdata[i*AK_REC_W+:PAGE_W];
+        end
+      end
+    end
+  end
+
+  // Count free and retired pages
+  wire rebuild_start = rebuild_pend_q && !(|popping_q) && !(|req_q) && !sweep_q;
+  wire take_fire = ak_take && ak_pick_valid;
+  reg [USED_W-1:0] free_next;
+  reg [USED_W-1:0] retired_next;
+  reg retire_list;
+  reg [LIST_W-1:0] retire_list_id;
+  reg ecc_list;
+  reg [LIST_W-1:0] ecc_list_id;
+  always @(*) begin
+    free_next = free_total_q;
+    retired_next = ak_retired;
+    retire_list = 1'b0;
+    retire_list_id = {LIST_W{1'b0}};
+    ecc_list = 1'b0;
+    ecc_list_id = {LIST_W{1'b0}};
+    if (take_fire) free_next = free_next - 1'b1;
+    if (splice_fire) free_next = free_next + chain_pages;
+    if (retire_fire) retired_next = retired_next + chain_pages;
+    for (j = LISTS - 1; j >= 0; j = j - 1) begin
+      if (list_ret[j] && list_ret_unc[j]) begin
+        free_next = free_next - (count_q[j] - 1'b1);
+        retired_next = retired_next + (count_q[j] - 1'b1);
+        retire_list = 1'b1;
+        retire_list_id = j[LIST_W-1:0];
+      end
+      if (list_ret[j] && (list_ret_unc[j] || list_ret_corr[j])) begin
+        ecc_list = 1'b1;
+        ecc_list_id = j[LIST_W-1:0];
+      end
+    end
+    if (rebuild_start) begin
+      free_next = ALL_PAGES;
+      retired_next = {USED_W{1'b0}};
+    end
+  end
+
+  wire [PAGE_W-1:0] ecc_page = head_q[ecc_list_id];
+
+  // Link of each page in the initial lists
+  wire [PAGE_W-1:0] sweep_next[0:AK_BANKS-1];
+  generate
+    for (g = 0; g < AK_BANKS; g = g + 1) begin : g_sweep_next
+      wire [IDX_W-1:0] index = sweep_addr_q[g][ADDR_W-1-:IDX_W];
+      wire [AK_BANK_W-1:0] bank = g;
+      assign sweep_next[g] = (bank == BANK_LAST) ? {{AK_BANK_W{1'b0}}, index + IDX_STEP} :
+          {bank + 1'b1, index};
+    end
+  endgenerate
+
+  // Next sweep word of each bank
+  reg [AK_BANKS-1:0] sweep_load;
+  reg [AK_BANKS-1:0] sweep_last;
+  reg [AK_REC_W-1:0] sweep_data [0:AK_BANKS-1];
+  always @(*) begin
+    for (i = 0; i < AK_BANKS; i = i + 1) begin
+      sweep_load[i] = sweep_q && !sweep_done_q[i] && (!req_q[i] || ak_fl_gnt[i]);
+      sweep_last[i] = sweep_addr_q[i][ADDR_W-1-:IDX_W] == IDX_LAST
+          && (rebuild_q || sweep_addr_q[i][AK_SLOT_W-1:0] == {AK_SLOT_W{1'b1}});
+      if (sweep_addr_q[i][AK_SLOT_W-1:0] == {AK_SLOT_W{1'b0}}) begin
+        sweep_data[i] = {{(AK_REC_W - PAGE_W) {1'b0}}, sweep_next[i]};
+      end else begin
+        sweep_data[i] = {AK_REC_W{1'b0}};
+      end
+    end
+  end
+  wire sweep_end = sweep_q && (&sweep_done_q) && !(|(req_q & ~ak_fl_gnt));
+
+  // Move pages, lists and requests
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      live_q <= {LISTS{1'b0}};
+      popping_q <= {LISTS{1'b0}};
+      for (i = 0; i < LISTS; i = i + 1) begin
+        head_q[i]  <= {PAGE_W{1'b0}};
+        tail_q[i]  <= {PAGE_W{1'b0}};
+        count_q[i] <= {USED_W{1'b0}};
+      end
+      pop_turn_q <= {LIST_W{1'b0}};
+      splice_turn_q <= {LIST_W{1'b0}};
+      buf_valid_q <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) buf_page_q[i] <= {PAGE_W{1'b0}};
+      req_q <= {AK_BANKS{1'b0}};
+      we_q  <= {AK_BANKS{1'b0}};
+      for (i = 0; i < AK_BANKS; i = i + 1) begin
+        addr_q[i] <= {ADDR_W{1'b0}};
+        wdata_q[i] <= {AK_REC_W{1'b0}};
+        list_q[i] <= {LIST_W{1'b0}};
+        sweep_addr_q[i] <= {ADDR_W{1'b0}};
+      end
+      tag_valid_q <= {(AK_BANKS * READ_DELAY) {1'b0}};
+      tag_list_q <= {(AK_BANKS * READ_DELAY * LIST_W) {1'b0}};
+      sweep_q <= 1'b1;
+      rebuild_q <= 1'b0;
+      rebuild_pend_q <= 1'b0;
+      sweep_done_q <= {AK_BANKS{1'b0}};
+      free_total_q <= ALL_PAGES;
+      ak_peak <= {USED_W{1'b0}};
+      ak_retired <= {USED_W{1'b0}};
+      ak_rebuild_done <= 1'b0;
+      ak_ecc_corr <= 1'b0;
+      ak_ecc_unc <= 1'b0;
+      ak_irq_retired <= 1'b0;
+      log_ret_q <= 1'b0;
+      log_ret_data_q <= {LOG_W{1'b0}};
+      log_ecc_q <= 1'b0;
+      log_ecc_data_q <= {LOG_W{1'b0}};
+      ak_log_valid <= 1'b0;
+      ak_log <= {LOG_W{1'b0}};
+    end else begin
+      ak_rebuild_done <= 1'b0;
+
+      // Release granted requests and track reads
+      for (i = 0; i < AK_BANKS; i = i + 1) begin
+        if (ak_fl_gnt[i]) req_q[i] <= 1'b0;
+        for (k = READ_DELAY - 1; k > 0; k = k - 1) begin
+          tag_valid_q[i*READ_DELAY+k] <= tag_valid_q[i*READ_DELAY+k-1];
+          tag_list_q[(i*READ_DELAY+k)*LIST_W+:LIST_W] <=
+              tag_list_q[(i*READ_DELAY+k-1)*LIST_W+:LIST_W];
+        end
+        tag_valid_q[i*READ_DELAY] <= ak_fl_gnt[i] && req_q[i] && !we_q[i];
+        tag_list_q[i*READ_DELAY*LIST_W+:LIST_W] <= list_q[i];
+      end
+
+      // Sweep every word, or word 0 of every page in a rebuild
+      for (i = 0; i < AK_BANKS; i = i + 1) begin
+        if (sweep_load[i]) begin
+          req_q[i] <= 1'b1;
+          we_q[i] <= 1'b1;
+          addr_q[i] <= sweep_addr_q[i];
+          wdata_q[i] <= sweep_data[i];
+          if (sweep_last[i]) sweep_done_q[i] <= 1'b1;
+          sweep_addr_q[i] <= rebuild_q ? sweep_addr_q[i] + (1 << AK_SLOT_W) :
+              sweep_addr_q[i] + 1'b1;
+        end
+      end
+      if (sweep_end) begin
+        sweep_q <= 1'b0;
+        rebuild_q <= 1'b0;
+        ak_rebuild_done <= rebuild_q;
+        for (j = 0; j < LISTS; j = j + 1) begin
+          live_q[j]  <= (j < LISTS_USED);
+          head_q[j]  <= {{AK_BANK_W{1'b0}}, j[IDX_W-1:0]};
+          tail_q[j]  <= {BANK_LAST, IDX_LAST - IDX_STEP + 1'b1 + j[IDX_W-1:0]};
+          count_q[j] <= (j < LISTS_USED) ? PAGES_OF_LIST : {USED_W{1'b0}};
+        end
+        pop_turn_q <= {LIST_W{1'b0}};
+        splice_turn_q <= {LIST_W{1'b0}};
+      end
+
+      // Start a rebuild once the port is quiet
+      if (ak_rebuild) rebuild_pend_q <= 1'b1;
+      if (rebuild_start) begin
+        rebuild_pend_q <= 1'b0;
+        sweep_q <= 1'b1;
+        rebuild_q <= 1'b1;
+        sweep_done_q <= {AK_BANKS{1'b0}};
+        for (i = 0; i < AK_BANKS; i = i + 1) sweep_addr_q[i] <= {ADDR_W{1'b0}};
+        live_q <= {LISTS{1'b0}};
+        buf_valid_q <= {SLOTS{1'b0}};
+      end
+
+      // Take a page for a record
+      if (take_fire) buf_valid_q[pick_slot] <= 1'b0;
+
+      // Splice a chain onto the tail of a list
+      if (splice_fire) begin
+        req_q[splice_bank] <= 1'b1;
+        we_q[splice_bank] <= 1'b1;
+        addr_q[splice_bank] <= {splice_page[IDX_W-1:0], {AK_SLOT_W{1'b0}}};
+        wdata_q[splice_bank] <= {{(AK_REC_W - PAGE_W) {1'b0}}, ak_free_tail};
+        tail_q[splice_list] <= ak_free_head;
+        count_q[splice_list] <= count_q[splice_list] + chain_pages;
+        splice_turn_q <= splice_list + 1'b1;
+      end
+
+      // Issue a pop of a list head
+      if (pop_fire) begin
+        req_q[pop_bank] <= 1'b1;
+        we_q[pop_bank] <= 1'b0;
+        addr_q[pop_bank] <= {pop_page[IDX_W-1:0], {AK_SLOT_W{1'b0}}};
+        list_q[pop_bank] <= pop_list;
+        popping_q[pop_list] <= 1'b1;
+        pop_turn_q <= pop_list + 1'b1;
+      end
+
+      // Return pops into the buffer, retiring the rest of a list at a bad link
+      for (j = 0; j < LISTS; j = j + 1) begin
+        if (list_ret[j]) begin
+          popping_q[j] <= 1'b0;
+          if (!buf_valid_q[j*SLOTS_PER_LIST]) begin
+            buf_valid_q[j*SLOTS_PER_LIST] <= 1'b1;
+            buf_page_q[j*SLOTS_PER_LIST]  <= head_q[j];
+          end else begin
+            buf_valid_q[j*SLOTS_PER_LIST+1] <= 1'b1;
+            buf_page_q[j*SLOTS_PER_LIST+1]  <= head_q[j];
+          end
+          if (list_ret_unc[j]) begin
+            live_q[j]  <= 1'b0;
+            count_q[j] <= {USED_W{1'b0}};
+          end else begin
+            head_q[j]  <= list_ret_link[j];
+            count_q[j] <= count_q[j] - 1'b1;
+          end
+        end
+      end
+
+      // Collect log entries
+      if (retire_fire) begin
+        log_ret_q <= 1'b1;
+        log_ret_data_q <= {
+          {(DETAIL_W - PAGE_W) {1'b0}}, ak_free_head, AK_SRC_WR, AK_CAUSE_RETIRED, log_cn
+        };
+      end else if (retire_list) begin
+        log_ret_q <= 1'b1;
+        log_ret_data_q <= {
+          {(DETAIL_W - PAGE_W) {1'b0}}, head_q[retire_list_id], AK_SRC_WR, AK_CAUSE_RETIRED, log_cn
+        };
+      end
+      if (ecc_list) begin
+        log_ecc_q <= 1'b1;
+        log_ecc_data_q <= {
+          {(DETAIL_W - AK_BANK_W - ADDR_W) {1'b0}},
+          ecc_page,
+          {AK_SLOT_W{1'b0}},
+          AK_SRC_WR,
+          list_ret_unc[ecc_list_id] ? CAUSE_UNC : CAUSE_CORR,
+          log_cn
+        };
+      end
+
+      // Send one log entry per cycle
+      ak_log_valid <= 1'b0;
+      if (log_ret_q) begin
+        ak_log_valid <= 1'b1;
+        ak_log <= log_ret_data_q;
+        if (!retire_fire && !retire_list) log_ret_q <= 1'b0;
+      end else if (log_ecc_q) begin
+        ak_log_valid <= 1'b1;
+        ak_log <= log_ecc_data_q;
+        if (!ecc_list) log_ecc_q <= 1'b0;
+      end
+
+      free_total_q <= free_next;
+      ak_retired <= retired_next;
+      ak_ecc_corr <= |(list_ret & list_ret_corr);
+      ak_ecc_unc <= |(list_ret & list_ret_unc);
+      ak_irq_retired <= retire_fire || retire_list;
+
+      // Track the peak of pages in use
+      if (ak_peak_reset || (ALL_PAGES - free_next) > ak_peak) ak_peak <= ALL_PAGES - free_next;
+    end
+  end
+
+endmodule
