@@ -1,0 +1,5 @@
+-f rtl/common.f
++incdir+rtl/front
+rtl/mon/ak_mon_mask.v
+rtl/mon/ak_mon_hmap.v
+rtl/mon/ak_mon.v

@@ -1,0 +1,1012 @@
+// Ackee-PDC top level
+module ak_pdc (
+    ak_clk,
+    ak_rst_n,
+    ak_link_data_i,
+    ak_link_valid_i,
+    ak_bx_strobe_i,
+    ak_bx_mark_i,
+    ak_l1a_valid_i,
+    ak_l1a_crossing_i,
+    ak_busy_o,
+    ak_zone_tvalid_o,
+    ak_zone_tready_i,
+    ak_zone_tdata_o,
+    ak_zone_tlast_o,
+    ak_ro_tvalid_o,
+    ak_ro_tready_i,
+    ak_ro_tdata_o,
+    ak_ro_tlast_o,
+    ak_psel_i,
+    ak_penable_i,
+    ak_pwrite_i,
+    ak_paddr_i,
+    ak_pwdata_i,
+    ak_pstrb_i,
+    ak_pprot_i,
+    ak_prdata_o,
+    ak_pready_o,
+    ak_pslverr_o,
+    ak_irq_o
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ak_pdc_defs.vh"
+  `include "ak_front_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FILL_W = 7;
+  localparam integer LOG_W = 38;
+  localparam integer TBL_SEL_W = 3;
+  localparam integer TBL_IDX_W = 24;
+  localparam integer TBL_DATA_W = 64;
+  localparam integer TBL_OWNERS = 4;
+  localparam integer OWNER_XLT = 0;
+  localparam integer OWNER_MASK = 1;
+  localparam integer OWNER_HMAP = 2;
+  localparam integer OWNER_DESC = 3;
+  localparam integer SWEEP_UNITS = 4;
+  localparam integer GLOBAL_COUNTERS = 24;
+  localparam integer LINK_COUNTERS = 8;
+  localparam integer LINK_TOTAL = AK_LINKS * LINK_COUNTERS;
+  localparam integer LOG_PORTS = 7;
+  localparam integer USED_W = 13;
+  localparam integer MASKED_W = 3;
+  localparam integer ADDR_W = AK_BANK_ADDR_W;
+  localparam integer QUIET_W = 6;
+  localparam [QUIET_W-1:0] QUIET_DONE = {QUIET_W{1'b1}};
+  localparam integer PENDING_W = 6;
+  localparam integer EVENT_FLAGS = 3;
+
+  // Counter positions in the event vector of the control unit
+  localparam integer CNT_FLAG = 0;
+  localparam integer CNT_LATE = 13;
+  localparam integer CNT_FULL = 14;
+  localparam integer CNT_ECC_CORR = 15;
+  localparam integer CNT_ECC_UNC = 16;
+  localparam integer CNT_ACCEPTS = 17;
+  localparam integer CNT_EVENTS = 18;
+  localparam integer CNT_HMAP_DROPS = 19;
+  localparam integer CNT_SWEEP_DISCARDS = 20;
+  localparam integer CNT_MASKED = 21;
+  localparam integer CNT_CLUSTERS = 22;
+  localparam integer CNT_CLOSED = 23;
+
+  // Per-link counter offsets
+  localparam integer LCNT_WORDS = 0;
+  localparam integer LCNT_FRAMES = 1;
+  localparam integer LCNT_CRC = 2;
+  localparam integer LCNT_ALIGN = 3;
+  localparam integer LCNT_OVERFLOW = 4;
+  localparam integer LCNT_LONG = 5;
+  localparam integer LCNT_MALFORMED = 6;
+  localparam integer LCNT_TIMESTAMP = 7;
+
+  input wire ak_clk;
+  input wire ak_rst_n;
+  input wire [AK_LINKS*AK_WORD_W-1:0] ak_link_data_i;
+  input wire [AK_LINKS-1:0] ak_link_valid_i;
+  input wire ak_bx_strobe_i;
+  input wire ak_bx_mark_i;
+  input wire ak_l1a_valid_i;
+  input wire [AK_CID_W-1:0] ak_l1a_crossing_i;
+  output wire ak_busy_o;
+  output wire [AK_ZONES-1:0] ak_zone_tvalid_o;
+  input wire [AK_ZONES-1:0] ak_zone_tready_i;
+  output wire [AK_ZONES*AK_AXIS_W-1:0] ak_zone_tdata_o;
+  output wire [AK_ZONES-1:0] ak_zone_tlast_o;
+  output wire ak_ro_tvalid_o;
+  input wire ak_ro_tready_i;
+  output wire [AK_AXIS_W-1:0] ak_ro_tdata_o;
+  output wire ak_ro_tlast_o;
+  input wire ak_psel_i;
+  input wire ak_penable_i;
+  input wire ak_pwrite_i;
+  input wire [15:0] ak_paddr_i;
+  input wire [31:0] ak_pwdata_i;
+  input wire [3:0] ak_pstrb_i;
+  input wire [2:0] ak_pprot_i;
+  output wire [31:0] ak_prdata_o;
+  output wire ak_pready_o;
+  output wire ak_pslverr_o;
+  output wire ak_irq_o;
+
+  // Internal reset
+  wire ak_core_rst_n;
+
+  // Shared inputs
+  wire ak_strobe;
+  wire [AK_CN_W-1:0] ak_cn;
+  wire ak_ready;
+  wire [SWEEP_UNITS-1:0] ak_sweep_done;
+  wire [AK_LINKS-1:0] ak_cfg_link_enable;
+  wire [AK_LINKS-1:0] ak_cfg_link_format;
+  wire [AK_LINKS-1:0] ak_cfg_hit_mode;
+  wire [AK_WINDOW_W-1:0] ak_cfg_window;
+  wire [AK_LATENCY_W-1:0] ak_cfg_latency;
+  wire [FILL_W-1:0] ak_cfg_mrg_busy;
+  wire [5:0] ak_cfg_l1_busy;
+  wire [7:0] ak_cfg_starve;
+  wire [15:0] ak_cfg_mon_period;
+  wire ak_cfg_scrub_enable;
+  wire [15:0] ak_cfg_scrub_interval;
+
+  // Swap and resync control
+  wire ak_swap_req;
+  wire [AK_CN_W-1:0] ak_swap_cn;
+  wire ak_swap_done;
+  wire ak_resync_hold;
+  wire ak_resync_close;
+  wire ak_resync_rebuild;
+  wire ak_resync_restart;
+  wire ak_front_idle;
+  wire ak_wr_idle;
+  wire ak_zrd_idle;
+  wire ak_l1_idle;
+  wire ak_rebuild_done;
+  wire ak_mrg_busy;
+  wire ak_l1_busy;
+
+  // Receivers
+  wire [AK_LINKS-1:0] ak_rx_valid;
+  wire [AK_LINKS-1:0] ak_rx_ready;
+  wire [AK_LINKS*AK_RXW_W-1:0] ak_rx_word;
+  wire [AK_LINKS*FILL_W-1:0] ak_rx_fill;
+  wire [AK_LINKS-1:0] ak_lrx_word_evt;
+  wire [AK_LINKS-1:0] ak_lrx_frame_evt;
+  wire [AK_LINKS-1:0] ak_lrx_crc_evt;
+  wire [AK_LINKS-1:0] ak_lrx_align_evt;
+  wire [AK_LINKS-1:0] ak_lrx_overflow_evt;
+  wire [AK_LINKS-1:0] ak_lrx_long_evt;
+  wire [AK_LINKS-1:0] ak_lrx_discard_evt;
+
+  // Parsers
+  wire [AK_LINKS-1:0] ak_prs_valid;
+  wire [AK_LINKS-1:0] ak_prs_ready;
+  wire [AK_LINKS*AK_PITEM_W-1:0] ak_prs_data;
+  wire [AK_LINKS-1:0] ak_prs_malformed_evt;
+  wire [AK_LINKS-1:0] ak_prs_ts_evt;
+
+  // Clusterizers and mask lookups
+  wire [AK_LINKS-1:0] ak_mask_req;
+  wire [AK_LINKS*AK_MASK_PORT_ADDR_W-1:0] ak_mask_addr;
+  wire [AK_LINKS-1:0] ak_mask_gnt;
+  wire [AK_LINKS-1:0] ak_mask_rvalid;
+  wire [AK_LINKS*AK_MASK_WORD_W-1:0] ak_mask_rdata;
+  wire [AK_LINKS-1:0] ak_mask_corr;
+  wire [AK_LINKS-1:0] ak_mask_unc;
+  wire ak_mask_flush;
+  wire [AK_LINKS-1:0] ak_lb_valid;
+  wire [AK_LINKS-1:0] ak_lb_ready;
+  wire [AK_LINKS*AK_LBEAT_W-1:0] ak_lb_data;
+  wire [AK_LINKS*MASKED_W-1:0] ak_clu_masked_evt;
+
+  // Merger stream
+  wire ak_mrg_valid;
+  wire ak_mrg_ready;
+  wire ak_mrg_clu_valid;
+  wire [AK_CLU_W-1:0] ak_mrg_clu;
+  wire ak_mrg_tick_valid;
+  wire [AK_CN_W-1:0] ak_mrg_tick_cn;
+  wire [AK_LINKS-1:0] ak_mrg_tick_mask;
+  wire ak_mrg_prog_valid;
+  wire [AK_CN_W-1:0] ak_mrg_prog_cn;
+  wire ak_mrg_tok_valid;
+  wire [AK_TOK_W-1:0] ak_mrg_tok;
+
+  // Translator stream
+  wire ak_xlt_valid;
+  wire ak_xlt_ready;
+  wire ak_xlt_clu_valid;
+  wire [AK_CLU_W-1:0] ak_xlt_clu;
+  wire [TBL_DATA_W-1:0] ak_xlt_entry;
+  wire [AK_ZONE_W-1:0] ak_xlt_zone;
+  wire ak_xlt_tick_valid;
+  wire [AK_CN_W-1:0] ak_xlt_tick_cn;
+  wire [AK_LINKS-1:0] ak_xlt_tick_mask;
+  wire ak_xlt_prog_valid;
+  wire [AK_CN_W-1:0] ak_xlt_prog_cn;
+  wire ak_xlt_tok_valid;
+  wire [AK_TOK_W-1:0] ak_xlt_tok;
+  wire ak_xlt_sweep_done;
+  wire ak_xlt_ecc_corr;
+  wire ak_xlt_ecc_unc;
+  wire ak_xlt_log_valid;
+  wire [LOG_W-1:0] ak_xlt_log;
+
+  // Centroid stream
+  wire ak_com_valid;
+  wire ak_com_ready;
+  wire ak_com_hit_valid;
+  wire [AK_HIT_W-1:0] ak_com_hit;
+  wire ak_com_tick_valid;
+  wire [AK_CN_W-1:0] ak_com_tick_cn;
+  wire [AK_LINKS-1:0] ak_com_tick_mask;
+  wire ak_com_prog_valid;
+  wire [AK_CN_W-1:0] ak_com_prog_cn;
+  wire ak_com_tok_valid;
+  wire [AK_TOK_W-1:0] ak_com_tok;
+
+  // Store requester ports
+  wire [AK_BANKS-1:0] ak_zrd_req;
+  wire [AK_BANKS-1:0] ak_zrd_we;
+  wire [AK_BANKS*ADDR_W-1:0] ak_zrd_addr;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_zrd_wdata;
+  wire [AK_BANKS-1:0] ak_zrd_gnt;
+  wire [AK_BANKS-1:0] ak_zrd_rvalid;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_zrd_rdata;
+  wire [AK_BANKS-1:0] ak_zrd_corr;
+  wire [AK_BANKS-1:0] ak_zrd_unc;
+  wire [AK_BANKS-1:0] ak_wrq_req;
+  wire [AK_BANKS-1:0] ak_wrq_we;
+  wire [AK_BANKS*ADDR_W-1:0] ak_wrq_addr;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_wrq_wdata;
+  wire [AK_BANKS-1:0] ak_wrq_gnt;
+  wire [AK_BANKS-1:0] ak_wrq_rvalid;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_wrq_rdata;
+  wire [AK_BANKS-1:0] ak_wrq_corr;
+  wire [AK_BANKS-1:0] ak_wrq_unc;
+  wire [AK_BANKS-1:0] ak_fl_req;
+  wire [AK_BANKS-1:0] ak_fl_we;
+  wire [AK_BANKS*ADDR_W-1:0] ak_fl_addr;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_fl_wdata;
+  wire [AK_BANKS-1:0] ak_fl_gnt;
+  wire [AK_BANKS-1:0] ak_fl_rvalid;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_fl_rdata;
+  wire [AK_BANKS-1:0] ak_fl_corr;
+  wire [AK_BANKS-1:0] ak_fl_unc;
+  wire [AK_BANKS-1:0] ak_l1_req;
+  wire [AK_BANKS-1:0] ak_l1_we;
+  wire [AK_BANKS*ADDR_W-1:0] ak_l1_addr;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_l1_wdata;
+  wire [AK_BANKS-1:0] ak_l1_gnt;
+  wire [AK_BANKS-1:0] ak_l1_rvalid;
+  wire [AK_BANKS*AK_REC_W-1:0] ak_l1_rdata;
+  wire [AK_BANKS-1:0] ak_l1_corr;
+  wire [AK_BANKS-1:0] ak_l1_unc;
+  wire ak_sto_ecc_corr;
+  wire ak_sto_ecc_unc;
+  wire ak_sto_log_valid;
+  wire [LOG_W-1:0] ak_sto_log;
+
+  // Writer
+  wire ak_desc_valid;
+  wire ak_desc_ready;
+  wire [AK_REC_W-1:0] ak_desc;
+  wire [AK_CN_W-1:0] ak_desc_cn;
+  wire ak_desc_resync;
+  wire [AK_BANKS-1:0] ak_zrd_bank;
+  wire [AK_BANKS-1:0] ak_l1_bank;
+  wire ak_l1_dt_req;
+  wire ak_l1_dt_we;
+  wire [AK_CID_W-1:0] ak_l1_dt_idx;
+  wire [AK_REC_W-1:0] ak_l1_dt_wdata;
+  wire ak_l1_dt_ack;
+  wire [AK_REC_W-1:0] ak_l1_dt_rdata;
+  wire ak_l1_dt_corr;
+  wire ak_l1_dt_unc;
+  wire ak_l1_free_valid;
+  wire ak_l1_free_ready;
+  wire [AK_PAGE_W-1:0] ak_l1_free_head;
+  wire [AK_PAGE_W-1:0] ak_l1_free_tail;
+  wire ak_l1_free_quarantine;
+  wire ak_l1_free_expire;
+  wire [AK_CN_W-1:0] ak_l1_free_cn;
+  wire [AK_COUNT_W-1:0] ak_l1_free_count;
+  wire ak_wr_ready;
+  wire [AK_CN_W-1:0] ak_wr_cn;
+  wire ak_wr_closed_valid;
+  wire [AK_CN_W-1:0] ak_wr_closed_cn;
+  wire ak_store_peak_reset;
+  wire [USED_W-1:0] ak_store_used;
+  wire [USED_W-1:0] ak_store_retired;
+  wire ak_wr_cnt_clusters;
+  wire ak_wr_cnt_closed;
+  wire ak_wr_cnt_late;
+  wire ak_wr_cnt_full;
+  wire [AK_DESC_FLAGS_W-1:0] ak_wr_cnt_flags;
+  wire ak_wr_ecc_corr;
+  wire ak_wr_ecc_unc;
+  wire ak_wr_irq_retired;
+  wire ak_wr_log_valid;
+  wire [LOG_W-1:0] ak_wr_log;
+
+  // Zone reader
+  wire ak_zrd_done_valid;
+  wire [AK_CN_W-1:0] ak_zrd_done_cn;
+  wire ak_zrd_badlink_valid;
+  wire ak_zrd_ecc_corr;
+  wire ak_zrd_ecc_unc;
+  wire ak_zrd_log_valid;
+  wire [LOG_W-1:0] ak_zrd_log;
+
+  // Monitor
+  wire ak_mask_ready;
+  wire [AK_BANKS-1:0] ak_mask_corr_evt;
+  wire [AK_BANKS-1:0] ak_mask_unc_evt;
+  wire ak_mask_log_valid;
+  wire [LOG_W-1:0] ak_mask_log;
+  wire ak_hmap_idle;
+  wire ak_hmap_swap_evt;
+  wire ak_hmap_drop_evt;
+  wire ak_hmap_log_valid;
+  wire [LOG_W-1:0] ak_hmap_log;
+  wire ak_mon_tbl_ack;
+  wire [TBL_DATA_W-1:0] ak_mon_tbl_rdata;
+  wire ak_mon_tbl_corr;
+  wire ak_mon_tbl_unc;
+
+  // Trigger unit counters and log
+  wire ak_l1_cnt_accept;
+  wire ak_l1_cnt_event;
+  wire [EVENT_FLAGS-1:0] ak_l1_cnt_flag;
+  wire ak_l1_ecc_corr;
+  wire ak_l1_ecc_unc;
+  wire ak_l1_log_valid;
+  wire [LOG_W-1:0] ak_l1_log;
+
+  // Table port of the control unit
+  wire [TBL_OWNERS-1:0] ak_tbl_req;
+  wire ak_tbl_we;
+  wire [TBL_SEL_W-1:0] ak_tbl_sel;
+  wire [TBL_IDX_W-1:0] ak_tbl_idx;
+  wire [TBL_DATA_W-1:0] ak_tbl_wdata;
+  wire [TBL_OWNERS-1:0] ak_tbl_ack;
+  wire [TBL_OWNERS*TBL_DATA_W-1:0] ak_tbl_rdata;
+  wire [TBL_OWNERS-1:0] ak_tbl_corr;
+  wire [TBL_OWNERS-1:0] ak_tbl_unc;
+
+  // Counter events and error-log entries
+  wire [GLOBAL_COUNTERS-1:0] ak_cnt_evt;
+  wire [LINK_TOTAL-1:0] ak_link_evt;
+  wire [LOG_PORTS-1:0] ak_log_valid;
+  wire [LOG_PORTS*LOG_W-1:0] ak_log;
+
+  // Outputs that nothing in the block reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AK_LINKS-1:0] ak_rx_locked;
+  wire ak_swap_pending;
+  wire [USED_W-1:0] ak_store_peak;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Synchronize the reset release
+  ak_rst_sync u_rst_sync (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .ak_rst_n(ak_core_rst_n)
+  );
+
+  // Control unit
+  ak_csr #(
+      .LOG_PORTS(LOG_PORTS)
+  ) u_csr (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_psel_i(ak_psel_i),
+      .ak_penable_i(ak_penable_i),
+      .ak_pwrite_i(ak_pwrite_i),
+      .ak_paddr_i(ak_paddr_i),
+      .ak_pwdata_i(ak_pwdata_i),
+      .ak_pstrb_i(ak_pstrb_i),
+      .ak_pprot_i(ak_pprot_i),
+      .ak_prdata_o(ak_prdata_o),
+      .ak_pready_o(ak_pready_o),
+      .ak_pslverr_o(ak_pslverr_o),
+      .ak_irq_o(ak_irq_o),
+      .ak_busy_o(ak_busy_o),
+      .ak_bx_strobe_i(ak_bx_strobe_i),
+      .ak_bx_mark_i(ak_bx_mark_i),
+      .ak_strobe(ak_strobe),
+      .ak_cn(ak_cn),
+      .ak_ready(ak_ready),
+      .ak_sweep_done(ak_sweep_done),
+      .ak_cfg_link_enable(ak_cfg_link_enable),
+      .ak_cfg_link_format(ak_cfg_link_format),
+      .ak_cfg_hit_mode(ak_cfg_hit_mode),
+      .ak_cfg_window(ak_cfg_window),
+      .ak_cfg_latency(ak_cfg_latency),
+      .ak_cfg_mrg_busy(ak_cfg_mrg_busy),
+      .ak_cfg_l1_busy(ak_cfg_l1_busy),
+      .ak_cfg_starve(ak_cfg_starve),
+      .ak_cfg_mon_period(ak_cfg_mon_period),
+      .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
+      .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
+      .ak_swap_req(ak_swap_req),
+      .ak_swap_cn(ak_swap_cn),
+      .ak_swap_done(ak_swap_done),
+      .ak_resync_hold(ak_resync_hold),
+      .ak_resync_close(ak_resync_close),
+      .ak_resync_rebuild(ak_resync_rebuild),
+      .ak_resync_restart(ak_resync_restart),
+      .ak_front_idle(ak_front_idle),
+      .ak_wr_idle(ak_wr_idle),
+      .ak_zrd_idle(ak_zrd_idle),
+      .ak_l1_idle(ak_l1_idle),
+      .ak_rebuild_done(ak_rebuild_done),
+      .ak_mrg_busy(ak_mrg_busy),
+      .ak_l1_busy(ak_l1_busy),
+      .ak_store_used(ak_store_used),
+      .ak_retired(ak_store_retired),
+      .ak_retired_evt(ak_wr_irq_retired),
+      .ak_hmap_idle(ak_hmap_idle),
+      .ak_hmap_swap_evt(ak_hmap_swap_evt),
+      .ak_cnt_evt(ak_cnt_evt),
+      .ak_link_evt(ak_link_evt),
+      .ak_log_valid(ak_log_valid),
+      .ak_log(ak_log),
+      .ak_tbl_req(ak_tbl_req),
+      .ak_tbl_we(ak_tbl_we),
+      .ak_tbl_sel(ak_tbl_sel),
+      .ak_tbl_idx(ak_tbl_idx),
+      .ak_tbl_wdata(ak_tbl_wdata),
+      .ak_tbl_ack(ak_tbl_ack),
+      .ak_tbl_rdata(ak_tbl_rdata),
+      .ak_tbl_corr(ak_tbl_corr),
+      .ak_tbl_unc(ak_tbl_unc)
+  );
+
+  // Link front ends
+  genvar link;
+  generate
+    for (link = 0; link < AK_LINKS; link = link + 1) begin : u_front
+      ak_lrx u_lrx (
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_core_rst_n),
+          .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
+          .ak_link_valid(ak_link_valid_i[link]),
+          .ak_cfg_enable(ak_cfg_link_enable[link]),
+          .ak_ready(ak_ready),
+          .ak_resync_hold(ak_resync_hold),
+          .ak_rx_valid(ak_rx_valid[link]),
+          .ak_rx_ready(ak_rx_ready[link]),
+          .ak_rx_word(ak_rx_word[link*AK_RXW_W+:AK_RXW_W]),
+          .ak_rx_fill(ak_rx_fill[link*FILL_W+:FILL_W]),
+          .ak_rx_locked(ak_rx_locked[link]),
+          .ak_lrx_word_evt(ak_lrx_word_evt[link]),
+          .ak_lrx_frame_evt(ak_lrx_frame_evt[link]),
+          .ak_lrx_crc_evt(ak_lrx_crc_evt[link]),
+          .ak_lrx_align_evt(ak_lrx_align_evt[link]),
+          .ak_lrx_overflow_evt(ak_lrx_overflow_evt[link]),
+          .ak_lrx_long_evt(ak_lrx_long_evt[link]),
+          .ak_lrx_discard_evt(ak_lrx_discard_evt[link])
+      );
+
+      ak_prs u_prs (
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_core_rst_n),
+          .ak_cn(ak_cn),
+          .ak_cfg_enable(ak_cfg_link_enable[link]),
+          .ak_cfg_format(ak_cfg_link_format[link]),
+          .ak_cfg_group(ak_cfg_hit_mode[link]),
+          .ak_resync_restart(ak_resync_restart),
+          .ak_rx_valid(ak_rx_valid[link]),
+          .ak_rx_ready(ak_rx_ready[link]),
+          .ak_rx_word(ak_rx_word[link*AK_RXW_W+:AK_RXW_W]),
+          .ak_prs_valid(ak_prs_valid[link]),
+          .ak_prs_ready(ak_prs_ready[link]),
+          .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
+          .ak_prs_malformed_evt(ak_prs_malformed_evt[link]),
+          .ak_prs_ts_evt(ak_prs_ts_evt[link])
+      );
+
+      ak_clu #(
+          .LINK(link)
+      ) u_clu (
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_core_rst_n),
+          .ak_prs_valid(ak_prs_valid[link]),
+          .ak_prs_ready(ak_prs_ready[link]),
+          .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
+          .ak_mask_req(ak_mask_req[link]),
+          .ak_mask_addr(ak_mask_addr[link*AK_MASK_PORT_ADDR_W+:AK_MASK_PORT_ADDR_W]),
+          .ak_mask_gnt(ak_mask_gnt[link]),
+          .ak_mask_rvalid(ak_mask_rvalid[link]),
+          .ak_mask_rdata(ak_mask_rdata[link*AK_MASK_WORD_W+:AK_MASK_WORD_W]),
+          .ak_mask_corr(ak_mask_corr[link]),
+          .ak_mask_unc(ak_mask_unc[link]),
+          .ak_mask_flush(ak_mask_flush),
+          .ak_lb_valid(ak_lb_valid[link]),
+          .ak_lb_ready(ak_lb_ready[link]),
+          .ak_lb_data(ak_lb_data[link*AK_LBEAT_W+:AK_LBEAT_W]),
+          .ak_clu_masked_evt(ak_clu_masked_evt[link*MASKED_W+:MASKED_W])
+      );
+
+      // Collect the link counters
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_WORDS] = ak_lrx_word_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_FRAMES] = ak_lrx_frame_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_CRC] = ak_lrx_crc_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_ALIGN] = ak_lrx_align_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_OVERFLOW] = ak_lrx_overflow_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_LONG] = ak_lrx_long_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_MALFORMED] = ak_prs_malformed_evt[link];
+      assign ak_link_evt[link*LINK_COUNTERS+LCNT_TIMESTAMP] = ak_prs_ts_evt[link];
+    end
+  endgenerate
+
+  // Noisy-pixel mask and hit map
+  ak_mon u_mon (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_strobe(ak_strobe),
+      .ak_cn(ak_cn),
+      .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
+      .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
+      .ak_cfg_mon_period(ak_cfg_mon_period),
+      .ak_mask_req(ak_mask_req),
+      .ak_mask_addr(ak_mask_addr),
+      .ak_mask_gnt(ak_mask_gnt),
+      .ak_mask_rvalid(ak_mask_rvalid),
+      .ak_mask_rdata(ak_mask_rdata),
+      .ak_mask_corr(ak_mask_corr),
+      .ak_mask_unc(ak_mask_unc),
+      .ak_mask_flush(ak_mask_flush),
+      .ak_mrg_valid(ak_mrg_valid),
+      .ak_mrg_ready(ak_mrg_ready),
+      .ak_mrg_clu_valid(ak_mrg_clu_valid),
+      .ak_mrg_clu(ak_mrg_clu),
+      .ak_tbl_req(ak_tbl_req[OWNER_MASK] || ak_tbl_req[OWNER_HMAP]),
+      .ak_tbl_we(ak_tbl_we),
+      .ak_tbl_sel(ak_tbl_sel),
+      .ak_tbl_idx(ak_tbl_idx),
+      .ak_tbl_wdata(ak_tbl_wdata),
+      .ak_tbl_ack(ak_mon_tbl_ack),
+      .ak_tbl_rdata(ak_mon_tbl_rdata),
+      .ak_tbl_corr(ak_mon_tbl_corr),
+      .ak_tbl_unc(ak_mon_tbl_unc),
+      .ak_mask_ready(ak_mask_ready),
+      .ak_mask_corr_evt(ak_mask_corr_evt),
+      .ak_mask_unc_evt(ak_mask_unc_evt),
+      .ak_mask_log_valid(ak_mask_log_valid),
+      .ak_mask_log(ak_mask_log),
+      .ak_hmap_idle(ak_hmap_idle),
+      .ak_hmap_swap_evt(ak_hmap_swap_evt),
+      .ak_hmap_drop_evt(ak_hmap_drop_evt),
+      .ak_hmap_log_valid(ak_hmap_log_valid),
+      .ak_hmap_log(ak_hmap_log)
+  );
+
+  // Merger
+  ak_mrg u_mrg (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_lb_valid(ak_lb_valid),
+      .ak_lb_ready(ak_lb_ready),
+      .ak_lb_data(ak_lb_data),
+      .ak_strobe(ak_strobe),
+      .ak_cn(ak_cn),
+      .ak_cfg_window(ak_cfg_window),
+      .ak_cfg_link_enable(ak_cfg_link_enable),
+      .ak_resync_restart(ak_resync_restart),
+      .ak_rx_fill(ak_rx_fill),
+      .ak_cfg_mrg_busy(ak_cfg_mrg_busy),
+      .ak_mrg_busy(ak_mrg_busy),
+      .ak_mrg_valid(ak_mrg_valid),
+      .ak_mrg_ready(ak_mrg_ready),
+      .ak_mrg_clu_valid(ak_mrg_clu_valid),
+      .ak_mrg_clu(ak_mrg_clu),
+      .ak_mrg_tick_valid(ak_mrg_tick_valid),
+      .ak_mrg_tick_cn(ak_mrg_tick_cn),
+      .ak_mrg_tick_mask(ak_mrg_tick_mask),
+      .ak_mrg_prog_valid(ak_mrg_prog_valid),
+      .ak_mrg_prog_cn(ak_mrg_prog_cn),
+      .ak_mrg_tok_valid(ak_mrg_tok_valid),
+      .ak_mrg_tok(ak_mrg_tok)
+  );
+
+  // Translator
+  ak_xlt u_xlt (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_cn(ak_cn),
+      .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
+      .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
+      .ak_mrg_valid(ak_mrg_valid),
+      .ak_mrg_ready(ak_mrg_ready),
+      .ak_mrg_clu_valid(ak_mrg_clu_valid),
+      .ak_mrg_clu(ak_mrg_clu),
+      .ak_mrg_tick_valid(ak_mrg_tick_valid),
+      .ak_mrg_tick_cn(ak_mrg_tick_cn),
+      .ak_mrg_tick_mask(ak_mrg_tick_mask),
+      .ak_mrg_prog_valid(ak_mrg_prog_valid),
+      .ak_mrg_prog_cn(ak_mrg_prog_cn),
+      .ak_mrg_tok_valid(ak_mrg_tok_valid),
+      .ak_mrg_tok(ak_mrg_tok),
+      .ak_xlt_valid(ak_xlt_valid),
+      .ak_xlt_ready(ak_xlt_ready),
+      .ak_xlt_clu_valid(ak_xlt_clu_valid),
+      .ak_xlt_clu(ak_xlt_clu),
+      .ak_xlt_entry(ak_xlt_entry),
+      .ak_xlt_zone(ak_xlt_zone),
+      .ak_xlt_tick_valid(ak_xlt_tick_valid),
+      .ak_xlt_tick_cn(ak_xlt_tick_cn),
+      .ak_xlt_tick_mask(ak_xlt_tick_mask),
+      .ak_xlt_prog_valid(ak_xlt_prog_valid),
+      .ak_xlt_prog_cn(ak_xlt_prog_cn),
+      .ak_xlt_tok_valid(ak_xlt_tok_valid),
+      .ak_xlt_tok(ak_xlt_tok),
+      .ak_swap_req(ak_swap_req),
+      .ak_swap_cn(ak_swap_cn),
+      .ak_swap_pending(ak_swap_pending),
+      .ak_swap_done(ak_swap_done),
+      .ak_wr_closed_valid(ak_wr_closed_valid),
+      .ak_wr_closed_cn(ak_wr_closed_cn),
+      .ak_tbl_req(ak_tbl_req[OWNER_XLT]),
+      .ak_tbl_we(ak_tbl_we),
+      .ak_tbl_sel(ak_tbl_sel),
+      .ak_tbl_idx(ak_tbl_idx),
+      .ak_tbl_wdata(ak_tbl_wdata),
+      .ak_tbl_ack(ak_tbl_ack[OWNER_XLT]),
+      .ak_tbl_rdata(ak_tbl_rdata[OWNER_XLT*TBL_DATA_W+:TBL_DATA_W]),
+      .ak_tbl_corr(ak_tbl_corr[OWNER_XLT]),
+      .ak_tbl_unc(ak_tbl_unc[OWNER_XLT]),
+      .ak_xlt_sweep_done(ak_xlt_sweep_done),
+      .ak_xlt_ecc_corr(ak_xlt_ecc_corr),
+      .ak_xlt_ecc_unc(ak_xlt_ecc_unc),
+      .ak_xlt_log_valid(ak_xlt_log_valid),
+      .ak_xlt_log(ak_xlt_log)
+  );
+
+  // Centroid
+  ak_com u_com (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_xlt_valid(ak_xlt_valid),
+      .ak_xlt_ready(ak_xlt_ready),
+      .ak_xlt_clu_valid(ak_xlt_clu_valid),
+      .ak_xlt_clu(ak_xlt_clu),
+      .ak_xlt_entry(ak_xlt_entry),
+      .ak_xlt_zone(ak_xlt_zone),
+      .ak_xlt_tick_valid(ak_xlt_tick_valid),
+      .ak_xlt_tick_cn(ak_xlt_tick_cn),
+      .ak_xlt_tick_mask(ak_xlt_tick_mask),
+      .ak_xlt_prog_valid(ak_xlt_prog_valid),
+      .ak_xlt_prog_cn(ak_xlt_prog_cn),
+      .ak_xlt_tok_valid(ak_xlt_tok_valid),
+      .ak_xlt_tok(ak_xlt_tok),
+      .ak_com_valid(ak_com_valid),
+      .ak_com_ready(ak_com_ready),
+      .ak_com_hit_valid(ak_com_hit_valid),
+      .ak_com_hit(ak_com_hit),
+      .ak_com_tick_valid(ak_com_tick_valid),
+      .ak_com_tick_cn(ak_com_tick_cn),
+      .ak_com_tick_mask(ak_com_tick_mask),
+      .ak_com_prog_valid(ak_com_prog_valid),
+      .ak_com_prog_cn(ak_com_prog_cn),
+      .ak_com_tok_valid(ak_com_tok_valid),
+      .ak_com_tok(ak_com_tok)
+  );
+
+  // Store writer
+  ak_wr u_wr (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_cfg_window(ak_cfg_window),
+      .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
+      .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
+      .ak_com_valid(ak_com_valid),
+      .ak_com_ready(ak_com_ready),
+      .ak_com_hit_valid(ak_com_hit_valid),
+      .ak_com_hit(ak_com_hit),
+      .ak_com_tick_valid(ak_com_tick_valid),
+      .ak_com_tick_cn(ak_com_tick_cn),
+      .ak_com_tick_mask(ak_com_tick_mask),
+      .ak_com_prog_valid(ak_com_prog_valid),
+      .ak_com_prog_cn(ak_com_prog_cn),
+      .ak_com_tok_valid(ak_com_tok_valid),
+      .ak_com_tok(ak_com_tok),
+      .ak_zrd_bank(ak_zrd_bank),
+      .ak_l1_bank(ak_l1_bank),
+      .ak_wrq_req(ak_wrq_req),
+      .ak_wrq_we(ak_wrq_we),
+      .ak_wrq_addr(ak_wrq_addr),
+      .ak_wrq_wdata(ak_wrq_wdata),
+      .ak_wrq_gnt(ak_wrq_gnt),
+      .ak_wrq_rvalid(ak_wrq_rvalid),
+      .ak_wrq_rdata(ak_wrq_rdata),
+      .ak_wrq_corr(ak_wrq_corr),
+      .ak_wrq_unc(ak_wrq_unc),
+      .ak_fl_req(ak_fl_req),
+      .ak_fl_we(ak_fl_we),
+      .ak_fl_addr(ak_fl_addr),
+      .ak_fl_wdata(ak_fl_wdata),
+      .ak_fl_gnt(ak_fl_gnt),
+      .ak_fl_rvalid(ak_fl_rvalid),
+      .ak_fl_rdata(ak_fl_rdata),
+      .ak_fl_corr(ak_fl_corr),
+      .ak_fl_unc(ak_fl_unc),
+      .ak_desc_valid(ak_desc_valid),
+      .ak_desc_ready(ak_desc_ready),
+      .ak_desc(ak_desc),
+      .ak_desc_cn(ak_desc_cn),
+      .ak_l1_dt_req(ak_l1_dt_req),
+      .ak_l1_dt_we(ak_l1_dt_we),
+      .ak_l1_dt_idx(ak_l1_dt_idx),
+      .ak_l1_dt_wdata(ak_l1_dt_wdata),
+      .ak_l1_dt_ack(ak_l1_dt_ack),
+      .ak_l1_dt_rdata(ak_l1_dt_rdata),
+      .ak_l1_dt_corr(ak_l1_dt_corr),
+      .ak_l1_dt_unc(ak_l1_dt_unc),
+      .ak_l1_free_valid(ak_l1_free_valid),
+      .ak_l1_free_ready(ak_l1_free_ready),
+      .ak_l1_free_head(ak_l1_free_head),
+      .ak_l1_free_tail(ak_l1_free_tail),
+      .ak_l1_free_quarantine(ak_l1_free_quarantine),
+      .ak_l1_free_expire(ak_l1_free_expire),
+      .ak_l1_free_cn(ak_l1_free_cn),
+      .ak_l1_free_count(ak_l1_free_count),
+      .ak_tbl_req(ak_tbl_req[OWNER_DESC]),
+      .ak_tbl_we(ak_tbl_we),
+      .ak_tbl_sel(ak_tbl_sel),
+      .ak_tbl_idx(ak_tbl_idx),
+      .ak_tbl_wdata(ak_tbl_wdata),
+      .ak_tbl_ack(ak_tbl_ack[OWNER_DESC]),
+      .ak_tbl_rdata(ak_tbl_rdata[OWNER_DESC*TBL_DATA_W+:TBL_DATA_W]),
+      .ak_tbl_corr(ak_tbl_corr[OWNER_DESC]),
+      .ak_tbl_unc(ak_tbl_unc[OWNER_DESC]),
+      .ak_resync_close(ak_resync_close),
+      .ak_resync_rebuild(ak_resync_rebuild),
+      .ak_resync_restart(ak_resync_restart),
+      .ak_rebuild_done(ak_rebuild_done),
+      .ak_wr_idle(ak_wr_idle),
+      .ak_wr_ready(ak_wr_ready),
+      .ak_wr_cn(ak_wr_cn),
+      .ak_wr_closed_valid(ak_wr_closed_valid),
+      .ak_wr_closed_cn(ak_wr_closed_cn),
+      .ak_store_peak_reset(ak_store_peak_reset),
+      .ak_store_used(ak_store_used),
+      .ak_store_peak(ak_store_peak),
+      .ak_store_retired(ak_store_retired),
+      .ak_wr_cnt_clusters(ak_wr_cnt_clusters),
+      .ak_wr_cnt_closed(ak_wr_cnt_closed),
+      .ak_wr_cnt_late(ak_wr_cnt_late),
+      .ak_wr_cnt_full(ak_wr_cnt_full),
+      .ak_wr_cnt_flags(ak_wr_cnt_flags),
+      .ak_wr_ecc_corr(ak_wr_ecc_corr),
+      .ak_wr_ecc_unc(ak_wr_ecc_unc),
+      .ak_wr_irq_retired(ak_wr_irq_retired),
+      .ak_wr_log_valid(ak_wr_log_valid),
+      .ak_wr_log(ak_wr_log)
+  );
+
+  // Event store
+  ak_sto u_sto (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_cn(ak_cn),
+      .ak_cfg_starve(ak_cfg_starve),
+      .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
+      .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
+      .ak_zrd_req(ak_zrd_req),
+      .ak_zrd_we(ak_zrd_we),
+      .ak_zrd_addr(ak_zrd_addr),
+      .ak_zrd_wdata(ak_zrd_wdata),
+      .ak_zrd_gnt(ak_zrd_gnt),
+      .ak_zrd_rvalid(ak_zrd_rvalid),
+      .ak_zrd_rdata(ak_zrd_rdata),
+      .ak_zrd_corr(ak_zrd_corr),
+      .ak_zrd_unc(ak_zrd_unc),
+      .ak_wrq_req(ak_wrq_req),
+      .ak_wrq_we(ak_wrq_we),
+      .ak_wrq_addr(ak_wrq_addr),
+      .ak_wrq_wdata(ak_wrq_wdata),
+      .ak_wrq_gnt(ak_wrq_gnt),
+      .ak_wrq_rvalid(ak_wrq_rvalid),
+      .ak_wrq_rdata(ak_wrq_rdata),
+      .ak_wrq_corr(ak_wrq_corr),
+      .ak_wrq_unc(ak_wrq_unc),
+      .ak_fl_req(ak_fl_req),
+      .ak_fl_we(ak_fl_we),
+      .ak_fl_addr(ak_fl_addr),
+      .ak_fl_wdata(ak_fl_wdata),
+      .ak_fl_gnt(ak_fl_gnt),
+      .ak_fl_rvalid(ak_fl_rvalid),
+      .ak_fl_rdata(ak_fl_rdata),
+      .ak_fl_corr(ak_fl_corr),
+      .ak_fl_unc(ak_fl_unc),
+      .ak_l1_req(ak_l1_req),
+      .ak_l1_we(ak_l1_we),
+      .ak_l1_addr(ak_l1_addr),
+      .ak_l1_wdata(ak_l1_wdata),
+      .ak_l1_gnt(ak_l1_gnt),
+      .ak_l1_rvalid(ak_l1_rvalid),
+      .ak_l1_rdata(ak_l1_rdata),
+      .ak_l1_corr(ak_l1_corr),
+      .ak_l1_unc(ak_l1_unc),
+      .ak_sto_ecc_corr(ak_sto_ecc_corr),
+      .ak_sto_ecc_unc(ak_sto_ecc_unc),
+      .ak_sto_log_valid(ak_sto_log_valid),
+      .ak_sto_log(ak_sto_log)
+  );
+
+  // Zone reader
+  ak_zrd u_zrd (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_desc_valid(ak_desc_valid),
+      .ak_desc_ready(ak_desc_ready),
+      .ak_desc(ak_desc),
+      .ak_desc_cn(ak_desc_cn),
+      .ak_desc_resync(ak_desc_resync),
+      .ak_zrd_req(ak_zrd_req),
+      .ak_zrd_we(ak_zrd_we),
+      .ak_zrd_addr(ak_zrd_addr),
+      .ak_zrd_wdata(ak_zrd_wdata),
+      .ak_zrd_gnt(ak_zrd_gnt),
+      .ak_zrd_rvalid(ak_zrd_rvalid),
+      .ak_zrd_rdata(ak_zrd_rdata),
+      .ak_zrd_corr(ak_zrd_corr),
+      .ak_zrd_unc(ak_zrd_unc),
+      .ak_zone_tvalid(ak_zone_tvalid_o),
+      .ak_zone_tready(ak_zone_tready_i),
+      .ak_zone_tdata(ak_zone_tdata_o),
+      .ak_zone_tlast(ak_zone_tlast_o),
+      .ak_zrd_bank(ak_zrd_bank),
+      .ak_zrd_done_valid(ak_zrd_done_valid),
+      .ak_zrd_done_cn(ak_zrd_done_cn),
+      .ak_zrd_badlink_valid(ak_zrd_badlink_valid),
+      .ak_zrd_ecc_corr(ak_zrd_ecc_corr),
+      .ak_zrd_ecc_unc(ak_zrd_ecc_unc),
+      .ak_zrd_log_valid(ak_zrd_log_valid),
+      .ak_zrd_log(ak_zrd_log)
+  );
+
+  // Trigger unit
+  ak_l1 u_l1 (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_core_rst_n),
+      .ak_l1a_valid(ak_l1a_valid_i),
+      .ak_l1a_crossing(ak_l1a_crossing_i),
+      .ak_cn(ak_cn),
+      .ak_strobe(ak_strobe),
+      .ak_ready(ak_ready),
+      .ak_cfg_latency(ak_cfg_latency),
+      .ak_cfg_l1_busy(ak_cfg_l1_busy),
+      .ak_resync_hold(ak_resync_hold),
+      .ak_resync_restart(ak_resync_restart),
+      .ak_wr_cn(ak_wr_cn),
+      .ak_wr_closed_valid(ak_wr_closed_valid),
+      .ak_wr_closed_cn(ak_wr_closed_cn),
+      .ak_zrd_done_valid(ak_zrd_done_valid),
+      .ak_zrd_done_cn(ak_zrd_done_cn),
+      .ak_zrd_badlink_valid(ak_zrd_badlink_valid),
+      .ak_l1_dt_req(ak_l1_dt_req),
+      .ak_l1_dt_idx(ak_l1_dt_idx),
+      .ak_l1_dt_ack(ak_l1_dt_ack),
+      .ak_l1_dt_rdata(ak_l1_dt_rdata),
+      .ak_l1_dt_corr(ak_l1_dt_corr),
+      .ak_l1_dt_unc(ak_l1_dt_unc),
+      .ak_l1_free_valid(ak_l1_free_valid),
+      .ak_l1_free_ready(ak_l1_free_ready),
+      .ak_l1_free_head(ak_l1_free_head),
+      .ak_l1_free_tail(ak_l1_free_tail),
+      .ak_l1_free_quarantine(ak_l1_free_quarantine),
+      .ak_l1_free_expire(ak_l1_free_expire),
+      .ak_l1_free_cn(ak_l1_free_cn),
+      .ak_l1_free_count(ak_l1_free_count),
+      .ak_l1_req(ak_l1_req),
+      .ak_l1_we(ak_l1_we),
+      .ak_l1_addr(ak_l1_addr),
+      .ak_l1_wdata(ak_l1_wdata),
+      .ak_l1_gnt(ak_l1_gnt),
+      .ak_l1_rvalid(ak_l1_rvalid),
+      .ak_l1_rdata(ak_l1_rdata),
+      .ak_l1_corr(ak_l1_corr),
+      .ak_l1_unc(ak_l1_unc),
+      .ak_l1_bank(ak_l1_bank),
+      .ak_ro_tvalid(ak_ro_tvalid_o),
+      .ak_ro_tready(ak_ro_tready_i),
+      .ak_ro_tdata(ak_ro_tdata_o),
+      .ak_ro_tlast(ak_ro_tlast_o),
+      .ak_l1_busy(ak_l1_busy),
+      .ak_l1_idle(ak_l1_idle),
+      .ak_l1_cnt_accept(ak_l1_cnt_accept),
+      .ak_l1_cnt_event(ak_l1_cnt_event),
+      .ak_l1_cnt_flag(ak_l1_cnt_flag),
+      .ak_l1_ecc_corr(ak_l1_ecc_corr),
+      .ak_l1_ecc_unc(ak_l1_ecc_unc),
+      .ak_l1_log_valid(ak_l1_log_valid),
+      .ak_l1_log(ak_l1_log)
+  );
+
+  // The trigger unit only reads descriptors
+  assign ak_l1_dt_we = 1'b0;
+  assign ak_l1_dt_wdata = {AK_REC_W{1'b0}};
+
+  // Return the table ports, the monitor answering for the mask and the hit map
+  assign ak_tbl_ack[OWNER_MASK] = ak_mon_tbl_ack;
+  assign ak_tbl_ack[OWNER_HMAP] = ak_mon_tbl_ack;
+  assign ak_tbl_rdata[OWNER_MASK*TBL_DATA_W+:TBL_DATA_W] = ak_mon_tbl_rdata;
+  assign ak_tbl_rdata[OWNER_HMAP*TBL_DATA_W+:TBL_DATA_W] = ak_mon_tbl_rdata;
+  assign ak_tbl_corr[OWNER_MASK] = ak_mon_tbl_corr;
+  assign ak_tbl_corr[OWNER_HMAP] = ak_mon_tbl_corr;
+  assign ak_tbl_unc[OWNER_MASK] = ak_mon_tbl_unc;
+  assign ak_tbl_unc[OWNER_HMAP] = ak_mon_tbl_unc;
+
+  // Report the sweeps per table owner; the hit map holds no protected memory
+  assign ak_sweep_done[OWNER_XLT] = ak_xlt_sweep_done;
+  assign ak_sweep_done[OWNER_MASK] = ak_mask_ready;
+  assign ak_sweep_done[OWNER_HMAP] = 1'b1;
+  assign ak_sweep_done[OWNER_DESC] = ak_wr_ready;
+
+  // The control unit keeps STORE_PEAK itself
+  assign ak_store_peak_reset = 1'b0;
+
+  // The writer has no output that marks a descriptor closed by a resync
+  assign ak_desc_resync = 1'b0;
+
+  // Front end drain
+  // The front end has no idle output, so it counts as idle after QUIET_DONE
+  // cycles of resync hold with no beat but ticks on its streams. The wait
+  // covers a frame committed as the hold rose and the merger stages between
+  // the visible handshakes.
+  wire front_active = (|ak_rx_valid) || (|ak_prs_valid) || (|ak_lb_valid) ||
+      (ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid)) ||
+      (ak_xlt_valid && (ak_xlt_clu_valid || ak_xlt_tok_valid || ak_xlt_prog_valid)) ||
+      (ak_com_valid && (ak_com_hit_valid || ak_com_tok_valid || ak_com_prog_valid));
+
+  reg [QUIET_W-1:0] front_quiet_q;
+
+  always @(posedge ak_clk or negedge ak_core_rst_n) begin
+    if (!ak_core_rst_n) begin
+      front_quiet_q <= {QUIET_W{1'b0}};
+    end else if (front_active || !ak_resync_hold) begin
+      front_quiet_q <= {QUIET_W{1'b0}};
+    end else if (front_quiet_q != QUIET_DONE) begin
+      front_quiet_q <= front_quiet_q + 1'b1;
+    end
+  end
+
+  assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active;
+
+  // Zone reader drain
+  // The zone reader answers every descriptor it takes with one done pulse, so
+  // it is idle when none is outstanding and the writer offers none.
+  wire desc_taken = ak_desc_valid && ak_desc_ready;
+  reg [PENDING_W-1:0] zrd_pending_q;
+
+  always @(posedge ak_clk or negedge ak_core_rst_n) begin
+    if (!ak_core_rst_n) begin
+      zrd_pending_q <= {PENDING_W{1'b0}};
+    end else if (desc_taken && !ak_zrd_done_valid) begin
+      zrd_pending_q <= zrd_pending_q + 1'b1;
+    end else if (!desc_taken && ak_zrd_done_valid) begin
+      zrd_pending_q <= zrd_pending_q - 1'b1;
+    end
+  end
+
+  assign ak_zrd_idle = ak_resync_close && (zrd_pending_q == {PENDING_W{1'b0}}) && !ak_desc_valid;
+
+  // Collect the global counters
+  // Counter inputs take one increment per cycle, so pulses of several sources
+  // in one cycle count once.
+  assign ak_cnt_evt[CNT_FLAG+:AK_DESC_FLAGS_W] = ak_wr_cnt_flags;
+  assign ak_cnt_evt[CNT_FLAG+AK_FLAG_TRIG_OVERFLOW+:EVENT_FLAGS] = ak_l1_cnt_flag;
+  assign ak_cnt_evt[CNT_LATE] = ak_wr_cnt_late;
+  assign ak_cnt_evt[CNT_FULL] = ak_wr_cnt_full;
+  assign ak_cnt_evt[CNT_ECC_CORR] = ak_xlt_ecc_corr || ak_wr_ecc_corr || ak_sto_ecc_corr ||
+      ak_zrd_ecc_corr || ak_l1_ecc_corr || (|ak_mask_corr_evt);
+  assign ak_cnt_evt[CNT_ECC_UNC] = ak_xlt_ecc_unc || ak_wr_ecc_unc || ak_sto_ecc_unc ||
+      ak_zrd_ecc_unc || ak_l1_ecc_unc || (|ak_mask_unc_evt);
+  assign ak_cnt_evt[CNT_ACCEPTS] = ak_l1_cnt_accept;
+  assign ak_cnt_evt[CNT_EVENTS] = ak_l1_cnt_event;
+  assign ak_cnt_evt[CNT_HMAP_DROPS] = ak_hmap_drop_evt;
+  assign ak_cnt_evt[CNT_SWEEP_DISCARDS] = |ak_lrx_discard_evt;
+  assign ak_cnt_evt[CNT_MASKED] = |ak_clu_masked_evt;
+  assign ak_cnt_evt[CNT_CLUSTERS] = ak_wr_cnt_clusters;
+  assign ak_cnt_evt[CNT_CLOSED] = ak_wr_cnt_closed;
+
+  // Collect the error-log entries
+  assign ak_log_valid = {
+    ak_l1_log_valid,
+    ak_zrd_log_valid,
+    ak_sto_log_valid,
+    ak_wr_log_valid,
+    ak_xlt_log_valid,
+    ak_hmap_log_valid,
+    ak_mask_log_valid
+  };
+  assign ak_log = {
+    ak_l1_log, ak_zrd_log, ak_sto_log, ak_wr_log, ak_xlt_log, ak_hmap_log, ak_mask_log
+  };
+
+endmodule
