@@ -172,7 +172,7 @@ class Compare:
         if head_flags & ~final:
             return f"final flags 0x{final:04x} drop header flags 0x{head_flags:04x}"
         if alternative["kind"] != "full":
-            if count or records or head_flags:
+            if count or records or head_flags != alternative["must"]:
                 return f"empty event expected, header 0x{header:016x}"
             if final != alternative["must"]:
                 return f"final flags 0x{final:04x}, expected 0x{alternative['must']:04x}"

@@ -330,6 +330,7 @@ class Model:
             self.crossings[absolute] = crossing
             if absolute in timeline.dead:
                 crossing.optional = crossing.wild = True
+                crossing.lo = crossing.hi = crossing.tick
                 crossing.notes.append("ticked while a resync waited for its marked strobe")
                 continue
             if tick is None:

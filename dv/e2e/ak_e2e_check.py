@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+"""Ackee-PDC top-level comparison and test checks"""
+
+import argparse
+import json
+import os
+import sys
+from collections import defaultdict
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
+
+from ak_compare import Compare, read_streams   # noqa: E402
+
+F_INCOMPLETE, F_LATE, F_FULL = 1 << 5, 1 << 6, 1 << 7
+F_EXPIRED, F_RESYNC = 1 << 11, 1 << 12
+
+
+def report(text):
+    print(f"[check] {text}", flush=True)
+
+
+def align(zones, crossings):
+    """End markers of every zone matched to the expected crossings in order."""
+    matched = []
+    for zone in range(8):
+        position, records = 0, []
+        for cycle, beat, last in zones[zone]:
+            if not last:
+                records.append(beat)
+                continue
+            cid = (beat >> 52) & 0x3FF
+            while position < len(crossings) and crossings[position]["cid"] != cid \
+                    and crossings[position]["optional"]:
+                position += 1
+            if position >= len(crossings) or crossings[position]["cid"] != cid:
+                break
+            matched.append((zone, crossings[position], cycle, beat, records))
+            records = []
+            position += 1
+    return matched
+
+
+def cut_at_reset(zones, readout, expected, reset_at, args):
+    """Drop what the reset cut short: partial events and zone groups, and the crossings and events it lost."""
+    reset_at += 1
+    for zone in range(8):
+        beats = zones[zone]
+        last_end = max((i for i, (cycle, _, last) in enumerate(beats) if last and cycle < reset_at), default=-1)
+        zones[zone] = beats[:last_end + 1] + [b for b in beats[last_end + 1:] if b[0] >= reset_at]
+    last_trailer = max((i for i, (cycle, _, last) in enumerate(readout) if last and cycle < reset_at), default=-1)
+    sent_before = sum(1 for cycle, _, last in readout if last and cycle < reset_at)
+    cut = sum(1 for b in readout[last_trailer + 1:] if b[0] < reset_at)
+    readout[:] = readout[:last_trailer + 1] + [b for b in readout[last_trailer + 1:] if b[0] >= reset_at]
+    horizon = reset_at - ((args.window + 3) * args.period + 600)
+    lost = 0
+    for entry in expected["crossings"]:
+        if entry["tick"] is not None and horizon <= entry["tick"] < reset_at and not entry["optional"]:
+            entry["optional"] = True
+            lost += 1
+    before = [event for event in expected["events"] if event["cycle"] < reset_at]
+    after = [event for event in expected["events"] if event["cycle"] >= reset_at]
+    dropped = before[sent_before:]
+    expected["events"] = before[:sent_before] + after
+    report(f"reset at cycle {reset_at}: {cut} readout beats of a cut event dropped, {sent_before} events sent "
+           f"before it, {len(dropped)} queued events lost, {lost} crossings near it made optional")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--window", type=int, default=8)
+    parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--latency", type=int, default=1000)
+    parser.add_argument("--latency-bound", action="store_true")
+    parser.add_argument("--store-peak", type=int, default=-1)
+    parser.add_argument("--late-hits", type=int, default=0)
+    parser.add_argument("--reset-at", type=int, default=-1)
+    parser.add_argument("--stall-cid", type=int, default=-1)
+    for mode in ("one-link", "healthy", "window-one", "recovery", "reset", "accepts", "upsets", "resync"):
+        parser.add_argument(f"--{mode}", action="store_true")
+    args = parser.parse_args()
+
+    with open(os.path.join(args.folder, "expected.json")) as source:
+        expected = json.load(source)
+    zones, readout = read_streams(os.path.join(args.folder, "streams.log"))
+    if args.reset:
+        cut_at_reset(zones, readout, expected, args.reset_at, args)
+    crossings = expected["crossings"]
+    errors = []
+
+    # How much of the run the model decided exactly
+    exact = [e for e in crossings if not e["optional"] and not e["wild"] and not e["maybe"]
+             and e["closing"] != "either" and e["may"] == e["must"]]
+    events_exact = [e for e in expected["events"] if len(e["alternatives"]) == 1]
+    report(f"model: {len(crossings)} crossings, {len(exact)} decided exactly; {len(expected['events'])} events, "
+           f"{len(events_exact)} with one outcome")
+
+    # Transaction comparison
+    compare = Compare(expected)
+    compare.zones(zones)
+    compare.events(readout)
+    for line in expected["apb"]:
+        compare.fail(line)
+    errors += compare.errors
+    report(f"comparison: {len(compare.errors)} mismatches")
+
+    matched = align(zones, crossings)
+    ticked = [e for e in crossings if e["tick"] is not None and not e["optional"] and not e["wild"]]
+    body = {e["crossing"] for e in ticked[20:-20]} if len(ticked) > 40 else set()
+
+    # End-marker latency on every zone
+    worst = 0
+    bound = (args.window + 1) * args.period + 64
+    over = []
+    for zone, entry, cycle, end, _ in matched:
+        if entry["tick"] is None or entry["closing"] == "resync" or entry["optional"] or entry["wild"]:
+            continue
+        lag = cycle - entry["tick"]
+        worst = max(worst, lag)
+        if lag > bound:
+            over.append((zone, entry["cn"], lag))
+    report(f"end-marker latency: worst {worst} cycles over {len(matched)} end markers, bound {bound}")
+    if args.latency_bound and over:
+        zone, cn, lag = over[0]
+        errors.append(f"{len(over)} end markers later than {bound} cycles, first zone {zone} crossing {cn} "
+                      f"at {lag} cycles")
+
+    # Flags of healthy links
+    flagged = defaultdict(int)
+    for zone, entry, cycle, end, _ in matched:
+        flagged[entry["crossing"]] |= (end >> 22) & 0xFFFF
+    if args.healthy or args.one_link:
+        bad = [(c, f) for c, f in sorted(flagged.items()) if c in body and f]
+        if bad:
+            errors.append(f"{len(bad)} crossings of healthy links flagged, first {bad[0][0]} flags 0x{bad[0][1]:04x}")
+        late = [c for c, f in flagged.items() if f & (F_LATE | F_FULL)]
+        if late:
+            errors.append(f"{len(late)} crossings flagged late or store full, first {min(late)}")
+        report(f"healthy links: {len(body)} crossings checked for flags, {len(bad)} flagged")
+
+    # Records seen on the zones, and the own count of pages in use
+    primary = defaultdict(int)
+    for zone, entry, cycle, end, records in matched:
+        primary[entry["crossing"]] += sum(1 for r in records if (r >> 17) & 7 == zone)
+    total = sum(primary.values())
+    report(f"{total} records on the zones over {len(primary)} crossings")
+    if (args.one_link or args.healthy) and total == 0:
+        errors.append("no record reached a zone output")
+    if primary:
+        pages = [(primary.get(c, 0) + 3) // 4 for c in range(max(primary) + 1)]
+        held, peak = 0, 0
+        for c, count in enumerate(pages):
+            held += count
+            if c > args.latency:
+                held -= pages[c - args.latency - 1]
+            peak = max(peak, held)
+        counters = expected.get("counters", {})
+        low, high = counters.get("store_peak_lo", 0), counters.get("store_peak_hi", 0)
+        report(f"store peak: STORE_PEAK {args.store_peak} pages, own count {peak}, model {low} to {high}")
+        if args.store_peak >= 0 and args.healthy and args.latency >= 100 and not low - 16 <= args.store_peak <= high + 64:
+            errors.append(f"STORE_PEAK {args.store_peak} outside {low - 16} to {high + 64}")
+
+    # W = 1 cannot cover the transport delay, so late hits are counted against the model's bounds
+    if args.window_one:
+        late = sum(1 for f in flagged.values() if f & F_LATE)
+        bound = sum(e["late"] + len(e["maybe"]) for e in crossings)
+        report(f"W = 1: LATE_HITS {args.late_hits}, {late} crossings flagged late, model allows {bound} late hits")
+        if args.late_hits > bound:
+            errors.append(f"LATE_HITS {args.late_hits} above the model's bound {bound}")
+
+    # Recovery: flags only near an injected fault, and on every fault
+    if args.recovery:
+        faults = []
+        with open(os.path.join(args.folder, "intent.log")) as intent:
+            for line in intent:
+                fields = line.split()
+                if fields and fields[0] == "X":
+                    faults.append((int(fields[1]), int(fields[2]), fields[3]))
+        affected = set()
+        for _, crossing, _ in faults:
+            affected.update(range(crossing - 1, crossing + 3))
+        stray = [(c, f) for c, f in sorted(flagged.items()) if c in body and f and c not in affected]
+        missed = [(link, crossing, kind) for link, crossing, kind in faults if crossing + 3 in body and crossing - 1 in body
+                  and not any(flagged.get(c, 0) for c in range(crossing - 1, crossing + 3))]
+        report(f"recovery: {len(faults)} faults, {len(affected)} crossings near them, "
+               f"{sum(1 for c in flagged if flagged[c])} crossings flagged, {len(stray)} away from a fault, "
+               f"{len(missed)} faults unflagged")
+        if stray:
+            errors.append(f"{len(stray)} crossings flagged away from every fault, first {stray[0][0]} "
+                          f"flags 0x{stray[0][1]:04x}")
+        if missed:
+            errors.append(f"{len(missed)} faults left no flag, first link {missed[0][0]} {missed[0][2]} "
+                          f"at crossing {missed[0][1]}")
+
+    # Events, split by trailer
+    events, current = [], []
+    for cycle, beat, last in readout:
+        current.append(beat)
+        if last:
+            events.append(current)
+            current = []
+    kinds = defaultdict(int)
+    for event in events:
+        final = (event[-1] >> 32) & 0xFFFF
+        kinds["expired" if final & F_EXPIRED else "resync" if final & F_RESYNC else
+              "overflow" if final & (1 << 10) else "full"] += 1
+    report("events: " + ", ".join(f"{count} {kind}" for kind, count in sorted(kinds.items())))
+
+    # Two accepts for one crossing: two full and equal events
+    if args.accepts:
+        pair = [i for i, e in enumerate(expected["events"][:len(events)])
+                if any(a.get("cid") == args.stall_cid and a["kind"] == "full" for a in e["alternatives"])][-2:]
+        if len(pair) != 2:
+            errors.append(f"two events for crossing id {args.stall_cid} expected, found {len(pair)}")
+        else:
+            first, second = (events[i] for i in pair)
+            report(f"two accepts for crossing id {args.stall_cid}: events {pair[0]} and {pair[1]}, "
+                   f"{len(first) - 2} and {len(second) - 2} records")
+            if len(first) < 8:
+                errors.append(f"event {pair[0]} for crossing id {args.stall_cid} has {len(first) - 2} records, "
+                              "expected at least 6")
+            if first[1:-1] != second[1:-1] or first[0] & ~(0xFF << 12) != second[0] & ~(0xFF << 12) \
+                    or (first[-1] >> 32) != (second[-1] >> 32):
+                errors.append(f"events {pair[0]} and {pair[1]} for crossing id {args.stall_cid} differ")
+        if not kinds["expired"]:
+            errors.append("no expired event")
+
+    if args.resync:
+        resync_closed = sum(1 for c, f in flagged.items() if f & F_RESYNC)
+        report(f"resync: {resync_closed} crossings closed with the resync flag, {kinds['resync']} resync events")
+        if not resync_closed or not kinds["resync"]:
+            errors.append("the resync left no resync flag on a crossing or an event")
+
+    if args.upsets:
+        ecc = sum(1 for e in crossings if e["ecc"])
+        report(f"upsets: {ecc} crossings tolerated for store upsets")
+        if not ecc:
+            errors.append("no upset landed on a stored record")
+
+    for error in errors[:20]:
+        report(f"FAIL: {error}")
+    if errors:
+        print(f"TEST FAILED: {len(errors)} check failures")
+        return 1
+    report("all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

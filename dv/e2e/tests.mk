@@ -1,0 +1,27 @@
+# Top-level tests of ak_pdc
+
+E2E_FILES := -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
+             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/tb_ak_pdc.sv
+E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi --public-flat-rw dv/e2e/ak_e2e_backdoor.cpp
+
+E2E_TESTS := e2e_one_link e2e_load e2e_w1 e2e_w30 e2e_p8 e2e_p64 e2e_reset e2e_recovery e2e_wrap e2e_accepts \
+             e2e_upsets e2e_resync
+TESTS += $(E2E_TESTS)
+
+$(foreach test,$(E2E_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(E2E_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+e2e_upsets_FILES := $(E2E_FILES) $(E2E_BACKDOOR)
+
+E2E_ARGS = +test=$(1) +dir=$(BUILD)/tests/$(1)
+e2e_one_link_ARGS := $(call E2E_ARGS,e2e_one_link) +seed=11 +crossings=2000 +no_translator
+e2e_load_ARGS := $(call E2E_ARGS,e2e_load) +seed=12 +crossings=20000
+e2e_w1_ARGS := $(call E2E_ARGS,e2e_w1) +seed=13 +crossings=3000 +period=64 +window=1 +latency=3
+e2e_w30_ARGS := $(call E2E_ARGS,e2e_w30) +seed=14 +crossings=5000 +window=30
+e2e_p8_ARGS := $(call E2E_ARGS,e2e_p8) +seed=15 +crossings=20000 +period=8 +window=12
+e2e_p64_ARGS := $(call E2E_ARGS,e2e_p64) +seed=16 +crossings=5000 +period=64
+e2e_reset_ARGS := $(call E2E_ARGS,e2e_reset) +seed=17 +crossings=3000
+e2e_recovery_ARGS := $(call E2E_ARGS,e2e_recovery) +seed=18 +crossings=20000
+e2e_wrap_ARGS := $(call E2E_ARGS,e2e_wrap) +seed=19 +crossings=8400
+e2e_accepts_ARGS := $(call E2E_ARGS,e2e_accepts) +seed=20 +crossings=300 +latency=100
+e2e_upsets_ARGS := $(call E2E_ARGS,e2e_upsets) +seed=21 +crossings=4000 +upset_path=dut.u_sto.u_bank[B].u_ram.mem
+e2e_resync_ARGS := $(call E2E_ARGS,e2e_resync) +seed=22 +crossings=3000
