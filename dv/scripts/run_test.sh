@@ -7,19 +7,28 @@ dir=$build/tests/$name
 results=$build/results
 mkdir -p "$dir" "$results"
 
-# Build the model
+# Build the model once for every test that shares its top and files
+key=$(printf '%s %s' "$top" "$files" | md5sum | cut -c1-16)
+obj=$build/objs/$key
+mkdir -p "$build/objs"
 echo "[test] $name: building $top"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-     --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
-     --Mdir "$dir/obj" --top-module "$top" -o "V$top" $files >"$dir/build.log" 2>&1; then
-  echo "[test] $name: FAIL (build error, see $dir/build.log)"
+(
+  flock 9
+  if [ ! -x "$obj/V$top" ]; then
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
+      --Mdir "$obj" --top-module "$top" -o "V$top" $files >"$obj.build.log" 2>&1
+  fi
+) 9>"$obj.lock"
+if [ ! -x "$obj/V$top" ]; then
+  echo "[test] $name: FAIL (build error, see $obj.build.log)"
   echo BUILD_ERROR >"$results/$name.result"
   exit 0
 fi
 
 # Run it from random initial state
 echo "[test] $name: running"
-"$dir/obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$dir/run.log" 2>&1
+"$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$dir/run.log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
   echo "[test] $name: PASS"
