@@ -6,56 +6,95 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added cases R13 to
 R16. Every case below held for the plan, and the plan and the interface
-reference were changed as stated. The last column names the test or run that
-covers the case, or says that none does yet.
+reference were changed as stated. The last column names the tests and runs
+that cover the case, and says where a covering test still fails.
 
-============ ================================================ ======== ==================================================== ====================================
-Case         Failing case                                     Severity Fix                                                  Covered by
-============ ================================================ ======== ==================================================== ====================================
-R1           A frame for crossing n ends after strobe n+1,    high     Early close when every enabled link is complete      not yet covered
-             so with a short window every crossing closed              through n, latest close at tick n+W+1, and a stated
-             before its on-time hits arrived.                          transport delay.
-R2           The page link is known only after a page's       high     Descriptors carry the page before the tail, and a    not yet covered
-             first read, so short tail pages stalled the               zone FIFO takes an end marker and a record in one
-             walk and end markers missed the latency target.           cycle.
-R3           A table swap at the next tick split one          medium   The swap names a first crossing S, each cluster      not yet covered
-             crossing's clusters between two tables.                   picks its copy by its own crossing, and writes to
-                                                                       the old copy wait until S-1 has closed.
-R4           An accept at age L-1 was still being enqueued    high     Liveness is decided in the expiry engine's stage     not yet covered
-             when its crossing expired, so its event carried           with a bypass, and expiry is at age L+1.
-             another crossing's records.
-R5           A frame-end token updated a link's pointer       medium   Tokens pass through the selection pipeline in link   not yet covered
-             while its last cluster was still in the                   order, and pointers change where ticks are inserted.
-             merger, so that cluster was late and unflagged.
-R6           An event header took its flags from the          high     Event records carry their own ECC flags, and the     not yet covered
-             descriptor, so an uncorrectable record found              trailer's flags are authoritative.
-             later went out unflagged.
-R7           A double-bit upset in a free-list link made a    high     No ownership move follows an uncorrectable link or   not yet covered
-             pop hand a live page to a second crossing.                descriptor. The list or chain is retired and
-                                                                       reclaimed at resync.
-R8           During resync the expiry engine spliced chains   high     The expiry engine and queue frees are frozen from    not yet covered
-             onto rebuilt lists and later handed one page              the drain on, and every crossing pointer restarts
-             to two crossings.                                         with the counter.
-R9           The descriptor's fields came to 76 bits.         medium   The descriptor keeps two crossing bits and one       descriptor layout in
-                                                                       incomplete flag, and the mask goes to the error log. ``ak_pdc_defs.vh``, lint
-R10          Pages in the writer's free-page buffer were in   medium   The buffer is the head of the free list.             not yet covered
-             no list, chain or readout, so the ownership
-             property failed after the sweep.
-R11          A table write in the first cycle after reset     medium   Table accesses wait while the sweep runs.            not yet covered
-             was overwritten by the initialization sweep.
-R12          The budgets used 9 clusters per crossing where   medium   Budgets and the throughput run use 10.1 clusters     not yet covered
-             the target load gives 10.1.                               per crossing.
-R13          One lost frame left its link's completion        high     A range token moves the pointer to the end of its    not yet covered
-             pointer behind for good, so every later                   range, and pointers are reloaded at link enable and
-             crossing was flagged incomplete.                          resync. The recovery test fails on a flag on an
-                                                                       unaffected crossing.
-R14          A lasting time-stamp slip was flagged once and   high     The parser keeps an expected crossing per link and   not yet covered
-             then stored every hit one crossing late with              flags the reported and expected crossings of every
-             no flag.                                                  frame until the link is adopted again.
-R15          The older of two accepts for one crossing met    high     The expiry engine copies the descriptor into every   not yet covered
-             a reused descriptor entry and got an empty                matching queue entry, and the newest one frees the
-             event.                                                    chain.
-R16          Synthesis merges the three copies of a           high     The copies carry keep attributes, and a synthesis    not yet covered
-             triplicated register, so one upset changes a              check counts their flip-flops.
-             configuration bit for good.
-============ ================================================ ======== ==================================================== ====================================
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A frame for crossing n ends after strobe n+1, so with a short window every crossing closed before its on-time hits arrived.
+     - high
+     - Early close when every enabled link is complete through n, latest close at tick n+W+1, and a stated transport delay.
+     - ``wr_window1``, ``wr_latest``, ``e2e_w1``. ``e2e_load`` fails (known issue).
+   * - R2
+     - The page link is known only after a page's first read, so short tail pages stalled the walk and end markers missed the latency target.
+     - high
+     - Descriptors carry the page before the tail, and a zone FIFO takes an end marker and a record in one cycle.
+     - ``store_zrd_walk``, ``store_zrd_rate``. The latency check of ``e2e_load`` fails (known issue).
+   * - R3
+     - A table swap at the next tick split one crossing's clusters between two tables.
+     - medium
+     - The swap names a first crossing S, each cluster picks its copy by its own crossing, and writes to the old copy wait until S-1 has closed.
+     - ``mid_xlt_swap`` at unit level. No top-level swap test yet.
+   * - R4
+     - An accept at age L-1 was still being enqueued when its crossing expired, so its event carried another crossing's records.
+     - high
+     - Liveness is decided in the expiry engine's stage with a bypass, and expiry is at age L+1.
+     - ``l1_boundary``, ``l1_reuse``, Murphi model ``ak_pages``.
+   * - R5
+     - A frame-end token updated a link's pointer while its last cluster was still in the merger, so that cluster was late and unflagged.
+     - medium
+     - Tokens pass through the selection pipeline in link order, and pointers change where ticks are inserted.
+     - ``mrg_fe_strobe`` and the checker ``ak_mrg_sva``.
+   * - R6
+     - An event header took its flags from the descriptor, so an uncorrectable record found later went out unflagged.
+     - high
+     - Event records carry their own ECC flags, and the trailer's flags are authoritative.
+     - ``l1_ecc``. ``e2e_upsets`` fails (known issue).
+   * - R7
+     - A double-bit upset in a free-list link made a pop hand a live page to a second crossing.
+     - high
+     - No ownership move follows an uncorrectable link or descriptor. The list or chain is retired and reclaimed at resync.
+     - ``wr_upset``, ``store_zrd_badlink``, ``l1_ecc``, Murphi model ``ak_pages`` with one upset.
+   * - R8
+     - During resync the expiry engine spliced chains onto rebuilt lists and later handed one page to two crossings.
+     - high
+     - The expiry engine and queue frees are frozen from the drain on, and every crossing pointer restarts with the counter.
+     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync. ``e2e_resync`` fails (known issue).
+   * - R9
+     - The descriptor's fields came to 76 bits.
+     - medium
+     - The descriptor keeps two crossing bits and one incomplete flag, and the mask goes to the error log.
+     - Descriptor layout in ``ak_pdc_defs.vh``, checked by lint.
+   * - R10
+     - Pages in the writer's free-page buffer were in no list, chain or readout, so the ownership property failed after the sweep.
+     - medium
+     - The buffer is the head of the free list.
+     - The ownership checker of every ``wr_*`` test, Murphi model ``ak_pages``.
+   * - R11
+     - A table write in the first cycle after reset was overwritten by the initialization sweep.
+     - medium
+     - Table accesses wait while the sweep runs.
+     - ``mid_xlt_sweep``, ``front_mon_mask``, ``csr_sweep``. ``e2e_reset`` fails (known issue).
+   * - R12
+     - The budgets used 9 clusters per crossing where the target load gives 10.1.
+     - medium
+     - Budgets and the throughput run use 10.1 clusters per crossing.
+     - ``e2e_load`` fails (known issue).
+   * - R13
+     - One lost frame left its link's completion pointer behind for good, so every later crossing was flagged incomplete.
+     - high
+     - A range token moves the pointer to the end of its range, and pointers are reloaded at link enable and resync. The recovery test fails on a flag on an unaffected crossing.
+     - ``mrg_range``, ``front_prs``, ``chain_crc``. ``e2e_recovery`` fails (known issue).
+   * - R14
+     - A lasting time-stamp slip was flagged once and then stored every hit one crossing late with no flag.
+     - high
+     - The parser keeps an expected crossing per link and flags the reported and expected crossings of every frame until the link is adopted again.
+     - ``front_prs``, ``chain_ts_slip``.
+   * - R15
+     - The older of two accepts for one crossing met a reused descriptor entry and got an empty event.
+     - high
+     - The expiry engine copies the descriptor into every matching queue entry that holds no copy yet, and the newest one frees the chain.
+     - ``l1_reuse``, Murphi model ``ak_pages``.
+   * - R16
+     - Synthesis merges the three copies of a triplicated register, so one upset changes a configuration bit for good.
+     - high
+     - The copies carry keep attributes, and a synthesis check counts their flip-flops.
+     - ``make tmr-keep-check`` and ``common_tmr``. No netlist upset test yet.
