@@ -1,0 +1,117 @@
+# Ackee-PDC
+
+Ackee-PDC is a radiation-tolerant pixel data concentrator for one quadrant of a
+collider tracker's pixel plane. It takes sixteen pixel-chip links, forms
+clusters, merges them at one cluster per cycle, translates and centroids them,
+and keeps them in a paged, SECDED-protected event store for up to 1,000
+crossings of trigger latency. Every crossing goes to eight trigger-zone outputs
+when its late-hit window closes, and to a readout port when a level-1 accept
+names it. The RTL is Verilog-2005 and the checkers and testbenches are
+SystemVerilog.
+
+```
+ links x16 ─> ak_lrx ─> ak_prs ─> ak_clu ─┐            mask (ak_mon)
+                                           ├─> ak_mrg ─> ak_xlt ─> ak_com ─> ak_wr ─> ak_sto (4 banks)
+                                 ...x16 ──┘      │                            │  ╲
+                                            hit map (ak_mon)        descriptors  ak_zrd ─> 8 zone outputs
+                                                                          ╲
+                                                                           ak_l1 ─> readout
+ ak_csr: APB4, TMR configuration, crossing counter, counters, error log, resync
+```
+
+The interface reference (`doc/interface.rst`) specifies everything seen at the
+ports and registers. The unit plan (`doc/design.rst`) fixes the connections
+between units, and `doc/design_review.rst` lists the review cases of the
+architecture with the tests that cover them.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL by unit, shared includes in `rtl/include/`, file lists `rtl/<unit>.f` |
+| `dv/` | unit testbenches, bound checkers (`dv/sva/`), protocol models, reference model, test inputs (`dv/tests/cases/`) |
+| `doc/` | interface reference, unit plan, review table, protocol models, test plan |
+| `syn/` | synthesis checks |
+| `sw/` | register header `ak_pdc_regs.h` |
+
+## Running
+
+| Command | What it does |
+|---|---|
+| `make check` | the CI run: lint, elaboration, every test and the mutants, ending with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on every shipped file list |
+| `make elab` | Yosys elaboration of every unit, failing on latches, loops, undriven or multiply driven nets and initial values |
+| `make test` | every self-checking test, in parallel |
+| `make test-<name>` | one test, for example `make test-common_fifo` |
+| `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
+
+The test command for CI is `make check`, called by `.ci/run`.
+
+## Features
+
+Every unit of the architecture is built as RTL and wired in `ak_pdc` with the
+final ports:
+
+- `ak_lrx`: 32-offset sync search, CRC-16 frame check, relock on the next sync
+  word, 64-word frame FIFO with commit and rollback, per-link counters;
+- `ak_prs`: fixed and context formats, time-stamp extension, expected crossing
+  per link with adopt mode, range and error tokens, malformed-sequence
+  recovery;
+- `ak_clu` and the noisy-pixel mask in `ak_mon`: single and four-pixel-group
+  clustering behind a SECDED mask with a cached lookup per link;
+- `ak_mrg`: oldest-crossing-first merge at one cluster per cycle, completion
+  pointers, ticks with incomplete masks, progress;
+- `ak_xlt` and `ak_com`: double-buffered SECDED translator with a hitless
+  swap at a named crossing, zone code with overlap, pipelined centroid
+  divider;
+- `ak_wr`, `ak_sto`, `ak_zrd`, `ak_l1`: window and early close, pointer cache,
+  four-record pages from four free lists, per-bank record queues, four SECDED
+  banks with arbitration and scrubbing, zone walk at one record per cycle,
+  accept queue with expiry hand-over and framed events with CRC-32;
+- `ak_csr` and the hit map in `ak_mon`: APB4 registers, triplicated
+  configuration, counters, error log, interrupt, resync sequencer, table
+  access.
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Centroid | bit-exact over all 1,048,575 pulse-height and hit-mask patterns, worst error 0.01533 pixel | bit-exact, at most 1/64 pixel | `make test-mid_com_exhaustive` |
+| Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
+| Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
+| Writer rate | 11 hits in 12 cycles with no stall | 1 hit per cycle | `make test-wr_rate` |
+| Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 363 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972) | printed | `make test-e2e_load` |
+| End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
+| Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
+| Writer-pipeline model | 121,200 states, no error | no error | `make model` |
+
+The latency and occupancy rows of the target load come from a failing run and
+are listed below as known issues.
+
+## Known issues
+
+Each line is a test that fails, a target that is missed, a feature or check
+that is not built, or a weakness found while building the units.
+
+| Issue | Reason or state |
+|---|---|
+| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
+| Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
+| `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
+| `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
+| `e2e_reset` fails | The frames of the first crossing after the sweep are lost. Readout data in reset was also nonzero, which `ak_l1` now zeroes; the test has not been rerun on that fix. |
+| Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
+| Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
+| CI time | `make check` takes far longer than the ten minutes aimed at, mostly in full-design test builds and the mutants. |
+| Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
+| Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
+| Resync idle signals | `ak_front_idle` and `ak_zrd_idle` are derived in `ak_pdc` (a 64-cycle quiet time and a descriptor count), not reported by the units. |
+| Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
+| Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
+| Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
+| Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
+| Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
+| Untested paths | The descriptor-table APB port and scrub, the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
+| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
