@@ -79,7 +79,7 @@ final ports:
 | Centroid | bit-exact over all 1,048,575 pulse-height and hit-mask patterns, worst error 0.01533 pixel | bit-exact, at most 1/64 pixel | `make test-mid_com_exhaustive` |
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
-| Writer rate | 11 hits in 12 cycles with no stall | 1 hit per cycle | `make test-wr_rate` |
+| Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
 | Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 363 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
 | Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972) | printed | `make test-e2e_load` |
@@ -101,6 +101,7 @@ that is not built, or a weakness found while building the units.
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
+| `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The frames of the first crossing after the sweep are lost. Readout data in reset was also nonzero, which `ak_l1` now zeroes; the test has not been rerun on that fix. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
