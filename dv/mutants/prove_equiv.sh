@@ -10,13 +10,7 @@ mkdir -p "$work"
 # Build the gold and the mutated copy of the file
 IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 cp "$file" "$work/gold.v"
-MUT_NEW=$new python3 - "$work/gold.v" "$line" "$work/gate.v" <<'PY'
-import os, sys
-lines = open(sys.argv[1]).read().split("\n")
-text = lines[int(sys.argv[2]) - 1]
-lines[int(sys.argv[2]) - 1] = text[: len(text) - len(text.lstrip())] + os.environ["MUT_NEW"]
-open(sys.argv[3], "w").write("\n".join(lines))
-PY
+python3 dv/mutants/apply.py "$work/gold.v" "$line" "$new" "$work/gate.v"
 others_abs=$(for f in $others; do printf '%s ' "$PWD/$f"; done)
 
 # Compare them with the other modules of the unit as black boxes

@@ -22,15 +22,7 @@ run_one() {
     echo ERROR >"$work/$id.verdict"
     return
   fi
-  MUT_OLD=$old MUT_NEW=$new python3 - "$copy/$file" "$line" <<'PY'
-import os, sys
-path, number = sys.argv[1], int(sys.argv[2])
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-indent = text[: len(text) - len(text.lstrip())]
-lines[number - 1] = indent + os.environ["MUT_NEW"]
-open(path, "w").write("\n".join(lines))
-PY
+  python3 dv/mutants/apply.py "$copy/$file" "$line" "$new" "$copy/$file"
 
   (cd "$copy" && BUILD=build make -s --no-print-directory "test-$test" >run.log 2>&1)
   local result
