@@ -21,6 +21,7 @@ include $(sort $(wildcard dv/*/tests.mk))
 include $(sort $(wildcard dv/*/models.mk))
 
 
+.SECONDEXPANSION:
 .PHONY: all lint elab test model clean check $(addprefix lint-,$(LINT_UNITS)) \
         $(addprefix elab-,$(ELAB_UNITS)) $(addprefix test-,$(TESTS))
 
@@ -36,13 +37,28 @@ elab: $(addprefix elab-,$(ELAB_UNITS))
 $(addprefix elab-,$(ELAB_UNITS)): elab-%:
 	@dv/scripts/elab_unit.sh $* rtl/$*.f
 
+# Tests that share a top and a file list share one build, a target of its own
+test_key = $(shell printf '%s %s' '$($(1)_TOP)' '$($(1)_FILES)' | md5sum | cut -c1-16)
+$(foreach test,$(TESTS),$(eval $(test)_KEY := $(call test_key,$(test))))
+$(foreach test,$(TESTS),$(eval KEY_$($(test)_KEY)_TOP := $($(test)_TOP)))
+$(foreach test,$(TESTS),$(eval KEY_$($(test)_KEY)_FILES := $($(test)_FILES)))
+
+# Start the long top-level runs first, so they do not end the run alone
+LONG_TESTS  := $(filter e2e_% top_%,$(TESTS))
+TEST_ORDER  := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(TESTS))
+
 test:
 	@rm -f $(BUILD)/results/*.result
-	@$(MAKE) -k --no-print-directory -j$(JOBS) $(addprefix test-,$(TESTS)); \
+	@$(MAKE) -k --no-print-directory -j$(JOBS) $(addprefix test-,$(TEST_ORDER)); \
 	dv/scripts/summary.sh $(BUILD)/results $(TESTS)
 
-$(addprefix test-,$(TESTS)): test-%:
+$(addprefix test-,$(TESTS)): test-%: build-model-%
 	@dv/scripts/run_test.sh $* '$($*_TOP)' '$($*_FILES)' '$($*_ARGS)'
+
+$(addprefix build-model-,$(TESTS)): build-model-%: $(BUILD)/objs/$$($$*_KEY).built
+
+$(BUILD)/objs/%.built:
+	@dv/scripts/build_model.sh $* '$(KEY_$*_TOP)' '$(KEY_$*_FILES)'
 
 model:
 	@dv/scripts/run_models.sh $(MODELS)

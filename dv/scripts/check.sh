@@ -2,33 +2,43 @@
 # Run lint, elaboration, tests and mutants, and count the results
 set -u
 build=${BUILD:-build}
-mkdir -p "$build"
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build/static"
+rm -f "$build"/static/*.result
+start=$(date +%s)
 pass=0
 fail=0
 
-count() {
-  local label=$1
-  shift
-  echo "[check] $label"
-  if "$@"; then
-    pass=$((pass + 1))
+# Run one static check and keep its verdict
+static_check() {
+  local label=$1 target=$2
+  if make -s --no-print-directory "$target" >"$build/static/$target.log" 2>&1; then
+    echo PASS >"$build/static/$target.result"
     echo "[check] $label: pass"
   else
-    fail=$((fail + 1))
+    echo FAIL >"$build/static/$target.result"
     echo "[check] $label: FAIL"
+    sed 's/^/    /' "$build/static/$target.log" | head -n 40
   fi
 }
+export -f static_check
+export build
 
-# Lint and elaborate every shipped unit
-for unit in $(make -s print-LINT_UNITS); do
-  count "lint $unit" make -s --no-print-directory lint-"$unit"
+# Lint and elaborate every shipped unit in parallel
+targets=$(
+  for unit in $(make -s print-LINT_UNITS); do echo "lint-$unit"; done
+  for unit in $(make -s print-ELAB_UNITS); do echo "elab-$unit"; done
+  for extra in $(make -s print-ELAB_EXTRA); do echo "$extra"; done
+)
+echo "$targets" | xargs -P "$jobs" -I{} bash -c 'static_check "{}" "{}"'
+for target in $targets; do
+  if [ "$(cat "$build/static/$target.result" 2>/dev/null)" = PASS ]; then
+    pass=$((pass + 1))
+  else
+    fail=$((fail + 1))
+  fi
 done
-for unit in $(make -s print-ELAB_UNITS); do
-  count "elab $unit" make -s --no-print-directory elab-"$unit"
-done
-for extra in $(make -s print-ELAB_EXTRA); do
-  count "elab $extra" make -s --no-print-directory "$extra"
-done
+echo "[check] static checks done after $(($(date +%s) - start)) s"
 
 # Run the tests and take their counts
 make -s --no-print-directory test | tee "$build/test.log"
@@ -40,6 +50,7 @@ else
   pass=$((pass + $(echo "$line" | cut -d' ' -f1)))
   fail=$((fail + $(echo "$line" | cut -d' ' -f3)))
 fi
+echo "[check] tests done after $(($(date +%s) - start)) s"
 
 # Run the mutants of units whose tests pass
 if [ -x dv/mutants/run_mutants.sh ]; then
@@ -56,7 +67,11 @@ if [ -x dv/mutants/run_mutants.sh ]; then
     pass=$((pass + killed + waived))
     fail=$((fail + survived + errors))
   fi
+else
+  echo "[check] mutant runner missing"
+  fail=$((fail + 1))
 fi
 
+echo "[check] wall time $(($(date +%s) - start)) s"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]

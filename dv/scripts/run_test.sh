@@ -10,16 +10,8 @@ mkdir -p "$dir" "$results"
 # Build the model once for every test that shares its top and files
 key=$(printf '%s %s' "$top" "$files" | md5sum | cut -c1-16)
 obj=$build/objs/$key
-mkdir -p "$build/objs"
-echo "[test] $name: building $top"
-(
-  flock 9
-  if [ ! -x "$obj/V$top" ]; then
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
-      --Mdir "$obj" --top-module "$top" -o "V$top" $files >"$obj.build.log" 2>&1
-  fi
-) 9>"$obj.lock"
+echo "[test] $name: model $top ($key)"
+dv/scripts/build_model.sh "$key" "$top" "$files"
 if [ ! -x "$obj/V$top" ]; then
   echo "[test] $name: FAIL (build error, see $obj.build.log)"
   echo BUILD_ERROR >"$results/$name.result"

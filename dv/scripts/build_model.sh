@@ -1,0 +1,23 @@
+#!/usr/bin/env bash
+# Build one Verilator model, shared by every test with its top and file list
+set -u
+key=$1 top=$2 files=$3
+build=${BUILD:-build}
+obj=$build/objs/$key
+mkdir -p "$build/objs"
+(
+  flock 9
+  if [ ! -x "$obj/V$top" ]; then
+    echo "[build] $top ($key)"
+    start=$(date +%s)
+    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
+      --Mdir "$obj" --top-module "$top" -o "V$top" $files >"$obj.build.log" 2>&1; then
+      echo "[build] $top ($key): done in $(($(date +%s) - start)) s"
+    else
+      echo "[build] $top ($key): FAIL, see $obj.build.log"
+    fi
+  fi
+) 9>"$obj.lock"
+# The marker is written even after a failed build, so each test reports the error itself
+touch "$obj.built"
