@@ -10,7 +10,7 @@ mkdir -p "$work"
 # Build the gold and the mutated copy of the file
 IFS=$'\t' read -r _ _ _ file line old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 cp "$file" "$work/gold.v"
-python3 dv/mutants/apply.py "$work/gold.v" "$line" "$new" "$work/gate.v"
+python3 dv/mutants/apply.py "$work/gold.v" "$line" "$old" "$new" "$work/gate.v" || exit 1
 others_abs=$(for f in $others; do printf '%s ' "$PWD/$f"; done)
 
 # Compare them with the other modules of the unit as black boxes

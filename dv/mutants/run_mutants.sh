@@ -14,15 +14,12 @@ run_one() {
   mkdir -p "$copy"
   cp -r Makefile rtl dv "$copy"/
 
-  # Check that the drawn line is still there, then apply the fault
-  local current
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "[mutant] $id: ERROR line $file:$line no longer holds the drawn text"
+  # Apply the fault where the drawn text still stands
+  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new" "$copy/$file"; then
+    echo "[mutant] $id: ERROR the drawn text of $file:$line is gone or ambiguous"
     echo ERROR >"$work/$id.verdict"
     return
   fi
-  python3 dv/mutants/apply.py "$copy/$file" "$line" "$new" "$copy/$file"
 
   (cd "$copy" && BUILD=build make -s --no-print-directory "test-$test" >run.log 2>&1)
   local result
