@@ -7,6 +7,7 @@ rtl/lrx/ak_lrx.v
 rtl/front/ak_prs.v
 rtl/front/ak_clu.v
 rtl/mon/ak_mon_mask.v
+rtl/mon/ak_mon_hmap_bank.v
 rtl/mon/ak_mon_hmap.v
 rtl/mon/ak_mon.v
 rtl/mrg/ak_mrg_link.v

@@ -7,6 +7,7 @@ module tb_ak_mon_hmap;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int STROBE_PERIOD = 12;
   localparam int WORDS = 2048;
+  localparam int QUEUE_DEPTH = 4;
 
   logic ak_clk = 1'b0;
   logic ak_rst_n = 1'b0;
@@ -81,7 +82,11 @@ module tb_ak_mon_hmap;
 
   // Coverage of merged updates
   int merges = 0;
-  always @(posedge ak_clk) if (ak_rst_n && u_dut.merge) merges <= merges + 1;
+  logic [7:0] bank_merges;
+  for (genvar k = 0; k < 8; k++) begin : g_merge
+    assign bank_merges[k] = u_dut.u_bank[k].u_bank.merge;
+  end
+  always @(posedge ak_clk) if (ak_rst_n && bank_merges != 0) merges <= merges + 1;
 
   // Bit-map model: the updates of the current and the last period
   typedef struct {
@@ -108,25 +113,98 @@ module tb_ak_mon_hmap;
     return bits;
   endfunction
 
+  // Target load: clusters per link and crossing, one link at three times the rate
+  localparam real LINK_MEAN = 9.0 / 16.0;
+  localparam int HOT_LINK = 6;
+  localparam int CHIPS_PER_LINK = 4;
+  bit load_on = 1'b0;
+  int one_bank = -1;
+  int load_crossing = 0;
+  logic [AK_CLU_W-1:0] backlog[$];
+  int backlog_peak = 0;
+
+  function automatic int poisson(input real mean);
+    real limit = $exp(-mean);
+    real product = 1.0;
+    int count = -1;
+    do begin
+      product = product * ($urandom / 4294967296.0);
+      count++;
+    end while (product > limit);
+    return count;
+  endfunction
+
+  function automatic logic [AK_CLU_W-1:0] make_cluster(input int word, input int cn);
+    int row = $urandom_range(0, 255);
+    logic [3:0] mask = 4'($urandom_range(1, 15));
+    return {
+      4'($urandom),
+      3'($urandom),
+      1'($urandom),
+      mask,
+      16'($urandom),
+      8'(row),
+      5'(word),
+      6'(word >> 5),
+      12'(cn)
+    };
+  endfunction
+
+  // Queue the clusters of one crossing in a random link order
+  task automatic queue_crossing();
+    logic [AK_CLU_W-1:0] crossing[$];
+    for (int link = 0; link < 16; link++) begin
+      int count = poisson(link == HOT_LINK ? 3.0 * LINK_MEAN : LINK_MEAN);
+      for (int i = 0; i < count; i++) begin
+        int device = link * CHIPS_PER_LINK + $urandom_range(0, CHIPS_PER_LINK - 1);
+        int column = $urandom_range(0, 31);
+        crossing.push_back(make_cluster(device * 32 + column, load_crossing));
+      end
+    end
+    crossing.shuffle();
+    foreach (crossing[i]) backlog.push_back(crossing[i]);
+    if (backlog.size() > backlog_peak) backlog_peak = backlog.size();
+    load_crossing++;
+  endtask
+
+  // Pick a word of one bank, the column bits that select it undone by the device bits
+  function automatic int word_of_bank(input int bank);
+    int device = $urandom_range(0, 63);
+    int column = {2'($urandom), 3'(bank ^ device)};
+    return device * 32 + column;
+  endfunction
+
   // Drive clusters and strobes
   int strobe_phase = 0;
   always @(negedge ak_clk) begin
     int word;
     int row;
     logic [3:0] mask;
+    bit strobe_now;
     strobe <= 1'b0;
+    strobe_now = 1'b0;
     if (strobes_on) begin
       strobe_phase = strobe_phase + 1;
       if (strobe_phase >= STROBE_PERIOD) begin
         strobe_phase = 0;
         strobe <= 1'b1;
+        strobe_now = 1'b1;
       end
     end
+    if (load_on) begin
+      // The merger sends its backlog at one cluster per cycle
+      if (strobe_now) queue_crossing();
+      mrg_ready <= 1'b1;
+      clu_valid <= 1'b1;
+      mrg_valid <= (backlog.size() != 0);
+      if (backlog.size() != 0) clu <= backlog.pop_front();
+    end else begin
     mrg_valid <= ($urandom_range(0, 99) < fire_percent + 10);
     mrg_ready <= ($urandom_range(0, 99) < 90);
     clu_valid <= ($urandom_range(0, 99) < 90);
     word = ($urandom_range(0, 99) < hot_percent) ? hot_words[$urandom_range(0, 3)] :
         $urandom_range(0, WORDS - 1);
+    if (one_bank >= 0 && $urandom_range(0, 99) >= hot_percent) word = word_of_bank(one_bank);
     mask = 4'($urandom_range(1, 15));
     row = $urandom_range(0, 252);
     if ($urandom_range(0, 9) == 0) row = 252;
@@ -141,6 +219,7 @@ module tb_ak_mon_hmap;
       6'(word >> 5),
       12'(serial)
     };
+    end
   end
 
   // Record each update in its period, then swap after MON_PERIOD strobes
@@ -362,21 +441,66 @@ module tb_ak_mon_hmap;
   endtask
 
   task automatic test_drops();
+    logic [63:0] data;
+    int unsigned started;
     mon_period = 16'd40;
     reset_dut();
     strobes_on   = 1'b1;
     fire_percent = 95;
     hot_percent  = 0;
-    $display("[%0d] updates faster than the queue drains", cycle);
+    one_bank     = 3;
+    $display("[%0d] updates of one bank faster than its queue drains", cycle);
     wait_swaps(2);
     check_idle(100);
     if (drops == 0) fail("no update dropped");
     $display("[%0d] %0d of %0d updates dropped", cycle, drops, fired);
-    fire_percent = 95;
-    hot_percent  = 90;
+    hot_percent = 90;
     wait_swaps(1);
     check_idle(-1);
+    $display("[%0d] table reads at the shortest period while the bank is overrun", cycle);
+    hot_percent = 0;
+    mon_period  = 16'd2;
+    wait_swaps(2);
+    for (int i = 0; i < 200; i++) begin
+      started = cycle;
+      table_access(1'b0, 3'd3, word_of_bank(one_bank) * 4 + $urandom_range(0, 3), data);
+      checks++;
+      if (cycle - started > 2 * QUEUE_DEPTH + 12)
+        fail($sformatf("table read waited %0d cycles", cycle - started));
+    end
+    mon_period = 16'd40;
+    wait_swaps(1);
+    check_idle(-1);
+    one_bank = -1;
     if (drop_events != drops) fail("drop pulses and log entries disagree");
+  endtask
+
+  task automatic test_rate();
+    int unsigned start_cycle;
+    int start_fired;
+    real rate;
+    mon_period = 16'd100;
+    reset_dut();
+    strobes_on = 1'b1;
+    load_on = 1'b1;
+    $display("[%0d] target load, 15 links at 9/16 cluster per crossing and one at 27/16", cycle);
+    wait_swaps(1);
+    start_cycle = cycle;
+    start_fired = fired;
+    for (int round = 0; round < 30; round++) begin
+      wait_swaps(1);
+      $display("[%0d] swap %0d: %0d updates in the idle buffer, %0d drops, backlog peak %0d",
+               cycle, swaps, idle_updates.size(), drops, backlog_peak);
+      if (drop_events != 0) fail($sformatf("%0d updates dropped at the target load", drop_events));
+      if (round % 10 == 9) check_idle(-1);
+      else if (round % 3 == 0) check_idle(100);
+    end
+    rate = real'(fired - start_fired) / real'(cycle - start_cycle);
+    $display("[%0d] %0d updates in %0d cycles, %0.3f per cycle", cycle, fired - start_fired,
+             cycle - start_cycle, rate);
+    if (rate < 0.8) fail($sformatf("offered load %0.3f per cycle is below the target", rate));
+    if (drop_events != 0 || drops != 0) fail("updates dropped at the target load");
+    load_on = 1'b0;
   endtask
 
   initial begin
@@ -386,6 +510,7 @@ module tb_ak_mon_hmap;
       "random": test_random();
       "swap":   test_swap();
       "drops":  test_drops();
+      "rate":   test_rate();
       default:  fail({"unknown test ", test_name});
     endcase
     $display("[%0d] %0d checks, %0d updates, %0d merged, %0d drops, %0d swaps", cycle, checks,

@@ -10,37 +10,29 @@ module ak_mon_hmap_sva (
     input logic ak_hmap_swap_evt,
     input logic ak_hmap_drop_evt,
     input logic ak_hmap_log_valid,
-    input logic [2:0] count_q,
-    input logic pop,
-    input logic alloc,
-    input logic merge,
+    input logic swap,
     input logic drop,
-    input logic eng_en,
-    input logic eng_buf,
     input logic tbl_issue,
-    input logic [2047:0] valid0_q,
-    input logic [2047:0] valid1_q
+    input logic [7:0] bank_drop,
+    input logic [7:0] bank_pending
 );
 
   localparam int QUEUE_DEPTH = 4;
+  localparam int DRAIN_MAX = 2 * QUEUE_DEPTH + 2;
 
-  // Queue bounds and drops only when full
-  a_queue_bound :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) count_q <= QUEUE_DEPTH);
-  a_drop_when_full :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) drop |-> count_q == QUEUE_DEPTH && !pop);
-  a_one_outcome :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) $onehot0({alloc, merge, drop}));
+  // One update per cycle, so at most one drop
+  a_one_drop :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) $onehot0(bank_drop));
   a_drop_reported :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     drop |=> ak_hmap_drop_evt && ak_hmap_log_valid);
 
-  // Each buffer has one user per cycle
-  a_port_free :
+  // Updates of the period just finished drain within a bounded time
+  a_idle_drains :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    tbl_issue && eng_en |-> eng_buf != ak_hmap_idle);
+    swap |-> ##[1:DRAIN_MAX] bank_pending == 8'd0);
 
-  // Swap at a strobe, the new active buffer empty
+  // Swap at a strobe
   a_swap_at_strobe :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_hmap_swap_evt |-> $past(ak_strobe));
   a_swap_flips :
@@ -48,9 +40,6 @@ module ak_mon_hmap_sva (
     ak_hmap_swap_evt |-> ak_hmap_idle != $past(
       ak_hmap_idle
   ));
-  a_new_active_empty :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ak_hmap_swap_evt |-> (ak_hmap_idle ? valid0_q : valid1_q) == '0);
 
   // Table port handshake
   a_ack_pulse :
@@ -75,14 +64,9 @@ bind ak_mon_hmap ak_mon_hmap_sva u_sva (
     .ak_hmap_swap_evt(ak_hmap_swap_evt),
     .ak_hmap_drop_evt(ak_hmap_drop_evt),
     .ak_hmap_log_valid(ak_hmap_log_valid),
-    .count_q(count_q),
-    .pop(pop),
-    .alloc(alloc),
-    .merge(merge),
+    .swap(swap),
     .drop(drop),
-    .eng_en(eng_en),
-    .eng_buf(eng_buf),
     .tbl_issue(tbl_issue),
-    .valid0_q(valid0_q),
-    .valid1_q(valid1_q)
+    .bank_drop(bank_drop),
+    .bank_pending(bank_pending)
 );

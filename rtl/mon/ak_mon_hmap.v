@@ -33,18 +33,15 @@ module ak_mon_hmap (
 
   localparam integer WORD_IDX_W = AK_DEV_W + AK_COL_W;
   localparam integer ROWS = AK_HMAP_WORD_W;
-  localparam integer QUEUE_PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
-  localparam integer QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam integer BANKS = AK_HMAP_BANKS;
+  localparam integer BANK_W = $clog2(BANKS);
+  localparam integer BANK_ADDR_W = WORD_IDX_W - BANK_W;
   localparam integer TBL_SEL_W = 3;
   localparam integer TBL_IDX_W = 24;
   localparam integer TBL_DATA_W = 64;
   localparam integer CHUNK_W = 2;
   localparam integer LOG_W = 38;
   localparam integer DETAIL_W = 16;
-  localparam [QUEUE_CNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_CNT_W-1:0];
-  localparam [QUEUE_CNT_W-1:0] QUEUE_ONE = 1;
-  localparam integer QUEUE_LAST_SLOT = QUEUE_DEPTH - 1;
-  localparam [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_LAST_SLOT[QUEUE_PTR_W-1:0];
   localparam [15:0] PERIOD_ONE = 16'd1;
 
   // Table access states
@@ -82,36 +79,26 @@ module ak_mon_hmap (
 
   reg idle_q;
   reg [15:0] period_q;
-  reg [AK_HMAP_WORDS-1:0] valid0_q;
-  reg [AK_HMAP_WORDS-1:0] valid1_q;
 
   reg upd_valid_s1;
   reg upd_buf_s1;
+  reg [BANK_W-1:0] upd_bank_s1;
+  reg [BANK_ADDR_W-1:0] upd_addr_s1;
   reg [WORD_IDX_W-1:0] upd_word_s1;
   reg [AK_CN_W-1:0] upd_cn_s1;
   reg [ROWS-1:0] upd_bits_s1;
 
-  reg [QUEUE_DEPTH-1:0] q_valid;
-  reg [QUEUE_DEPTH-1:0] q_buf;
-  reg [WORD_IDX_W-1:0] q_word[0:QUEUE_DEPTH-1];
-  reg [ROWS-1:0] q_bits[0:QUEUE_DEPTH-1];
-  reg [QUEUE_PTR_W-1:0] head_q;
-  reg [QUEUE_PTR_W-1:0] tail_q;
-  reg [QUEUE_CNT_W-1:0] count_q;
-
-  reg eng_write_q;
-  reg eng_buf_q;
-  reg [WORD_IDX_W-1:0] eng_word_q;
-  reg [ROWS-1:0] eng_bits_q;
-
   reg [1:0] tbl_state_q;
-  reg tbl_buf_q;
+  reg [BANK_W-1:0] tbl_bank_q;
   reg tbl_valid_q;
-  reg [CHUNK_W-1:0] tbl_chunk_q;
+
+  wire [BANKS-1:0] bank_drop;
+  wire [BANKS-1:0] bank_pending;
+  wire [BANKS-1:0] bank_tbl_valid;
+  wire [BANKS*TBL_DATA_W-1:0] bank_tbl_rdata;
 
   wire idle_buf = idle_q;
   wire active_buf = !idle_q;
-  wire [ROWS-1:0] ram_rdata[0:1];
 
   // Swap at the end of the period
   wire period_on = (ak_cfg_mon_period != 16'd0);
@@ -137,12 +124,18 @@ module ak_mon_hmap (
 
   // Take the pixels of each cluster
   wire fire = ak_mrg_valid && ak_mrg_ready && ak_mrg_clu_valid;
+  wire [AK_DEV_W-1:0] clu_dev = ak_mrg_clu[AK_CLU_DEV_LSB+:AK_DEV_W];
+  wire [AK_COL_W-1:0] clu_col = ak_mrg_clu[AK_CLU_COL_LSB+:AK_COL_W];
   wire [AK_ROW_W-1:0] clu_row = ak_mrg_clu[AK_CLU_ROW_LSB+:AK_ROW_W];
   wire [AK_NPH-1:0] clu_mask = ak_mrg_clu[AK_CLU_HMASK_LSB+:AK_NPH];
   wire [ROWS-1:0] row_first = {{(ROWS - 1) {1'b0}}, 1'b1} << clu_row;
   wire [ROWS-1:0] clu_bits = (row_first & {ROWS{clu_mask[0]}}) |
       ((row_first << 1) & {ROWS{clu_mask[1]}}) | ((row_first << 2) & {ROWS{clu_mask[2]}}) |
       ((row_first << 3) & {ROWS{clu_mask[3]}});
+
+  // Spread the columns of a chip, and the same column of neighbouring chips, over the banks
+  wire [BANK_W-1:0] clu_bank = clu_col[BANK_W-1:0] ^ clu_dev[BANK_W-1:0];
+  wire [BANK_ADDR_W-1:0] clu_addr = {clu_dev, clu_col[AK_COL_W-1:BANK_W]};
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -155,108 +148,17 @@ module ak_mon_hmap (
   always @(posedge ak_clk) begin
     if (fire) begin
       upd_buf_s1  <= active_buf;
-      upd_word_s1 <= {ak_mrg_clu[AK_CLU_DEV_LSB+:AK_DEV_W], ak_mrg_clu[AK_CLU_COL_LSB+:AK_COL_W]};
+      upd_bank_s1 <= clu_bank;
+      upd_addr_s1 <= clu_addr;
+      upd_word_s1 <= {clu_dev, clu_col};
       upd_cn_s1   <= ak_mrg_clu[AK_CLU_CN_LSB+:AK_CN_W];
       upd_bits_s1 <= clu_bits;
     end
   end
 
-  // Serve the oldest queued word
-  wire head_buf = q_buf[head_q];
-  wire [WORD_IDX_W-1:0] head_word = q_word[head_q];
-  wire head_word_valid = head_buf ? valid1_q[head_word] : valid0_q[head_word];
-  wire pop = !eng_write_q && (count_q != {QUEUE_CNT_W{1'b0}});
-  wire head_live = q_valid[head_q] && !(swap && (head_buf == idle_buf));
-  wire head_read = pop && head_live && head_word_valid;
-  wire head_direct = pop && head_live && !head_word_valid;
-  wire rmw_write = eng_write_q && !(swap && (eng_buf_q == idle_buf));
-
-  wire eng_en = rmw_write || head_read || head_direct;
-  wire eng_we = rmw_write || head_direct;
-  wire eng_buf = eng_write_q ? eng_buf_q : head_buf;
-  wire [WORD_IDX_W-1:0] eng_word = eng_write_q ? eng_word_q : head_word;
-  wire [ROWS-1:0] eng_wdata = eng_write_q ? (ram_rdata[eng_buf_q] | eng_bits_q) : q_bits[head_q];
-
-  always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      eng_write_q <= 1'b0;
-    end else begin
-      eng_write_q <= head_read;
-    end
-  end
-
-  always @(posedge ak_clk) begin
-    if (head_read) begin
-      eng_buf_q  <= head_buf;
-      eng_word_q <= head_word;
-      eng_bits_q <= q_bits[head_q];
-    end
-  end
-
-  // Mark written words valid, clear the new active buffer at a swap
-  always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      valid0_q <= {AK_HMAP_WORDS{1'b0}};
-      valid1_q <= {AK_HMAP_WORDS{1'b0}};
-    end else begin
-      if (eng_we && !eng_buf) valid0_q[eng_word] <= 1'b1;
-      if (eng_we && eng_buf) valid1_q[eng_word] <= 1'b1;
-      if (swap && !idle_buf) valid0_q <= {AK_HMAP_WORDS{1'b0}};
-      if (swap && idle_buf) valid1_q <= {AK_HMAP_WORDS{1'b0}};
-    end
-  end
-
-  // Merge the update into a queued word, else queue it, else drop it
-  wire upd_live = upd_valid_s1 && !(swap && (upd_buf_s1 == idle_buf));
-  reg [QUEUE_DEPTH-1:0] match;
-  integer e;
-  always @(*) begin
-    for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin
-      match[e] = q_valid[e] && (q_buf[e] == upd_buf_s1) && (q_word[e] == upd_word_s1) &&
-          !(pop && (head_q == e[QUEUE_PTR_W-1:0]));
-    end
-  end
-
-  wire merge = upd_live && (match != {QUEUE_DEPTH{1'b0}});
-  wire room = (count_q != QUEUE_FULL) || pop;
-  wire alloc = upd_live && !merge && room;
-  wire drop = upd_live && !merge && !room;
-
-  always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      q_valid <= {QUEUE_DEPTH{1'b0}};
-      head_q  <= {QUEUE_PTR_W{1'b0}};
-      tail_q  <= {QUEUE_PTR_W{1'b0}};
-      count_q <= {QUEUE_CNT_W{1'b0}};
-    end else begin
-      if (pop) begin
-        q_valid[head_q] <= 1'b0;
-        head_q <= (head_q == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : head_q + 1'b1;
-      end
-      if (swap) begin
-        q_valid <= q_valid & ~(idle_buf ? q_buf : ~q_buf) & ~({{(QUEUE_DEPTH - 1) {1'b0}}, pop} << head_q);
-      end
-      if (alloc) begin
-        q_valid[tail_q] <= 1'b1;
-        tail_q <= (tail_q == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : tail_q + 1'b1;
-      end
-      count_q <= count_q + (alloc ? QUEUE_ONE : {QUEUE_CNT_W{1'b0}}) -
-          (pop ? QUEUE_ONE : {QUEUE_CNT_W{1'b0}});
-    end
-  end
-
-  always @(posedge ak_clk) begin
-    for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin
-      if (merge && match[e]) q_bits[e] <= q_bits[e] | upd_bits_s1;
-    end
-    if (alloc) begin
-      q_buf[tail_q]  <= upd_buf_s1;
-      q_word[tail_q] <= upd_word_s1;
-      q_bits[tail_q] <= upd_bits_s1;
-    end
-  end
-
   // Report drops
+  wire drop = (bank_drop != {BANKS{1'b0}});
+
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_hmap_drop_evt <= 1'b0;
@@ -273,24 +175,21 @@ module ak_mon_hmap (
     end
   end
 
-  // Hold table reads while updates of the idle buffer are outstanding
-  wire queue_idle_pending = ((q_valid & (idle_buf ? q_buf : ~q_buf)) != {QUEUE_DEPTH{1'b0}});
-  wire idle_pending = queue_idle_pending || (upd_valid_s1 && (upd_buf_s1 == idle_buf)) ||
-      (eng_write_q && (eng_buf_q == idle_buf));
+  // Hold a table read while its bank has updates of the idle buffer outstanding
   wire tbl_in_range = (ak_tbl_sel == AK_TBL_HMAP) && !ak_tbl_we &&
       (ak_tbl_idx[TBL_IDX_W-1:WORD_IDX_W+CHUNK_W] == {(TBL_IDX_W - WORD_IDX_W - CHUNK_W) {1'b0}});
-  wire tbl_issue = (tbl_state_q == TBL_WAIT) && !idle_pending;
-  wire [WORD_IDX_W-1:0] tbl_word = ak_tbl_idx[CHUNK_W+:WORD_IDX_W];
-  wire tbl_word_valid = idle_buf ? valid1_q[tbl_word] : valid0_q[tbl_word];
-  wire [ROWS-1:0] tbl_word_data = ram_rdata[tbl_buf_q];
+  wire [AK_DEV_W-1:0] tbl_dev = ak_tbl_idx[CHUNK_W+AK_COL_W+:AK_DEV_W];
+  wire [AK_COL_W-1:0] tbl_col = ak_tbl_idx[CHUNK_W+:AK_COL_W];
+  wire [BANK_W-1:0] tbl_bank = tbl_col[BANK_W-1:0] ^ tbl_dev[BANK_W-1:0];
+  wire [BANK_ADDR_W-1:0] tbl_addr = {tbl_dev, tbl_col[AK_COL_W-1:BANK_W]};
+  wire tbl_issue = (tbl_state_q == TBL_WAIT) && !bank_pending[tbl_bank];
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      tbl_state_q <= TBL_IDLE;
-      tbl_buf_q <= 1'b0;
-      tbl_valid_q <= 1'b0;
-      tbl_chunk_q <= {CHUNK_W{1'b0}};
-      ak_tbl_ack <= 1'b0;
+      tbl_state_q  <= TBL_IDLE;
+      tbl_bank_q   <= {BANK_W{1'b0}};
+      tbl_valid_q  <= 1'b0;
+      ak_tbl_ack   <= 1'b0;
       ak_tbl_rdata <= {TBL_DATA_W{1'b0}};
     end else begin
       ak_tbl_ack <= 1'b0;
@@ -308,15 +207,14 @@ module ak_mon_hmap (
         TBL_WAIT: begin
           if (tbl_issue) begin
             tbl_state_q <= TBL_DATA;
-            tbl_buf_q   <= idle_buf;
-            tbl_valid_q <= tbl_word_valid;
-            tbl_chunk_q <= ak_tbl_idx[CHUNK_W-1:0];
+            tbl_bank_q  <= tbl_bank;
+            tbl_valid_q <= bank_tbl_valid[tbl_bank];
           end
         end
         TBL_DATA: begin
           tbl_state_q <= TBL_ACK;
           ak_tbl_ack <= 1'b1;
-          ak_tbl_rdata <= tbl_valid_q ? tbl_word_data[tbl_chunk_q*TBL_DATA_W+:TBL_DATA_W] :
+          ak_tbl_rdata <= tbl_valid_q ? bank_tbl_rdata[tbl_bank_q*TBL_DATA_W+:TBL_DATA_W] :
               {TBL_DATA_W{1'b0}};
         end
         default: begin
@@ -329,23 +227,28 @@ module ak_mon_hmap (
   assign ak_tbl_corr = 1'b0;
   assign ak_tbl_unc  = 1'b0;
 
-  // Two buffers, the engine on the active one and table reads on the idle one
-  genvar b;
+  // Eight banks, each with its own queue and engine
+  genvar k;
   generate
-    for (b = 0; b < 2; b = b + 1) begin : u_buf
-      wire eng_here = eng_en && (eng_buf == b);
-      wire tbl_here = tbl_issue && (idle_buf == b);
-
-      ak_ram_sp #(
-          .DEPTH(AK_HMAP_WORDS),
-          .WIDTH(ROWS)
-      ) u_ram (
-          .clk(ak_clk),
-          .ak_en(eng_here || tbl_here),
-          .ak_we(eng_here && eng_we),
-          .ak_addr(eng_here ? eng_word : tbl_word),
-          .ak_wdata(eng_wdata),
-          .ak_rdata(ram_rdata[b])
+    for (k = 0; k < BANKS; k = k + 1) begin : u_bank
+      ak_mon_hmap_bank #(
+          .QUEUE_DEPTH(QUEUE_DEPTH)
+      ) u_bank (
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_rst_n),
+          .ak_idle(idle_buf),
+          .ak_swap(swap),
+          .ak_upd_valid(upd_valid_s1 && (upd_bank_s1 == k)),
+          .ak_upd_buf(upd_buf_s1),
+          .ak_upd_addr(upd_addr_s1),
+          .ak_upd_bits(upd_bits_s1),
+          .ak_tbl_read(tbl_issue && (tbl_bank == k)),
+          .ak_tbl_addr(tbl_addr),
+          .ak_tbl_chunk(ak_tbl_idx[CHUNK_W-1:0]),
+          .ak_tbl_valid(bank_tbl_valid[k]),
+          .ak_tbl_rdata(bank_tbl_rdata[k*TBL_DATA_W+:TBL_DATA_W]),
+          .ak_drop(bank_drop[k]),
+          .ak_idle_pending(bank_pending[k])
       );
     end
   endgenerate
