@@ -83,7 +83,11 @@ Signal                    Width  Meaning
 
 Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
 ``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
-unit has seen its level and has nothing in flight.
+unit has seen its level and has nothing in flight. The sequencer in ``ak_csr``
+takes these inputs no earlier than the fourth cycle after it changes a level
+(``AK_RESYNC_SETTLE``), so up to three register stages may lie between a level
+and the idle input, those in ``ak_pdc`` included. It does not wait a fixed
+quiet time.
 
 Memories and their ports
 ========================
@@ -165,4 +169,18 @@ Counters and the error log live in ``ak_csr``. Units send one-cycle pulses,
 one per counter, and error-log entries as ``ak_<unit>_log_valid`` with
 ``ak_<unit>_log[37:0]`` = ``{detail[15:0], source[4:0], cause[4:0],
 crossing[11:0]}``. There is no backpressure. ``ak_csr`` keeps a two-entry
-queue per source and counts the entries it has to drop.
+queue per source and counts the entries it has to drop. Each link receiver
+has its own log port (``ak_lrx_log``, source = link number).
+
+Where several sources feed one counter, each keeps its own input to
+``ak_csr``, which adds them in a two-stage adder tree:
+
+======================= ================================= =====================
+Input                   Sources                           Counter
+======================= ================================= =====================
+``ak_ecc_corr_evt[9]``  translator, writer, store, zone   ``ECC_CORRECTED``
+                        reader, trigger unit, mask banks
+``ak_ecc_unc_evt[9]``   as above                          ``ECC_UNCORRECTABLE``
+``ak_discard_evt[16]``  link receivers                    ``SWEEP_DISCARDS``
+``ak_masked_evt[16x3]`` clusterizers, pixels per beat     ``MASKED_HITS``
+======================= ================================= =====================

@@ -871,6 +871,8 @@ Counters, error log and interrupt
 
 Every counter is 32 bits, saturates, and is cleared by ``CTRL.COUNTER_CLEAR``.
 A clear in the same cycle as an increment wins, and the increment is lost.
+Events of one counter that several sources raise in one cycle all count (for
+example the masked pixels of every link, or corrected errors in two memories).
 
 The error log is a 32-entry FIFO. An entry holds the crossing number, a cause,
 a source and 16 bits of detail:
@@ -880,10 +882,14 @@ a source and 16 bits of detail:
 * source 0 to 15 is a link, 16 the merger, 17 the translator, 18 the writer,
   19 the store, 20 the zone reader, 21 the trigger unit, 22 the monitor, 23 the
   control unit;
-* detail is the incomplete mask for cause 5 and the memory address otherwise.
+* detail is the incomplete mask for cause 5, zero for cause 17, and the memory
+  address otherwise.
 
-An entry that finds the log full is dropped and counted in
-``ERRLOG_STATUS.LOST``. A push and a pop in the same cycle both take place.
+Entries that several sources send in one cycle are all kept. Each source has a
+two-entry queue in front of the log, and the queues enter the log in turn, one
+entry per cycle. An entry that finds its source's queue full, or the log full,
+is dropped and counted in ``ERRLOG_STATUS.LOST``. A push and a pop in the same
+cycle both take place.
 
 ``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
 their status bit, and a write of 1 clears it. A set and a clear of one bit in
@@ -957,7 +963,8 @@ Address Name                  Type Reset         Fields
 0x024   MRG_BUSY_THRESH       RW   48            ``[6:0]`` link FIFO words
 0x028   L1_BUSY_THRESH        RW   24            ``[5:0]`` queue entries
 0x02C   STARVE_LIMIT          RW   16            ``[7:0]`` cycles, 1 to 255
-0x030   MON_PERIOD            RW   1024          ``[15:0]`` crossings per hit-map period, 0 stops swaps
+0x030   MON_PERIOD            RW   1024          ``[15:0]`` crossings per hit-map period, 2 to
+                                                 65,535, 0 stops swaps
 0x034   SCRUB                 RW   0x00100001    0 ENABLE, ``[31:16]`` INTERVAL, 8 to 65,535
 0x038   XLT_SWAP_CN           RW   0             ``[11:0]`` first crossing of the new table
 0x03C   CROSSING              RO   0             ``[11:0]`` current crossing
@@ -1045,8 +1052,17 @@ idle. Every cluster leaving the merger sets the bits of the pixels in its hit
 mask in the active buffer. At the end of each integration period of
 ``MON_PERIOD`` crossings, counted in ticks, the buffers swap in one cycle, and
 the new active buffer reads as zero. The idle buffer is read through table 3.
-The hit map never stalls the data path, and an update that finds its queue
-full is dropped and counted (``HMAP_DROPS``).
+A period holds the clusters that pass the merger output between two swaps, so a
+cluster of a late link can fall into the period after the one its crossing
+ended in.
+
+Each buffer is interleaved over eight RAMs by ``col[2:0] ^ dev[2:0]``, and each
+RAM has its own queue of four words, where updates of one word are merged. At
+the target load (see `Budgets`_) no update is dropped. The hit map never stalls
+the data path, and an update that finds its queue full is dropped and counted
+(``HMAP_DROPS``). Updates of the period just finished are written within 10
+cycles of the swap, and a table 3 read waits for them. Because a period of one
+crossing could swap again before they are written, ``MON_PERIOD`` refuses 1.
 
 When requests meet
 ==================

@@ -29,6 +29,7 @@ rtl/l1/ak_l1_expiry.v
 rtl/l1/ak_l1_reader.v
 rtl/l1/ak_l1.v
 rtl/csr/ak_csr_counter.v
+rtl/csr/ak_csr_sum.v
 rtl/csr/ak_csr_cnt.v
 rtl/csr/ak_csr_errlog.v
 rtl/csr/ak_csr_cfg.v

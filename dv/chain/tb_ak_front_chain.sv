@@ -112,7 +112,7 @@ module tb_ak_front_chain;
     .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word), .ak_rx_fill(rx_fill),
     .ak_rx_locked(rx_locked), .ak_lrx_word_evt(), .ak_lrx_frame_evt(), .ak_lrx_crc_evt(),
     .ak_lrx_align_evt(), .ak_lrx_overflow_evt(lrx_overflow_evt), .ak_lrx_long_evt(lrx_long_evt),
-    .ak_lrx_discard_evt());
+    .ak_lrx_discard_evt(), .ak_cn(cn), .ak_lrx_log_valid(), .ak_lrx_log());
 
   ak_prs u_prs (
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_cn(cn), .ak_cfg_enable(1'b1),

@@ -48,6 +48,10 @@ module tb_ak_csr;
   logic hmap_idle = 1'b0;
   logic hmap_swap_evt = 1'b0;
   logic [GLOBAL_COUNTERS-1:0] cnt_evt = '0;
+  logic [AK_ECC_SOURCES-1:0] ecc_corr_evt = '0;
+  logic [AK_ECC_SOURCES-1:0] ecc_unc_evt = '0;
+  logic [15:0] discard_evt = '0;
+  logic [16*AK_MASKED_W-1:0] masked_evt = '0;
   logic [LINK_TOTAL-1:0] link_evt = '0;
   logic [LOG_PORTS-1:0] log_valid = '0;
   logic [LOG_PORTS*LOG_W-1:0] log_data = '0;
@@ -134,6 +138,10 @@ module tb_ak_csr;
       .ak_hmap_idle(hmap_idle),
       .ak_hmap_swap_evt(hmap_swap_evt),
       .ak_cnt_evt(cnt_evt),
+      .ak_ecc_corr_evt(ecc_corr_evt),
+      .ak_ecc_unc_evt(ecc_unc_evt),
+      .ak_discard_evt(discard_evt),
+      .ak_masked_evt(masked_evt),
       .ak_link_evt(link_evt),
       .ak_log_valid(log_valid),
       .ak_log(log_data),
@@ -258,6 +266,8 @@ module tb_ak_csr;
     REF_MARK
   } ref_state_t;
   ref_state_t ref_state = REF_IDLE;
+  ref_state_t ref_next;
+  int ref_in_state = 0;
   bit resync_commit = 1'b0;
   bit ref_strobe = 1'b0;
   bit ref_restart = 1'b0;
@@ -275,6 +285,7 @@ module tb_ak_csr;
       ref_strobe <= 1'b0;
       ref_restart <= 1'b0;
       ref_cn <= '0;
+      ref_in_state <= 0;
       resync_commit <= 1'b0;
     end else begin
       ref_strobe  <= strobe_i;
@@ -282,14 +293,19 @@ module tb_ak_csr;
       if (ref_restart) ref_cn <= '0;
       else if (ref_strobe) ref_cn <= ref_cn + 12'd1;
       resync_commit <= 1'b0;
+      // Idle inputs count from the AK_RESYNC_SETTLE-th cycle after a level changes
+      ref_next = ref_state;
       case (ref_state)
-        REF_IDLE: if (resync_commit) ref_state <= REF_DRAIN;
-        REF_DRAIN: if (front_idle) ref_state <= REF_CLOSE;
-        REF_CLOSE: if (wr_idle) ref_state <= REF_FINISH;
-        REF_FINISH: if (zrd_idle && l1_idle) ref_state <= REF_REBUILD;
-        REF_REBUILD: if (rebuild_done) ref_state <= REF_MARK;
-        default: if (ref_restart) ref_state <= REF_IDLE;
+        REF_IDLE: if (resync_commit) ref_next = REF_DRAIN;
+        REF_DRAIN: if (ref_in_state >= AK_RESYNC_SETTLE - 1 && front_idle) ref_next = REF_CLOSE;
+        REF_CLOSE: if (ref_in_state >= AK_RESYNC_SETTLE - 1 && wr_idle) ref_next = REF_FINISH;
+        REF_FINISH:
+        if (ref_in_state >= AK_RESYNC_SETTLE - 1 && zrd_idle && l1_idle) ref_next = REF_REBUILD;
+        REF_REBUILD: if (ref_in_state >= AK_RESYNC_SETTLE - 1 && rebuild_done) ref_next = REF_MARK;
+        default: if (ref_restart) ref_next = REF_IDLE;
       endcase
+      ref_state <= ref_next;
+      ref_in_state <= (ref_next != ref_state) ? 0 : ref_in_state + 1;
       if (ref_restart) restarts <= restarts + 1;
     end
   end
@@ -319,6 +335,7 @@ module tb_ak_csr;
   int zrd_count = 0;
   int l1_count = 0;
   int rebuild_count = 0;
+  bit idle_stuck = 1'b0;
 
   always @(negedge ak_clk) begin
     front_count = resync_hold ? front_count + 1 : 0;
@@ -326,11 +343,11 @@ module tb_ak_csr;
     zrd_count = (resync_close && wr_idle) ? zrd_count + 1 : 0;
     l1_count = resync_close ? l1_count + 1 : 0;
     rebuild_count = resync_rebuild ? rebuild_count + 1 : 0;
-    front_idle <= resync_hold && front_count > front_delay;
-    wr_idle <= resync_close && wr_count > wr_delay;
-    zrd_idle <= resync_close && zrd_count > zrd_delay;
-    l1_idle <= resync_close && l1_count > l1_delay;
-    if (resync_rebuild && rebuild_count > rebuild_delay) rebuild_done <= 1'b1;
+    front_idle <= idle_stuck || (resync_hold && front_count > front_delay);
+    wr_idle <= idle_stuck || (resync_close && wr_count > wr_delay);
+    zrd_idle <= idle_stuck || (resync_close && zrd_count > zrd_delay);
+    l1_idle <= idle_stuck || (resync_close && l1_count > l1_delay);
+    if (idle_stuck || (resync_rebuild && rebuild_count > rebuild_delay)) rebuild_done <= 1'b1;
     else if (!resync_rebuild) rebuild_done <= 1'b0;
   end
 
@@ -413,6 +430,19 @@ module tb_ak_csr;
           end
         end
       end
+    end
+  end
+
+  // Descriptor table requests as owner 3 sees them
+  bit desc_watch = 1'b0;
+  int desc_requests = 0;
+  always @(posedge ak_clk) begin
+    if (ak_rst_n && desc_watch) begin
+      if (tbl_req[3] && (tbl_sel != AK_TBL_DESC || tbl_we || tbl_idx >= 1024))
+        fail($sformatf("owner 3 request: table %0d, write %0d, index %0d", tbl_sel, tbl_we, tbl_idx));
+      if (tbl_sel == AK_TBL_DESC && tbl_req != 0 && tbl_req != 4'b1000)
+        fail("descriptor request sent to another owner");
+      if (tbl_req[3] && tbl_ack[3]) desc_requests++;
     end
   end
 
@@ -566,6 +596,7 @@ module tb_ak_csr;
       check_reg(AK_REG_STARVE_LIMIT, value);
       expect_eq("ak_cfg_starve", 32'(cfg_starve), value);
       value = $urandom & 32'hFFFF;
+      if (value == 1) value = 2;
       write_reg(AK_REG_MON_PERIOD, value);
       check_reg(AK_REG_MON_PERIOD, value);
       expect_eq("ak_cfg_mon_period", 32'(cfg_mon_period), value);
@@ -618,6 +649,7 @@ module tb_ak_csr;
     expect_error(1'b1, AK_REG_MRG_BUSY_THRESH, 32'd128, 4'hF);
     expect_error(1'b1, AK_REG_L1_BUSY_THRESH, 32'd64, 4'hF);
     expect_error(1'b1, AK_REG_MON_PERIOD, 32'h0001_0000, 4'hF);
+    expect_error(1'b1, AK_REG_MON_PERIOD, 32'd1, 4'hF);
     expect_error(1'b1, AK_REG_SCRUB, 32'h0000_0001, 4'hF);
     expect_error(1'b1, AK_REG_SCRUB, 32'h0007_0001, 4'hF);
     write_reg(AK_REG_SCRUB, 32'h0008_0000);
@@ -716,6 +748,58 @@ module tb_ak_csr;
       for (int k = 0; k < 8; k++)
         check_reg(AK_REG_LINK_BASE + 16'(32 * l + 4 * k), model_link[8*l+k]);
 
+    $display("[%0d] simultaneous events of several sources add up", cycle);
+    write_reg(AK_REG_CTRL, 32'h8);
+    for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] = 0;
+    for (int step = 0; step < 2000; step++) begin
+      @(negedge ak_clk);
+      cnt_evt = {$urandom, $urandom} & {$urandom, $urandom};
+      ecc_corr_evt = AK_ECC_SOURCES'($urandom);
+      ecc_unc_evt = AK_ECC_SOURCES'($urandom);
+      discard_evt = 16'($urandom);
+      // Every source at once on some cycles
+      if (step % 50 == 0) begin
+        cnt_evt = '1;
+        ecc_corr_evt = '1;
+        ecc_unc_evt = '1;
+        discard_evt = '1;
+      end
+      for (int l = 0; l < 16; l++)
+      masked_evt[l*AK_MASKED_W+:AK_MASKED_W] = (step % 50 == 0) ? AK_MASKED_W'(4) :
+          AK_MASKED_W'($urandom_range(0, 4));
+      for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] += cnt_evt[i];
+      model_global[AK_CNT_ECC_CORR] += $countones(ecc_corr_evt);
+      model_global[AK_CNT_ECC_UNC] += $countones(ecc_unc_evt);
+      model_global[AK_CNT_SWEEP_DISCARDS] += $countones(discard_evt);
+      for (int l = 0; l < 16; l++)
+      model_global[AK_CNT_MASKED] += masked_evt[l*AK_MASKED_W+:AK_MASKED_W];
+    end
+    @(negedge ak_clk);
+    cnt_evt = '0;
+    ecc_corr_evt = '0;
+    ecc_unc_evt = '0;
+    discard_evt = '0;
+    masked_evt = '0;
+    for (int i = 0; i < 13; i++) check_reg(AK_REG_FLAG_COUNT + 16'(4 * i), model_global[i]);
+    for (int i = 13; i < GLOBAL_COUNTERS; i++)
+      check_reg(AK_REG_LATE_HITS + 16'(4 * (i - 13)), model_global[i]);
+    $display("[%0d] ECC %0d and %0d, discards %0d, masked %0d", cycle,
+             model_global[AK_CNT_ECC_CORR], model_global[AK_CNT_ECC_UNC],
+             model_global[AK_CNT_SWEEP_DISCARDS], model_global[AK_CNT_MASKED]);
+
+    $display("[%0d] a sum that passes the maximum saturates", cycle);
+    write_reg(AK_REG_IRQ_STATUS, 32'h3F);
+    u_dut.u_cnt.u_global[AK_CNT_MASKED].u_counter.ak_value = 32'hFFFF_FFD0;
+    @(negedge ak_clk);
+    for (int l = 0; l < 16; l++) masked_evt[l*AK_MASKED_W+:AK_MASKED_W] = AK_MASKED_W'(4);
+    @(negedge ak_clk);
+    masked_evt = '0;
+    repeat (4) @(negedge ak_clk);
+    check_reg(AK_REG_MASKED_HITS, 32'hFFFF_FFFF);
+    check_reg(AK_REG_IRQ_STATUS, 32'h2);
+    write_reg(AK_REG_IRQ_STATUS, 32'h3F);
+    write_reg(AK_REG_CTRL, 32'h8);
+
     $display("[%0d] hit-map swaps in HMAP_STATUS", cycle);
     for (int i = 0; i < 7; i++) begin
       @(negedge ak_clk);
@@ -806,6 +890,39 @@ module tb_ak_csr;
     read_log(entry, valid);
     if (valid || entry != '0) fail("empty log reads an entry");
     check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+
+    $display("[%0d] sixteen link entries in one cycle, twice", cycle);
+    begin
+      logic [LOG_W-1:0] expected[$];
+      int seen_round[16];
+      for (int round = 0; round < 2; round++) begin
+        @(negedge ak_clk);
+        for (int p = 0; p < 16; p++) begin
+          log_valid[p] = 1'b1;
+          log_data[p*LOG_W+:LOG_W] = {16'd0, 5'(p), AK_CAUSE_LONG, 12'(300 + round)};
+          expected.push_back({16'd0, 5'(p), AK_CAUSE_LONG, 12'(300 + round)});
+        end
+      end
+      @(negedge ak_clk);
+      log_valid = '0;
+      repeat (60) @(negedge ak_clk);
+      check_reg(AK_REG_ERRLOG_STATUS, 32'd32);
+      foreach (seen_round[p]) seen_round[p] = 0;
+      for (int i = 0; i < 32; i++) begin
+        int found = -1;
+        int source;
+        read_log(entry, valid);
+        if (!valid) fail("link entry missing");
+        foreach (expected[k]) if (expected[k] == entry) found = k;
+        if (found < 0) fail($sformatf("log entry %h was not sent or came twice", entry));
+        expected.delete(found);
+        source = int'(entry[21:17]);
+        if (int'(entry[11:0]) != 300 + seen_round[source])
+          fail($sformatf("entries of link %0d out of order", source));
+        seen_round[source]++;
+      end
+      check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+    end
 
     $display("[%0d] every source at once, full log and LOST", cycle);
     for (int burst = 0; burst < 3; burst++) begin
@@ -1069,6 +1186,45 @@ module tb_ak_csr;
     check_reg(AK_REG_TBL_ADDR, 32'h20FF_FFFF);
     read_reg(AK_REG_TBL_RDATA_HI, value[31:0]);
     check_reg(AK_REG_TBL_ADDR, 32'h2000_0000);
+
+    $display("[%0d] descriptor table: reads reach owner 3 only, writes never leave", cycle);
+    desc_watch = 1'b1;
+    desc_requests = 0;
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd1021});
+    for (int i = 0; i < 3; i++) begin
+      table_read(AK_TBL_DESC, 1021 + i, 1'b0);
+    end
+    check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd1024});
+    table_read(AK_TBL_DESC, 1024, 1'b1);
+    check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd1024});
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd17});
+    table_write(AK_TBL_DESC, 17, 64'h0123_4567_89AB_CDEF, 1'b1);
+    check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd17});
+    for (int i = 0; i < 40; i++) begin
+      int index = $urandom_range(0, 1023);
+      write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'(index)});
+      table_read(AK_TBL_DESC, index, 1'b0);
+    end
+    expect_eq("descriptor requests", desc_requests, 43);
+
+    $display("[%0d] descriptor read held while its owner sweeps", cycle);
+    sweep_done[3] = 1'b0;
+    reset_dut(1'b0);
+    sweep_done = 4'b0111;
+    repeat (12) @(negedge ak_clk);
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd5});
+    fork
+      table_read(AK_TBL_DESC, 5, 1'b0);
+      begin
+        repeat (100) begin
+          @(negedge ak_clk);
+          if (tbl_req != 0) fail("descriptor request during the sweep");
+        end
+        sweep_done = 4'hF;
+      end
+    join
+    expect_eq("descriptor requests after the sweep", desc_requests, 44);
+    desc_watch = 1'b0;
   endtask
 
   task automatic test_sweep();
@@ -1233,6 +1389,40 @@ module tb_ak_csr;
       expect_eq("CROSSING after the restart", data, 32'(setup_cn));
     end
     expect_eq("restarts", restarts, 3);
+
+    $display("[%0d] idle inputs high before the levels rise", cycle);
+    idle_stuck = 1'b1;
+    repeat (20) @(negedge ak_clk);
+    begin
+      int unsigned hold_rise;
+      int unsigned close_rise;
+      int unsigned rebuild_rise;
+      int unsigned rebuild_fall;
+      fork
+        write_reg(AK_REG_CTRL, 32'h1);
+        begin
+          wait (resync_hold);
+          hold_rise = cycle;
+          wait (resync_close);
+          close_rise = cycle;
+          wait (resync_rebuild);
+          rebuild_rise = cycle;
+          wait (!resync_rebuild);
+          rebuild_fall = cycle;
+        end
+      join
+      $display("[%0d] drain %0d, close and finish %0d, rebuild %0d cycles", cycle,
+               close_rise - hold_rise, rebuild_rise - close_rise, rebuild_fall - rebuild_rise);
+      if (close_rise - hold_rise < AK_RESYNC_SETTLE) fail("drain left before the level settled");
+      if (rebuild_rise - close_rise < 2 * AK_RESYNC_SETTLE)
+        fail("close or finish left before the level settled");
+      if (rebuild_fall - rebuild_rise < AK_RESYNC_SETTLE)
+        fail("rebuild left before the level settled");
+      while (!resync_restart) @(negedge ak_clk);
+      @(negedge ak_clk);
+    end
+    idle_stuck = 1'b0;
+    expect_eq("restarts", restarts, 4);
     repeat (3) @(negedge ak_clk);
     if (busy) fail("busy high after the resync");
     strobes_on = 1'b0;

@@ -46,10 +46,16 @@ module tb_ak_lrx;
   wire ak_lrx_overflow_evt;
   wire ak_lrx_long_evt;
   wire ak_lrx_discard_evt;
+  wire ak_lrx_log_valid;
+  wire [37:0] ak_lrx_log;
+  wire [11:0] ak_cn;
+  localparam int LINK_NUMBER = 5;
 
   always #5 ak_clk = ~ak_clk;
 
-  ak_lrx u_dut (
+  ak_lrx #(
+      .LINK(LINK_NUMBER)
+  ) u_dut (
       .ak_clk             (ak_clk),
       .ak_rst_n           (ak_rst_n),
       .ak_link_data       (ak_link_data),
@@ -68,11 +74,15 @@ module tb_ak_lrx;
       .ak_lrx_align_evt   (ak_lrx_align_evt),
       .ak_lrx_overflow_evt(ak_lrx_overflow_evt),
       .ak_lrx_long_evt    (ak_lrx_long_evt),
-      .ak_lrx_discard_evt (ak_lrx_discard_evt)
+      .ak_lrx_discard_evt (ak_lrx_discard_evt),
+      .ak_cn              (ak_cn),
+      .ak_lrx_log_valid   (ak_lrx_log_valid),
+      .ak_lrx_log         (ak_lrx_log)
   );
 
   string test_name;
   int cyc;
+  assign ak_cn = 12'(cyc);
   int watchdog;
 
   // Inputs the test steers, applied at the next falling edge
@@ -545,6 +555,9 @@ module tb_ak_lrx;
     seen_align += int'(ak_lrx_align_evt);
     seen_ovf += int'(ak_lrx_overflow_evt);
     seen_long += int'(ak_lrx_long_evt);
+    if (ak_lrx_log_valid !== ak_lrx_long_evt) fail("frame too long without its log entry");
+    if (ak_lrx_log_valid && ak_lrx_log !== {16'd0, 5'(LINK_NUMBER), AK_CAUSE_LONG, ak_cn})
+      fail($sformatf("log entry %h of a frame too long", ak_lrx_log));
     seen_discard += int'(ak_lrx_discard_evt);
 
     // Follow enable changes

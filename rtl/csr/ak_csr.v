@@ -51,6 +51,10 @@ module ak_csr (
     ak_hmap_idle,
     ak_hmap_swap_evt,
     ak_cnt_evt,
+    ak_ecc_corr_evt,
+    ak_ecc_unc_evt,
+    ak_discard_evt,
+    ak_masked_evt,
     ak_link_evt,
     ak_log_valid,
     ak_log,
@@ -84,6 +88,7 @@ module ak_csr (
   localparam integer CFG_REGS = 12;
   localparam integer IRQ_W = 6;
   localparam integer USED_W = 13;
+  localparam integer CNT_INC_W = AK_CNT_INC_W;
 
   // Table owners, in the order of the table ports
   localparam integer OWNER_XLT = 0;
@@ -102,6 +107,7 @@ module ak_csr (
   localparam [AK_WINDOW_W-1:0] WINDOW_MAX = AK_WINDOW_MAX[AK_WINDOW_W-1:0];
   localparam [AK_LATENCY_W-1:0] WINDOW_GAP = 10'd2;
   localparam [15:0] SCRUB_INTERVAL_MIN = 16'd8;
+  localparam [15:0] MON_PERIOD_REFUSED = 16'd1;
 
   // Entry fields of the error log
   localparam integer LOG_CAUSE_LSB = AK_CN_W;
@@ -164,6 +170,10 @@ module ak_csr (
   input wire ak_hmap_idle;
   input wire ak_hmap_swap_evt;
   input wire [GLOBAL_COUNTERS-1:0] ak_cnt_evt;
+  input wire [AK_ECC_SOURCES-1:0] ak_ecc_corr_evt;
+  input wire [AK_ECC_SOURCES-1:0] ak_ecc_unc_evt;
+  input wire [AK_LINKS-1:0] ak_discard_evt;
+  input wire [AK_LINKS*AK_MASKED_W-1:0] ak_masked_evt;
   input wire [LINK_TOTAL-1:0] ak_link_evt;
   input wire [LOG_PORTS-1:0] ak_log_valid;
   input wire [LOG_PORTS*LOG_W-1:0] ak_log;
@@ -326,7 +336,7 @@ module ak_csr (
       end
       AK_REG_MON_PERIOD: begin
         writable = 1'b1;
-        value_ok = (wd[31:16] == 16'd0);
+        value_ok = (wd[31:16] == 16'd0) && (wd[15:0] != MON_PERIOD_REFUSED);
         read_data[15:0] = ak_cfg_mon_period;
       end
       AK_REG_SCRUB: begin
@@ -616,11 +626,74 @@ module ak_csr (
       .ak_cn_mismatch(cn_mismatch)
   );
 
+  // Sum the events of counters with several sources
+  wire [CNT_INC_W-1:0] ecc_corr_inc;
+  wire [CNT_INC_W-1:0] ecc_unc_inc;
+  wire [CNT_INC_W-1:0] discard_inc;
+  wire [CNT_INC_W-1:0] masked_inc;
+
+  ak_csr_sum #(
+      .COUNT(AK_ECC_SOURCES + 1),
+      .IN_W (1),
+      .OUT_W(CNT_INC_W)
+  ) u_ecc_corr_sum (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in({ak_cnt_evt[AK_CNT_ECC_CORR], ak_ecc_corr_evt}),
+      .ak_sum(ecc_corr_inc)
+  );
+
+  ak_csr_sum #(
+      .COUNT(AK_ECC_SOURCES + 1),
+      .IN_W (1),
+      .OUT_W(CNT_INC_W)
+  ) u_ecc_unc_sum (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in({ak_cnt_evt[AK_CNT_ECC_UNC], ak_ecc_unc_evt}),
+      .ak_sum(ecc_unc_inc)
+  );
+
+  ak_csr_sum #(
+      .COUNT(AK_LINKS + 1),
+      .IN_W (1),
+      .OUT_W(CNT_INC_W)
+  ) u_discard_sum (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in({ak_cnt_evt[AK_CNT_SWEEP_DISCARDS], ak_discard_evt}),
+      .ak_sum(discard_inc)
+  );
+
+  ak_csr_sum #(
+      .COUNT(AK_LINKS + 1),
+      .IN_W (AK_MASKED_W),
+      .OUT_W(CNT_INC_W)
+  ) u_masked_sum (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in({{(AK_MASKED_W - 1) {1'b0}}, ak_cnt_evt[AK_CNT_MASKED], ak_masked_evt}),
+      .ak_sum(masked_inc)
+  );
+
+  // Widen the single events, the sums in their place
+  reg [GLOBAL_COUNTERS*CNT_INC_W-1:0] cnt_inc;
+  integer counter;
+  always @(*) begin
+    for (counter = 0; counter < GLOBAL_COUNTERS; counter = counter + 1) begin
+      cnt_inc[counter*CNT_INC_W+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, ak_cnt_evt[counter]};
+    end
+    cnt_inc[AK_CNT_ECC_CORR*CNT_INC_W+:CNT_INC_W] = ecc_corr_inc;
+    cnt_inc[AK_CNT_ECC_UNC*CNT_INC_W+:CNT_INC_W] = ecc_unc_inc;
+    cnt_inc[AK_CNT_SWEEP_DISCARDS*CNT_INC_W+:CNT_INC_W] = discard_inc;
+    cnt_inc[AK_CNT_MASKED*CNT_INC_W+:CNT_INC_W] = masked_inc;
+  end
+
   ak_csr_cnt u_cnt (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_clear(counter_clear),
-      .ak_cnt_evt(ak_cnt_evt),
+      .ak_cnt_inc(cnt_inc),
       .ak_link_evt(ak_link_evt),
       .ak_tmr_evt(tmr_evt_q),
       .ak_swap_evt(ak_hmap_swap_evt),

@@ -3,7 +3,7 @@ module ak_csr_cnt (
     ak_clk,
     ak_rst_n,
     ak_clear,
-    ak_cnt_evt,
+    ak_cnt_inc,
     ak_link_evt,
     ak_tmr_evt,
     ak_swap_evt,
@@ -18,9 +18,11 @@ module ak_csr_cnt (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "ak_pdc_defs.vh"
+  `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer GLOBAL_COUNTERS = 24;
+  localparam integer INC_W = AK_CNT_INC_W;
   localparam integer LINK_COUNTERS = 8;
   localparam integer LINK_TOTAL = AK_LINKS * LINK_COUNTERS;
   localparam integer COUNT_W = 32;
@@ -32,7 +34,7 @@ module ak_csr_cnt (
   input wire ak_clk;
   input wire ak_rst_n;
   input wire ak_clear;
-  input wire [GLOBAL_COUNTERS-1:0] ak_cnt_evt;
+  input wire [GLOBAL_COUNTERS*INC_W-1:0] ak_cnt_inc;
   input wire [LINK_TOTAL-1:0] ak_link_evt;
   input wire ak_tmr_evt;
   input wire ak_swap_evt;
@@ -56,12 +58,13 @@ module ak_csr_cnt (
   generate
     for (i = 0; i < GLOBAL_COUNTERS; i = i + 1) begin : u_global
       ak_csr_counter #(
-          .WIDTH(COUNT_W)
+          .WIDTH(COUNT_W),
+          .INC_W(INC_W)
       ) u_counter (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
           .ak_clear(ak_clear),
-          .ak_inc(ak_cnt_evt[i]),
+          .ak_inc(ak_cnt_inc[i*INC_W+:INC_W]),
           .ak_value(global_value[i*COUNT_W+:COUNT_W]),
           .ak_saturate(global_saturate[i])
       );

@@ -35,6 +35,10 @@ module ak_csr_resync (
   localparam [STATE_W-1:0] ST_REBUILD = 3'd4;
   localparam [STATE_W-1:0] ST_MARK = 3'd5;
   localparam [AK_CN_W-1:0] CN_ONE = 1;
+  localparam integer SETTLE_W = 3;
+  localparam integer SETTLE_LAST_VALUE = AK_RESYNC_SETTLE - 1;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = SETTLE_LAST_VALUE[SETTLE_W-1:0];
+  localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -58,7 +62,10 @@ module ak_csr_resync (
   output wire ak_cn_mismatch;
 
   wire [STATE_W-1:0] state;
-  reg  [STATE_W-1:0] state_next;
+  reg [STATE_W-1:0] state_next;
+  wire [SETTLE_W-1:0] settle;
+  wire state_mismatch;
+  wire settle_mismatch;
 
   // Register the strobe and the restart
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -72,14 +79,18 @@ module ak_csr_resync (
   end
 
   // Step through the resync
+  // An idle input is taken only from the AK_RESYNC_SETTLE-th cycle in a state,
+  // because a unit can still show the idle it had before the level changed.
+  wire settled = (settle == SETTLE_LAST);
+
   always @(*) begin
     state_next = state;
     case (state)
       ST_IDLE: if (ak_start) state_next = ST_DRAIN;
-      ST_DRAIN: if (ak_front_idle) state_next = ST_CLOSE;
-      ST_CLOSE: if (ak_wr_idle) state_next = ST_FINISH;
-      ST_FINISH: if (ak_zrd_idle && ak_l1_idle) state_next = ST_REBUILD;
-      ST_REBUILD: if (ak_rebuild_done) state_next = ST_MARK;
+      ST_DRAIN: if (settled && ak_front_idle) state_next = ST_CLOSE;
+      ST_CLOSE: if (settled && ak_wr_idle) state_next = ST_FINISH;
+      ST_FINISH: if (settled && ak_zrd_idle && ak_l1_idle) state_next = ST_REBUILD;
+      ST_REBUILD: if (settled && ak_rebuild_done) state_next = ST_MARK;
       ST_MARK: if (ak_resync_restart) state_next = ST_IDLE;
       default: state_next = ST_IDLE;
     endcase
@@ -94,8 +105,26 @@ module ak_csr_resync (
       .ak_en(1'b1),
       .ak_d(state_next),
       .ak_q(state),
-      .ak_mismatch(ak_state_mismatch)
+      .ak_mismatch(state_mismatch)
   );
+
+  // Count the cycles in the state
+  wire [SETTLE_W-1:0] settle_next = (state_next != state) ? {SETTLE_W{1'b0}} :
+      settled ? settle : settle + SETTLE_ONE;
+
+  ak_tmr_reg #(
+      .WIDTH(SETTLE_W),
+      .RESET_VALUE({SETTLE_W{1'b0}})
+  ) u_settle (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .ak_en(1'b1),
+      .ak_d(settle_next),
+      .ak_q(settle),
+      .ak_mismatch(settle_mismatch)
+  );
+
+  assign ak_state_mismatch = state_mismatch || settle_mismatch;
 
   // Count crossings, restarting at the marked strobe
   wire [AK_CN_W-1:0] cn_next = ak_resync_restart ? {AK_CN_W{1'b0}} :

@@ -44,6 +44,15 @@ localparam [15:0] AK_REG_CLOSED = 16'h0168;
 localparam [15:0] AK_REG_LINK_BASE = 16'h0200;
 localparam [15:0] AK_REG_LINK_STRIDE = 16'h0020;
 
+// Global counter numbers and increments from several sources
+localparam integer AK_CNT_ECC_CORR = 15;
+localparam integer AK_CNT_ECC_UNC = 16;
+localparam integer AK_CNT_SWEEP_DISCARDS = 20;
+localparam integer AK_CNT_MASKED = 21;
+localparam integer AK_CNT_INC_W = 7;
+localparam integer AK_ECC_SOURCES = 9;
+localparam integer AK_MASKED_W = 3;
+
 // Per-link counter offsets
 localparam [4:0] AK_LREG_WORDS = 5'h00;
 localparam [4:0] AK_LREG_FRAMES = 5'h04;

@@ -254,6 +254,7 @@ localparam integer AK_SWEEP_CYCLES = 4096;
 localparam integer AK_TRANSPORT_MAX = 64;
 localparam integer AK_TICK_DELAY_MAX = 16;
 localparam integer AK_RESYNC_MAX = 40000;
+localparam integer AK_RESYNC_SETTLE = 4;
 localparam integer AK_READ_LATENCY_MAX = 4;
 localparam integer AK_ZONE_FIFO_DEPTH = 16;
 localparam integer AK_FREE_BUFFER_DEPTH = 8;

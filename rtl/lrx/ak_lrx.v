@@ -18,7 +18,10 @@ module ak_lrx (
     ak_lrx_align_evt,
     ak_lrx_overflow_evt,
     ak_lrx_long_evt,
-    ak_lrx_discard_evt
+    ak_lrx_discard_evt,
+    ak_cn,
+    ak_lrx_log_valid,
+    ak_lrx_log
 );
   // Waive the shared localparams that this module does not use
   // verilator lint_off UNUSEDPARAM
@@ -29,6 +32,10 @@ module ak_lrx (
   localparam integer OFFSET_W = 5;
   localparam integer CAUSE_W = AK_RXERR_LONG + 1;
   localparam integer FILL_W = 7;
+  localparam integer LOG_W = 38;
+  localparam integer DETAIL_W = 16;
+
+  parameter integer LINK = 0;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -49,6 +56,9 @@ module ak_lrx (
   output wire ak_lrx_overflow_evt;
   output wire ak_lrx_long_evt;
   output reg ak_lrx_discard_evt;
+  input wire [AK_CN_W-1:0] ak_cn;
+  output wire ak_lrx_log_valid;
+  output wire [LOG_W-1:0] ak_lrx_log;
 
   wire word_accept;
   wire valid_s3;
@@ -74,6 +84,10 @@ module ak_lrx (
       ak_lrx_discard_evt <= ak_link_valid && ak_cfg_enable && !ak_ready;
     end
   end
+
+  // Log a frame too long
+  assign ak_lrx_log_valid = ak_lrx_long_evt;
+  assign ak_lrx_log = {{DETAIL_W{1'b0}}, LINK[AK_SRC_W-1:0], AK_CAUSE_LONG, ak_cn};
 
   ak_lrx_align u_align (
       .ak_clk       (ak_clk),

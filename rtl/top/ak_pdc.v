@@ -33,6 +33,7 @@ module ak_pdc (
   /* verilator lint_off UNUSEDPARAM */
   `include "ak_pdc_defs.vh"
   `include "ak_front_defs.vh"
+  `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer FILL_W = 7;
@@ -49,7 +50,7 @@ module ak_pdc (
   localparam integer GLOBAL_COUNTERS = 24;
   localparam integer LINK_COUNTERS = 8;
   localparam integer LINK_TOTAL = AK_LINKS * LINK_COUNTERS;
-  localparam integer LOG_PORTS = 7;
+  localparam integer LOG_PORTS = 7 + AK_LINKS;
   localparam integer USED_W = 13;
   localparam integer MASKED_W = 3;
   localparam integer ADDR_W = AK_BANK_ADDR_W;
@@ -159,6 +160,8 @@ module ak_pdc (
   wire [AK_LINKS-1:0] ak_lrx_overflow_evt;
   wire [AK_LINKS-1:0] ak_lrx_long_evt;
   wire [AK_LINKS-1:0] ak_lrx_discard_evt;
+  wire [AK_LINKS-1:0] ak_lrx_log_valid;
+  wire [AK_LINKS*LOG_W-1:0] ak_lrx_log;
 
   // Parsers
   wire [AK_LINKS-1:0] ak_prs_valid;
@@ -358,6 +361,8 @@ module ak_pdc (
 
   // Counter events and error-log entries
   wire [GLOBAL_COUNTERS-1:0] ak_cnt_evt;
+  wire [AK_ECC_SOURCES-1:0] ak_ecc_corr_evt;
+  wire [AK_ECC_SOURCES-1:0] ak_ecc_unc_evt;
   wire [LINK_TOTAL-1:0] ak_link_evt;
   wire [LOG_PORTS-1:0] ak_log_valid;
   wire [LOG_PORTS*LOG_W-1:0] ak_log;
@@ -431,6 +436,10 @@ module ak_pdc (
       .ak_hmap_idle(ak_hmap_idle),
       .ak_hmap_swap_evt(ak_hmap_swap_evt),
       .ak_cnt_evt(ak_cnt_evt),
+      .ak_ecc_corr_evt(ak_ecc_corr_evt),
+      .ak_ecc_unc_evt(ak_ecc_unc_evt),
+      .ak_discard_evt(ak_lrx_discard_evt),
+      .ak_masked_evt(ak_clu_masked_evt),
       .ak_link_evt(ak_link_evt),
       .ak_log_valid(ak_log_valid),
       .ak_log(ak_log),
@@ -449,7 +458,9 @@ module ak_pdc (
   genvar link;
   generate
     for (link = 0; link < AK_LINKS; link = link + 1) begin : u_front
-      ak_lrx u_lrx (
+      ak_lrx #(
+          .LINK(link)
+      ) u_lrx (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_core_rst_n),
           .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
@@ -468,7 +479,10 @@ module ak_pdc (
           .ak_lrx_align_evt(ak_lrx_align_evt[link]),
           .ak_lrx_overflow_evt(ak_lrx_overflow_evt[link]),
           .ak_lrx_long_evt(ak_lrx_long_evt[link]),
-          .ak_lrx_discard_evt(ak_lrx_discard_evt[link])
+          .ak_lrx_discard_evt(ak_lrx_discard_evt[link]),
+          .ak_cn(ak_cn),
+          .ak_lrx_log_valid(ak_lrx_log_valid[link]),
+          .ak_lrx_log(ak_lrx_log[link*LOG_W+:LOG_W])
       );
 
       ak_prs u_prs (
@@ -976,22 +990,29 @@ module ak_pdc (
 
   assign ak_zrd_idle = ak_resync_close && (zrd_pending_q == {PENDING_W{1'b0}}) && !ak_desc_valid;
 
-  // Collect the global counters
-  // Counter inputs take one increment per cycle, so pulses of several sources
-  // in one cycle count once.
+  // Collect the global counters, the control unit adding up several sources
   assign ak_cnt_evt[CNT_FLAG+:AK_DESC_FLAGS_W] = ak_wr_cnt_flags;
   assign ak_cnt_evt[CNT_FLAG+AK_FLAG_TRIG_OVERFLOW+:EVENT_FLAGS] = ak_l1_cnt_flag;
   assign ak_cnt_evt[CNT_LATE] = ak_wr_cnt_late;
   assign ak_cnt_evt[CNT_FULL] = ak_wr_cnt_full;
-  assign ak_cnt_evt[CNT_ECC_CORR] = ak_xlt_ecc_corr || ak_wr_ecc_corr || ak_sto_ecc_corr ||
-      ak_zrd_ecc_corr || ak_l1_ecc_corr || (|ak_mask_corr_evt);
-  assign ak_cnt_evt[CNT_ECC_UNC] = ak_xlt_ecc_unc || ak_wr_ecc_unc || ak_sto_ecc_unc ||
-      ak_zrd_ecc_unc || ak_l1_ecc_unc || (|ak_mask_unc_evt);
+  assign ak_cnt_evt[CNT_ECC_CORR] = 1'b0;
+  assign ak_cnt_evt[CNT_ECC_UNC] = 1'b0;
   assign ak_cnt_evt[CNT_ACCEPTS] = ak_l1_cnt_accept;
   assign ak_cnt_evt[CNT_EVENTS] = ak_l1_cnt_event;
   assign ak_cnt_evt[CNT_HMAP_DROPS] = ak_hmap_drop_evt;
-  assign ak_cnt_evt[CNT_SWEEP_DISCARDS] = |ak_lrx_discard_evt;
-  assign ak_cnt_evt[CNT_MASKED] = |ak_clu_masked_evt;
+  assign ak_cnt_evt[CNT_SWEEP_DISCARDS] = 1'b0;
+  assign ak_cnt_evt[CNT_MASKED] = 1'b0;
+  assign ak_ecc_corr_evt = {
+    ak_mask_corr_evt,
+    ak_l1_ecc_corr,
+    ak_zrd_ecc_corr,
+    ak_sto_ecc_corr,
+    ak_wr_ecc_corr,
+    ak_xlt_ecc_corr
+  };
+  assign ak_ecc_unc_evt = {
+    ak_mask_unc_evt, ak_l1_ecc_unc, ak_zrd_ecc_unc, ak_sto_ecc_unc, ak_wr_ecc_unc, ak_xlt_ecc_unc
+  };
   assign ak_cnt_evt[CNT_CLUSTERS] = ak_wr_cnt_clusters;
   assign ak_cnt_evt[CNT_CLOSED] = ak_wr_cnt_closed;
 
@@ -1003,10 +1024,11 @@ module ak_pdc (
     ak_wr_log_valid,
     ak_xlt_log_valid,
     ak_hmap_log_valid,
-    ak_mask_log_valid
+    ak_mask_log_valid,
+    ak_lrx_log_valid
   };
   assign ak_log = {
-    ak_l1_log, ak_zrd_log, ak_sto_log, ak_wr_log, ak_xlt_log, ak_hmap_log, ak_mask_log
+    ak_l1_log, ak_zrd_log, ak_sto_log, ak_wr_log, ak_xlt_log, ak_hmap_log, ak_mask_log, ak_lrx_log
   };
 
 endmodule
