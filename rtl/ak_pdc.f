@@ -34,5 +34,6 @@ rtl/csr/ak_csr_cnt.v
 rtl/csr/ak_csr_errlog.v
 rtl/csr/ak_csr_cfg.v
 rtl/csr/ak_csr_resync.v
+rtl/csr/ak_csr_apb.v
 rtl/csr/ak_csr.v
 rtl/top/ak_pdc.v

@@ -80,6 +80,7 @@ final ports:
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
+| Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 363 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
 | Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972) | printed | `make test-e2e_load` |
@@ -106,13 +107,11 @@ that is not built, or a weakness found while building the units.
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
 | CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
-| Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
-| Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
+| Counters | `ak_wr` ORs the ECC results of its free-list and descriptor memories into one pulse, so two in one cycle count once. Every other multi-source counter adds its sources. |
 | Resync idle signals | `ak_front_idle` and `ak_zrd_idle` are derived in `ak_pdc` (a 64-cycle quiet time and a descriptor count), not reported by the units. |
-| Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
 | Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
-| Untested paths | The descriptor-table APB port and scrub, the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
-| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
+| Untested paths | The descriptor-table APB port and scrub at the top level (`csr_table` covers the control unit's side only), the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
+| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) is not yet split. |
