@@ -7,6 +7,7 @@ rtl/lrx/ak_lrx.v
 rtl/front/ak_prs.v
 rtl/front/ak_clu.v
 rtl/mon/ak_mon_mask.v
+rtl/mon/ak_mon_hmap_bank.v
 rtl/mon/ak_mon_hmap.v
 rtl/mon/ak_mon.v
 rtl/mrg/ak_mrg_link.v
@@ -28,9 +29,11 @@ rtl/l1/ak_l1_expiry.v
 rtl/l1/ak_l1_reader.v
 rtl/l1/ak_l1.v
 rtl/csr/ak_csr_counter.v
+rtl/csr/ak_csr_sum.v
 rtl/csr/ak_csr_cnt.v
 rtl/csr/ak_csr_errlog.v
 rtl/csr/ak_csr_cfg.v
 rtl/csr/ak_csr_resync.v
+rtl/csr/ak_csr_apb.v
 rtl/csr/ak_csr.v
 rtl/top/ak_pdc.v
