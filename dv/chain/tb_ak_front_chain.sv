@@ -445,7 +445,8 @@ module tb_ak_front_chain;
   int          rx_state = HUNT;
   bit          rx_in_frame = 1'b0;
   int          rx_fails = 0;
-  bit          rx_bits[$];
+  logic [31:0] rx_prev = '0;
+  int          rx_offset = 0;
   logic [31:0] rx_body[$];
   logic [15:0] rx_crc;
   longint      loss_cycle = -1;
@@ -753,30 +754,49 @@ module tb_ak_front_chain;
     rx_crc = crc16_step(rx_crc, word, 32);
   endtask
 
-  function automatic logic [31:0] rx_peek();
-    logic [31:0] word;
-    for (int i = 0; i < 32; i++) word[31 - i] = rx_bits[i];
-    return word;
-  endfunction
+  task automatic rx_enter_check(int at);
+    rx_state = CHECK;
+    rx_offset = at;
+    rx_start_frame();
+    if (loss_cycle >= 0) relock_limit = cycle + 3 * period + 8;
+  endtask
 
+  // Search every offset of the raw word pair, then take the word at the locked offset
   task automatic rx_raw(logic [31:0] raw);
-    for (int i = 31; i >= 0; i--) rx_bits.push_back(raw[i]);
-    while (rx_bits.size() >= 32) begin
-      logic [31:0] word = rx_peek();
-      if (rx_state == HUNT) begin
-        if (word == SYNC_WORD) begin
-          rx_state = CHECK;
-          rx_start_frame();
-          if (loss_cycle >= 0) relock_limit = cycle + 3 * period + 8;
-          repeat (32) void'(rx_bits.pop_front());
-        end else begin
-          void'(rx_bits.pop_front());
-        end
-      end else begin
-        repeat (32) void'(rx_bits.pop_front());
-        rx_take(word);
+    logic [63:0] pair;
+    logic [31:0] word;
+    bit found;
+    int found_offset;
+    pair = {rx_prev, raw};
+    rx_prev = raw;
+    found = 1'b0;
+    found_offset = 0;
+    for (int at = 0; at < 32; at++) begin
+      word = 32'(pair >> (32 - at));
+      if (!found && word == SYNC_WORD) begin
+        found = 1'b1;
+        found_offset = at;
       end
     end
+    word = 32'(pair >> (32 - rx_offset));
+
+    if (rx_state == HUNT) begin
+      if (found) rx_enter_check(found_offset);
+      return;
+    end
+
+    // Sync word at another offset: a loss of alignment when locked, a dropped frame in Check
+    if (found && found_offset != rx_offset && word != SYNC_WORD) begin
+      $display("[chain] crossing %0d: sync word at offset %0d, locked at %0d", model_cn, found_offset, rx_offset);
+      if (rx_state == LOCKED) rx_lose(4'b0010);
+      rx_enter_check(found_offset);
+      return;
+    end
+
+    rx_take(word);
+
+    // Two bad frames in a row ended by a sync word: the hunt takes that sync word
+    if (rx_state == HUNT && word == SYNC_WORD) rx_enter_check(rx_offset);
   endtask
 
   task automatic model_reset();
@@ -784,7 +804,8 @@ module tb_ak_front_chain;
     rx_state = HUNT;
     rx_in_frame = 1'b0;
     rx_fails = 0;
-    rx_bits = {};
+    rx_prev = '0;
+    rx_offset = 0;
     adopt = 1'b1;
     pending = 1'b0;
     pending_cause = '0;
@@ -802,7 +823,7 @@ module tb_ak_front_chain;
     if (!rst_n || !sweep_ready) begin
       rx_state = HUNT;
       rx_in_frame = 1'b0;
-      rx_bits = {};
+      rx_prev = '0;
     end else if (link_valid) begin
       rx_raw(link_data);
     end
