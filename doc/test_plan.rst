@@ -82,8 +82,9 @@ Test                Stimulus                                       Cover points 
 ``top_target_load`` Sixteen links, fifteen at a mean of 9/16       merger at 0.84 cluster per cycle, equal-age    comparison passes, ``STORE_PEAK`` printed and
                     cluster per crossing and one at 27/16,         round robin, all eight zones in use, event     within the model's peak bounds, end-marker
                     20,000 crossings at period 12, W = 8,          during zone reads                              latency at most ``(W + 1) P + 64`` cycles on
-                    L = 1,000, accepts at random 1 in 40, zone                                                    every zone
-                    and readout sinks at 90 % ready
+                    L = 1,000, accepts at random 1 in 40, zone     hit-map swap and idle-buffer read              every zone, ``HMAP_DROPS`` 0, the idle hit-map
+                    and readout sinks at 90 % ready                                                               buffer between two swaps within the model's
+                                                                                                                  bounds
 ``top_window_1``    Target load at W = 1, L = 3                    close at tick ``n + 2``, expiry at age 4,      comparison passes, no incomplete flag on an
                                                                    accepts of age 0 to 4                          on-time crossing
 ``top_window_30``   Target load at W = 30, L = 1,000, one link     pointer cache with 31 open crossings, close    comparison passes, crossings of the lagging
@@ -150,6 +151,13 @@ Test                   Stimulus                                       Cover poin
                        release edge
 ``top_reset_traffic``  Reset asserted at target load, then traffic    reset during frames, events and zone walks     every output at its reset value, comparison
                        again                                                                                         passes from the new era
+``top_counters``       Sixteen links in group mode sending the same   masked pixels of one group word and of every   every counter within the model's bounds, event
+                       frames, a fully masked group on every link     link in one cycle, sweep discards of every     counters equal to the events seen on the
+                       every 8 crossings, accepts at random           link in one cycle                              readout port
+``top_cut_frame_end``  A four-row run split over two frames of one    cluster cut by the frame end                   comparison passes, the model sends both halves
+                       link every 20 crossings                                                                       uncut
+``top_cut_crc``        The same split with the second frame           frame lost to a CRC error after a split run    comparison passes, the first half uncut, the
+                       corrupted                                                                                     second lost
 ``top_upsets``         Backdoor single and double upsets in stored    corrected and uncorrectable flags per record,  comparison passes with the upset crossings
                        records, page links, descriptors, translator   cut walk, quarantined chain, retired list      tolerated as the model lists them, and the
                        and mask words                                                                                flag and ``RETIRED`` counters as expected

@@ -10,7 +10,9 @@ from collections import defaultdict
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 
 from ak_compare import Compare, read_streams   # noqa: E402
+from ak_e2e_front_check import front_checks      # noqa: E402
 
+F_RECEIVER = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 4)
 F_INCOMPLETE, F_LATE, F_FULL = 1 << 5, 1 << 6, 1 << 7
 F_EXPIRED, F_RESYNC = 1 << 11, 1 << 12
 
@@ -65,6 +67,88 @@ def cut_at_reset(zones, readout, expected, reset_at, args):
            f"before it, {len(dropped)} queued events lost, {lost} crossings near it made optional")
 
 
+def recovery(args, expected, matched, flagged, body):
+    """Faults flagged, nothing else flagged, links realigned, and every unflagged crossing compared."""
+    errors = []
+    faults, syncs = [], defaultdict(list)
+    with open(os.path.join(args.folder, "intent.log")) as intent:
+        for line in intent:
+            fields = line.split()
+            if fields and fields[0] == "X":
+                faults.append((int(fields[1]), int(fields[2]), fields[3], int(fields[4]) if len(fields) > 4 else -1))
+            elif fields and fields[0] == "Y":
+                syncs[int(fields[1])].append((int(fields[3]), int(fields[2])))
+
+    # The frame of the first sync word sent after each fault, and the crossings the fault may flag
+    spans = []
+    for link, crossing, kind, cycle in faults:
+        following = [entry for entry in syncs[link] if entry[0] > cycle or kind == "slip" and entry[0] == cycle]
+        sync_cycle, frame = min(following) if following else (None, None)
+        owner = frame if kind == "slip" else crossing
+        last = max(crossing + 2, frame if frame is not None else crossing)
+        spans.append((link, crossing, kind, owner, frame, sync_cycle, range(crossing - 1, last + 1)))
+    affected = set()
+    for span in spans:
+        affected.update(span[6])
+
+    # Every fault flags the crossing it hits, and nothing away from a fault is flagged
+    stray = [(c, f) for c, f in sorted(flagged.items()) if c in body and f and c not in affected]
+    missed = [span for span in spans if span[3] is not None and span[3] in body and span[3] in flagged
+              and not flagged[span[3]] & F_RECEIVER]
+    report(f"recovery: {len(faults)} faults, {len(affected)} crossings near them, "
+           f"{sum(1 for c in flagged if flagged[c])} crossings flagged, {len(stray)} away from a fault, "
+           f"{len(missed)} faults whose crossing carries no receiver or parser flag")
+    if stray:
+        errors.append(f"{len(stray)} crossings flagged away from every fault, first {stray[0][0]} "
+                      f"flags 0x{stray[0][1]:04x}")
+    if missed:
+        link, crossing, kind, owner = missed[0][:4]
+        errors.append(f"{len(missed)} faults left their crossing unflagged, first link {link} {kind} at crossing "
+                      f"{crossing}, crossing {owner} flags 0x{flagged[owner]:04x}")
+
+    # Realignment: the frame of the next sync word completes its crossing within 3 crossings of that word,
+    # so its end marker leaves within the transport time and one zone walk after that
+    bound = 3 * args.period + 64 + 64
+    last_end = defaultdict(int)
+    for zone, entry, cycle, end, _ in matched:
+        last_end[entry["crossing"]] = max(last_end[entry["crossing"]], cycle)
+    checked, slow = 0, []
+    for index, (link, crossing, kind, owner, frame, sync_cycle, _) in enumerate(spans):
+        if frame is None or frame not in body or frame not in last_end:
+            continue
+        if any(frame in other[6] for number, other in enumerate(spans) if number != index):
+            continue
+        checked += 1
+        lag = last_end[frame] - sync_cycle
+        if lag > bound or flagged.get(frame, 0) & F_INCOMPLETE:
+            slow.append((link, kind, frame, lag, flagged.get(frame, 0)))
+    report(f"realignment: {checked} faults with an isolated next frame, {len(slow)} not complete within "
+           f"{bound} cycles of the next sync word")
+    if faults and not checked:
+        errors.append("no fault left an isolated next frame, so realignment was not checked")
+    if slow:
+        link, kind, frame, lag, flags = slow[0]
+        errors.append(f"{len(slow)} links not realigned within 3 crossings of the next sync word, first link "
+                      f"{link} after a {kind}: crossing {frame} ended {lag} cycles after its sync word, "
+                      f"flags 0x{flags:04x}")
+
+    # Every unflagged crossing was compared with the model, except where the model names a timing choice
+    timing = set()
+    for note in expected["notes"]:
+        if note.startswith("TIMING") and "crossings [" in note:
+            listed = note.split("crossings [", 1)[1].split("]", 1)[0]
+            timing.update(int(number) for number in listed.split(",") if number.strip())
+    by_number = {e["crossing"]: e for e in expected["crossings"]}
+    uncompared = [c for c in sorted(body) if not flagged.get(c, 1) and c in by_number
+                  and (by_number[c]["wild"] or by_number[c]["optional"]) and c not in timing]
+    compared = sum(1 for c in body if not flagged.get(c, 1) and c in by_number and not by_number[c]["wild"])
+    report(f"recovery: {compared} unflagged crossings compared with the model, {len(uncompared)} left out "
+           "without a timing reason")
+    if uncompared:
+        errors.append(f"{len(uncompared)} unflagged crossings were not compared with the model, first {uncompared[0]}")
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -76,6 +160,7 @@ def main():
     parser.add_argument("--late-hits", type=int, default=0)
     parser.add_argument("--reset-at", type=int, default=-1)
     parser.add_argument("--stall-cid", type=int, default=-1)
+    parser.add_argument("--front", action="store_true")
     for mode in ("one-link", "healthy", "window-one", "recovery", "reset", "accepts", "upsets", "resync"):
         parser.add_argument(f"--{mode}", action="store_true")
     args = parser.parse_args()
@@ -170,27 +255,7 @@ def main():
 
     # Recovery: flags only near an injected fault, and on every fault
     if args.recovery:
-        faults = []
-        with open(os.path.join(args.folder, "intent.log")) as intent:
-            for line in intent:
-                fields = line.split()
-                if fields and fields[0] == "X":
-                    faults.append((int(fields[1]), int(fields[2]), fields[3]))
-        affected = set()
-        for _, crossing, _ in faults:
-            affected.update(range(crossing - 1, crossing + 3))
-        stray = [(c, f) for c, f in sorted(flagged.items()) if c in body and f and c not in affected]
-        missed = [(link, crossing, kind) for link, crossing, kind in faults if crossing + 3 in body and crossing - 1 in body
-                  and not any(flagged.get(c, 0) for c in range(crossing - 1, crossing + 3))]
-        report(f"recovery: {len(faults)} faults, {len(affected)} crossings near them, "
-               f"{sum(1 for c in flagged if flagged[c])} crossings flagged, {len(stray)} away from a fault, "
-               f"{len(missed)} faults unflagged")
-        if stray:
-            errors.append(f"{len(stray)} crossings flagged away from every fault, first {stray[0][0]} "
-                          f"flags 0x{stray[0][1]:04x}")
-        if missed:
-            errors.append(f"{len(missed)} faults left no flag, first link {missed[0][0]} {missed[0][2]} "
-                          f"at crossing {missed[0][1]}")
+        errors += recovery(args, expected, matched, flagged, body)
 
     # Events, split by trailer
     events, current = [], []
@@ -236,6 +301,9 @@ def main():
         report(f"upsets: {ecc} crossings tolerated for store upsets")
         if not ecc:
             errors.append("no upset landed on a stored record")
+
+    if args.front:
+        errors += front_checks(args.folder, expected, readout, flagged, report)
 
     for error in errors[:20]:
         report(f"FAIL: {error}")

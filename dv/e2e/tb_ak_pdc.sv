@@ -520,6 +520,8 @@ module tb_ak_pdc;
   endtask
 `endif
 
+`include "ak_e2e_front_cases.svh"
+
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
                ecc_uncorrectable, retired;
@@ -677,7 +679,10 @@ module tb_ak_pdc;
         timing.accept_per_million = 100000;
         check_args = "--resync";
       end
-      default: fail($sformatf("unknown test %s", test));
+      default: begin
+        front_configure();
+        if (!front_cases) fail($sformatf("unknown test %s", test));
+      end
     endcase
 
     $display("[tb] %s: seed %0d, %0d crossings at period %0d, W %0d, L %0d", test, seed, crossings, period, window,
@@ -719,6 +724,7 @@ module tb_ak_pdc;
       if (test == "e2e_accepts" && crossing == 50) accepts_phase();
       if (test == "e2e_reset" && crossing == crossings / 2) reset_phase();
       if (test == "e2e_resync" && crossing == crossings / 2) resync_phase();
+      front_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -741,6 +747,7 @@ module tb_ak_pdc;
     ->configure_sinks;
     repeat (3000) @(posedge clk);
     read_counters();
+    front_checks();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);

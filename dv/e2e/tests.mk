@@ -1,6 +1,6 @@
 # Top-level tests of ak_pdc
 
-E2E_FILES := -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
+E2E_FILES := +incdir+dv/e2e -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
              dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/tb_ak_pdc.sv
 E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi --public-flat-rw dv/e2e/ak_e2e_backdoor.cpp
 
@@ -25,3 +25,18 @@ e2e_wrap_ARGS := $(call E2E_ARGS,e2e_wrap) +seed=19 +crossings=8400
 e2e_accepts_ARGS := $(call E2E_ARGS,e2e_accepts) +seed=20 +crossings=300 +latency=100
 e2e_upsets_ARGS := $(call E2E_ARGS,e2e_upsets) +seed=21 +crossings=4000 +upset_path=dut.u_sto.u_bank[B].u_ram.mem
 e2e_resync_ARGS := $(call E2E_ARGS,e2e_resync) +seed=22 +crossings=3000
+
+# Front-end, counter, table and reset cases (dv/e2e/ak_e2e_front_cases.svh)
+E2E_FRONT_TESTS := top_counters top_malformed top_ts_slip top_cut_frame_end top_cut_crc top_table_swap \
+                   top_table_first top_reset_traffic
+TESTS += $(E2E_FRONT_TESTS)
+$(foreach test,$(E2E_FRONT_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(E2E_FRONT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_counters_ARGS := $(call E2E_ARGS,top_counters) +seed=31 +crossings=600
+top_malformed_ARGS := $(call E2E_ARGS,top_malformed) +seed=32 +crossings=1500
+top_ts_slip_ARGS := $(call E2E_ARGS,top_ts_slip) +seed=33 +crossings=1300
+top_cut_frame_end_ARGS := $(call E2E_ARGS,top_cut_frame_end) +seed=34 +crossings=800
+top_cut_crc_ARGS := $(call E2E_ARGS,top_cut_crc) +seed=35 +crossings=800
+top_table_swap_ARGS := $(call E2E_ARGS,top_table_swap) +seed=36 +crossings=1500
+top_table_first_ARGS := $(call E2E_ARGS,top_table_first) +seed=37 +crossings=700
+top_reset_traffic_ARGS := $(call E2E_ARGS,top_reset_traffic) +seed=38 +crossings=1200

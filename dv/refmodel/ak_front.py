@@ -143,6 +143,16 @@ def receive(cycles, words, active, committing, hunt_back, counters):
             continue
         word, cycle = aligned(index)
 
+        # Sync word found at another offset: lost alignment when locked, and the frame there is checked at once
+        found = int(first_sync[index])
+        if found >= 0 and found != offset and word != SYNC:
+            if state == LOCKED:
+                counters.align += 1
+                emit(RxToken(RX_ALIGN, cycle))
+            state, body, bad_in_row, offset = CHECK, [], 0, found
+            index += 1
+            continue
+
         # Between frames
         if body is None:
             if word == SYNC:
@@ -283,7 +293,7 @@ class Parser:
 
         def in_range(timestamp):
             crossing, age, valid = self.timeline.extend(timestamp, 8, cycle)
-            if self.adopt:
+            if self.adopt or self.pending:
                 good = 1 <= age <= 32 and valid
             else:
                 difference = (expected - crossing) % 4096
@@ -309,6 +319,10 @@ class Parser:
                 cluster.hitmask |= 1 << slot
                 cluster.must |= must
                 cluster.may |= may
+
+                # A cluster of four hits closes at once, so no later token cuts it
+                if cluster.hitmask == 0xF:
+                    close()
                 return
             close()
             open_cluster = Cluster(crossing, device, column, row, [pulse, 0, 0, 0], 1, False,
@@ -336,6 +350,7 @@ class Parser:
         context = None
         skipping = False
         pending_td = None
+        bad_td = False
         for word in item.body:
             kind = 0x8 if word >> 31 else word >> 28
             if context_format:
@@ -374,14 +389,21 @@ class Parser:
                                word & 0xF)
             else:
                 if kind == 0x3:
-                    if pending_td is not None:
-                        malformed()
+                    bad_td = False
                     pending_td = None
                     if word & 0x3FFF:
                         malformed()
+                        bad_td = True
                     else:
                         pending_td = word
                     continue
+
+                # A malformed TD word is dropped with its group as one pair, and a TD word left
+                # without a group is not one of the malformed cases
+                if kind == 0x2 and bad_td:
+                    bad_td = False
+                    continue
+                bad_td = False
                 if kind == 0x2 and pending_td is not None and not word & 0x10000:
                     crossing = in_range((pending_td >> 20) & 0xFF)
                     if crossing is not None:
@@ -389,12 +411,8 @@ class Parser:
                               (word >> 17) & 0x3F, word)
                     pending_td = None
                     continue
-                if pending_td is not None and kind != 0x2:
-                    malformed()
                 pending_td = None
                 malformed()
-        if pending_td is not None:
-            malformed()
 
         # Marker
         marker_ts = (item.marker >> 16) & 0xFF

@@ -677,9 +677,13 @@ class Model:
                 "closing": crossing.closing, "optional": crossing.optional, "wild": crossing.wild,
                 "ecc": crossing.ecc, "must": crossing.must, "may": crossing.may | crossing.must,
                 "records": sorted(crossing.records), "maybe": sorted(crossing.maybe),
-                "late": sum(1 for late in crossing.late if late > 0), "notes": crossing.notes})
+                "late": sum(1 for late in crossing.late if late > 0), "notes": crossing.notes,
+                "lo": crossing.lo, "hi": crossing.hi})
+        clusters = [[item.cycle, item.link, item.crossing, item.device, item.column, item.row, item.hitmask,
+                     int(item.cut)] for item in self.items if isinstance(item, Cluster)]
         return {"notes": self.notes, "apb": self.apb, "counters": self.counters,
-                "links": self.link_counters, "crossings": crossings, "events": self.events}
+                "links": self.link_counters, "crossings": crossings, "events": self.events,
+                "clusters": clusters}
 
 
 def translate_record(word):

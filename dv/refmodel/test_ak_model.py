@@ -152,15 +152,15 @@ def test_one_lost_frame_flagged_once():
     assert all(len(crossings[n]["records"]) == 1 for n in range(32, 55))
 
 
-def test_next_frame_hits_after_lost_frame_are_out_of_range():
+def test_next_frame_hits_after_lost_frame_are_checked_by_age():
     def frames(link, n):
         words = frame(n, body_words([(n, 2, 3, 40, 7)], False, False))
         if n == 30:
             words[-1] ^= 0x1
         return words
     crossings = by_cn(model_of(one_link(frames)))
-    assert crossings[30]["must"] == F_CRC | F_TIMESTAMP
-    assert not crossings[31]["records"] and crossings[31]["must"] == 0
+    assert crossings[30]["must"] == F_CRC
+    assert len(crossings[31]["records"]) == 1 and crossings[31]["must"] == 0
 
 
 def test_silently_dropped_frame_is_a_lasting_slip():

@@ -22,11 +22,13 @@ module ak_tb_link #(
   int  gap_per_million = 0;
   int  corrupt_per_million = 0;
   int  malformed_per_million = 0;
+  bit  malformed_mixed = 1'b0;
   int  slip_every = 0;
   int  drop_every = 0;
   int  ts_slip = 0;
   int  ts_slip_from = -1;
   int  device_base = LINK * 4;
+  int  corrupt_frame = -1;
   int  intent_fd = 0;
 
   // Counts for the test
@@ -59,6 +61,7 @@ module ak_tb_link #(
   bit           restart_armed = 1'b0;
   bit           slip_request = 1'b0;
   int           slip_bits = 0;
+  bit           fault_open = 1'b0;
 
   // Directed controls
   task automatic slip(int count);
@@ -165,10 +168,27 @@ module ak_tb_link #(
 
     // Malformed word with a good CRC
     if (chance(malformed_per_million) && body.size() < 62) begin
-      body.push_back({4'h4, 28'($urandom)});
+      if (malformed_mixed) body.insert(draw(body.size() + 1), malformed_word(stamp(n)));
+      else body.push_back({4'h4, 28'($urandom)});
       if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d malformed\n", LINK, n);
     end
   endtask
+
+  // A word that breaks the link's format and hit mode
+  function automatic logic [31:0] malformed_word(int ts);
+    int device = device_base + draw(4);
+    case (draw(6))
+      0: return {4'h4, 28'($urandom)};
+      1: return 32'h0;
+      2: return context_format ? fixed_hit(ts, device, draw(32), draw(256), 1 + draw(15))
+                               : context_word(ts, device);
+      3: return context_format ? fixed_td(ts, device) : context_hit(draw(32), draw(256), 1 + draw(15));
+      4: return group_mode ? context_hit(draw(32), draw(256), 1 + draw(15)) | 32'h1
+                           : context_group(draw(32), draw(64), 16'h1234);
+      default: return context_format ? context_word(ts, device) | 32'(1 + draw(16383))
+                                     : fixed_td(ts, device) | 32'(1 + draw(16383));
+    endcase
+  endfunction
 
   task automatic send_frame(int n);
     logic [31:0] body[$];
@@ -187,6 +207,14 @@ module ak_tb_link #(
     foreach (body[i]) crc = crc16_step(crc, body[i], 32);
     crc = crc16_step(crc, {16'h0000, marker[31:16]}, 16);
     marker[15:0] = crc;
+
+    // Flip a bit of the first body word, or of the marker, of one chosen frame
+    if (n == corrupt_frame) begin
+      if (body.size() > 0) body[0][draw(28)] ^= 1'b1;
+      else marker[draw(16)] ^= 1'b1;
+      words_corrupted++;
+      if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d corrupt %0d\n", LINK, n, now());
+    end
     words.push_back(SYNC_WORD);
     word_crossing.push_back(n);
     foreach (body[i]) begin
@@ -252,17 +280,25 @@ module ak_tb_link #(
         nbits += slip_bits;
         slip_request = 1'b0;
         slips++;
-        if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d slip\n", LINK, crossing);
+        fault_open = 1'b1;
+        if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d slip %0d\n", LINK, crossing, now());
       end
       if (nbits < 64) begin
         owner = word_crossing.size() ? word_crossing[0] : crossing;
         word = words.size() ? words.pop_front() : 32'h0;
         if (word_crossing.size()) void'(word_crossing.pop_front());
+
+        // Record the first sync word sent after a fault
+        if (fault_open && word == SYNC_WORD) begin
+          fault_open = 1'b0;
+          if (intent_fd != 0) $fwrite(intent_fd, "Y %0d %0d %0d\n", LINK, owner, now());
+        end
         if (chance(corrupt_per_million)) begin
           int position;
           position = draw(32);
           word[position] = ~word[position];
           words_corrupted++;
+          fault_open = 1'b1;
           if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d corrupt %0d\n", LINK, owner < 0 ? -owner - 1 : owner, now());
         end
         bits[127 - nbits -: 32] = word;
