@@ -151,25 +151,28 @@ def malformed(notes, folder, expected, report):
 def ts_slip(notes, expected, flagged, report):
     errors = []
     link, start, _ = (int(value) for value in notes["TS_SLIP"][0])
-    by_number = {e["crossing"]: e for e in expected["crossings"]}
-    first_era = [number for number, e in by_number.items() if number >= start and e["tick"] is not None
-                 and number in flagged and not flagged[number] & F_RESYNC and number < 4096 and e["cn"] == number]
-    restart = min((number for number, e in by_number.items() if e["cn"] == 0 and number > start), default=None)
-    unflagged = [number for number in first_era if not flagged[number] & F_TIMESTAMP]
-    report(f"time-stamp slip of link {link} from crossing {start}: {len(first_era)} crossings closed before the "
+    entries = expected["crossings"]
+    restart = next((e for e in entries if e["cn"] == 0 and e["crossing"] > start), None)
+    slipped = [e["crossing"] for e in entries if e["crossing"] >= start and e["crossing"] in flagged
+               and (restart is None or e["crossing"] < restart["crossing"])
+               and not e["optional"] and e["closing"] != "resync"]
+    unflagged = [number for number in slipped if not flagged[number] & F_TIMESTAMP]
+    report(f"time-stamp slip of link {link} from crossing {start}: {len(slipped)} crossings closed before the "
            f"resync, {len(unflagged)} without the time-stamp flag")
-    if len(first_era) < 100:
-        errors.append(f"only {len(first_era)} slipped crossings closed before the resync")
+    if len(slipped) < 100:
+        errors.append(f"only {len(slipped)} slipped crossings closed before the resync")
     if unflagged:
         errors.append(f"{len(unflagged)} slipped crossings carry no time-stamp flag, first {unflagged[0]}")
     if restart is None:
         errors.append("no crossing after the resync restart")
         return errors
-    after = [number for number in flagged if number >= restart + 2]
-    stray = [number for number in after if flagged[number] & F_TIMESTAMP]
-    report(f"after the restart: {len(after)} crossings, {len(stray)} with the time-stamp flag")
-    if len(after) < 100:
-        errors.append(f"only {len(after)} crossings reached the zones after the restart")
+    after = [e["crossing"] for e in entries if e["crossing"] >= restart["crossing"] + 2 and not e["optional"]]
+    reached = [number for number in after if number in flagged]
+    stray = [number for number in reached if flagged[number] & F_TIMESTAMP]
+    report(f"after the restart: {len(after)} crossings expected, {len(reached)} reached the zones, "
+           f"{len(stray)} with the time-stamp flag")
+    if len(reached) < len(after) or not after:
+        errors.append(f"{len(reached)} of {len(after)} crossings after the restart reached the zones")
     if stray:
         errors.append(f"{len(stray)} crossings after the restart carry the time-stamp flag, first {stray[0]}")
     return errors

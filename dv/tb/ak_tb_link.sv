@@ -210,8 +210,10 @@ module ak_tb_link #(
 
     // Flip a bit of the first body word, or of the marker, of one chosen frame
     if (n == corrupt_frame) begin
-      if (body.size() > 0) body[0][draw(28)] ^= 1'b1;
-      else marker[draw(16)] ^= 1'b1;
+      int position;
+      position = body.size() > 0 ? draw(28) : draw(16);
+      if (body.size() > 0) body[0][position] = ~body[0][position];
+      else marker[position] = ~marker[position];
       words_corrupted++;
       if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d corrupt %0d\n", LINK, n, now());
     end

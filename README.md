@@ -100,6 +100,9 @@ that is not built, or a weakness found while building the units.
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
+| `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
+| `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
+| `top_table_swap`, `top_reset_traffic` fail | The target-load throughput shortfall of `e2e_load`. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
