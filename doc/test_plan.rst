@@ -97,22 +97,28 @@ Test                Stimulus                                       Cover points 
 Faults and recovery
 ===================
 
-In the recovery test the link models record every fault they inject. The run
-fails when a crossing near no fault carries a flag, as well as when a fault
-leaves no flag on the crossings it affects (the crossing before it to two
-after it).
+In the recovery test the link models record every fault they inject and the
+first sync word they send after it. The run fails when a crossing near no
+fault carries a flag (near means from the crossing before the fault to the
+frame of that sync word, and at least two after the fault), when the crossing
+that a fault hits carries no receiver or parser flag, and when an unflagged
+crossing was not compared with the model. A link counts as realigned when the
+crossing of that sync word's frame closes without the incomplete flag and its
+end marker leaves within ``3 P + 128`` cycles of the sync word (three periods
+for the frame, 64 cycles of transport and 64 for the zone walk).
 
 ====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
 ====================== ============================================== ============================================== ==================================================
 ``top_recovery``       Target load, 20,000 crossings, one corrupted   CRC token, loss of alignment in a gap, two     comparison passes, every fault flagged, no
                        word per 10,000 on every link, a forced        bad frames in a row, relock at a new offset,   unaffected crossing flagged, every link locked
-                       misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of a fault
-                       crossings
+                       misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of the next sync
+                       crossings                                                                                     word
 ``top_ts_slip``        One link with a time-stamp slip of +2 from     slip flagged on the reported and the expected  every crossing from the slip to the resync
-                       crossing 500, resync at 1,500                  crossing of every frame, adopt after resync    flagged time stamp on that link, none after
-``top_malformed``      Malformed words with good CRCs in every        every malformed case of the parser, context    comparison passes, counters of the link match
-                       format and hit mode                            skip to the next context word                  the injected count
+                       crossing 300, resync at 900                    crossing of every frame, adopt after resync    flagged time stamp on that link, none after
+``top_malformed``      Malformed words with good CRCs in every        every malformed case of the parser, context    comparison passes, malformed and time-stamp
+                       format and hit mode                            skip to the next context word                  counters of every link equal to the model's,
+                                                                                                                     at least the injected count
 ``top_crossing_wrap``  Crossing counter through 4,095 and 0 twice,    window straddling the wrap, accepts whose      comparison passes across both wraps
                        W = 8, accepts around the wrap                 extension crosses 0
 ====================== ============================================== ============================================== ==================================================
