@@ -386,6 +386,14 @@
 
   // Actions at each crossing of the traffic loop
   task automatic front_crossing(int crossing);
+    real scale;
+
+    // Scale the cluster rate of every link, for a run below the target load
+    if (crossing == 0 && $value$plusargs("load_scale=%f", scale)) begin
+      for (int link = 0; link < 16; link++) link_mean[link] = link_mean[link] * scale;
+      ->configure_links;
+      $display("[tb] cluster rate of every link scaled by %0.2f", scale);
+    end
     if (crossing == 0) limit += front_extra_cycles;
     if (test == "e2e_load" && crossing == 2000) fork hit_map_phase(); join_none
     case (test)
