@@ -2,6 +2,7 @@
 
   // Link-model settings of these cases
   bit  front_cases = 1'b0;
+  bit  hit_map_running = 1'b0;
   int  front_malformed[16];
   bit  front_malformed_mixed[16];
   int  front_ts_slip[16];
@@ -113,6 +114,9 @@
       "top_table_swap": begin
         target_load(1.0);
         for (int link = 0; link < 16; link++) link_delay[link] = (1 + link % 6) * period;
+
+        // Cover a link late by six crossings, its frame and the transport time
+        window = 16;
         for (int sink = 0; sink < 9; sink++) sink_ready[sink] = 900000;
         check_args = "--healthy";
         front_extra_cycles = 40000;
@@ -358,6 +362,7 @@
     logic [31:0] value, low, high;
     longint first_before, first_after, second_before, second_after;
     int swaps, words = 0;
+    hit_map_running = 1'b1;
     read_register(AK_REG_HMAP_STATUS, value);
     swaps = value[31:16];
     hit_map_window(first_before, first_after, swaps);
@@ -382,6 +387,7 @@
     if (value[31:16] != 16'(swaps)) problem("hit map swapped while its idle buffer was read with MON_PERIOD 0");
     front_note("HDONE");
     $display("[tb] hit map: %0d nonzero words in the idle buffer", words);
+    hit_map_running = 1'b0;
   endtask
 
   // Actions at each crossing of the traffic loop
@@ -396,6 +402,9 @@
     end
     if (crossing == 0) limit += front_extra_cycles;
     if (test == "e2e_load" && crossing == 2000) fork hit_map_phase(); join_none
+
+    // The APB driver takes one access at a time, so the counters wait for the hit-map read
+    if (crossing == crossings - 1) wait (!hit_map_running);
     case (test)
       "top_counters": begin
         if (crossing == 0) counters_setup();
