@@ -82,8 +82,9 @@ Test                Stimulus                                       Cover points 
 ``top_target_load`` Sixteen links, fifteen at a mean of 9/16       merger at 0.84 cluster per cycle, equal-age    comparison passes, ``STORE_PEAK`` printed and
                     cluster per crossing and one at 27/16,         round robin, all eight zones in use, event     within the model's peak bounds, end-marker
                     20,000 crossings at period 12, W = 8,          during zone reads                              latency at most ``(W + 1) P + 64`` cycles on
-                    L = 1,000, accepts at random 1 in 40, zone                                                    every zone
-                    and readout sinks at 90 % ready
+                    L = 1,000, accepts at random 1 in 40, zone     hit-map swap and idle-buffer read              every zone, ``HMAP_DROPS`` 0, the idle hit-map
+                    and readout sinks at 90 % ready                                                               buffer between two swaps within the model's
+                                                                                                                  bounds
 ``top_window_1``    Target load at W = 1, L = 3                    close at tick ``n + 2``, expiry at age 4,      comparison passes, no incomplete flag on an
                                                                    accepts of age 0 to 4                          on-time crossing
 ``top_window_30``   Target load at W = 30, L = 1,000, one link     pointer cache with 31 open crossings, close    comparison passes, crossings of the lagging
@@ -96,22 +97,28 @@ Test                Stimulus                                       Cover points 
 Faults and recovery
 ===================
 
-In the recovery test the link models record every fault they inject. The run
-fails when a crossing near no fault carries a flag, as well as when a fault
-leaves no flag on the crossings it affects (the crossing before it to two
-after it).
+In the recovery test the link models record every fault they inject and the
+first sync word they send after it. The run fails when a crossing near no
+fault carries a flag (near means from the crossing before the fault to the
+frame of that sync word, and at least two after the fault), when the crossing
+that a fault hits carries no receiver or parser flag, and when an unflagged
+crossing was not compared with the model. A link counts as realigned when the
+crossing of that sync word's frame closes without the incomplete flag and its
+end marker leaves within ``3 P + 128`` cycles of the sync word (three periods
+for the frame, 64 cycles of transport and 64 for the zone walk).
 
 ====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
 ====================== ============================================== ============================================== ==================================================
 ``top_recovery``       Target load, 20,000 crossings, one corrupted   CRC token, loss of alignment in a gap, two     comparison passes, every fault flagged, no
                        word per 10,000 on every link, a forced        bad frames in a row, relock at a new offset,   unaffected crossing flagged, every link locked
-                       misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of a fault
-                       crossings
+                       misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of the next sync
+                       crossings                                                                                     word
 ``top_ts_slip``        One link with a time-stamp slip of +2 from     slip flagged on the reported and the expected  every crossing from the slip to the resync
-                       crossing 500, resync at 1,500                  crossing of every frame, adopt after resync    flagged time stamp on that link, none after
-``top_malformed``      Malformed words with good CRCs in every        every malformed case of the parser, context    comparison passes, counters of the link match
-                       format and hit mode                            skip to the next context word                  the injected count
+                       crossing 300, resync at 900                    crossing of every frame, adopt after resync    flagged time stamp on that link, none after
+``top_malformed``      Malformed words with good CRCs in every        every malformed case of the parser, context    comparison passes, malformed and time-stamp
+                       format and hit mode                            skip to the next context word                  counters of every link equal to the model's,
+                                                                                                                     at least the injected count
 ``top_crossing_wrap``  Crossing counter through 4,095 and 0 twice,    window straddling the wrap, accepts whose      comparison passes across both wraps
                        W = 8, accepts around the wrap                 extension crosses 0
 ====================== ============================================== ============================================== ==================================================
@@ -150,6 +157,13 @@ Test                   Stimulus                                       Cover poin
                        release edge
 ``top_reset_traffic``  Reset asserted at target load, then traffic    reset during frames, events and zone walks     every output at its reset value, comparison
                        again                                                                                         passes from the new era
+``top_counters``       Sixteen links in group mode sending the same   masked pixels of one group word and of every   every counter within the model's bounds, event
+                       frames, a fully masked group on every link     link in one cycle, sweep discards of every     counters equal to the events seen on the
+                       every 8 crossings, accepts at random           link in one cycle                              readout port
+``top_cut_frame_end``  A four-row run split over two frames of one    cluster cut by the frame end                   comparison passes, the model sends both halves
+                       link every 20 crossings                                                                       uncut
+``top_cut_crc``        The same split with the second frame           frame lost to a CRC error after a split run    comparison passes, the first half uncut, the
+                       corrupted                                                                                     second lost
 ``top_upsets``         Backdoor single and double upsets in stored    corrected and uncorrectable flags per record,  comparison passes with the upset crossings
                        records, page links, descriptors, translator   cut walk, quarantined chain, retired list      tolerated as the model lists them, and the
                        and mask words                                                                                flag and ``RETIRED`` counters as expected
