@@ -16,7 +16,8 @@ module tb_ak_clu;
   logic [AK_PITEM_W-1:0] prs_data = '0;
   logic mask_req;
   logic [12:0] mask_addr;
-  logic mask_gnt = 1'b0;
+  logic mask_gnt;
+  logic gnt_roll = 1'b0;
   logic mask_rvalid;
   logic [63:0] mask_rdata;
   logic mask_corr;
@@ -26,12 +27,15 @@ module tb_ak_clu;
   logic lb_ready = 1'b0;
   logic [AK_LBEAT_W-1:0] lb_data;
   logic [2:0] masked_evt;
+  logic resync_hold = 1'b0;
+  logic clu_idle;
 
   ak_clu #(
       .LINK(LINK)
   ) u_dut (
       .ak_clk(clk),
       .ak_rst_n(rst_n),
+      .ak_resync_hold(resync_hold),
       .ak_prs_valid(prs_valid),
       .ak_prs_ready(prs_ready),
       .ak_prs_data(prs_data),
@@ -46,7 +50,8 @@ module tb_ak_clu;
       .ak_lb_valid(lb_valid),
       .ak_lb_ready(lb_ready),
       .ak_lb_data(lb_data),
-      .ak_clu_masked_evt(masked_evt)
+      .ak_clu_masked_evt(masked_evt),
+      .ak_clu_idle(clu_idle)
   );
 
   logic [AK_PITEM_W-1:0] inq[$];
@@ -96,12 +101,14 @@ module tb_ak_clu;
   logic [63:0] rd_pipe[3];
   logic [1:0] fl_pipe[3];
 
+  assign mask_gnt = mask_req && gnt_roll;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      mask_gnt <= 1'b0;
+      gnt_roll <= 1'b0;
       rv_pipe <= '0;
     end else begin
-      mask_gnt <= mask_req && !mask_gnt && (($urandom % 100) < gnt_pct);
+      gnt_roll <= ($urandom % 100) < gnt_pct;
       rv_pipe <= {rv_pipe[1:0], mask_req && mask_gnt};
       rd_pipe[2] <= rd_pipe[1];
       rd_pipe[1] <= rd_pipe[0];
@@ -349,6 +356,31 @@ module tb_ak_clu;
     $display("[clu] throughput: 200 cached hit words in %0d cycles", last_cycle - first_cycle);
   endtask
 
+  // One hit word per cycle when every item needs a new word
+  task automatic throughput_misses();
+    int first_cycle, last_cycle, taken, lookups_before;
+    drain();
+    valid_pct = 100;
+    ready_pct = 100;
+    gnt_pct = 100;
+    lookups_before = lookups;
+    for (int k = 0; k < 200; k++) push(hit(12'd9, 6'(k % 64), 5'(k / 64), 8'(4 * (k % 16)), 16'h1111, 1));
+    push(tok(AK_LBEAT_FRAME_END, 12'd9, 12'd9, 16'h0));
+    taken = 0;
+    while (taken < 201) begin
+      @(posedge clk);
+      if (prs_valid && prs_ready) begin
+        if (taken == 1) first_cycle = cycle;
+        last_cycle = cycle;
+        taken++;
+      end
+    end
+    drain();
+    if (lookups - lookups_before != 200) fail($sformatf("%0d lookups for 200 words", lookups - lookups_before));
+    if (last_cycle - first_cycle > 210) fail($sformatf("200 hits on distinct words took %0d cycles", last_cycle - first_cycle));
+    $display("[clu] throughput: 200 hit words on distinct mask words in %0d cycles", last_cycle - first_cycle);
+  endtask
+
   initial begin
     fill_mask(8, 5, 3);
     repeat (3) @(posedge clk);
@@ -376,6 +408,8 @@ module tb_ak_clu;
     report("directed");
     throughput();
     report("throughput");
+    throughput_misses();
+    report("throughput with misses");
 
     $display("[clu] random frames with a random mask");
     fill_mask(8, 5, 3);

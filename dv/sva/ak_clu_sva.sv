@@ -2,6 +2,7 @@
 module ak_clu_sva (
     input logic ak_clk,
     input logic ak_rst_n,
+    input logic ak_resync_hold,
     input logic ak_prs_valid,
     input logic ak_prs_ready,
     input logic [49:0] ak_prs_data,
@@ -13,13 +14,22 @@ module ak_clu_sva (
     input logic ak_lb_valid,
     input logic ak_lb_ready,
     input logic [59:0] ak_lb_data,
-    input logic wait_q,
-    input logic cache_valid_q,
-    input logic cache_once_q,
-    input logic [12:0] cache_tag_q,
-    input logic [12:0] addr_s1,
+    input logic ak_clu_idle,
+    input logic take_s1,
+    input logic issue_s1,
     input logic is_pixel_s1,
-    input logic advance_s1,
+    input logic [12:0] addr_s1,
+    input logic request_room,
+    input logic head_valid,
+    input logic head_advance,
+    input logic head_issue,
+    input logic [49:0] head_item,
+    input logic answer_take,
+    input logic answer_valid,
+    input logic [3:0] item_count,
+    input logic [3:0] request_count,
+    input logic [3:0] answer_count,
+    input logic [1:0] inflight_q,
     input logic open_q,
     input logic [2:0] open_size_q,
     input logic out_valid_s2,
@@ -41,16 +51,78 @@ module ak_clu_sva (
   a_out_held: assert property (ak_lb_valid && !ak_lb_ready |=> ak_lb_valid && $stable(ak_lb_data));
   a_req_held: assert property (ak_mask_req && !ak_mask_gnt |=> ak_mask_req && $stable(ak_mask_addr));
   a_gnt_needs_req: assert property (ak_mask_gnt |-> ak_mask_req);
-  a_read_latency: assert property (ak_mask_req && ak_mask_gnt |-> ##AK_MASK_READ_LATENCY ak_mask_rvalid);
-  a_rvalid_expected: assert property (ak_mask_rvalid |-> wait_q);
-  a_one_outstanding: assert property (wait_q |-> !ak_mask_req);
 
-  // Cache
-  a_hit_uses_tag: assert property (advance_s1 && is_pixel_s1 |->
-                                   (cache_valid_q || cache_once_q) && cache_tag_q == addr_s1);
-  a_flush_clears: assert property (ak_mask_flush |=> !cache_valid_q);
-  a_miss_requests: assert property (ak_prs_valid && is_pixel_s1 && !(cache_valid_q || cache_once_q) && !wait_q
-                                    && !ak_mask_req |=> ak_mask_req || wait_q);
+  // Fixed read latency, and no answer without a read
+  a_read_latency: assert property (ak_mask_req && ak_mask_gnt |-> ##AK_MASK_READ_LATENCY ak_mask_rvalid);
+  a_answer_granted: assert property (ak_mask_rvalid |-> $past(ak_mask_req && ak_mask_gnt, AK_MASK_READ_LATENCY));
+  a_answer_in_flight: assert property (ak_mask_rvalid |-> answer_take);
+
+  // Queue room
+  a_request_room: assert property (take_s1 && issue_s1 |-> request_room);
+  a_answer_room: assert property (answer_take |-> answer_count < 4'(AK_CLU_QUEUE_DEPTH));
+  a_word_ready: assert property (head_advance && head_issue |-> answer_valid);
+
+  // Every queued issuing item owns exactly one request, read or answer
+  int issuing;
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) issuing <= 0;
+    else issuing <= issuing + int'(take_s1 && issue_s1) - int'(head_advance && head_issue);
+  end
+  a_owned: assert property (issuing == int'(request_count) + int'(inflight_q) + int'(answer_count));
+  a_issuing_queued: assert property (issuing <= int'(item_count));
+
+  // Per-link order: shadow addresses from issue to use
+  logic [12:0] shadow[32];
+  logic [4:0] issue_ptr, grant_ptr, answer_ptr, use_ptr;
+  logic [12:0] word_addr;
+  logic word_valid;
+  wire [12:0] head_addr = {head_item[AK_CLU_DEV_LSB+:2], head_item[AK_CLU_DEV_LSB+2+:4],
+                           head_item[AK_CLU_COL_LSB+:5], head_item[AK_CLU_ROW_LSB+6+:2]};
+  wire head_pixel = head_item[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_CLUSTER;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      issue_ptr <= '0;
+      grant_ptr <= '0;
+      answer_ptr <= '0;
+      use_ptr <= '0;
+      word_valid <= 1'b0;
+    end else begin
+      if (take_s1 && issue_s1) begin
+        shadow[issue_ptr] <= addr_s1;
+        issue_ptr <= issue_ptr + 1'b1;
+      end
+      if (ak_mask_req && ak_mask_gnt) begin
+        a_grant_order: assert (grant_ptr != issue_ptr && ak_mask_addr == shadow[grant_ptr])
+          else $error("ak_clu_sva: request %h granted out of issue order", ak_mask_addr);
+        grant_ptr <= grant_ptr + 1'b1;
+      end
+      if (answer_take) begin
+        a_answer_once: assert (answer_ptr != grant_ptr) else $error("ak_clu_sva: answer with no grant");
+        answer_ptr <= answer_ptr + 1'b1;
+      end
+      if (head_advance && head_issue) begin
+        a_use_order: assert (use_ptr != answer_ptr && head_addr == shadow[use_ptr])
+          else $error("ak_clu_sva: item %h took the answer of %h", head_addr, shadow[use_ptr]);
+        use_ptr <= use_ptr + 1'b1;
+        word_addr <= head_addr;
+        word_valid <= 1'b1;
+      end
+      if (head_advance && !head_issue && head_pixel) begin
+        a_reuse_word: assert (word_valid && head_addr == word_addr)
+          else $error("ak_clu_sva: item %h reused the word of %h", head_addr, word_addr);
+      end
+    end
+  end
+
+  // Flush and reuse
+  a_issue_pixels: assert property (take_s1 && issue_s1 |-> is_pixel_s1);
+  a_no_reuse_at_flush: assert property (take_s1 && is_pixel_s1 && ak_mask_flush |-> issue_s1);
+
+  // Idle
+  a_idle_needs_hold: assert property (ak_clu_idle |-> ak_resync_hold && $past(ak_resync_hold));
+  a_idle_empty: assert property (ak_clu_idle |-> !head_valid && !ak_mask_req && inflight_q == 0 && !answer_valid &&
+                                 !item_valid_s2 && !open_q && !ak_lb_valid);
 
   // Open cluster size and closing
   a_open_size: assert property (open_q |-> open_size_q >= 3'd1 && open_size_q <= 3'd3);
@@ -78,6 +150,7 @@ endmodule
 bind ak_clu ak_clu_sva u_ak_clu_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
+    .ak_resync_hold(ak_resync_hold),
     .ak_prs_valid(ak_prs_valid),
     .ak_prs_ready(ak_prs_ready),
     .ak_prs_data(ak_prs_data),
@@ -89,13 +162,22 @@ bind ak_clu ak_clu_sva u_ak_clu_sva (
     .ak_lb_valid(ak_lb_valid),
     .ak_lb_ready(ak_lb_ready),
     .ak_lb_data(ak_lb_data),
-    .wait_q(wait_q),
-    .cache_valid_q(cache_valid_q),
-    .cache_once_q(cache_once_q),
-    .cache_tag_q(cache_tag_q),
-    .addr_s1(addr_s1),
+    .ak_clu_idle(ak_clu_idle),
+    .take_s1(take_s1),
+    .issue_s1(issue_s1),
     .is_pixel_s1(is_pixel_s1),
-    .advance_s1(advance_s1),
+    .addr_s1(addr_s1),
+    .request_room(request_room),
+    .head_valid(head_valid),
+    .head_advance(head_advance),
+    .head_issue(head_issue),
+    .head_item(head_item),
+    .answer_take(answer_take),
+    .answer_valid(answer_valid),
+    .item_count(item_count),
+    .request_count(request_count),
+    .answer_count(answer_count),
+    .inflight_q(inflight_q),
     .open_q(open_q),
     .open_size_q(open_size_q),
     .out_valid_s2(out_valid_s2),

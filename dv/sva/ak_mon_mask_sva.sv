@@ -8,7 +8,14 @@ module ak_mon_mask_sva (
     input logic [15:0] ak_mask_rvalid,
     input logic ak_tbl_req,
     input logic ak_tbl_ack,
+    input logic ak_mask_flush,
     input logic ak_mask_ready,
+    input logic [3:0] bank_write,
+    input logic [3:0] bank_table_write,
+    input logic [3:0] bank_scrub_go,
+    input logic [3:0] bank_scrub_write,
+    input logic [4*11-1:0] bank_scrub_addr,
+    input logic [10:0] tbl_word_q,
     input logic ak_mask_log_valid,
     input logic [37:0] ak_mask_log
 );
@@ -27,7 +34,19 @@ module ak_mon_mask_sva (
     a_addr_held: assert property (ak_mask_req[p] && !ak_mask_gnt[p] |=> $stable(ak_mask_addr[p*13+:13]));
     a_read_latency: assert property (ak_mask_gnt[p] |-> ##AK_MASK_READ_LATENCY ak_mask_rvalid[p]);
     a_rvalid_granted: assert property (ak_mask_rvalid[p] |-> $past(ak_mask_gnt[p], AK_MASK_READ_LATENCY));
+
+    // A waiting request is granted within two rounds once the sweep is done
+    int waited;
+    always @(posedge ak_clk or negedge ak_rst_n) begin
+      if (!ak_rst_n) waited <= 0;
+      else if (ak_mask_req[p] && !ak_mask_gnt[p] && ak_mask_ready) waited <= waited + 1;
+      else waited <= 0;
+    end
+    a_granted_in_time: assert property (waited < 32);
   end
+
+  // Flush in the cycle of every bank write
+  a_flush_with_write: assert property ((bank_write != '0) |-> ak_mask_flush);
 
   // Each bank serves one lookup per cycle
   for (genvar b = 0; b < 4; b++) begin : g_bank
@@ -36,6 +55,27 @@ module ak_mon_mask_sva (
       for (int p = 0; p < 16; p++) granted[p] = ak_mask_gnt[p] && ak_mask_addr[p*13+11+:2] == 2'(b);
     end
     a_one_grant: assert property ($onehot0(granted));
+  end
+
+  // A scrub write-back never follows a table write of its word since the scrub read
+  for (genvar b = 0; b < 4; b++) begin : g_scrub
+    logic [10:0] read_addr;
+    logic rewritten;
+    wire [10:0] scrub_addr = bank_scrub_addr[b*11+:11];
+    always @(posedge ak_clk or negedge ak_rst_n) begin
+      if (!ak_rst_n) begin
+        rewritten <= 1'b0;
+        read_addr <= '0;
+      end else if (bank_scrub_go[b] && !bank_scrub_write[b]) begin
+        read_addr <= scrub_addr;
+        rewritten <= 1'b0;
+      end else if (bank_table_write[b] && tbl_word_q == read_addr) begin
+        rewritten <= 1'b1;
+      end
+    end
+    a_no_stale_writeback: assert property (bank_scrub_go[b] && bank_scrub_write[b] |->
+                                           scrub_addr == read_addr && !rewritten &&
+                                           !(bank_table_write[b] && tbl_word_q == read_addr));
   end
 
   // Sweep
@@ -76,7 +116,14 @@ bind ak_mon_mask ak_mon_mask_sva u_ak_mon_mask_sva (
     .ak_mask_rvalid(ak_mask_rvalid),
     .ak_tbl_req(ak_tbl_req),
     .ak_tbl_ack(ak_tbl_ack),
+    .ak_mask_flush(ak_mask_flush),
     .ak_mask_ready(ak_mask_ready),
+    .bank_write(bank_write),
+    .bank_table_write(bank_table_write),
+    .bank_scrub_go(bank_scrub_go),
+    .bank_scrub_write(bank_scrub_write),
+    .bank_scrub_addr(bank_scrub_addr),
+    .tbl_word_q(tbl_word_q),
     .ak_mask_log_valid(ak_mask_log_valid),
     .ak_mask_log(ak_mask_log)
 );

@@ -2,6 +2,7 @@
 module ak_clu (
     ak_clk,
     ak_rst_n,
+    ak_resync_hold,
     ak_prs_valid,
     ak_prs_ready,
     ak_prs_data,
@@ -16,7 +17,8 @@ module ak_clu (
     ak_lb_valid,
     ak_lb_ready,
     ak_lb_data,
-    ak_clu_masked_evt
+    ak_clu_masked_evt,
+    ak_clu_idle
 );
 
   // Keep the shared definitions that this unit does not use quiet
@@ -31,14 +33,18 @@ module ak_clu (
   localparam integer COUNT_W = 3;
   localparam [COUNT_W-1:0] FULL_SIZE = AK_NPH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam integer QUEUE_COUNT_W = $clog2(AK_CLU_QUEUE_DEPTH + 1);
+  localparam integer INFLIGHT_W = 2;
+  localparam integer ANSWER_W = AK_MASK_WORD_W + 2;
 
   input wire ak_clk;
   input wire ak_rst_n;
+  input wire ak_resync_hold;
   input wire ak_prs_valid;
   output wire ak_prs_ready;
   input wire [AK_PITEM_W-1:0] ak_prs_data;
-  output reg ak_mask_req;
-  output reg [AK_MASK_PORT_ADDR_W-1:0] ak_mask_addr;
+  output wire ak_mask_req;
+  output wire [AK_MASK_PORT_ADDR_W-1:0] ak_mask_addr;
   input wire ak_mask_gnt;
   input wire ak_mask_rvalid;
   input wire [AK_MASK_WORD_W-1:0] ak_mask_rdata;
@@ -49,6 +55,7 @@ module ak_clu (
   input wire ak_lb_ready;
   output wire [AK_LBEAT_W-1:0] ak_lb_data;
   output reg [COUNT_W-1:0] ak_clu_masked_evt;
+  output wire ak_clu_idle;
 
   // Build a cluster beat
   function [AK_LBEAT_W-1:0] cluster_beat;
@@ -77,15 +84,14 @@ module ak_clu (
     end
   endfunction
 
-  // Cached mask word
-  reg cache_valid_q;
-  reg cache_once_q;
-  reg [AK_MASK_PORT_ADDR_W-1:0] cache_tag_q;
-  reg [AK_MASK_WORD_W-1:0] cache_data_q;
-  reg cache_corr_q;
-  reg cache_unc_q;
-  reg wait_q;
-  reg stale_q;
+  // Issue tag and current word
+  reg tag_valid_q;
+  reg [AK_MASK_PORT_ADDR_W-1:0] tag_q;
+  reg [AK_MASK_WORD_W-1:0] word_q;
+  reg word_corr_q;
+  reg word_unc_q;
+  reg [INFLIGHT_W-1:0] inflight_q;
+  reg hold_q;
 
   // Masked item between lookup and join
   reg item_valid_s2;
@@ -111,85 +117,160 @@ module ak_clu (
   reg [AK_LBEAT_W-1:0] out_beat_s2;
   reg pop_s2;
 
-  // Form the mask address of the head item
+  // Form the mask address of the arriving item
   wire [1:0] type_s1 = ak_prs_data[AK_PITEM_TYPE_LSB+:2];
   wire is_pixel_s1 = (type_s1 == AK_LBEAT_CLUSTER);
-  wire is_group_s1 = ak_prs_data[AK_PITEM_GROUP_BIT];
   wire [AK_DEV_W-1:0] dev_s1 = ak_prs_data[AK_CLU_DEV_LSB+:AK_DEV_W];
   wire [AK_COL_W-1:0] col_s1 = ak_prs_data[AK_CLU_COL_LSB+:AK_COL_W];
-  wire [AK_ROW_W-1:0] row_s1 = ak_prs_data[AK_CLU_ROW_LSB+:AK_ROW_W];
-  wire [AK_PHS_W-1:0] ph_s1 = ak_prs_data[AK_CLU_PH_LSB+:AK_PHS_W];
-  wire [AK_MASK_PORT_ADDR_W-1:0] addr_s1 = {dev_s1[1:0], dev_s1[5:2], col_s1, row_s1[7:6]};
+  wire [1:0] block_s1 = ak_prs_data[AK_CLU_ROW_LSB+6+:2];
+  wire [AK_MASK_PORT_ADDR_W-1:0] addr_s1 = {dev_s1[1:0], dev_s1[5:2], col_s1, block_s1};
 
-  wire cache_hit_s1 = (cache_valid_q || cache_once_q) && (cache_tag_q == addr_s1);
-  wire lookup_ready_s1 = !is_pixel_s1 || cache_hit_s1;
-  wire advance_s1 = ak_prs_valid && lookup_ready_s1 && (!item_valid_s2 || pop_s2);
-  assign ak_prs_ready = advance_s1;
+  // Reuse the newest request's word, unless a bank write is flushing it
+  wire reuse_s1 = is_pixel_s1 && tag_valid_q && !ak_mask_flush && (tag_q == addr_s1);
+  wire issue_s1 = is_pixel_s1 && !reuse_s1;
+
+  // Take an item while both queues have room
+  wire item_room;
+  wire request_room;
+  wire take_s1 = ak_prs_valid && item_room && request_room;
+  assign ak_prs_ready = item_room && request_room;
+
+  wire [QUEUE_COUNT_W-1:0] request_count;
+  wire [QUEUE_COUNT_W-1:0] item_count;
+  wire [QUEUE_COUNT_W-1:0] answer_count;
+
+  wire answer_valid;
+  wire [ANSWER_W-1:0] answer_entry;
+
+  // The answer queue cannot fill, because it holds no more than the issuing items
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire answer_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue the taken items in order
+  wire head_valid;
+  wire [AK_PITEM_W:0] head_entry;
+  wire head_advance;
+
+  ak_fifo #(
+      .WIDTH(AK_PITEM_W + 1),
+      .DEPTH(AK_CLU_QUEUE_DEPTH)
+  ) u_items (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .in_valid(ak_prs_valid && request_room),
+      .in_ready(item_room),
+      .in_data({issue_s1, ak_prs_data}),
+      .out_valid(head_valid),
+      .out_ready(head_advance),
+      .out_data(head_entry),
+      .count(item_count)
+  );
+
+  // Pick the word of the head item
+  wire head_issue = head_entry[AK_PITEM_W];
+  wire [AK_PITEM_W-1:0] head_item = head_entry[AK_PITEM_W-1:0];
+  wire [1:0] head_type = head_item[AK_PITEM_TYPE_LSB+:2];
+  wire head_is_pixel = (head_type == AK_LBEAT_CLUSTER);
+  wire head_is_group = head_item[AK_PITEM_GROUP_BIT];
+  wire [5:0] head_row = head_item[AK_CLU_ROW_LSB+:6];
+  wire [AK_PHS_W-1:0] head_ph = head_item[AK_CLU_PH_LSB+:AK_PHS_W];
+  wire [AK_MASK_WORD_W-1:0] head_word = head_issue ? answer_entry[AK_MASK_WORD_W-1:0] : word_q;
+  wire head_corr = head_issue ? answer_entry[ANSWER_W-1] : word_corr_q;
+  wire head_unc = head_issue ? answer_entry[ANSWER_W-2] : word_unc_q;
+
+  // Queue the requests, the head being the port
+  ak_fifo #(
+      .WIDTH(AK_MASK_PORT_ADDR_W),
+      .DEPTH(AK_CLU_QUEUE_DEPTH)
+  ) u_requests (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .in_valid(take_s1 && issue_s1),
+      .in_ready(request_room),
+      .in_data(addr_s1),
+      .out_valid(ak_mask_req),
+      .out_ready(ak_mask_gnt),
+      .out_data(ak_mask_addr),
+      .count(request_count)
+  );
+
+  // Ignore an answer with no read in flight, as after a reset of this unit alone
+  wire answer_take = ak_mask_rvalid && (inflight_q != {INFLIGHT_W{1'b0}});
+  wire [INFLIGHT_W-1:0] inflight_next = inflight_q + {{(INFLIGHT_W - 1) {1'b0}}, ak_mask_req && ak_mask_gnt} -
+      {{(INFLIGHT_W - 1) {1'b0}}, answer_take};
+
+  // Queue the answers in issue order
+  ak_fifo #(
+      .WIDTH(ANSWER_W),
+      .DEPTH(AK_CLU_QUEUE_DEPTH)
+  ) u_answers (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .in_valid(answer_take),
+      .in_ready(answer_room),
+      .in_data({ak_mask_corr, ak_mask_unc, ak_mask_rdata}),
+      .out_valid(answer_valid),
+      .out_ready(head_advance && head_issue),
+      .out_data(answer_entry),
+      .count(answer_count)
+  );
+
+  // Track the tag and the reads in flight
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      tag_valid_q <= 1'b0;
+      tag_q <= {AK_MASK_PORT_ADDR_W{1'b0}};
+      inflight_q <= {INFLIGHT_W{1'b0}};
+      hold_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_next;
+      hold_q <= ak_resync_hold;
+      if (ak_mask_flush) begin
+        tag_valid_q <= 1'b0;
+      end
+      if (take_s1 && issue_s1) begin
+        tag_valid_q <= 1'b1;
+        tag_q <= addr_s1;
+      end
+    end
+  end
+
+  wire head_word_ready = !head_issue || answer_valid;
+  assign head_advance = head_valid && head_word_ready && (!item_valid_s2 || pop_s2);
 
   // Apply the mask; an uncorrectable word removes nothing
-  wire [AK_NPH-1:0] mask_bits_s1 = cache_data_q[{row_s1[5:2], 2'b00}+:AK_NPH];
-  wire mask_row_s1 = cache_data_q[row_s1[5:0]];
-  reg [AK_NPH-1:0] hit_slots_s1;
-  reg [AK_NPH-1:0] keep_s1;
+  wire [AK_NPH-1:0] mask_bits = head_word[{head_row[5:2], 2'b00}+:AK_NPH];
+  wire mask_row = head_word[head_row[5:0]];
+  reg [AK_NPH-1:0] hit_slots;
+  reg [AK_NPH-1:0] head_keep;
   integer slot;
 
   always @(*) begin
     for (slot = 0; slot < AK_NPH; slot = slot + 1) begin
-      hit_slots_s1[slot] = (ph_s1[slot*AK_PH_W+:AK_PH_W] != {AK_PH_W{1'b0}});
+      hit_slots[slot] = (head_ph[slot*AK_PH_W+:AK_PH_W] != {AK_PH_W{1'b0}});
     end
-    if (is_group_s1) begin
-      keep_s1 = hit_slots_s1 & ~(cache_unc_q ? {AK_NPH{1'b0}} : mask_bits_s1);
+    if (head_is_group) begin
+      head_keep = hit_slots & ~(head_unc ? {AK_NPH{1'b0}} : mask_bits);
     end else begin
-      keep_s1 = {{(AK_NPH - 1) {1'b0}}, !mask_row_s1 || cache_unc_q};
+      head_keep = {{(AK_NPH - 1) {1'b0}}, !mask_row || head_unc};
     end
   end
 
-  wire [AK_NPH-1:0] removed_s1 = is_group_s1 ? (hit_slots_s1 & ~keep_s1) :
-      {{(AK_NPH - 1) {1'b0}}, !keep_s1[0]};
-  wire [COUNT_W-1:0] removed_count_s1 = {2'b00, removed_s1[0]} + {2'b00, removed_s1[1]} +
-      {2'b00, removed_s1[2]} + {2'b00, removed_s1[3]};
+  wire [AK_NPH-1:0] removed = head_is_group ? (hit_slots & ~head_keep) : {{(AK_NPH - 1) {1'b0}}, !head_keep[0]};
+  wire [COUNT_W-1:0] removed_count = {2'b00, removed[0]} + {2'b00, removed[1]} + {2'b00, removed[2]} +
+      {2'b00, removed[3]};
 
-  // Fetch a missing mask word
+  // Keep the word of an issuing item for the items that reuse it
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      ak_mask_req <= 1'b0;
-      ak_mask_addr <= {AK_MASK_PORT_ADDR_W{1'b0}};
-      wait_q <= 1'b0;
-      stale_q <= 1'b0;
-      cache_valid_q <= 1'b0;
-      cache_once_q <= 1'b0;
-      cache_tag_q <= {AK_MASK_PORT_ADDR_W{1'b0}};
-      cache_data_q <= {AK_MASK_WORD_W{1'b0}};
-      cache_corr_q <= 1'b0;
-      cache_unc_q <= 1'b0;
-    end else begin
-      if (ak_prs_valid && !lookup_ready_s1 && !ak_mask_req && !wait_q) begin
-        ak_mask_req  <= 1'b1;
-        ak_mask_addr <= addr_s1;
-      end
-      if (ak_mask_req && ak_mask_gnt) begin
-        ak_mask_req <= 1'b0;
-        wait_q <= 1'b1;
-        stale_q <= ak_mask_flush;
-      end else if (wait_q && ak_mask_flush) begin
-        stale_q <= 1'b1;
-      end
-      if (advance_s1 && is_pixel_s1) begin
-        cache_once_q <= 1'b0;
-      end
-      if (ak_mask_flush) begin
-        cache_valid_q <= 1'b0;
-      end
-      // Keep a word read across a table write for its own hit only
-      if (wait_q && ak_mask_rvalid) begin
-        wait_q <= 1'b0;
-        cache_valid_q <= !stale_q && !ak_mask_flush;
-        cache_once_q <= 1'b1;
-        cache_tag_q <= ak_mask_addr;
-        cache_data_q <= ak_mask_rdata;
-        cache_corr_q <= ak_mask_corr;
-        cache_unc_q <= ak_mask_unc;
-      end
+      word_q <= {AK_MASK_WORD_W{1'b0}};
+      word_corr_q <= 1'b0;
+      word_unc_q <= 1'b0;
+    end else if (head_advance && head_issue) begin
+      word_q <= answer_entry[AK_MASK_WORD_W-1:0];
+      word_corr_q <= answer_entry[ANSWER_W-1];
+      word_unc_q <= answer_entry[ANSWER_W-2];
     end
   end
 
@@ -204,14 +285,14 @@ module ak_clu (
       ak_clu_masked_evt <= {COUNT_W{1'b0}};
     end else begin
       ak_clu_masked_evt <= {COUNT_W{1'b0}};
-      if (advance_s1) begin
+      if (head_advance) begin
         item_valid_s2 <= 1'b1;
-        item_s2 <= ak_prs_data;
-        keep_s2 <= keep_s1;
-        corr_s2 <= is_pixel_s1 && cache_corr_q;
-        unc_s2 <= is_pixel_s1 && cache_unc_q;
-        if (is_pixel_s1) begin
-          ak_clu_masked_evt <= removed_count_s1;
+        item_s2 <= head_item;
+        keep_s2 <= head_keep;
+        corr_s2 <= head_is_pixel && head_corr;
+        unc_s2 <= head_is_pixel && head_unc;
+        if (head_is_pixel) begin
+          ak_clu_masked_evt <= removed_count;
         end
       end else if (pop_s2) begin
         item_valid_s2 <= 1'b0;
@@ -365,5 +446,10 @@ module ak_clu (
       .out_ready(ak_lb_ready),
       .out_data(ak_lb_data)
   );
+
+  // Report idle once the hold is seen and nothing is left in flight
+  assign ak_clu_idle = hold_q && ak_resync_hold && (item_count == {QUEUE_COUNT_W{1'b0}}) &&
+      (request_count == {QUEUE_COUNT_W{1'b0}}) && (answer_count == {QUEUE_COUNT_W{1'b0}}) &&
+      (inflight_q == {INFLIGHT_W{1'b0}}) && !item_valid_s2 && !open_q && !ak_lb_valid;
 
 endmodule

@@ -15,3 +15,7 @@ localparam integer AK_PITEM_HIT_W = 47;
 localparam integer AK_MASK_PORT_ADDR_W = 13;
 localparam integer AK_MASK_WORD_W = 64;
 localparam integer AK_MASK_READ_LATENCY = 3;
+
+// Clusterizer lookup queues: items taken, requests not granted and answers
+// not used, each deep enough for a round trip with three cycles of grant wait
+localparam integer AK_CLU_QUEUE_DEPTH = 8;

@@ -93,7 +93,16 @@ module ak_mon_mask (
   reg [AK_MASK_ADDR_W-1:0] tbl_word_q;
   reg [DATA_W-1:0] tbl_wdata_q;
 
+  wire [AK_BANKS-1:0] bank_write_go;
+
+  // Bank writes and scrub accesses, for the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [AK_BANKS-1:0] bank_write;
+  wire [AK_BANKS-1:0] bank_table_write;
+  wire [AK_BANKS-1:0] bank_scrub_go;
+  wire [AK_BANKS-1:0] bank_scrub_write;
+  wire [AK_BANKS*AK_MASK_ADDR_W-1:0] bank_scrub_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [AK_BANKS-1:0] bank_table_read;
   wire [AK_BANKS*PORTS-1:0] bank_gnt;
   wire [AK_BANKS*PORTS-1:0] bank_rvalid;
@@ -257,6 +266,11 @@ module ak_mon_mask (
       end
 
       assign bank_write[b] = access_s1 && write_s1 && ready_q;
+      assign bank_write_go[b] = (table_go && tbl_we_q) || (scrub_go && scrub_we);
+      assign bank_table_write[b] = table_go && tbl_we_q;
+      assign bank_scrub_go[b] = scrub_go;
+      assign bank_scrub_write[b] = scrub_we;
+      assign bank_scrub_addr[b*AK_MASK_ADDR_W+:AK_MASK_ADDR_W] = scrub_addr;
 
       wire [AK_ECC_W-1:0] ram_rdata;
 
@@ -405,12 +419,13 @@ module ak_mon_mask (
     end
   endgenerate
 
-  // Tell the clusterizers to drop cached words after a write
+  // Flush the clusterizer tags in the cycle of the RAM write, so that an item
+  // taken from then on issues a read granted after the write
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_mask_flush <= 1'b0;
     end else begin
-      ak_mask_flush <= (bank_write != {AK_BANKS{1'b0}});
+      ak_mask_flush <= !ready_q || (bank_write_go != {AK_BANKS{1'b0}});
     end
   end
 

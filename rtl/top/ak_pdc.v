@@ -181,6 +181,11 @@ module ak_pdc (
   wire [AK_LINKS*AK_LBEAT_W-1:0] ak_lb_data;
   wire [AK_LINKS*MASKED_W-1:0] ak_clu_masked_evt;
 
+  // Not yet part of ak_front_idle, which still uses the quiet count below
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AK_LINKS-1:0] ak_clu_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Merger stream
   wire ak_mrg_valid;
   wire ak_mrg_ready;
@@ -494,6 +499,7 @@ module ak_pdc (
       ) u_clu (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_core_rst_n),
+          .ak_resync_hold(ak_resync_hold),
           .ak_prs_valid(ak_prs_valid[link]),
           .ak_prs_ready(ak_prs_ready[link]),
           .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
@@ -508,7 +514,8 @@ module ak_pdc (
           .ak_lb_valid(ak_lb_valid[link]),
           .ak_lb_ready(ak_lb_ready[link]),
           .ak_lb_data(ak_lb_data[link*AK_LBEAT_W+:AK_LBEAT_W]),
-          .ak_clu_masked_evt(ak_clu_masked_evt[link*MASKED_W+:MASKED_W])
+          .ak_clu_masked_evt(ak_clu_masked_evt[link*MASKED_W+:MASKED_W]),
+          .ak_clu_idle(ak_clu_idle[link])
       );
 
       // Collect the link counters
