@@ -84,6 +84,9 @@ Signal                    Width  Meaning
 Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
 ``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
 unit has seen its level and has nothing in flight.
+Within the front end, clusterizer ``i`` raises ``ak_clu_idle[i]`` under
+``ak_resync_hold`` once its queues, its outstanding mask reads, its open
+cluster and its output register are empty.
 
 Memories and their ports
 ========================

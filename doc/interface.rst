@@ -1060,6 +1060,9 @@ error-log push and pop in one cycle              both take place
 swap request and a cluster lookup                the cluster's own crossing selects the copy
 APB table write and a swap in progress           the write waits until the swap is done
 APB table access and the sweep                   the access waits until the sweep ends
+APB mask table write and lookups of the word      a hit committed by its receiver after the
+                                                 write has completed sees the new word, and
+                                                 an earlier hit may see either word
 accept and expiry of one crossing                decided in one stage: live at age ``L`` or
                                                  below and not yet passed, expired otherwise
 two accepts for one crossing                     two full events, in accept order
@@ -1083,3 +1086,14 @@ accesses, of which about 10 record writes, 10 zone reads, 2.9 page pops, one
 splice and, on one crossing in 40, about 10 event reads are used. A crossing
 uses about 2.9 pages, so 1,001 crossings of latency hold about 2,900 of the
 4,096 pages on average.
+
+The noisy-pixel mask is read once per cluster, and once more for a
+single-pixel cluster that crosses a 64-row block, because consecutive hits on
+one mask word share a read. At the target load that is at most 10.4 reads per
+crossing, or 0.87 per cycle over the four mask banks. With the devices of each
+link spread over the banks, every bank serves about 0.22 read per cycle of the
+one it can grant, and the hot link needs 0.14 per cycle. At period 8 with the
+same load per cycle these figures are unchanged. A clusterizer keeps up to
+eight pixel items and their reads in flight, so it takes one pixel item per
+cycle while its reads are granted within three cycles. The scrubber takes its
+mask reads from the cycles left over.

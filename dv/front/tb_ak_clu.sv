@@ -148,6 +148,17 @@ module tb_ak_clu;
     end
   end
 
+  // Idle only under the hold, and never with a beat still owed
+  int idle_cycles;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (clu_idle && !resync_hold) fail("idle without the resync hold");
+      if (clu_idle && inq.size() == 0 && !prs_valid && expq.size() != 0)
+        fail($sformatf("idle with %0d beats still owed", expq.size()));
+      if (clu_idle) idle_cycles++;
+    end
+  end
+
   // Reference clusterizer, written from the interface reference
   bit o_valid;
   logic [11:0] o_cn;
@@ -381,6 +392,32 @@ module tb_ak_clu;
     $display("[clu] throughput: 200 hit words on distinct mask words in %0d cycles", last_cycle - first_cycle);
   endtask
 
+  // Resync hold in the middle of traffic: idle once every item has left
+  task automatic resync_cases(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int waited = 0;
+      valid_pct = 50 + $urandom % 51;
+      ready_pct = 30 + $urandom % 71;
+      gnt_pct = 20 + $urandom % 81;
+      for (int f = 0; f < 1 + $urandom % 4; f++) frame(12'(100 + f), $urandom % 3 == 0);
+      repeat ($urandom % 20) @(posedge clk);
+      @(negedge clk);
+      resync_hold = 1'b1;
+      while (inq.size() != 0 || prs_valid) @(posedge clk);
+      while (!clu_idle) begin
+        @(posedge clk);
+        if (++waited > 300) fail($sformatf("no idle %0d cycles after the last item, %0d beats owed", waited, expq.size()));
+      end
+      if (expq.size() != 0) fail("idle before every beat left");
+      repeat ($urandom % 10) @(posedge clk);
+      @(negedge clk);
+      resync_hold = 1'b0;
+      @(negedge clk);
+      if (clu_idle) fail("idle after the hold fell");
+    end
+    $display("[clu] resync: %0d holds drained to idle, %0d idle cycles", rounds, idle_cycles);
+  endtask
+
   initial begin
     fill_mask(8, 5, 3);
     repeat (3) @(posedge clk);
@@ -442,6 +479,8 @@ module tb_ak_clu;
       frame(12'(i), $urandom % 3 == 0);
     end
     report("flushes");
+    resync_cases(40);
+    report("resync");
     if (cut_clusters < 50 || flagged < 50 || lookups >= pixel_items || clusters < 5000)
       fail("coverage too low");
     $display("TEST PASSED");

@@ -350,6 +350,51 @@ module tb_ak_mon_mask;
     $display("[mask] scrub: word repaired at cycle %0d, %0d corrected events", cycle, corr_events);
   endtask
 
+  // Table write placed in each cycle from the scrub read of a corrected word to
+  // just after its write-back: the written value must survive
+  task automatic scrub_meets_write();
+    quiesce();
+    scrub_enable = 1'b0;
+    for (int k = 0; k < 7; k++) begin
+      logic [10:0] word;
+      logic [12:0] index;
+      logic [63:0] old_value = {$urandom, $urandom};
+      logic [63:0] new_value = {$urandom, $urandom};
+      int read_at, write_at, waited;
+      repeat (20) @(negedge clk);
+      word = u_dut.u_bank[0].u_scrub.addr_q + 11'd3;
+      index = {word[10:7], 2'd0, word[6:0]};
+      tbl_write(index, old_value);
+      upset(index, 5 + k, -1);
+      scrub_enable = 1'b1;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        if (++waited > 200) fail("scrubber did not reach the upset word");
+      end while (!(u_dut.u_bank[0].scrub_go && !u_dut.u_bank[0].scrub_we && u_dut.u_bank[0].scrub_addr == word));
+      read_at = cycle;
+      repeat (k) @(negedge clk);
+      // Drive the write by hand so that its grant falls k + 1 cycles after the scrub read
+      tbl_req = 1'b1;
+      tbl_we = 1'b1;
+      tbl_idx = {11'd0, index};
+      tbl_wdata = new_value;
+      @(posedge clk);
+      #1 write_at = cycle;
+      do @(negedge clk); while (!tbl_ack);
+      @(posedge clk);
+      tbl_req <= 1'b0;
+      old_mem[port_addr(index)] = ref_mem[port_addr(index)];
+      ref_mem[port_addr(index)] = new_value;
+      written_at[port_addr(index)] = cycle;
+      repeat (12) @(negedge clk);
+      scrub_enable = 1'b0;
+      tbl_check(index, new_value, 0, 0);
+      $display("[mask] scrub read at %0d, table write granted %0d cycles later: written word kept", read_at,
+               write_at - read_at);
+    end
+  endtask
+
   initial begin
     $display("[mask] reset from random state");
     reset_and_sweep(0);
@@ -360,6 +405,7 @@ module tb_ak_mon_mask;
     $display("[mask] %0d lookups, %0d table writes, %0d reads, %0d flushes", lookups, table_writes, table_reads, flushes);
     if (flushes < table_writes) fail("a table write sent no flush");
     ecc_cases();
+    scrub_meets_write();
     $display("[mask] reset in the middle of traffic");
     ports_pct = 50;
     repeat (100) @(negedge clk);

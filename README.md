@@ -58,7 +58,8 @@ final ports:
   per link with adopt mode, range and error tokens, malformed-sequence
   recovery;
 - `ak_clu` and the noisy-pixel mask in `ak_mon`: single and four-pixel-group
-  clustering behind a SECDED mask with a cached lookup per link;
+  clustering behind a SECDED mask, with a pipelined lookup per link that
+  shares a read among hits on one mask word;
 - `ak_mrg`: oldest-crossing-first merge at one cluster per cycle, completion
   pointers, ticks with incomplete masks, progress;
 - `ak_xlt` and `ak_com`: double-buffered SECDED translator with a hitless
