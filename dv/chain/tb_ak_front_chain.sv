@@ -122,12 +122,12 @@ module tb_ak_front_chain;
     .ak_prs_malformed_evt(prs_malformed_evt), .ak_prs_ts_evt(prs_ts_evt));
 
   ak_clu #(.LINK(LINK)) u_clu (
-    .ak_clk(clk), .ak_rst_n(rst_n), .ak_prs_valid(prs_valid), .ak_prs_ready(prs_ready),
+    .ak_clk(clk), .ak_rst_n(rst_n), .ak_resync_hold(1'b0), .ak_prs_valid(prs_valid), .ak_prs_ready(prs_ready),
     .ak_prs_data(prs_data), .ak_mask_req(clu_req), .ak_mask_addr(clu_addr),
     .ak_mask_gnt(mask_gnt[LINK]), .ak_mask_rvalid(mask_rvalid[LINK]),
     .ak_mask_rdata(mask_rdata[LINK*64 +: 64]), .ak_mask_corr(mask_corr[LINK]),
     .ak_mask_unc(mask_unc[LINK]), .ak_mask_flush(mask_flush), .ak_lb_valid(lb_valid),
-    .ak_lb_ready(lb_ready), .ak_lb_data(lb_data), .ak_clu_masked_evt(masked_evt));
+    .ak_lb_ready(lb_ready), .ak_lb_data(lb_data), .ak_clu_masked_evt(masked_evt), .ak_clu_idle());
 
   ak_mon_mask u_mask (
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_cn(cn), .ak_cfg_scrub_enable(1'b1),

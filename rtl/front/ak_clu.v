@@ -236,6 +236,7 @@ module ak_clu (
     end
   end
 
+  // Move the head on once its word is here
   wire head_word_ready = !head_issue || answer_valid;
   assign head_advance = head_valid && head_word_ready && (!item_valid_s2 || pop_s2);
 
