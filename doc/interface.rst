@@ -1090,7 +1090,7 @@ uses about 2.9 pages, so 1,001 crossings of latency hold about 2,900 of the
 The noisy-pixel mask is read once per cluster, and once more for a
 single-pixel cluster that crosses a 64-row block, because consecutive hits on
 one mask word share a read. At the target load that is at most 10.4 reads per
-crossing, or 0.87 per cycle over the four mask banks. With the devices of each
+crossing, or 0.86 per cycle over the four mask banks. With the devices of each
 link spread over the banks, every bank serves about 0.22 read per cycle of the
 one it can grant, and the hot link needs 0.14 per cycle. At period 8 with the
 same load per cycle these figures are unchanged. A clusterizer keeps up to

@@ -115,7 +115,11 @@ module tb_ak_clu_load;
     $fatal(1, reason);
   endtask
 
-  always @(posedge clk) cycle <= cycle + 1;
+  // Count cycles; the mask is written clean, so no read may report an ECC error
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && (corr_evt != 0 || unc_evt != 0)) fail("ECC event on a clean mask");
+  end
 
   function automatic int draw(input int n);
     return int'($urandom % n);
@@ -357,7 +361,6 @@ module tb_ak_clu_load;
   initial begin
     int start;
     int overflows = 0;
-    int hot_peak = 0;
     int worst = 0;
     if ($value$plusargs("period=%d", period)) $display("[load] period %0d", period);
     void'($value$plusargs("crossings=%d", crossings));
