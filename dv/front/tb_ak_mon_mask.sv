@@ -91,7 +91,7 @@ module tb_ak_mon_mask;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) fail("watchdog expired");
     if (rst_n) begin
-      if (mask_flush) flushes++;
+      if (mask_flush && mask_ready) flushes++;
       corr_events += $countones(corr_evt);
       unc_events += $countones(unc_evt);
       if (log_valid) logq.push_back(log_entry);
@@ -160,6 +160,8 @@ module tb_ak_mon_mask;
     tbl_idx = {11'd0, index};
     tbl_wdata = wdata;
     do @(negedge clk); while (!tbl_ack);
+    // A write flushes the clusterizer tags in the cycle of its ack, which is the cycle of the RAM write
+    if (we && mask_ready && !mask_flush) fail($sformatf("table write of %h acknowledged without a flush", index));
     rdata = tbl_rdata;
     corr = tbl_corr;
     unc = tbl_unc;
@@ -382,6 +384,7 @@ module tb_ak_mon_mask;
       @(posedge clk);
       #1 write_at = cycle;
       do @(negedge clk); while (!tbl_ack);
+      if (!mask_flush) fail("table write acknowledged without a flush");
       @(posedge clk);
       tbl_req <= 1'b0;
       old_mem[port_addr(index)] = ref_mem[port_addr(index)];
