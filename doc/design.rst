@@ -88,6 +88,9 @@ takes these inputs no earlier than the fourth cycle after it changes a level
 (``AK_RESYNC_SETTLE``), so up to three register stages may lie between a level
 and the idle input, those in ``ak_pdc`` included. It does not wait a fixed
 quiet time.
+Within the front end, clusterizer ``i`` raises ``ak_clu_idle[i]`` under
+``ak_resync_hold`` once its queues, its outstanding mask reads, its open
+cluster and its output register are empty.
 
 Memories and their ports
 ========================
