@@ -241,7 +241,9 @@ starts cleanly after the loss, that is within the next frame, which ends
 within 3 crossings of its sync word for frames that fit the period.
 
 A sync word inside a frame ends that frame as a CRC error and starts a new
-frame. This is what limits the damage of a corrupted marker to one frame.
+frame. This is what limits the damage of a corrupted marker to one frame. When
+that frame is the second in a row to fail, the receiver returns to Hunt and
+enters Check on the same sync word at once.
 
 Frame FIFO
 ----------
@@ -345,7 +347,10 @@ malformed on ``e`` (or on nothing in adopt mode). The cases are:
 
 In the context format the parser then drops words up to the next context word
 or the end of the frame. In the fixed format each hit stands alone, so only the
-word (or the TD and group pair) is dropped.
+word (or the TD and group pair) is dropped. In fixed group mode a TD word that
+is not followed by a group is dropped without a count, and a TD word with a
+nonzero zero field is dropped and counted once together with the group after
+it.
 
 Tokens
 ------
@@ -388,7 +393,11 @@ Group mode
 
 The open cluster also closes at the end of its frame and at an error token. A
 cluster closed by an error token is marked cut. A cluster that continues in
-the next frame is sent as two clusters, neither marked cut.
+the next frame is sent as two clusters, neither marked cut. Receiver tokens
+arrive between frames, after the frame end has closed the open cluster, so
+only parser tokens cut a cluster. When the continuation of a cluster is in a
+frame lost to a CRC error, only its first part is stored, and the crossings of
+the lost frame are flagged.
 
 A cluster record (``AK_CLU_*``, 58 bits) holds the crossing, device, column,
 first row, four pulse heights (the first row's in the lowest slot, unused slots
