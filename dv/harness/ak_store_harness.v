@@ -86,7 +86,7 @@ module ak_store_harness (
   output wire [USED_W-1:0] ak_store_retired;
 
   // Shared inputs that ak_csr drives in the block
-  reg ak_strobe;
+  reg  ak_strobe;
   wire ak_wr_ready;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin

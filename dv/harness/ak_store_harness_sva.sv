@@ -3,7 +3,7 @@ module ak_store_harness_sva #(
     parameter integer PAGES = 8,
     parameter integer CN_W = 10,
     parameter integer CID_W = 8,
-    parameter integer ACC_DEPTH = 64,
+    parameter integer ACC_DEPTH = 256,
     parameter integer STARVE_MAX = 16
 ) (
     input logic ak_clk,
@@ -160,6 +160,13 @@ module ak_store_harness_sva #(
     logic found;
     logic [SPL_W-1:0] e;
     integer pages;
+    p = '0;
+    slot = '0;
+    count = '0;
+    q = '0;
+    found = 1'b0;
+    e = '0;
+    pages = 0;
     for (int i = 0; i < PAGES; i++) begin
       pst_d[i] = pst_q[i];
       link_d[i] = link_q[i];
@@ -394,6 +401,8 @@ module ak_store_harness_sva #(
   always_comb begin
     logic [PAGE_W-1:0] q;
     logic done;
+    q = '0;
+    done = 1'b0;
     err_lists = 1'b0;
     for (int i = 0; i < PAGES; i++) visits[i] = '0;
     for (int j = 0; j < LISTS; j++) begin

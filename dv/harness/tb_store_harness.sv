@@ -695,6 +695,22 @@ module tb_store_harness;
         acc_p = 0.03;
         min_full = 5;
       end
+      "full_paced": begin
+        window = 2;
+        latency = 8;
+        period = 16;
+        hits_min = 4;
+        hits_max = 14;
+        acc_p = 0.03;
+        min_full = 5;
+      end
+      "overflow": begin
+        latency = 4;
+        ro_stall_p = 0.001;
+        acc_p = 0.03;
+        acc_burst_p = 0.01;
+        min_overflow = 1;
+      end
       "window": begin
         window = 30;
         latency = 34;

@@ -5,7 +5,7 @@ HARNESS_FILES := -f rtl/ak_wr.f rtl/store/ak_sto_arb.v rtl/store/ak_sto.v rtl/st
                  dv/sva/ak_l1_sva.sv dv/harness/ak_store_harness.v dv/harness/ak_store_harness_sva.sv \
                  dv/harness/tb_store_harness.sv
 
-HARNESS_TESTS := random stall full window
+HARNESS_TESTS := random stall full full_paced overflow window
 TESTS += $(addprefix harness_,$(HARNESS_TESTS))
 $(foreach t,$(HARNESS_TESTS),$(eval harness_$(t)_TOP := tb_store_harness))
 $(foreach t,$(HARNESS_TESTS),$(eval harness_$(t)_FILES := $(HARNESS_FILES)))

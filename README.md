@@ -22,7 +22,8 @@ SystemVerilog.
 The interface reference (`doc/interface.rst`) specifies everything seen at the
 ports and registers. The unit plan (`doc/design.rst`) fixes the connections
 between units, and `doc/design_review.rst` lists the review cases of the
-architecture with the tests that cover them.
+architecture with the tests that cover them. The store subsystem harness and
+its checkers are described in `doc/store_harness.rst`.
 
 ## Layout
 
@@ -101,6 +102,9 @@ that is not built, or a weakness found while building the units.
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
+| `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
+| Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
+| Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
