@@ -140,7 +140,8 @@ rule and checks:
 Tests
 =====
 
-Each test runs 60,000 cycles of traffic and a drain, from seed 1.
+Each test runs 200,000 cycles of traffic (``+cycles=N`` changes it) and a
+drain, from seed 1 (``+seed=N`` changes it).
 
 ======================== ======= ===== ====== ================================================
 Test                     W       L     Period Stimulus

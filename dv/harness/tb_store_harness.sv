@@ -19,7 +19,7 @@ module tb_store_harness;
   int period = 12;
   int window = 1;
   int latency = 3;
-  int traffic_cycles = 60_000;
+  int traffic_cycles = 200_000;
   int hits_min = 0;
   int hits_max = 6;
   real hit_rate = 0.9;
@@ -720,6 +720,7 @@ module tb_store_harness;
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
+    void'($value$plusargs("cycles=%d", traffic_cycles));
     cfg_window = 5'(window);
     cfg_latency = 10'(latency);
     $display("[harness] test %s seed %0d: PAGES %0d, %0d crossing numbers, %0d descriptors, W %0d, L %0d, period %0d",
