@@ -46,6 +46,10 @@ Checkers
 Every property is written as a clocked assertion over one boolean expression
 of current-cycle signals and the checker's own registers, the form that a
 SymbiYosys proof takes. A few sequence assertions are added for simulation.
+The open-source Yosys front end (``read_verilog -sv``) does not parse the
+``disable iff`` form, so a proof needs the Verific front end. The checker body
+without its assertions elaborates in Yosys. Its per-crossing tables have
+1,024 entries and the accept list 256, which a proof will want to shrink.
 
 Page ownership
 --------------
@@ -101,11 +105,13 @@ records.
 ``a_event_bound`` counts the cycles in which ``ak_ro_tready`` is high while
 the oldest unanswered accept can be answered: its crossing has closed (an
 accept in the cycle of a strobe must see both readings closed) and the event
-before it has ended. The count must stay at or below 770 cycles. The bound
-allows 64 cycles for the descriptor read and the free of the event before,
-and for each of at most 32 records (4 records in each of 8 pages) 16 refused
-cycles (``STARVE_LIMIT``), the grant and 4 cycles of read latency, plus one
-beat per record, the header and the trailer.
+before it has ended. The count must stay at or below 770 cycles. The interface
+reference gives no readout latency, so the bound is built from its arbitration
+figures: for each of at most 32 records (4 records in each of 8 pages) 16
+refused cycles (``STARVE_LIMIT``), the grant and 4 cycles of read latency,
+plus one beat per record, the header and the trailer. A further 64 cycles
+cover the descriptor read and the free of the event before, which have no
+figure of their own.
 
 Late hits
 ---------

@@ -125,7 +125,7 @@ module ak_store_harness_sva #(
   logic err_pop_data;
   logic err_used;
 
-  // Spec layout after the sweep: list j holds the pages of index j mod 4, by index, then bank
+  // Layout that the sweep builds: list j holds the pages of index j mod 4, by index, then bank
   function automatic logic [PAGE_W-1:0] page_of(input integer bank, input integer index);
     page_of = PAGE_W'((bank << IDX_W) | index);
   endfunction
