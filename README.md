@@ -100,7 +100,7 @@ that is not built, or a weakness found while building the units.
 | `e2e_recovery` fails | No FIFO overflows, but 515 zone mismatches: crossings of links with injected faults carry the CRC flag and miss the time-stamp flag that the model expects. |
 | Zone latency target missed at period 8 | 183 cycles against 168, measured in the failing `e2e_p8`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
-| `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
+| `e2e_upsets` fails | After 78 double upsets in the store, RETIRED reads 2,596 and FULL_DROPS 1,988, and crossings from 3,611 on carry the store-full flag that the model does not expect (4,630 mismatches). |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
