@@ -7,6 +7,12 @@ obj=$build/objs/$key
 mkdir -p "$build/objs"
 (
   flock 9
+  # Rebuild when any source is newer than the model, so an edited tree never runs a stale build
+  if [ -x "$obj/V$top" ] && [ -n "$(find rtl dv -newer "$obj/V$top" -type f \( -name '*.v' -o -name '*.sv' \
+       -o -name '*.vh' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' \) -print -quit)" ]; then
+    echo "[build] $top ($key): sources changed, rebuilding"
+    rm -rf "$obj"
+  fi
   if [ ! -x "$obj/V$top" ]; then
     echo "[build] $top ($key)"
     start=$(date +%s)

@@ -102,6 +102,7 @@ that is not built, or a weakness found while building the units.
 | `e2e_recovery` fails | No FIFO overflows, but 515 zone mismatches: crossings of links with injected faults carry the CRC flag and miss the time-stamp flag that the model expects. |
 | Zone latency target missed at period 8 | 183 cycles against 168, measured in the failing `e2e_p8`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
+<<<<<<< HEAD
 | `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
 | `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
 | `top_table_swap`, `top_reset_traffic` fail | The target-load throughput shortfall of `e2e_load`. |
@@ -109,6 +110,10 @@ that is not built, or a weakness found while building the units.
 | `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
 | Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
+=======
+| `e2e_upsets` fails | After 78 double upsets in the store, RETIRED reads 2,596 and FULL_DROPS 1,988, and crossings from 3,611 on carry the store-full flag that the model does not expect (4,630 mismatches). |
+| `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
+>>>>>>> mask
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
