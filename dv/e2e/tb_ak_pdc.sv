@@ -740,6 +740,7 @@ module tb_ak_pdc;
     for (int sink = 0; sink < 9; sink++) sink_ready[sink] = 1000000;
     ->configure_sinks;
     repeat (3000) @(posedge clk);
+    dut.u_stall.report();
     read_counters();
     logger.close_log();
     $fclose(stream_fd);

@@ -1,7 +1,7 @@
 # Top-level tests of ak_pdc
 
 E2E_FILES := -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
-             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/tb_ak_pdc.sv
+             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/ak_e2e_stall.sv dv/e2e/tb_ak_pdc.sv
 E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi --public-flat-rw dv/e2e/ak_e2e_backdoor.cpp
 
 E2E_TESTS := e2e_one_link e2e_load e2e_w1 e2e_w30 e2e_p8 e2e_p64 e2e_reset e2e_recovery e2e_wrap e2e_accepts \

@@ -15,6 +15,8 @@ module tb_ak_prs;
   logic cfg_format = 1'b0;
   logic cfg_group = 1'b0;
   logic restart = 1'b0;
+  logic hold = 1'b0;
+  logic idle;
   logic rx_valid = 1'b0;
   logic rx_ready;
   logic [32:0] rx_word = '0;
@@ -32,6 +34,7 @@ module tb_ak_prs;
       .ak_cfg_format(cfg_format),
       .ak_cfg_group(cfg_group),
       .ak_resync_restart(restart),
+      .ak_resync_hold(hold),
       .ak_rx_valid(rx_valid),
       .ak_rx_ready(rx_ready),
       .ak_rx_word(rx_word),
@@ -39,7 +42,8 @@ module tb_ak_prs;
       .ak_prs_ready(prs_ready),
       .ak_prs_data(prs_data),
       .ak_prs_malformed_evt(malformed_evt),
-      .ak_prs_ts_evt(ts_evt)
+      .ak_prs_ts_evt(ts_evt),
+      .ak_prs_idle(idle)
   );
 
   // Stimulus and expected items
@@ -77,6 +81,18 @@ module tb_ak_prs;
         end
       end
       prs_ready <= ($urandom % 100) < ready_pct;
+    end
+  end
+
+  // Count taken and refused words while the rate is measured
+  bit rate_on = 1'b0;
+  longint rate_taken, rate_refused, rate_cycles;
+
+  always @(posedge clk) begin
+    if (rate_on) begin
+      rate_cycles++;
+      if (rx_valid && rx_ready) rate_taken++;
+      if (rx_valid && !rx_ready) rate_refused++;
     end
   end
 
@@ -527,6 +543,51 @@ module tb_ak_prs;
     end
   endtask
 
+  // Back-to-back frames with the output always ready: one word per cycle
+  task automatic rate_check();
+    set_mode(1'b0, 1'b0);
+    cn = 12'd100;
+    valid_pct = 100;
+    ready_pct = 100;
+    frame(cn - 12'd30, 0, 0);
+    drain();
+    rate_taken = 0;
+    rate_refused = 0;
+    rate_cycles = 0;
+    rate_on = 1'b1;
+    for (int m = 29; m >= 1; m--) frame(cn - 12'(m), 0, 0);
+    while (inq.size() != 0 || rx_valid) @(posedge clk);
+    rate_on = 1'b0;
+    drain();
+    $display("[prs] rate: %0d words taken in %0d cycles, %0d cycles refused", rate_taken, rate_cycles,
+             rate_refused);
+    if (rate_taken < 100) fail("rate case sent too few words");
+    if (rate_refused != 0) fail($sformatf("parser refused a word in %0d cycles with its output ready", rate_refused));
+  endtask
+
+  // Idle only in the hold and with nothing held
+  task automatic directed_idle();
+    strobe(2);
+    if (idle) fail("idle without the hold");
+    ready_pct = 0;
+    valid_pct = 100;
+    frame(m_adopt ? cn - 1 : m_e, 0, 0);
+    frame(m_adopt ? cn - 1 : m_e + 1, 0, 0);
+    repeat (20) @(posedge clk);
+    hold <= 1'b1;
+    repeat (4) @(posedge clk);
+    if (!prs_valid) fail("no item held before the hold");
+    if (idle) fail("idle with items held");
+    ready_pct = 100;
+    drain();
+    if (!idle) fail("not idle after the drain in the hold");
+    hold <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (idle) fail("idle after the hold fell");
+    strobe(1);
+    check_counts("idle");
+  endtask
+
   // Random frames, losses, slips and resets
   task automatic random_traffic(input int frames);
     for (int i = 0; i < frames; i++) begin
@@ -565,6 +626,10 @@ module tb_ak_prs;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+    $display("[prs] rate with the output ready");
+    rate_check();
+    $display("[prs] idle in the resync hold");
+    directed_idle();
     $display("[prs] directed marker cases");
     directed_markers();
     $display("[prs] directed malformed cases");

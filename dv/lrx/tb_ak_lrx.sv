@@ -46,6 +46,7 @@ module tb_ak_lrx;
   wire ak_lrx_overflow_evt;
   wire ak_lrx_long_evt;
   wire ak_lrx_discard_evt;
+  wire ak_lrx_idle;
 
   always #5 ak_clk = ~ak_clk;
 
@@ -68,7 +69,8 @@ module tb_ak_lrx;
       .ak_lrx_align_evt   (ak_lrx_align_evt),
       .ak_lrx_overflow_evt(ak_lrx_overflow_evt),
       .ak_lrx_long_evt    (ak_lrx_long_evt),
-      .ak_lrx_discard_evt (ak_lrx_discard_evt)
+      .ak_lrx_discard_evt (ak_lrx_discard_evt),
+      .ak_lrx_idle        (ak_lrx_idle)
   );
 
   string test_name;
@@ -80,6 +82,7 @@ module tb_ak_lrx;
   bit tb_enable;
   bit tb_ready;
   bit tb_hold;
+  bit hold_last;
   bit link_on;
   int valid_pct;
   int ready_pct;
@@ -537,6 +540,12 @@ module tb_ak_lrx;
       last_enable = tb_enable;
       return;
     end
+
+    // Idle only after a cycle of hold, with nothing held
+    if (ak_lrx_idle && (!hold_last || ak_rx_fill != 0 || ak_rx_valid))
+      fail($sformatf("idle at cycle %0d with hold %0d a cycle ago, fill %0d, valid %0d", cyc, hold_last,
+                     ak_rx_fill, ak_rx_valid));
+    hold_last = tb_hold;
 
     // Count event pulses
     seen_word += int'(ak_lrx_word_evt);
@@ -1170,6 +1179,47 @@ module tb_ak_lrx;
     checkpoint("resync end");
   endtask
 
+  task automatic test_resync_idle();
+    push_shift(7);
+    traffic(4, PERIOD, 0, 6, 0, 0);
+    drain("idle start");
+    run(2);
+    if (ak_lrx_idle) fail("idle without the hold");
+
+    // Hold committed frames in the FIFO, then drain them in the hold
+    ready_pct = 0;
+    traffic(3, PERIOD, 8, 12, 0, 0);
+    link_on = 1'b0;
+    run(GUARD);
+    if (ak_rx_fill == 0) fail("no frame held before the hold");
+    tb_hold = 1'b1;
+    run(GUARD);
+    if (ak_lrx_idle) fail($sformatf("idle with %0d entries held", ak_rx_fill));
+    drain("idle drain");
+    run(2);
+    if (!ak_lrx_idle) fail("not idle after the drain in the hold");
+    tb_hold = 1'b0;
+    run(2);
+    if (ak_lrx_idle) fail("idle after the hold fell");
+
+    // A disabled link in the hold is idle
+    tb_hold = 1'b1;
+    tb_enable = 1'b0;
+    run(4);
+    if (!ak_lrx_idle) fail("disabled link not idle in the hold");
+    tb_hold = 1'b0;
+    run(GUARD);
+    tb_enable = 1'b1;
+    ready_pct = 100;
+    link_on = 1'b1;
+    stream.delete();
+    push_shift(3);
+    traffic(4, PERIOD, 0, 6, 0, 0);
+    drain("idle end");
+    checkpoint("idle end");
+    if (m_commits == 0) fail("no frame after the hold");
+  endtask
+
   task automatic test_reset();
     push_shift(19);
     for (int n = 0; n < 10; n++) begin
@@ -1303,6 +1353,7 @@ module tb_ak_lrx;
     tb_enable = 1'b1;
     tb_ready = 1'b1;
     tb_hold = 1'b0;
+    hold_last = 1'b0;
     link_on = 1'b1;
     valid_pct = 100;
     ready_pct = 100;
@@ -1336,6 +1387,7 @@ module tb_ak_lrx;
       "lrx_enable": test_enable();
       "lrx_ready": test_ready();
       "lrx_resync": test_resync();
+      "lrx_resync_idle": test_resync_idle();
       "lrx_reset": test_reset();
       "lrx_random": test_random();
       default: fail($sformatf("unknown test %s", test_name));

@@ -21,6 +21,16 @@ module tb_ak_mrg;
   // A claim that became due this many cycles before a strobe must show in that tick's mask
   localparam int LIVE_DELAY = 4;
   localparam int ENABLE_SETTLE = 200;
+  // Cycles from a link beat's acceptance to its cluster at the output: queue, head, grant
+  // register and output slice. Once the beat ahead has left, the next head needs one more
+  // cycle behind a cluster, two behind a token and three behind a frame end, which holds
+  // the head while a cluster of its own link is in the grant register.
+  localparam int ACCEPT_LATENCY = 4;
+  localparam int AFTER_CLUSTER = 1;
+  localparam int AFTER_TOKEN = 2;
+  localparam int AFTER_FRAME_END = 3;
+  // Cycles after the last beat has left the model before the merger must report idle
+  localparam int IDLE_LATENCY = 8;
 
   // Test case configuration
   string case_name;
@@ -44,6 +54,8 @@ module tb_ak_mrg;
   bit throughput;
   bit fe_strobe;
   bit rand_init;
+  bit mixed;
+  bit idle_case;
   int run_crossings;
   int watchdog;
   bit verbose;
@@ -59,6 +71,8 @@ module tb_ak_mrg;
   logic [AK_WINDOW_W-1:0] cfg_window;
   logic [LINKS-1:0] cfg_enable;
   logic restart;
+  logic hold;
+  wire mrg_idle;
   logic [LINKS*FILL_W-1:0] rx_fill;
   logic [FILL_W-1:0] cfg_busy;
   wire mrg_busy;
@@ -85,6 +99,7 @@ module tb_ak_mrg;
       .ak_cfg_window(cfg_window),
       .ak_cfg_link_enable(cfg_enable),
       .ak_resync_restart(restart),
+      .ak_resync_hold(hold),
       .ak_rx_fill(rx_fill),
       .ak_cfg_mrg_busy(cfg_busy),
       .ak_mrg_busy(mrg_busy),
@@ -98,7 +113,8 @@ module tb_ak_mrg;
       .ak_mrg_prog_valid(mrg_prog_valid),
       .ak_mrg_prog_cn(mrg_prog_cn),
       .ak_mrg_tok_valid(mrg_tok_valid),
-      .ak_mrg_tok(mrg_tok)
+      .ak_mrg_tok(mrg_tok),
+      .ak_mrg_idle(mrg_idle)
   );
 
   always #5 clk = ~clk;
@@ -138,6 +154,7 @@ module tb_ak_mrg;
   bit gen_pending[LINKS];
   logic [31:0] fe_free[LINKS];
   logic [31:0] front_since[LINKS];
+  int front_delay[LINKS];
   int overtakes[LINKS];
   int equal_waits[LINKS];
   logic [31:0] enable_change[LINKS];
@@ -178,6 +195,12 @@ module tb_ak_mrg;
   longint n_fe_clear;
   longint n_fe_set;
   longint n_busy_checks;
+  longint mixed_cycles;
+  longint mixed_waiting;
+  longint mixed_granted;
+  longint n_idle_seen;
+  int quiet_cycles;
+  bit hold_prev;
 
   function automatic logic [AK_CN_W-1:0] age(input logic [AK_CN_W-1:0] crossing);
     return cn - crossing;
@@ -336,6 +359,7 @@ module tb_ak_mrg;
       pending_claims[link].push_back(claim);
       void'(inq[link].pop_front());
       front_since[link] = 32'(cycle);
+      front_delay[link] = AFTER_FRAME_END;
     end
   endtask
 
@@ -407,6 +431,7 @@ module tb_ak_mrg;
       check_order(link, mrg_clu[AK_CLU_CN_LSB+:AK_CN_W]);
       void'(inq[link].pop_front());
       front_since[link] = 32'(cycle);
+      front_delay[link] = AFTER_CLUSTER;
       overtakes[link]   = 0;
       equal_waits[link] = 0;
       settle(link);
@@ -434,6 +459,7 @@ module tb_ak_mrg;
       end
       void'(inq[link].pop_front());
       front_since[link] = 32'(cycle);
+      front_delay[link] = AFTER_TOKEN;
       overtakes[link]   = 0;
       equal_waits[link] = 0;
       settle(link);
@@ -505,6 +531,55 @@ module tb_ak_mrg;
     end
   endtask
 
+  // Fill every cycle in which a cluster waits that no tick holds back
+  task automatic check_grant();
+    bit waiting;
+    waiting = 0;
+    for (int l = 0; l < LINKS; l++) begin
+      logic [AK_CN_W-1:0] crossing;
+      bit blocked;
+      settle(l);
+      if (inq[l].size() == 0 || beat_type(inq[l][0].data) != AK_LBEAT_CLUSTER) continue;
+      crossing = inq[l][0].data[AK_CLU_CN_LSB+:AK_CN_W];
+      if (cycle < inq[l][0].cycle + ACCEPT_LATENCY || cycle < front_since[l] + 32'(front_delay[l])) continue;
+      blocked = 0;
+      foreach (ticks[i]) if (age(crossing) <= age(ticks[i].crossing)) blocked = 1;
+      if (!blocked) waiting = 1;
+    end
+    mixed_cycles++;
+    if (waiting && mrg_ready) begin
+      mixed_waiting++;
+      if (mrg_valid && mrg_clu_valid) mixed_granted++;
+      else
+        fail($sformatf("no cluster at the output while one waits (%0d of %0d filled)", mixed_granted,
+                       mixed_waiting));
+    end
+  endtask
+
+  // Idle only in the hold with no beat inside, and idle soon after the last beat has left
+  task automatic check_idle();
+    bit quiet;
+    if (mrg_idle) begin
+      if (!hold && !hold_prev) fail("idle outside the resync hold");
+      for (int l = 0; l < LINKS; l++) begin
+        settle(l);
+        if (inq[l].size() != 0) fail($sformatf("idle with %0d beats of link %0d inside", inq[l].size(), l));
+      end
+      n_idle_seen++;
+    end
+    if (!idle_case) return;
+    quiet = hold && hold_prev && lb_valid == '0 &&
+        !(mrg_valid && (mrg_clu_valid || mrg_tok_valid || mrg_prog_valid));
+    for (int l = 0; l < LINKS; l++) begin
+      settle(l);
+      if (inq[l].size() != 0 || upstream[l].size() != 0 || sched[l].size() != 0) quiet = 0;
+    end
+    quiet_cycles = quiet ? quiet_cycles + 1 : 0;
+    if (quiet_cycles > IDLE_LATENCY && !mrg_idle)
+      fail($sformatf("not idle %0d cycles after the last beat left in the hold", quiet_cycles));
+    hold_prev = hold;
+  endtask
+
   // Record a strobe and the claims its tick must reflect
   task automatic record_strobe(input logic [AK_CN_W-1:0] new_cn);
     tick_t entry;
@@ -543,6 +618,8 @@ module tb_ak_mrg;
     restarts = 0;
     resets = 0;
     throughput = 0;
+    mixed = 0;
+    idle_case = 0;
     fe_strobe = 0;
     rand_init = 0;
     run_crossings = 400;
@@ -609,6 +686,18 @@ module tb_ak_mrg;
         link_rate = (1.0 + $urandom_range(8)) / 16.0 * period / 12.0;
         run_crossings = 200;
       end
+      "mixed": begin
+        // Target load with bursts: frames of every link released within half a period
+        mixed = 1;
+        err_pct = 1;
+        run_crossings = 2000;
+      end
+      "idle": begin
+        idle_case = 1;
+        bp_pct = 10;
+        err_pct = 2;
+        run_crossings = 300;
+      end
       "throughput": begin
         // Five clusters a frame per link outrun the merger, so every input stays full of clusters
         throughput = 1;
@@ -639,7 +728,9 @@ module tb_ak_mrg;
 
     if (!in_reset) begin
       if (mrg_valid && !mrg_ready) stall_count++;
+      if (mixed && !draining) check_grant();
       if (mrg_valid && mrg_ready) take_output();
+      check_idle();
 
       // Accept link beats
       for (int l = 0; l < LINKS; l++) begin
@@ -647,7 +738,10 @@ module tb_ak_mrg;
           item_t item;
           item.data  = lb_data[l*BEAT_W+:BEAT_W];
           item.cycle = 32'(cycle);
-          if (inq[l].size() == 0) front_since[l] = 32'(cycle);
+          if (inq[l].size() == 0) begin
+            front_since[l] = 32'(cycle);
+            front_delay[l] = 0;
+          end
           inq[l].push_back(item);
           if (beat_type(item.data) == AK_LBEAT_CLUSTER) n_in_clusters++;
           void'(upstream[l].pop_front());
@@ -784,6 +878,19 @@ module tb_ak_mrg;
     end
     if (next_restart) generate_on = 1;
 
+    // Idle case: hold the front end for ten strobes with generation stopped
+    if (idle_case && !draining && !in_reset && next_strobe) begin
+      if (strobe_count == 100 || strobe_count == 200) begin
+        hold <= 1'b1;
+        generate_on = 0;
+        $display("[tb] hold raised at strobe %0d", strobe_count);
+      end else if (strobe_count == 110 || strobe_count == 210) begin
+        hold <= 1'b0;
+        generate_on = 1;
+        $display("[tb] hold dropped at strobe %0d, idle in %0d cycles so far", strobe_count, n_idle_seen);
+      end
+    end
+
     // Toggle link enables
     if (toggle_enable && !draining && !in_reset && cycle % 97 == 0) begin
       int l;
@@ -830,7 +937,7 @@ module tb_ak_mrg;
 
     // Hold the output for longer than two strobe periods, so ticks queue up
     if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
-    else mrg_ready <= draining || $urandom_range(99) >= bp_pct;
+    else mrg_ready <= draining || (hold && idle_case) || $urandom_range(99) >= bp_pct;
     cn <= next_cn;
     strobe <= next_strobe;
     restart <= next_restart;
@@ -851,6 +958,9 @@ module tb_ak_mrg;
     lb_data = '0;
     strobe = 0;
     restart = 0;
+    hold = 0;
+    hold_prev = 0;
+    quiet_cycles = 0;
     cn = rand_init ? 12'($urandom) : '0;
     cfg_window = 5'(window);
     cfg_enable = rand_init ? 16'($urandom) | 16'h0101 : '1;
@@ -864,6 +974,8 @@ module tb_ak_mrg;
     for (int l = 0; l < LINKS; l++) begin
       enable_change[l] = 0;
       gen_lost[l] = 0;
+      front_since[l] = 0;
+      front_delay[l] = 0;
     end
     model_reset();
     reset_hold = 4;
@@ -912,6 +1024,12 @@ module tb_ak_mrg;
              "throughput %0d clusters in %0d cycles, expected one per cycle", tp_clusters, tp_window
              ));
     end
+    if (mixed) begin
+      $display("[tb] mixed: %0d of %0d cycles had a cluster waiting, %0d of them filled, %0d clusters in %0d cycles",
+               mixed_waiting, mixed_cycles, mixed_granted, n_out_clusters, cycle);
+      if (mixed_waiting < 1000) fail("the mixed case rarely had a cluster waiting");
+    end
+    if (idle_case && n_idle_seen == 0) fail("the merger never reported idle in the hold");
     if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
     if (case_name == "resync" && n_restarts != restarts) fail("not every restart took place");

@@ -19,7 +19,8 @@ module ak_lrx_sva (
     write_word,
     write_token,
     token_want,
-    cause_token
+    cause_token,
+    ak_idle
 );
   `include "ak_pdc_defs.vh"
 
@@ -46,6 +47,7 @@ module ak_lrx_sva (
   input wire write_token;
   input wire token_want;
   input wire [CAUSE_W-1:0] cause_token;
+  input wire ak_idle;
 
   int tokens_held;
   logic [AK_RXW_W-1:0] word_last;
@@ -121,6 +123,17 @@ module ak_lrx_sva (
       tokens_held >= 0 && (committed_q != 0 || tokens_held == 0))
   else $error("ak_lrx: token written but never delivered (%0d held)", tokens_held);
 
+  // Idle exactly when a held receiver has nothing left
+  a_idle_empty :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_idle |-> $past(ak_resync_hold) && fill_q == 0 && !pending_q && !ak_rx_valid)
+  else $error("ak_lrx: idle with fill %0d, pending %0d", fill_q, pending_q);
+
+  a_idle_reached :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      $past(ak_resync_hold) && fill_q == 0 && !pending_q |-> ak_idle)
+  else $error("ak_lrx: empty in the hold but not idle");
+
 endmodule
 
 bind ak_lrx_fifo ak_lrx_sva u_ak_lrx_sva (
@@ -143,5 +156,6 @@ bind ak_lrx_fifo ak_lrx_sva u_ak_lrx_sva (
     .write_word     (write_word),
     .write_token    (write_token),
     .token_want     (token_want),
-    .cause_token    (cause_token)
+    .cause_token    (cause_token),
+    .ak_idle        (ak_idle)
 );

@@ -20,7 +20,12 @@ module ak_mrg_sva (
     ak_mrg_prog_valid,
     ak_mrg_prog_cn,
     ak_mrg_tok_valid,
-    ak_mrg_tok
+    ak_mrg_tok,
+    ak_resync_hold,
+    ak_mrg_idle,
+    link_empty,
+    clu_valid_s2,
+    slice_count_q
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -47,6 +52,11 @@ module ak_mrg_sva (
   input wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   input wire ak_mrg_tok_valid;
   input wire [AK_TOK_W-1:0] ak_mrg_tok;
+  input wire ak_resync_hold;
+  input wire ak_mrg_idle;
+  input wire [AK_LINKS-1:0] link_empty;
+  input wire clu_valid_s2;
+  input wire [1:0] slice_count_q;
 
   // A cluster is checked against ticks only while its link keeps the epoch it was accepted in,
   // and only if no claim of its own link already covered it at the input.
@@ -215,6 +225,24 @@ module ak_mrg_sva (
   a_no_cluster_before_tick :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) out_fire && ak_mrg_clu_valid |-> !clu_ahead_of_tick)
   else $error("ak_mrg_sva: cluster of crossing %0d passes its own tick", clu_cn);
+
+  // Idle only in the hold, with no beat but ticks inside
+  wire out_data = ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid);
+
+  a_slice_count :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      slice_count_q <= 2'd2 && (slice_count_q != 2'd0 || !out_data))
+  else $error("ak_mrg_sva: output slice count %0d disagrees with the output", slice_count_q);
+
+  a_idle_empty :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_mrg_idle |-> $past(ak_resync_hold) && (&link_empty) && !clu_valid_s2 && !out_data)
+  else $error("ak_mrg_sva: idle with beats inside");
+
+  a_idle_reached :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      $past(ak_resync_hold) && (&link_empty) && !clu_valid_s2 && slice_count_q == 2'd0 |-> ak_mrg_idle)
+  else $error("ak_mrg_sva: empty in the hold but not idle");
 endmodule
 
 bind ak_mrg ak_mrg_sva u_sva (
@@ -238,5 +266,10 @@ bind ak_mrg ak_mrg_sva u_sva (
     .ak_mrg_prog_valid(ak_mrg_prog_valid),
     .ak_mrg_prog_cn(ak_mrg_prog_cn),
     .ak_mrg_tok_valid(ak_mrg_tok_valid),
-    .ak_mrg_tok(ak_mrg_tok)
+    .ak_mrg_tok(ak_mrg_tok),
+    .ak_resync_hold(ak_resync_hold),
+    .ak_mrg_idle(ak_mrg_idle),
+    .link_empty(link_empty),
+    .clu_valid_s2(clu_valid_s2),
+    .slice_count_q(slice_count_q)
 );

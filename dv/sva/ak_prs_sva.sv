@@ -4,6 +4,9 @@ module ak_prs_sva (
     input logic ak_rst_n,
     input logic ak_cfg_enable,
     input logic ak_resync_restart,
+    input logic ak_resync_hold,
+    input logic ak_prs_idle,
+    input logic rx_valid_s1,
     input logic ak_rx_valid,
     input logic ak_rx_ready,
     input logic [32:0] ak_rx_word,
@@ -53,6 +56,10 @@ module ak_prs_sva (
   a_adopt_quiet: assert property (rx_take_s1 && adopt_q && !is_marker_s1 && (token_s1 || word_malformed_s1) |->
                                   !out_valid_s1);
 
+  // Idle exactly when a held parser has nothing left
+  a_idle_empty: assert property (ak_prs_idle |-> $past(ak_resync_hold) && !ak_prs_valid && !busy && !rx_valid_s1);
+  a_idle_reached: assert property ($past(ak_resync_hold) && !ak_prs_valid && !busy && !rx_valid_s1 |-> ak_prs_idle);
+
   // Frame ends advance by one, or jump to the end of a range token
   logic have_end;
   logic [11:0] next_end;
@@ -83,6 +90,9 @@ bind ak_prs ak_prs_sva u_ak_prs_sva (
     .ak_rst_n(ak_rst_n),
     .ak_cfg_enable(ak_cfg_enable),
     .ak_resync_restart(ak_resync_restart),
+    .ak_resync_hold(ak_resync_hold),
+    .ak_prs_idle(ak_prs_idle),
+    .rx_valid_s1(rx_valid_s1),
     .ak_rx_valid(ak_rx_valid),
     .ak_rx_ready(ak_rx_ready),
     .ak_rx_word(ak_rx_word),

@@ -7,6 +7,7 @@ module ak_prs (
     ak_cfg_format,
     ak_cfg_group,
     ak_resync_restart,
+    ak_resync_hold,
     ak_rx_valid,
     ak_rx_ready,
     ak_rx_word,
@@ -14,7 +15,8 @@ module ak_prs (
     ak_prs_ready,
     ak_prs_data,
     ak_prs_malformed_evt,
-    ak_prs_ts_evt
+    ak_prs_ts_evt,
+    ak_prs_idle
 );
 
   // Keep the shared definitions that this unit does not use quiet
@@ -52,6 +54,7 @@ module ak_prs (
   input wire ak_cfg_format;
   input wire ak_cfg_group;
   input wire ak_resync_restart;
+  input wire ak_resync_hold;
   input wire ak_rx_valid;
   output wire ak_rx_ready;
   input wire [AK_RXW_W-1:0] ak_rx_word;
@@ -60,6 +63,7 @@ module ak_prs (
   output wire [AK_PITEM_W-1:0] ak_prs_data;
   output reg ak_prs_malformed_evt;
   output reg ak_prs_ts_evt;
+  output wire ak_prs_idle;
 
   // Build a token item
   function [AK_PITEM_W-1:0] token_item;
@@ -427,6 +431,17 @@ module ak_prs (
            (!is_marker_s1 && hit_range_err_s1));
     end
   end
+
+  // Report idle once the hold is seen and no word or item is left
+  // An empty slice register means an empty skid register too.
+  reg hold_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) hold_q <= 1'b0;
+    else hold_q <= ak_resync_hold;
+  end
+
+  assign ak_prs_idle = hold_q && !rx_valid_s1 && !busy && !ak_prs_valid;
 
   // Register the item stream
   ak_pipe_reg #(

@@ -18,7 +18,8 @@ module ak_lrx (
     ak_lrx_align_evt,
     ak_lrx_overflow_evt,
     ak_lrx_long_evt,
-    ak_lrx_discard_evt
+    ak_lrx_discard_evt,
+    ak_lrx_idle
 );
   // Waive the shared localparams that this module does not use
   // verilator lint_off UNUSEDPARAM
@@ -49,6 +50,7 @@ module ak_lrx (
   output wire ak_lrx_overflow_evt;
   output wire ak_lrx_long_evt;
   output reg ak_lrx_discard_evt;
+  output wire ak_lrx_idle;
 
   wire word_accept;
   wire valid_s3;
@@ -123,7 +125,8 @@ module ak_lrx (
       .ak_rx_ready    (ak_rx_ready),
       .ak_rx_word     (ak_rx_word),
       .ak_rx_fill     (ak_rx_fill),
-      .ak_overflow_evt(ak_lrx_overflow_evt)
+      .ak_overflow_evt(ak_lrx_overflow_evt),
+      .ak_idle        (ak_lrx_idle)
   );
 
 endmodule

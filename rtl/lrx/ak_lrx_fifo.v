@@ -14,7 +14,8 @@ module ak_lrx_fifo (
     ak_rx_ready,
     ak_rx_word,
     ak_rx_fill,
-    ak_overflow_evt
+    ak_overflow_evt,
+    ak_idle
 );
   // Waive the shared localparams that this module does not use
   // verilator lint_off UNUSEDPARAM
@@ -47,6 +48,7 @@ module ak_lrx_fifo (
   output reg [AK_RXW_W-1:0] ak_rx_word;
   output wire [FILL_W-1:0] ak_rx_fill;
   output reg ak_overflow_evt;
+  output wire ak_idle;
 
   reg [AK_RXW_W-1:0] mem[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;
@@ -59,6 +61,7 @@ module ak_lrx_fifo (
   reg skip_q;
   reg pending_q;
   reg [CAUSE_W-1:0] pending_cause_q;
+  reg hold_q;
 
   reg [FILL_W-1:0] fill_next;
   reg [FILL_W-1:0] committed_next;
@@ -89,6 +92,9 @@ module ak_lrx_fifo (
 
   assign ak_rx_valid = out_valid_q && ak_enable;
   assign ak_rx_fill = fill_q;
+
+  // Report idle once the hold has stopped writes and every entry has left
+  assign ak_idle = hold_q && fill_q == {FILL_W{1'b0}} && !pending_q;
   assign pop = ak_rx_valid && ak_rx_ready;
   assign load = committed_q > {{(FILL_W - 1) {1'b0}}, out_valid_q} && (!out_valid_q || pop);
 
@@ -162,6 +168,7 @@ module ak_lrx_fifo (
       pending_q       <= 1'b0;
       pending_cause_q <= {CAUSE_W{1'b0}};
       ak_overflow_evt <= 1'b0;
+      hold_q          <= 1'b0;
     end else if (!ak_enable) begin
       wr_ptr_q        <= {PTR_W{1'b0}};
       commit_ptr_q    <= {PTR_W{1'b0}};
@@ -174,6 +181,7 @@ module ak_lrx_fifo (
       pending_q       <= 1'b0;
       pending_cause_q <= {CAUSE_W{1'b0}};
       ak_overflow_evt <= 1'b0;
+      hold_q          <= ak_resync_hold;
     end else begin
       wr_ptr_q        <= wr_ptr_next;
       commit_ptr_q    <= commit_ptr_next;
@@ -184,6 +192,7 @@ module ak_lrx_fifo (
       pending_q       <= token_want && !token_room && !ak_resync_hold;
       pending_cause_q <= cause_token;
       ak_overflow_evt <= token_overflow && !token_skip;
+      hold_q          <= ak_resync_hold;
       if (load) begin
         rd_ptr_q    <= rd_ptr_q + PTR_ONE;
         out_valid_q <= 1'b1;

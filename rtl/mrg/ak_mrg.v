@@ -10,6 +10,7 @@ module ak_mrg (
     ak_cfg_window,
     ak_cfg_link_enable,
     ak_resync_restart,
+    ak_resync_hold,
     ak_rx_fill,
     ak_cfg_mrg_busy,
     ak_mrg_busy,
@@ -23,7 +24,8 @@ module ak_mrg (
     ak_mrg_prog_valid,
     ak_mrg_prog_cn,
     ak_mrg_tok_valid,
-    ak_mrg_tok
+    ak_mrg_tok,
+    ak_mrg_idle
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -60,6 +62,7 @@ module ak_mrg (
   input wire [AK_WINDOW_W-1:0] ak_cfg_window;
   input wire [AK_LINKS-1:0] ak_cfg_link_enable;
   input wire ak_resync_restart;
+  input wire ak_resync_hold;
   input wire [AK_LINKS*FILL_W-1:0] ak_rx_fill;
   input wire [FILL_W-1:0] ak_cfg_mrg_busy;
   output reg ak_mrg_busy;
@@ -74,6 +77,7 @@ module ak_mrg (
   output wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   output wire ak_mrg_tok_valid;
   output wire [AK_TOK_W-1:0] ak_mrg_tok;
+  output wire ak_mrg_idle;
 
   // Shared input registers
   reg run_q;
@@ -84,6 +88,7 @@ module ak_mrg (
 
   // Link heads
   wire [AK_LINKS-1:0] head_valid;
+  wire [AK_LINKS-1:0] link_empty;
   wire [AK_LINKS*AK_LBEAT_W-1:0] head_data;
   wire [AK_LINKS*AK_CN_W-1:0] head_age;
   wire [AK_LINKS-1:0] head_elig;
@@ -195,7 +200,8 @@ module ak_mrg (
           .ak_head_data(head_data[g*AK_LBEAT_W+:AK_LBEAT_W]),
           .ak_head_age(head_age[g*AK_CN_W+:AK_CN_W]),
           .ak_head_level(head_level[g*LEVELS+:LEVELS]),
-          .ak_head_elig(head_elig[g])
+          .ak_head_elig(head_elig[g]),
+          .ak_empty(link_empty[g])
       );
     end
   endgenerate
@@ -431,6 +437,26 @@ module ak_mrg (
   assign ak_mrg_tick_valid = ak_mrg_valid && out_beat[BEAT_TICK_BIT];
   assign ak_mrg_tick_cn = out_beat[BEAT_TICK_CN_LSB+:AK_CN_W];
   assign ak_mrg_tick_mask = out_beat[BEAT_MASK_LSB+:AK_LINKS];
+
+  // Count the beats with a cluster, token or progress in the output slice
+  wire slice_in = beat_valid && beat_ready && (clu_take || (|token_take) || prog_take);
+  wire slice_out = ak_mrg_valid && ak_mrg_ready &&
+      (out_beat[BEAT_CLU_BIT] || out_beat[BEAT_TOK_BIT] || out_beat[BEAT_PROG_BIT]);
+  reg [1:0] slice_count_q;
+  reg hold_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      slice_count_q <= 2'd0;
+      hold_q <= 1'b0;
+    end else begin
+      slice_count_q <= slice_count_q + {1'b0, slice_in} - {1'b0, slice_out};
+      hold_q <= ak_resync_hold;
+    end
+  end
+
+  // Report idle once the hold is seen and only ticks are left
+  assign ak_mrg_idle = hold_q && (&link_empty) && !clu_valid_s2 && slice_count_q == 2'd0;
 
   // Flag a link whose frame FIFO fills past the threshold
   always @(posedge ak_clk or negedge ak_rst_n) begin

@@ -14,7 +14,8 @@ module ak_mrg_link (
     ak_head_data,
     ak_head_age,
     ak_head_level,
-    ak_head_elig
+    ak_head_elig,
+    ak_empty
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -40,6 +41,7 @@ module ak_mrg_link (
   output reg [AK_CN_W-1:0] ak_head_age;
   output reg [LEVELS-1:0] ak_head_level;
   output reg ak_head_elig;
+  output wire ak_empty;
 
   wire queue_ready;
   wire queue_valid;
@@ -76,6 +78,7 @@ module ak_mrg_link (
   );
 
   assign ak_lb_ready = queue_ready && ak_run;
+  assign ak_empty = !queue_valid && !ak_head_valid;
   assign queue_pop = queue_valid && (!ak_head_valid || ak_pop);
 
   // Order a range token by its last crossing and every other beat by its first

@@ -159,6 +159,7 @@ module ak_pdc (
   wire [AK_LINKS-1:0] ak_lrx_overflow_evt;
   wire [AK_LINKS-1:0] ak_lrx_long_evt;
   wire [AK_LINKS-1:0] ak_lrx_discard_evt;
+  wire [AK_LINKS-1:0] ak_lrx_idle;
 
   // Parsers
   wire [AK_LINKS-1:0] ak_prs_valid;
@@ -166,6 +167,7 @@ module ak_pdc (
   wire [AK_LINKS*AK_PITEM_W-1:0] ak_prs_data;
   wire [AK_LINKS-1:0] ak_prs_malformed_evt;
   wire [AK_LINKS-1:0] ak_prs_ts_evt;
+  wire [AK_LINKS-1:0] ak_prs_idle;
 
   // Clusterizers and mask lookups
   wire [AK_LINKS-1:0] ak_mask_req;
@@ -193,6 +195,7 @@ module ak_pdc (
   wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   wire ak_mrg_tok_valid;
   wire [AK_TOK_W-1:0] ak_mrg_tok;
+  wire ak_mrg_idle;
 
   // Translator stream
   wire ak_xlt_valid;
@@ -468,7 +471,8 @@ module ak_pdc (
           .ak_lrx_align_evt(ak_lrx_align_evt[link]),
           .ak_lrx_overflow_evt(ak_lrx_overflow_evt[link]),
           .ak_lrx_long_evt(ak_lrx_long_evt[link]),
-          .ak_lrx_discard_evt(ak_lrx_discard_evt[link])
+          .ak_lrx_discard_evt(ak_lrx_discard_evt[link]),
+          .ak_lrx_idle(ak_lrx_idle[link])
       );
 
       ak_prs u_prs (
@@ -479,6 +483,7 @@ module ak_pdc (
           .ak_cfg_format(ak_cfg_link_format[link]),
           .ak_cfg_group(ak_cfg_hit_mode[link]),
           .ak_resync_restart(ak_resync_restart),
+          .ak_resync_hold(ak_resync_hold),
           .ak_rx_valid(ak_rx_valid[link]),
           .ak_rx_ready(ak_rx_ready[link]),
           .ak_rx_word(ak_rx_word[link*AK_RXW_W+:AK_RXW_W]),
@@ -486,7 +491,8 @@ module ak_pdc (
           .ak_prs_ready(ak_prs_ready[link]),
           .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
           .ak_prs_malformed_evt(ak_prs_malformed_evt[link]),
-          .ak_prs_ts_evt(ak_prs_ts_evt[link])
+          .ak_prs_ts_evt(ak_prs_ts_evt[link]),
+          .ak_prs_idle(ak_prs_idle[link])
       );
 
       ak_clu #(
@@ -577,6 +583,7 @@ module ak_pdc (
       .ak_cfg_window(ak_cfg_window),
       .ak_cfg_link_enable(ak_cfg_link_enable),
       .ak_resync_restart(ak_resync_restart),
+      .ak_resync_hold(ak_resync_hold),
       .ak_rx_fill(ak_rx_fill),
       .ak_cfg_mrg_busy(ak_cfg_mrg_busy),
       .ak_mrg_busy(ak_mrg_busy),
@@ -590,7 +597,8 @@ module ak_pdc (
       .ak_mrg_prog_valid(ak_mrg_prog_valid),
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),
-      .ak_mrg_tok(ak_mrg_tok)
+      .ak_mrg_tok(ak_mrg_tok),
+      .ak_mrg_idle(ak_mrg_idle)
   );
 
   // Translator
@@ -935,10 +943,9 @@ module ak_pdc (
   assign ak_desc_resync = 1'b0;
 
   // Front end drain
-  // The front end has no idle output, so it counts as idle after QUIET_DONE
-  // cycles of resync hold with no beat but ticks on its streams. The wait
-  // covers a frame committed as the hold rose and the merger stages between
-  // the visible handshakes.
+  // The clusterizers have no idle output, so the front end also waits for
+  // QUIET_DONE cycles of resync hold with no beat but ticks on its streams.
+  // The receivers, parsers and merger report their own idle beside it.
   wire front_active = (|ak_rx_valid) || (|ak_prs_valid) || (|ak_lb_valid) ||
       (ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid)) ||
       (ak_xlt_valid && (ak_xlt_clu_valid || ak_xlt_tok_valid || ak_xlt_prog_valid)) ||
@@ -956,7 +963,8 @@ module ak_pdc (
     end
   end
 
-  assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active;
+  assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active &&
+      (&ak_lrx_idle) && (&ak_prs_idle) && ak_mrg_idle;
 
   // Zone reader drain
   // The zone reader answers every descriptor it takes with one done pulse, so
