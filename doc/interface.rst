@@ -67,6 +67,14 @@ ends, ``STATUS.READY`` reads 0, ``STATUS.BUSY`` reads 1, and:
 
 ``ak_busy_o`` stays high until the sweep ends.
 
+For the links, the sweep ends at the rising edge ``AK_SWEEP_CYCLES`` edges
+after the release edge (edge 4,096 when the release edge is edge 0). The link
+word sampled at that edge is the first one taken, and every link word sampled
+after the release edge and before that edge is discarded and counted.
+``STATUS.READY`` reads 0 before that edge and rises once the slowest memory
+has finished its sweep, which can be a few cycles later, so time the first
+link word from the release edge and not from ``STATUS.READY``.
+
 Top-level ports
 ===============
 

@@ -112,14 +112,14 @@ module tb_ak_front_chain;
     .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word), .ak_rx_fill(rx_fill),
     .ak_rx_locked(rx_locked), .ak_lrx_word_evt(), .ak_lrx_frame_evt(), .ak_lrx_crc_evt(),
     .ak_lrx_align_evt(), .ak_lrx_overflow_evt(lrx_overflow_evt), .ak_lrx_long_evt(lrx_long_evt),
-    .ak_lrx_discard_evt());
+    .ak_lrx_discard_evt(), .ak_lrx_idle());
 
   ak_prs u_prs (
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_cn(cn), .ak_cfg_enable(1'b1),
     .ak_cfg_format(context_format), .ak_cfg_group(group_mode), .ak_resync_restart(1'b0),
-    .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word),
+    .ak_resync_hold(1'b0), .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word),
     .ak_prs_valid(prs_valid), .ak_prs_ready(prs_ready), .ak_prs_data(prs_data),
-    .ak_prs_malformed_evt(prs_malformed_evt), .ak_prs_ts_evt(prs_ts_evt));
+    .ak_prs_malformed_evt(prs_malformed_evt), .ak_prs_ts_evt(prs_ts_evt), .ak_prs_idle());
 
   ak_clu #(.LINK(LINK)) u_clu (
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_prs_valid(prs_valid), .ak_prs_ready(prs_ready),

@@ -3,6 +3,7 @@ module ak_e2e_stall (
     ak_clk,
     ak_rst_n,
     ak_ready,
+    ak_link_open,
     ak_link_valid,
     ak_overflow_evt,
     ak_rx_fill,
@@ -49,6 +50,7 @@ module ak_e2e_stall (
   input wire ak_clk;
   input wire ak_rst_n;
   input wire ak_ready;
+  input wire ak_link_open;
   input wire [LINKS-1:0] ak_link_valid;
   input wire [LINKS-1:0] ak_overflow_evt;
   input wire [LINKS*FILL_W-1:0] ak_rx_fill;
@@ -96,6 +98,7 @@ module ak_e2e_stall (
   longint path_stalls[PATH_STAGES];
   longint merger_gaps;
   longint clu_own_stalls[LINKS];
+  bit heads_last;
 
   // Interval figures
   longint interval_clusters;
@@ -111,6 +114,23 @@ module ak_e2e_stall (
 
   longint cycles;
   bit reported;
+
+  // Edges since the last release edge at which ak_ready and the link gate first read high
+  longint since_release;
+  longint ready_edge;
+  longint open_edge;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      since_release <= 0;
+      ready_edge <= -1;
+      open_edge <= -1;
+    end else begin
+      since_release <= since_release + 1;
+      if (ak_ready && ready_edge < 0) ready_edge <= since_release + 1;
+      if (ak_link_open && open_edge < 0) open_edge <= since_release + 1;
+    end
+  end
 
   wire [LINKS-1:0] link_in_valid[LINK_STAGES];
   wire [LINKS-1:0] link_in_ready[LINK_STAGES];
@@ -154,8 +174,12 @@ module ak_e2e_stall (
   assign port_gnt[3] = ak_l1_gnt;
 
   // Count moves and stalls once the sweep is done
+  // Nothing is counted before the first reset, because the flops start at random values.
+  bit reset_seen;
+
   always @(posedge ak_clk) begin
-    if (ak_rst_n && ak_ready) begin
+    if (!ak_rst_n) reset_seen = 1'b1;
+    if (reset_seen && ak_rst_n && ak_ready) begin
       cycles++;
       for (int link = 0; link < LINKS; link++) begin
         for (int stage = 0; stage < LINK_STAGES; stage++) begin
@@ -182,16 +206,17 @@ module ak_e2e_stall (
                    ak_rx_fill[link*FILL_W+:FILL_W], cycles);
         end
       end
-      if (|ak_mrg_heads && ak_mrg_slot_free && !ak_mrg_clu_take) begin
+      if (heads_last && ak_mrg_slot_free && !ak_mrg_clu_take) begin
         merger_gaps++;
         interval_gaps++;
       end
+      heads_last = |ak_mrg_heads;
       if (ak_mrg_valid && ak_mrg_ready && ak_mrg_clu_valid) interval_clusters++;
       if (ak_com_valid && !ak_com_ready) interval_wr_stalls++;
       if (cycles % INTERVAL == 0) begin
-        $display({"[stall] cycle %0d: last %0d cycles %0d clusters merged, %0d merger gaps, %0d writer stalls, ",
-                  "%0d link beats held, %0d overflows"}, cycles, INTERVAL, interval_clusters, interval_gaps,
-                 interval_wr_stalls, interval_link_stalls, interval_overflows);
+        $display("[stall] cycles %0d to %0d: %0d clusters merged, %0d merger gaps, %0d writer stalls, %0d link beats held, %0d overflows",
+                 cycles - INTERVAL, cycles, interval_clusters, interval_gaps, interval_wr_stalls, interval_link_stalls,
+                 interval_overflows);
         interval_clusters = 0;
         interval_gaps = 0;
         interval_wr_stalls = 0;
@@ -213,9 +238,10 @@ module ak_e2e_stall (
     string path_name[PATH_STAGES] = '{"mrg>xlt", "xlt>com", "com>wr", "wr>zrd"};
     if (reported) return;
     reported = 1'b1;
+    $display("[stall] link words taken from edge %0d after the release edge, ak_ready high from edge %0d",
+             open_edge, ready_edge);
     $display("[stall] %0d cycles after the sweep, items and cycles with valid high and ready low", cycles);
-    $display({"[stall] link   words in  ovf peak |  lrx>prs  stall |  prs>clu  stall   own | mask gnt   wait |",
-              "  clu>mrg  stall"});
+    $display("[stall] link   words in  ovf peak |  lrx>prs  stall |  prs>clu  stall    own | mask gnt   wait |  clu>mrg  stall");
     for (int link = 0; link < LINKS; link++) begin
       $display("[stall] %4d %10d %4d %4d | %8d %6d | %8d %6d %6d | %8d %6d | %8d %6d", link, link_items[link][0],
                link_overflows[link], link_fill_peak[link], link_items[link][1], link_stalls[link][1],
@@ -228,7 +254,7 @@ module ak_e2e_stall (
       $display("[stall] %-8s %8d %10d %9d", path_name[stage], path_beats[stage], path_items[stage],
                path_stalls[stage]);
     end
-    $display("[stall] merger gaps (a cluster head waits, the output slot is free, no cluster taken): %0d",
+    $display("[stall] merger gaps (a cluster head waited a cycle ago, the output slot is free, no cluster taken): %0d",
              merger_gaps);
     $display("[stall] store  bank  grants     wait");
     for (int port = 0; port < PORTS; port++) begin
@@ -247,6 +273,7 @@ bind ak_pdc ak_e2e_stall u_stall (
     .ak_clk          (ak_clk),
     .ak_rst_n        (ak_core_rst_n),
     .ak_ready        (ak_ready),
+    .ak_link_open    (ak_link_open),
     .ak_link_valid   (ak_link_valid_i),
     .ak_overflow_evt (ak_lrx_overflow_evt),
     .ak_rx_fill      (ak_rx_fill),

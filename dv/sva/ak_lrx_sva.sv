@@ -123,6 +123,12 @@ module ak_lrx_sva (
       tokens_held >= 0 && (committed_q != 0 || tokens_held == 0))
   else $error("ak_lrx: token written but never delivered (%0d held)", tokens_held);
 
+  // The read side moves a committed word every cycle that the parser takes one
+  a_read_rate :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_enable && committed_q > 7'(ak_rx_valid && ak_rx_ready) ##1 ak_enable |-> ak_rx_valid)
+  else $error("ak_lrx: committed words wait behind an empty output");
+
   // Idle exactly when a held receiver has nothing left
   a_idle_empty :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)

@@ -55,6 +55,9 @@ module ak_pdc (
   localparam integer ADDR_W = AK_BANK_ADDR_W;
   localparam integer QUIET_W = 6;
   localparam [QUIET_W-1:0] QUIET_DONE = {QUIET_W{1'b1}};
+  localparam integer OPEN_W = 12;
+  localparam [31:0] OPEN_LAST = AK_SWEEP_CYCLES - 2;
+  localparam [OPEN_W-1:0] OPEN_DONE = OPEN_LAST[OPEN_W-1:0];
   localparam integer PENDING_W = 6;
   localparam integer EVENT_FLAGS = 3;
 
@@ -118,6 +121,7 @@ module ak_pdc (
   wire ak_strobe;
   wire [AK_CN_W-1:0] ak_cn;
   wire ak_ready;
+  reg ak_link_open;
   wire [SWEEP_UNITS-1:0] ak_sweep_done;
   wire [AK_LINKS-1:0] ak_cfg_link_enable;
   wire [AK_LINKS-1:0] ak_cfg_link_format;
@@ -458,7 +462,7 @@ module ak_pdc (
           .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
           .ak_link_valid(ak_link_valid_i[link]),
           .ak_cfg_enable(ak_cfg_link_enable[link]),
-          .ak_ready(ak_ready),
+          .ak_ready(ak_link_open),
           .ak_resync_hold(ak_resync_hold),
           .ak_rx_valid(ak_rx_valid[link]),
           .ak_rx_ready(ak_rx_ready[link]),
@@ -929,6 +933,21 @@ module ak_pdc (
   assign ak_tbl_corr[OWNER_HMAP] = ak_mon_tbl_corr;
   assign ak_tbl_unc[OWNER_MASK] = ak_mon_tbl_unc;
   assign ak_tbl_unc[OWNER_HMAP] = ak_mon_tbl_unc;
+
+  // Open the links at the edge AK_SWEEP_CYCLES after the release edge
+  // The receivers take this count instead of ak_ready, which follows the
+  // store sweep a few cycles later.
+  reg [OPEN_W-1:0] open_count_q;
+
+  always @(posedge ak_clk or negedge ak_core_rst_n) begin
+    if (!ak_core_rst_n) begin
+      open_count_q <= {OPEN_W{1'b0}};
+      ak_link_open <= 1'b0;
+    end else if (!ak_link_open) begin
+      open_count_q <= open_count_q + 1'b1;
+      ak_link_open <= open_count_q == OPEN_DONE;
+    end
+  end
 
   // Report the sweeps per table owner; the hit map holds no protected memory
   assign ak_sweep_done[OWNER_XLT] = ak_xlt_sweep_done;

@@ -97,18 +97,17 @@ that is not built, or a weakness found while building the units.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
+| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The stall monitor of the top-level testbench shows the writer refusing a beat in about one cycle of five, which holds the merger to 0.79 cluster per cycle against the 0.84 of the load. The receivers, parsers and merger pass everything that the writer takes. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
-| `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
 | CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
 | Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
 | Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
-| Resync idle signals | `ak_front_idle` and `ak_zrd_idle` are derived in `ak_pdc` (a 64-cycle quiet time and a descriptor count), not reported by the units. |
+| Resync idle signals | The receivers, parsers and merger report their own idle, but `ak_front_idle` still waits for a 64-cycle quiet time for the clusterizers, and `ak_zrd_idle` is derived in `ak_pdc` from a descriptor count. |
 | Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
 | Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
