@@ -44,7 +44,6 @@ module ak_e2e_stall (
   localparam int LINK_STAGES = 5;
   localparam int PATH_STAGES = 4;
   localparam int PORTS = 4;
-  localparam int INTERVAL = 24000;
   localparam int FIFO_DEPTH = 64;
 
   input wire ak_clk;
@@ -114,6 +113,11 @@ module ak_e2e_stall (
 
   longint cycles;
   bit reported;
+
+  // Print interval figures every +stall_interval cycles
+  longint interval = 24000;
+
+  initial void'($value$plusargs("stall_interval=%d", interval));
 
   // Edges since the last release edge at which ak_ready and the link gate first read high
   longint since_release;
@@ -213,9 +217,9 @@ module ak_e2e_stall (
       heads_last = |ak_mrg_heads;
       if (ak_mrg_valid && ak_mrg_ready && ak_mrg_clu_valid) interval_clusters++;
       if (ak_com_valid && !ak_com_ready) interval_wr_stalls++;
-      if (cycles % INTERVAL == 0) begin
+      if (cycles % interval == 0) begin
         $display("[stall] cycles %0d to %0d: %0d clusters merged, %0d merger gaps, %0d writer stalls, %0d link beats held, %0d overflows",
-                 cycles - INTERVAL, cycles, interval_clusters, interval_gaps, interval_wr_stalls, interval_link_stalls,
+                 cycles - interval, cycles, interval_clusters, interval_gaps, interval_wr_stalls, interval_link_stalls,
                  interval_overflows);
         interval_clusters = 0;
         interval_gaps = 0;
