@@ -83,7 +83,9 @@ Signal                    Width  Meaning
 
 Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
 ``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
-unit has seen its level and has nothing in flight.
+unit has seen its level and has nothing in flight. ``ak_front_idle`` is formed
+in ``ak_pdc`` from ``ak_lrx_idle`` and ``ak_prs_idle`` (16 bits each) and
+``ak_mrg_idle``, which answer ``ak_resync_hold`` in the same way.
 
 Memories and their ports
 ========================

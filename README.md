@@ -78,6 +78,8 @@ final ports:
 |---|---|---|---|
 | Centroid | bit-exact over all 1,048,575 pulse-height and hit-mask patterns, worst error 0.01533 pixel | bit-exact, at most 1/64 pixel | `make test-mid_com_exhaustive` |
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
+| Merger rate, mixed traffic | a cluster in every one of the 20,067 cycles in which one waited, at the target load with frame ends, ticks and error tokens | 1 cluster per cycle | `make test-mrg_mixed` |
+| Parser rate | 170 words taken in 171 cycles with the output ready, none refused | 1 word per cycle | `make test-front_prs` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
 | Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
