@@ -91,6 +91,9 @@ quiet time.
 Within the front end, clusterizer ``i`` raises ``ak_clu_idle[i]`` under
 ``ak_resync_hold`` once its queues, its outstanding mask reads, its open
 cluster and its output register are empty.
+``ak_front_idle`` is formed in ``ak_pdc`` from ``ak_lrx_idle``, ``ak_prs_idle``
+and ``ak_clu_idle`` (16 bits each) and ``ak_mrg_idle``, which answer
+``ak_resync_hold`` in the same way.
 
 Memories and their ports
 ========================

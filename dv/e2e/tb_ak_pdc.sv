@@ -746,6 +746,7 @@ module tb_ak_pdc;
     for (int sink = 0; sink < 9; sink++) sink_ready[sink] = 1000000;
     ->configure_sinks;
     repeat (3000) @(posedge clk);
+    dut.u_stall.report();
     read_counters();
     front_checks();
     logger.close_log();

@@ -21,7 +21,8 @@ module ak_lrx (
     ak_lrx_discard_evt,
     ak_cn,
     ak_lrx_log_valid,
-    ak_lrx_log
+    ak_lrx_log,
+    ak_lrx_idle
 );
   // Waive the shared localparams that this module does not use
   // verilator lint_off UNUSEDPARAM
@@ -59,6 +60,7 @@ module ak_lrx (
   input wire [AK_CN_W-1:0] ak_cn;
   output wire ak_lrx_log_valid;
   output wire [LOG_W-1:0] ak_lrx_log;
+  output wire ak_lrx_idle;
 
   wire word_accept;
   wire valid_s3;
@@ -137,7 +139,8 @@ module ak_lrx (
       .ak_rx_ready    (ak_rx_ready),
       .ak_rx_word     (ak_rx_word),
       .ak_rx_fill     (ak_rx_fill),
-      .ak_overflow_evt(ak_lrx_overflow_evt)
+      .ak_overflow_evt(ak_lrx_overflow_evt),
+      .ak_idle        (ak_lrx_idle)
   );
 
 endmodule

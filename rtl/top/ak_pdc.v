@@ -56,6 +56,9 @@ module ak_pdc (
   localparam integer ADDR_W = AK_BANK_ADDR_W;
   localparam integer QUIET_W = 6;
   localparam [QUIET_W-1:0] QUIET_DONE = {QUIET_W{1'b1}};
+  localparam integer OPEN_W = 12;
+  localparam [31:0] OPEN_LAST = AK_SWEEP_CYCLES - 2;
+  localparam [OPEN_W-1:0] OPEN_DONE = OPEN_LAST[OPEN_W-1:0];
   localparam integer PENDING_W = 6;
   localparam integer EVENT_FLAGS = 3;
 
@@ -119,6 +122,7 @@ module ak_pdc (
   wire ak_strobe;
   wire [AK_CN_W-1:0] ak_cn;
   wire ak_ready;
+  reg ak_link_open;
   wire [SWEEP_UNITS-1:0] ak_sweep_done;
   wire [AK_LINKS-1:0] ak_cfg_link_enable;
   wire [AK_LINKS-1:0] ak_cfg_link_format;
@@ -162,6 +166,7 @@ module ak_pdc (
   wire [AK_LINKS-1:0] ak_lrx_discard_evt;
   wire [AK_LINKS-1:0] ak_lrx_log_valid;
   wire [AK_LINKS*LOG_W-1:0] ak_lrx_log;
+  wire [AK_LINKS-1:0] ak_lrx_idle;
 
   // Parsers
   wire [AK_LINKS-1:0] ak_prs_valid;
@@ -169,6 +174,7 @@ module ak_pdc (
   wire [AK_LINKS*AK_PITEM_W-1:0] ak_prs_data;
   wire [AK_LINKS-1:0] ak_prs_malformed_evt;
   wire [AK_LINKS-1:0] ak_prs_ts_evt;
+  wire [AK_LINKS-1:0] ak_prs_idle;
 
   // Clusterizers and mask lookups
   wire [AK_LINKS-1:0] ak_mask_req;
@@ -201,6 +207,7 @@ module ak_pdc (
   wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   wire ak_mrg_tok_valid;
   wire [AK_TOK_W-1:0] ak_mrg_tok;
+  wire ak_mrg_idle;
 
   // Translator stream
   wire ak_xlt_valid;
@@ -471,7 +478,7 @@ module ak_pdc (
           .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
           .ak_link_valid(ak_link_valid_i[link]),
           .ak_cfg_enable(ak_cfg_link_enable[link]),
-          .ak_ready(ak_ready),
+          .ak_ready(ak_link_open),
           .ak_resync_hold(ak_resync_hold),
           .ak_rx_valid(ak_rx_valid[link]),
           .ak_rx_ready(ak_rx_ready[link]),
@@ -487,7 +494,8 @@ module ak_pdc (
           .ak_lrx_discard_evt(ak_lrx_discard_evt[link]),
           .ak_cn(ak_cn),
           .ak_lrx_log_valid(ak_lrx_log_valid[link]),
-          .ak_lrx_log(ak_lrx_log[link*LOG_W+:LOG_W])
+          .ak_lrx_log(ak_lrx_log[link*LOG_W+:LOG_W]),
+          .ak_lrx_idle(ak_lrx_idle[link])
       );
 
       ak_prs u_prs (
@@ -498,6 +506,7 @@ module ak_pdc (
           .ak_cfg_format(ak_cfg_link_format[link]),
           .ak_cfg_group(ak_cfg_hit_mode[link]),
           .ak_resync_restart(ak_resync_restart),
+          .ak_resync_hold(ak_resync_hold),
           .ak_rx_valid(ak_rx_valid[link]),
           .ak_rx_ready(ak_rx_ready[link]),
           .ak_rx_word(ak_rx_word[link*AK_RXW_W+:AK_RXW_W]),
@@ -505,7 +514,8 @@ module ak_pdc (
           .ak_prs_ready(ak_prs_ready[link]),
           .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
           .ak_prs_malformed_evt(ak_prs_malformed_evt[link]),
-          .ak_prs_ts_evt(ak_prs_ts_evt[link])
+          .ak_prs_ts_evt(ak_prs_ts_evt[link]),
+          .ak_prs_idle(ak_prs_idle[link])
       );
 
       ak_clu #(
@@ -598,6 +608,7 @@ module ak_pdc (
       .ak_cfg_window(ak_cfg_window),
       .ak_cfg_link_enable(ak_cfg_link_enable),
       .ak_resync_restart(ak_resync_restart),
+      .ak_resync_hold(ak_resync_hold),
       .ak_rx_fill(ak_rx_fill),
       .ak_cfg_mrg_busy(ak_cfg_mrg_busy),
       .ak_mrg_busy(ak_mrg_busy),
@@ -611,7 +622,8 @@ module ak_pdc (
       .ak_mrg_prog_valid(ak_mrg_prog_valid),
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),
-      .ak_mrg_tok(ak_mrg_tok)
+      .ak_mrg_tok(ak_mrg_tok),
+      .ak_mrg_idle(ak_mrg_idle)
   );
 
   // Translator
@@ -943,6 +955,21 @@ module ak_pdc (
   assign ak_tbl_unc[OWNER_MASK] = ak_mon_tbl_unc;
   assign ak_tbl_unc[OWNER_HMAP] = ak_mon_tbl_unc;
 
+  // Open the links at the edge AK_SWEEP_CYCLES after the release edge
+  // The receivers take this count instead of ak_ready, which follows the
+  // store sweep a few cycles later.
+  reg [OPEN_W-1:0] open_count_q;
+
+  always @(posedge ak_clk or negedge ak_core_rst_n) begin
+    if (!ak_core_rst_n) begin
+      open_count_q <= {OPEN_W{1'b0}};
+      ak_link_open <= 1'b0;
+    end else if (!ak_link_open) begin
+      open_count_q <= open_count_q + 1'b1;
+      ak_link_open <= open_count_q == OPEN_DONE;
+    end
+  end
+
   // Report the sweeps per table owner; the hit map holds no protected memory
   assign ak_sweep_done[OWNER_XLT] = ak_xlt_sweep_done;
   assign ak_sweep_done[OWNER_MASK] = ak_mask_ready;
@@ -956,10 +983,9 @@ module ak_pdc (
   assign ak_desc_resync = 1'b0;
 
   // Front end drain
-  // The front end has no idle output, so it counts as idle after QUIET_DONE
-  // cycles of resync hold with no beat but ticks on its streams. The wait
-  // covers a frame committed as the hold rose and the merger stages between
-  // the visible handshakes.
+  // The clusterizers have no idle output, so the front end also waits for
+  // QUIET_DONE cycles of resync hold with no beat but ticks on its streams.
+  // The receivers, parsers and merger report their own idle beside it.
   wire front_active = (|ak_rx_valid) || (|ak_prs_valid) || (|ak_lb_valid) ||
       (ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid)) ||
       (ak_xlt_valid && (ak_xlt_clu_valid || ak_xlt_tok_valid || ak_xlt_prog_valid)) ||
@@ -977,7 +1003,8 @@ module ak_pdc (
     end
   end
 
-  assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active;
+  assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active &&
+      (&ak_lrx_idle) && (&ak_prs_idle) && ak_mrg_idle;
 
   // Zone reader drain
   // The zone reader answers every descriptor it takes with one done pulse, so

@@ -80,6 +80,8 @@ final ports:
 |---|---|---|---|
 | Centroid | bit-exact over all 1,048,575 pulse-height and hit-mask patterns, worst error 0.01533 pixel | bit-exact, at most 1/64 pixel | `make test-mid_com_exhaustive` |
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
+| Merger rate, mixed traffic | a cluster in every one of the 20,067 cycles in which one waited, at the target load with frame ends, ticks and error tokens | 1 cluster per cycle | `make test-mrg_mixed` |
+| Parser rate | 170 words taken in 171 cycles with the output ready, none refused | 1 word per cycle | `make test-front_prs` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
@@ -102,7 +104,6 @@ that is not built, or a weakness found while building the units.
 | `e2e_recovery` fails | No FIFO overflows, but 515 zone mismatches: crossings of links with injected faults carry the CRC flag and miss the time-stamp flag that the model expects. |
 | Zone latency target missed at period 8 | 183 cycles against 168, measured in the failing `e2e_p8`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
-<<<<<<< HEAD
 | `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
 | `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
 | `top_table_swap`, `top_reset_traffic` fail | The target-load throughput shortfall of `e2e_load`. |
@@ -110,16 +111,19 @@ that is not built, or a weakness found while building the units.
 | `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
 | Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
-=======
-| `e2e_upsets` fails | After 78 double upsets in the store, RETIRED reads 2,596 and FULL_DROPS 1,988, and crossings from 3,611 on carry the store-full flag that the model does not expect (4,630 mismatches). |
-| `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
->>>>>>> mask
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
 | CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
 | Counters | `ak_wr` ORs the ECC results of its free-list and descriptor memories into one pulse, so two in one cycle count once. Every other multi-source counter adds its sources. |
 | Resync idle signals | `ak_front_idle` and `ak_zrd_idle` are derived in `ak_pdc` (a 64-cycle quiet time and a descriptor count), not reported by the units. |
+| Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
+| Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
+| CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
+| Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
+| Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
+| Resync idle signals | The receivers, parsers and merger report their own idle, but `ak_front_idle` still waits for a 64-cycle quiet time for the clusterizers, and `ak_zrd_idle` is derived in `ak_pdc` from a descriptor count. |
+| Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
 | Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is still counted and logged. The interface reference and the reference model agree with this. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
