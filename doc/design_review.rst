@@ -5,8 +5,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added cases R13 to
-R16. Every case below held for the plan, and the plan and the interface
-reference were changed as stated. The last column names the tests and runs
+R16. The pipelined mask lookup and the interleaved hit map changed the
+architecture, and one reviewer with only the requirements and the changed
+sections worked cases through both plans before their RTL was written (R17 to
+R21). Every case below held for the plan, and the plan and the interface
+reference were changed as stated, except where the fix column says otherwise. The last column names the tests and runs
 that cover the case, and says where a covering test still fails.
 
 .. list-table::
@@ -98,3 +101,28 @@ that cover the case, and says where a covering test still fails.
      - high
      - The copies carry keep attributes, and a synthesis check counts their flip-flops.
      - ``make tmr-keep-check`` and ``common_tmr``. No netlist upset test yet.
+   * - R17
+     - A scrub read of a mask word, then an APB table write of the same word, then the scrub write-back put the old word back with valid check bits.
+     - medium
+     - The write-back is dropped when the table writes the address between the scrub read and the write-back grant, as in the store.
+     - Checker rule in ``ak_mon_mask_sva``, ``front_mon_mask`` with the table write at each offset from 1 to 7 cycles after the scrub read.
+   * - R18
+     - A corrected mask word on a hit that the mask removes flags no crossing, because no cluster carries the flag.
+     - low
+     - Not fixed. The read is counted and logged. A flag-only token would change the ports of the clusterizer and the merger. Listed as a known issue.
+     - None.
+   * - R19
+     - The property that a lookup is granted within 32 cycles contradicted the initialization sweep, which grants no lookup for 4,096 cycles.
+     - low
+     - The property runs once the sweep is done, and the load tests start traffic after it.
+     - ``ak_mon_mask_sva``, ``front_clu_load``, ``front_clu_load_p8``.
+   * - R20
+     - With a hit-map period of one crossing at period 8 and one bank overrun, the updates of a finished period never drained before the next swap, so a table read of the idle buffer held PREADY low for good.
+     - medium
+     - ``MON_PERIOD`` refuses 1, the drain of a finished period is bounded at 10 cycles, and a checker rule holds the bound.
+     - ``csr_hmap_drops`` (200 table reads at period 2 with one bank overrun, each wait bounded), ``a_idle_drains``.
+   * - R21
+     - A cluster of crossing 999 that leaves the merger after the swap at strobe 1,000 lands in the next period, so a map built by crossing number disagrees at every swap.
+     - low
+     - The interface reference states that a period holds the clusters that pass the merger output between two swaps.
+     - ``csr_hmap_swap``, the hit-map comparison of ``e2e_load``.
