@@ -520,6 +520,8 @@ module tb_ak_pdc;
   endtask
 `endif
 
+`include "dv/e2e/ak_e2e_trig_cases.svh"
+
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
                ecc_uncorrectable, retired;
@@ -677,13 +679,14 @@ module tb_ak_pdc;
         timing.accept_per_million = 100000;
         check_args = "--resync";
       end
-      default: fail($sformatf("unknown test %s", test));
+      default: if (trig_case(test)) trig_setup(); else fail($sformatf("unknown test %s", test));
     endcase
 
     $display("[tb] %s: seed %0d, %0d crossings at period %0d, W %0d, L %0d", test, seed, crossings, period, window,
              latency);
     limit = 200000 + longint'(crossings + (quiet_tail ? latency + 40 : 0)) * period + 50000
             + (translator ? 20000 : 0) + (test == "e2e_resync" ? 50000 : 0) + (test == "e2e_accepts" ? (latency + 1300) * period : 0);
+    limit += trig_cycles;
 
     // Logs
     logger.open_log({folder, "/stim.log"});
@@ -719,6 +722,7 @@ module tb_ak_pdc;
       if (test == "e2e_accepts" && crossing == 50) accepts_phase();
       if (test == "e2e_reset" && crossing == crossings / 2) reset_phase();
       if (test == "e2e_resync" && crossing == crossings / 2) resync_phase();
+      if (trig_case(test)) trig_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -741,6 +745,7 @@ module tb_ak_pdc;
     ->configure_sinks;
     repeat (3000) @(posedge clk);
     read_counters();
+    if (trig_case(test)) trig_finish();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);
@@ -784,6 +789,7 @@ module tb_ak_pdc;
     command = {command, $sformatf(" --store-peak %0d --late-hits %0d --reset-at %0d --stall-cid %0d > %s/check.log 2>&1",
                                   store_peak, late_hits, reset_assert_cycle, stall_cid, folder)};
     run_python("comparison and checks", command, {folder, "/check.log"}, "^\\[(compare|check)\\]");
+    if (trig_case(test)) trig_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));
     $display("TEST PASSED");
     $finish;

@@ -25,3 +25,21 @@ e2e_wrap_ARGS := $(call E2E_ARGS,e2e_wrap) +seed=19 +crossings=8400
 e2e_accepts_ARGS := $(call E2E_ARGS,e2e_accepts) +seed=20 +crossings=300 +latency=100
 e2e_upsets_ARGS := $(call E2E_ARGS,e2e_upsets) +seed=21 +crossings=4000 +upset_path=dut.u_sto.u_bank[B].u_ram.mem
 e2e_resync_ARGS := $(call E2E_ARGS,e2e_resync) +seed=22 +crossings=3000
+
+# Trigger, store and table cases, on the backdoor build of e2e_upsets
+TRIG_TESTS := top_accept_open top_expiry top_expiry_short top_two_accepts top_overflow top_store_full \
+              top_resync_event top_desc_table top_upsets
+TESTS += $(TRIG_TESTS)
+$(foreach test,$(TRIG_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(TRIG_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
+top_accept_open_ARGS := $(call E2E_ARGS,top_accept_open) +seed=31 +crossings=120
+top_expiry_ARGS := $(call E2E_ARGS,top_expiry) +seed=32 +crossings=1060
+top_expiry_short_ARGS := $(call E2E_ARGS,top_expiry_short) +seed=33 +crossings=40 +period=64 +window=2 +latency=4
+top_two_accepts_ARGS := $(call E2E_ARGS,top_two_accepts) +seed=34 +crossings=60 +latency=100
+top_overflow_ARGS := $(call E2E_ARGS,top_overflow) +seed=35 +crossings=140 +latency=100
+top_store_full_ARGS := $(call E2E_ARGS,top_store_full) +seed=36 +crossings=1100 +period=64
+top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=200
+top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +latency=100
+top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
+                   +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
+                   +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem

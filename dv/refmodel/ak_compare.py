@@ -180,6 +180,8 @@ class Compare:
         entry = crossings.get(alternative["crossing"])
         if entry is None:
             return "crossing not in the expectation"
+        if final & alternative.get("final", 0) != alternative.get("final", 0):
+            return f"final flags 0x{final:04x} miss the read upsets' 0x{alternative['final'] & ~final:04x}"
         if entry["wild"]:
             return None
         if head_flags & alternative["must"] != alternative["must"] or head_flags & ~alternative["may"]:

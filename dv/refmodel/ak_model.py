@@ -83,6 +83,11 @@ class Tables:
         self.mask_upsets = {}
         self.xlt_upsets = {}
         self.releases = []
+        self.scrub = History(1)
+
+    def scrubbed(self, first, last):
+        """True when the scrubber may have run between two cycles."""
+        return bool(self.scrub.at(first)) or any(self.scrub.at(when) for when in self.scrub.changes(first, last))
 
     def _value(self, table, index, cycle):
         history = table.get(index)
@@ -107,6 +112,8 @@ class Tables:
             settled = cycle > when + self.options.parse_slack
             if flips == 1:
                 may |= F_CORR
+                if settled and not self.scrubbed(when, cycle):
+                    must |= F_CORR
             elif settled:
                 must |= F_UNC
                 uncorrectable = True
@@ -165,6 +172,7 @@ def configure(stim, options, notes):
                               ("mode", REG_HIT_MODE), ("window", REG_WINDOW), ("latency", REG_LATENCY)):
                 config[name].set(release, DEFAULTS[reg])
             tables.clear(release)
+            tables.scrub.set(release, 1)
             release_index += 1
         refused = strobes != 0xF or address not in WRITABLE
         window, latency = registers[REG_WINDOW], registers[REG_LATENCY]
@@ -175,7 +183,7 @@ def configure(stim, options, notes):
         if not refused and address == 0x02C:
             refused = not 1 <= (data & 0xFF) <= 255
         if not refused and address == 0x034:
-            refused = not 1 <= (data >> 16) <= 65535
+            refused = not 8 <= (data >> 16) <= 65535
         if not refused and address == REG_TBL_HI:
             table, index = table_address >> 28, table_address & 0xFFFFFF
             refused = not ((table == 0 and index < 2048) or (table == 2 and index < 8192))
@@ -211,6 +219,8 @@ def configure(stim, options, notes):
             table_address = (table_address & ~0xFFFFFF) | ((index + 1) & 0xFFFFFF)
         else:
             registers[address] = data
+            if address == 0x034:
+                tables.scrub.set(cycle, data & 1)
             for name, reg, width in (("enable", REG_LINK_ENABLE, 0xFFFF), ("format", REG_LINK_FORMAT, 0xFFFF),
                                      ("mode", REG_HIT_MODE, 0xFFFF), ("window", REG_WINDOW, 0x1F),
                                      ("latency", REG_LATENCY, 0x3FF)):
@@ -218,6 +228,7 @@ def configure(stim, options, notes):
                     config[name].set(cycle, data & width)
     while release_index < len(releases):
         tables.clear(releases[release_index])
+        tables.scrub.set(releases[release_index], 1)
         release_index += 1
 
     # Backdoor upsets of tables
@@ -659,6 +670,17 @@ class Model:
                 crossing.ecc = True
                 if count > 1:
                     crossing.wild = True
+
+            # Events that read the word after the upset, with no scrub in between, carry its result
+            if self.tables.scrubbed(cycle, self.timeline.end) or (memory == "desc" and count > 1):
+                continue
+            absolutes = {crossing.absolute for crossing in hits}
+            for event in self.events:
+                if event["cycle"] <= cycle + self.options.parse_slack:
+                    continue
+                for alternative in event["alternatives"]:
+                    if alternative["kind"] == "full" and alternative["crossing"] in absolutes:
+                        alternative["final"] = alternative.get("final", 0) | flag
             self.notes.append(f"upset of {count} bits in {memory} word {index} at cycle {cycle} "
                               f"is tolerated on crossings {[c.absolute for c in hits]}")
 

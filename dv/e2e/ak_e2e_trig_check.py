@@ -1,0 +1,468 @@
+#!/usr/bin/env python3
+"""Ackee-PDC checks of the trigger, store and table cases"""
+
+import argparse
+import json
+import os
+import sys
+from collections import defaultdict
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ak_compare import read_streams        # noqa: E402
+from ak_e2e_check import align             # noqa: E402
+
+F_LATE, F_FULL, F_CORR, F_UNC = 1 << 6, 1 << 7, 1 << 8, 1 << 9
+F_OVERFLOW, F_EXPIRED, F_RESYNC = 1 << 10, 1 << 11, 1 << 12
+TICK_DELAY = 16
+SLACK = 64
+
+
+def report(text):
+    print(f"[trig] {text}", flush=True)
+
+
+class Run:
+    def __init__(self, args):
+        folder = args.folder
+        with open(os.path.join(folder, "expected.json")) as source:
+            self.expected = json.load(source)
+        self.zones, readout = read_streams(os.path.join(folder, "streams.log"))
+        self.accepts, self.strobes, self.writes, self.upsets = [], [], [], []
+        with open(os.path.join(folder, "stim.log")) as log:
+            for line in log:
+                kind = line[:2]
+                if kind == "A ":
+                    fields = line.split()
+                    self.accepts.append((int(fields[1]), int(fields[2])))
+                elif kind == "S ":
+                    self.strobes.append(int(line.split()[1]))
+                elif kind == "W ":
+                    fields = line.split()
+                    self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[5])))
+                elif kind == "U ":
+                    fields = line.split()
+                    self.upsets.append((int(fields[1]), fields[2], int(fields[3]), int(fields[4], 16),
+                                        int(fields[5], 16)))
+        self.notes = defaultdict(list)
+        self.values = {}
+        with open(os.path.join(folder, "trig.log")) as log:
+            for line in log:
+                fields = line.split()
+                if not fields:
+                    continue
+                if fields[0] == "V":
+                    self.values[fields[1]] = int(fields[2])
+                else:
+                    self.notes[fields[0]].append(fields[1:])
+
+        # Events as header cycle, header, records, trailer, trailer cycle
+        self.events, current = [], []
+        for cycle, beat, last in readout:
+            current.append((cycle, beat))
+            if last:
+                self.events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
+                                    current[-1][0]))
+                current = []
+        self.crossings = {entry["crossing"]: entry for entry in self.expected["crossings"]}
+        self.errors = []
+
+    def fail(self, text):
+        self.errors.append(text)
+        report(f"FAIL: {text}")
+
+    def tick(self, absolute):
+        entry = self.crossings.get(absolute)
+        return None if entry is None else entry["tick"]
+
+    def marker(self, name):
+        return [int(fields[0]) for fields in self.notes["P"] if fields[1] == name]
+
+    def store_samples(self):
+        high = self.expected["counters"].get("store_peak_hi", 0)
+        samples = [(int(cycle), int(value), tag) for cycle, value, tag in self.notes["U"]]
+        over = [sample for sample in samples if sample[1] > min(high + 64, 4092)]
+        report(f"STORE_USED: {len(samples)} samples, highest {max((s[1] for s in samples), default=0)}, "
+               f"model peak at most {high}")
+        if over:
+            self.fail(f"STORE_USED {over[0][1]} at cycle {over[0][0]} ({over[0][2]}) above the model's peak "
+                      f"{high} plus 64")
+
+
+def kind(event):
+    final = (event[3] >> 32) & 0xFFFF
+    if final & F_OVERFLOW:
+        return "overflow"
+    if final & F_EXPIRED:
+        return "expired"
+    if final & F_RESYNC:
+        return "resync"
+    return "full"
+
+
+def check_accept_open(run, args):
+    if len(run.events) != len(run.accepts):
+        run.fail(f"{len(run.events)} events for {len(run.accepts)} accepts")
+    kinds = [kind(event) for event in run.events]
+    if any(k != "full" for k in kinds):
+        run.fail(f"accepts of age 0 to W answered by {sum(k != 'full' for k in kinds)} events that are not full")
+    early = 0
+    for index, (event, expected) in enumerate(zip(run.events, run.expected["events"])):
+        cid = (event[1] >> 50) & 0x3FF
+        match = [a for a in expected["alternatives"] if a["kind"] == "full" and a["cid"] == cid]
+        if not match:
+            continue
+        following = run.tick(match[0]["crossing"] + 1)
+        if following is not None and event[0] <= following:
+            early += 1
+            run.fail(f"event {index} for crossing {match[0]['crossing']} starts at cycle {event[0]}, before "
+                     f"the tick of the next crossing at {following}")
+    filled = sum(1 for event in run.events if event[2])
+    report(f"accepts before close: {len(run.events)} events, {filled} with records, {early} sent before close")
+    if filled < len(run.events) // 2:
+        run.fail(f"only {filled} of {len(run.events)} events carry records")
+
+
+def check_expiry(run, args):
+    start = run.marker("start")[0]
+    phase = [index for index, (cycle, _) in enumerate(run.accepts) if cycle > start]
+    kinds = defaultdict(int)
+    records = 0
+    for index in phase[:2 * len(run.marker("offset"))]:
+        if index < len(run.events):
+            kinds[kind(run.events[index])] += 1
+            records += len(run.events[index][2])
+    report(f"expiry boundary: {dict(kinds)}, {records} records in the full events")
+    if kinds["full"] < len(run.marker("offset")) - 2 or kinds["expired"] < len(run.marker("offset")) - 2:
+        run.fail("the sweep over the strobe period did not give both live and expired accepts")
+    if records == 0:
+        run.fail("no record in the events of age L")
+    run.store_samples()
+
+
+def check_two_accepts(run, args):
+    cid = int(run.notes["T"][0][0])
+    pair = [event for event in run.events if (event[1] >> 50) & 0x3FF == cid and kind(event) == "full"
+            and event[2]]
+    report(f"two accepts for crossing id {cid}: {len(pair)} full events, "
+           f"{[len(event[2]) for event in pair]} records")
+    if len(pair) != 2:
+        run.fail(f"{len(pair)} full events for crossing id {cid}, expected 2")
+    else:
+        first, second = pair
+        if first[1] & ~(0xFF << 12) != second[1] & ~(0xFF << 12) or first[2] != second[2] or \
+                first[3] >> 32 != second[3] >> 32:
+            run.fail(f"the two events for crossing id {cid} differ")
+        if (second[1] >> 12) & 0xFF != ((first[1] >> 12) + 1) & 0xFF:
+            run.fail("the two events are not in accept order")
+        if len(first[2]) < 12:
+            run.fail(f"{len(first[2])} records in the event, at least the 12 added expected")
+    run.store_samples()
+
+
+def check_overflow(run, args):
+    threshold = args.threshold
+    samples = [tuple(map(int, fields)) for fields in run.notes["Q"]]
+    rise = [(count, busy, status) for _, count, busy, status in samples if count < 40]
+    for count, busy, status in rise:
+        if count <= threshold and (busy or status):
+            run.fail(f"{count} queued accepts: ak_busy_o {busy}, STATUS.L1_BUSY {status}, expected 0 at "
+                     f"threshold {threshold}")
+        if count >= threshold + 2 and not (busy and status):
+            run.fail(f"{count} queued accepts: ak_busy_o {busy}, STATUS.L1_BUSY {status}, expected 1 at "
+                     f"threshold {threshold}")
+    edge = [s for s in rise if s[0] == threshold + 1]
+    report(f"busy rise: {len(rise)} samples, at {threshold + 1} entries busy {edge[0][1] if edge else '?'}")
+
+    # Fall of busy against the trailers of the first phase
+    start = run.marker("busy")[0]
+    first = [index for index, (cycle, _) in enumerate(run.accepts) if cycle > start][0]
+    count = len(rise)
+    trailers = [event[4] for event in run.events[first:first + count]]
+    falls = [int(cycle) for cycle, value in run.notes["B"] if value == "0" and int(cycle) > samples[count - 1][0]]
+    if len(trailers) == count and falls:
+        high_until = trailers[count - threshold - 2]
+        low_by = trailers[count - threshold - 1] + 16
+        report(f"busy fall at cycle {falls[0]}, allowed {high_until} to {low_by}")
+        if not high_until <= falls[0] <= low_by:
+            run.fail(f"ak_busy_o fell at cycle {falls[0]}, expected between {high_until} and {low_by}")
+    else:
+        run.fail("no fall of ak_busy_o after the queue drained")
+
+    # Bursts into a stalled readout
+    if len(run.events) != len(run.accepts):
+        run.fail(f"{len(run.events)} events for {len(run.accepts)} accepts")
+    bursts = run.marker("burst")
+    for number, begin in enumerate(bursts):
+        members = [index for index, (cycle, _) in enumerate(run.accepts) if begin < cycle < begin + 200]
+        kinds = [kind(run.events[index]) for index in members if index < len(run.events)]
+        first_overflow = kinds.index("overflow") if "overflow" in kinds else len(kinds)
+        report(f"burst {number}: {len(members)} accepts, {first_overflow} queued, "
+               f"{kinds.count('overflow')} overflow events")
+        if len(members) != 40:
+            run.fail(f"burst {number} has {len(members)} accepts")
+        if first_overflow < 32:
+            run.fail(f"burst {number}: overflow after {first_overflow} accepts, the queue holds 32")
+        if first_overflow == len(kinds):
+            run.fail(f"burst {number}: 40 accepts into a stalled readout gave no overflow")
+        if any(k != "overflow" for k in kinds[first_overflow:]):
+            run.fail(f"burst {number}: an accept after the first overflow was queued while the readout stalled")
+        for index in members:
+            event = run.events[index] if index < len(run.events) else None
+            if event is not None and kind(event) == "overflow" and \
+                    ((event[1] >> 50) & 0x3FF != 0x3FF or event[2] or (event[3] >> 32) & 0xFFFF != F_OVERFLOW):
+                run.fail(f"overflow event {index} is not empty with id 0x3FF and flag 10 only")
+    for _, _, busy, status in [s for s in samples if s[1] == 40]:
+        if not (busy and status):
+            run.fail("ak_busy_o or STATUS.L1_BUSY low with a full queue")
+
+    # Counters of the events
+    kinds = [kind(event) for event in run.events]
+    for flag, name in ((10, "overflow"), (11, "expired"), (12, "resync")):
+        if run.values.get(f"flag{flag}") != kinds.count(name):
+            run.fail(f"FLAG_COUNT[{flag}] reads {run.values.get(f'flag{flag}')}, {kinds.count(name)} {name} events")
+    if run.values.get("events") != len(run.events):
+        run.fail(f"EVENTS reads {run.values.get('events')}, {len(run.events)} events sent")
+
+
+def check_store_full(run, args):
+    counters = run.expected["counters"]
+    low, spread = counters.get("full_drops", 0), counters.get("full_timing_dependent", 0)
+    drops, late = run.values.get("full_drops", -1), run.values.get("late_hits", -1)
+    report(f"FULL_DROPS {drops}, model {low} to {low + spread}, LATE_HITS {late}")
+    if drops <= 0:
+        run.fail("the store never filled")
+    if not low <= drops <= low + spread:
+        run.fail(f"FULL_DROPS {drops} outside the model's {low} to {low + spread}")
+
+    # Records missing from the zones against the flags of their crossings
+    matched = align(run.zones, run.expected["crossings"])
+    seen, flags, ends = defaultdict(int), defaultdict(int), {}
+    for zone, entry, cycle, end, records in matched:
+        seen[entry["crossing"]] += sum(1 for r in records if (r >> 17) & 7 == zone)
+        flags[entry["crossing"]] |= (end >> 22) & 0xFFFF
+        if zone == 0:
+            ends[entry["crossing"]] = (end >> 22) & 0xFFFF
+    missing_total = unflagged = 0
+    for absolute, entry in run.crossings.items():
+        if absolute not in ends or entry["wild"]:
+            continue
+        missing = len(entry["records"]) + len(entry["maybe"]) - seen[absolute]
+        missing_total += max(missing, 0)
+        if missing > 0 and not flags[absolute] & (F_FULL | F_LATE):
+            unflagged += 1
+            if unflagged <= 3:
+                run.fail(f"crossing {entry['cn']} lost {missing} records with no store-full or late flag")
+    full_crossings = sum(1 for value in ends.values() if value & F_FULL)
+    report(f"{missing_total} records missing on the zones, {full_crossings} crossings flagged store full, "
+           f"FLAG_COUNT[7] {run.values.get('flag7')}")
+    if missing_total != drops + late:
+        run.fail(f"{missing_total} records missing on the zones, FULL_DROPS + LATE_HITS {drops + late}")
+    if run.values.get("flag7") != full_crossings:
+        run.fail(f"FLAG_COUNT[7] {run.values.get('flag7')}, {full_crossings} end markers flagged store full")
+    run.store_samples()
+
+
+def check_resync_event(run, args):
+    cid = int(run.notes["T"][0][0])
+    resync = [cycle for cycle, address, data, slverr in run.writes if address == 0x008 and data & 1 and not slverr]
+    restart = run.marker("restart")
+    if not resync or not restart:
+        run.fail("no resync write or no restart in the logs")
+        return
+    written, restarted = resync[0], restart[0]
+    target = [event for event in run.events if (event[1] >> 50) & 0x3FF == cid and event[0] < written + 100]
+    if not target:
+        run.fail(f"no event for crossing id {cid} around the resync")
+    else:
+        event = target[0]
+        report(f"event for crossing id {cid}: header at {event[0]}, trailer at {event[4]}, resync written at "
+               f"{written}, {len(event[2])} records, final flags 0x{(event[3] >> 32) & 0xFFFF:04x}")
+        if not event[4] > written:
+            run.fail("the event was finished before the resync write")
+        if len(event[2]) < 40 or (event[1] >> 36) & 0x3FFF != len(event[2]) or kind(event) != "full":
+            run.fail("the event in progress was not finished with its own records, at least the 40 added")
+    during = [index for index, (cycle, _) in enumerate(run.accepts) if written < cycle < restarted - 100]
+    kinds = [kind(run.events[index]) for index in during if index < len(run.events)]
+    report(f"{len(during)} accepts during the resync: {kinds.count('resync')} resync events")
+    if not during or any(k != "resync" for k in kinds) or len(kinds) != len(during):
+        run.fail("accepts during the resync were not all answered by empty resync events")
+    after = [run.events[index] for index, (cycle, _) in enumerate(run.accepts) if cycle > restarted + 2000
+             and index < len(run.events)]
+    full = [event for event in after if kind(event) == "full"]
+    report(f"{len(after)} events after the restart, {len(full)} full, first number "
+           f"{(after[0][1] >> 12) & 0xFF if after else None}")
+    if not full:
+        run.fail("no full event after the restart")
+
+
+def check_desc_table(run, args):
+    window, latency = args.window, args.latency
+    by_cid = defaultdict(list)
+    for absolute, entry in run.crossings.items():
+        by_cid[entry["cid"]].append(absolute)
+    checked = zeros = skipped = 0
+    for cycle, index, word, status in run.notes["D"]:
+        cycle, index, word, status = int(cycle), int(index), int(word, 16), int(status)
+        if status:
+            run.fail(f"descriptor {index}: TBL_STATUS {status} with no upset")
+        candidates = [a for a in sorted(by_cid[index]) if run.tick(a + 1) is not None and run.tick(a + 1) <= cycle]
+        if not candidates:
+            zeros += 1
+            if word != 0:
+                run.fail(f"descriptor {index} read at cycle {cycle} is 0x{word:016x}, never written since the sweep")
+            continue
+        absolute = candidates[-1]
+        entry = run.crossings[absolute]
+        closed_by = run.tick(absolute + window + 3)
+        if closed_by is None or closed_by > cycle or entry["wild"] or entry["optional"]:
+            skipped += 1
+            continue
+        checked += 1
+        head, tail, before = word & 0xFFF, (word >> 12) & 0xFFF, (word >> 24) & 0xFFF
+        count, flags = (word >> 36) & 0x3FFF, (word >> 50) & 0x3FF
+        expired, high, valid = (word >> 60) & 1, (word >> 61) & 3, word >> 63
+        problems = []
+        if not valid:
+            problems.append("valid clear")
+        if high != (entry["cn"] >> 10) & 3:
+            problems.append(f"crossing bits {high}, expected {(entry['cn'] >> 10) & 3}")
+        if not len(entry["records"]) <= count <= len(entry["records"]) + len(entry["maybe"]):
+            problems.append(f"count {count}, expected {len(entry['records'])}")
+        if flags & entry["must"] & 0x3FF != entry["must"] & 0x3FF or flags & ~entry["may"]:
+            problems.append(f"flags 0x{flags:03x}, expected 0x{entry['must'] & 0x3FF:03x} "
+                            f"to 0x{entry['may'] & 0x3FF:03x}")
+        expiry = run.tick(absolute + latency + 1)
+        if expiry is None or cycle < expiry:
+            if expired:
+                problems.append("expired before age L + 1")
+        elif cycle > expiry + TICK_DELAY + SLACK and not expired:
+            problems.append("not expired well after age L + 1")
+        if 1 <= count <= 4 and not head == tail == before:
+            problems.append(f"one page but head {head}, tail {tail}, before tail {before}")
+        if 5 <= count <= 8 and (head == tail or before != head):
+            problems.append(f"two pages but head {head}, tail {tail}, before tail {before}")
+        if count > 8 and len({head, tail, before}) != 3:
+            problems.append(f"{(count + 3) // 4} pages but head {head}, tail {tail}, before tail {before}")
+        if problems:
+            run.fail(f"descriptor {index} of crossing {entry['cn']} read at cycle {cycle} "
+                     f"(0x{word:016x}): " + ", ".join(problems))
+    report(f"descriptor table: {len(run.notes['D'])} reads, {checked} checked against the model, {zeros} never "
+           f"written, {skipped} near a close")
+    if checked < 100:
+        run.fail(f"only {checked} descriptors checked")
+
+
+def check_upsets(run, args):
+    upsets = [(int(c), memory, int(index), int(flips), int(cid)) for c, memory, index, flips, cid in run.notes["Y"]]
+    singles = sum(1 for u in upsets if u[3] == 1)
+    doubles = len(upsets) - singles
+    corrected, uncorrectable = run.values.get("ecc_corrected", -1), run.values.get("ecc_uncorrectable", -1)
+    report(f"{len(upsets)} upsets ({singles} single, {doubles} double), ECC_CORRECTED {corrected}, "
+           f"ECC_UNCORRECTABLE {uncorrectable}")
+    if not singles or not doubles:
+        run.fail("no single or no double upset placed")
+    if corrected < singles:
+        run.fail(f"ECC_CORRECTED {corrected}, every one of the {singles} single upsets is read at least once")
+    if uncorrectable < doubles:
+        run.fail(f"ECC_UNCORRECTABLE {uncorrectable}, every one of the {doubles} double upsets is read at least once")
+
+    # Stored records: the event that reads the word flags the record and the event
+    originals = {(u[0], u[2]): u[4] for u in run.upsets}
+    for cycle, memory, index, flips, cid in upsets:
+        if memory != "store":
+            continue
+        events = [e for e in run.events if (e[1] >> 50) & 0x3FF == cid and e[0] > cycle]
+        if not events:
+            run.fail(f"no event for crossing id {cid} after its store upset at cycle {cycle}")
+            continue
+        event = events[0]
+        final = (event[3] >> 32) & 0xFFFF
+        want = F_CORR if flips == 1 else F_UNC
+        original = originals.get((cycle, index))
+        flagged = [beat for beat in event[2] if beat & (1 if flips == 1 else 2)]
+        report(f"store upset of {flips} bits at cycle {cycle}, crossing id {cid}: event of {len(event[2])} records, "
+               f"{len(flagged)} flagged, final flags 0x{final:04x}")
+        if not final & want:
+            run.fail(f"event for crossing id {cid} after a {flips}-bit store upset has final flags 0x{final:04x}")
+        if flips == 1 and not any(beat >> 12 == original >> 12 and beat & 1 for beat in event[2]):
+            run.fail(f"event for crossing id {cid}: the corrected record is missing or not flagged corrected")
+        if flips == 2 and not flagged:
+            run.fail(f"event for crossing id {cid}: no record flagged uncorrectable")
+
+    # Table upsets: the model's required flags hold also on crossings whose contents it cannot predict
+    matched = align(run.zones, run.expected["crossings"])
+    ends = {}
+    for zone, entry, cycle, end, records in matched:
+        ends.setdefault(entry["crossing"], 0)
+        ends[entry["crossing"]] |= (end >> 22) & 0xFFFF
+    required = [entry for entry in run.expected["crossings"] if entry["must"] & (F_CORR | F_UNC)]
+    for entry in required:
+        got = ends.get(entry["crossing"])
+        if got is not None and got & entry["must"] & (F_CORR | F_UNC) != entry["must"] & (F_CORR | F_UNC):
+            run.fail(f"crossing {entry['cn']} end markers 0x{got:04x} miss ECC flags "
+                     f"0x{entry['must'] & (F_CORR | F_UNC):04x}")
+    tables = [u for u in upsets if u[1] in ("mask", "xlt1")]
+    for flag, flips in ((F_CORR, 1), (F_UNC, 2)):
+        placed = sum(1 for u in tables if u[3] == flips)
+        found = sum(1 for entry in required if entry["must"] & flag)
+        report(f"table upsets of {flips} bits: {placed}, crossings the model flags 0x{flag:03x}: {found}")
+        if found < placed:
+            run.fail(f"the model flags {found} crossings for {placed} table upsets of {flips} bits")
+
+    # Flag counters against the end markers
+    for flag, bit in ((8, F_CORR), (9, F_UNC)):
+        marked = sum(1 for value in ends.values() if value & bit)
+        if run.values.get(f"flag{flag}") != marked:
+            run.fail(f"FLAG_COUNT[{flag}] {run.values.get(f'flag{flag}')}, {marked} crossings with the flag")
+
+    # Quarantined chains of uncorrectable descriptors, and perhaps of cut walks
+    by_cid = defaultdict(list)
+    for entry in run.expected["crossings"]:
+        by_cid[entry["cid"]].append(entry)
+
+    def chain_pages(cid, cycle):
+        owners = [e for e in by_cid[cid] if e["tick"] is not None and e["tick"] < cycle]
+        if not owners:
+            return 0
+        owner = owners[-1]
+        return (len(owner["records"]) + len(owner["maybe"]) + 3) // 4
+    low = sum(chain_pages(u[4], u[0]) for u in upsets if u[1] == "desc" and u[3] == 2)
+    high = low + sum(chain_pages(u[4], u[0]) for u in upsets if u[1] == "store" and u[3] == 2)
+    retired, used = run.values.get("tail_retired", -1), run.values.get("tail_used", -1)
+    report(f"RETIRED {retired}, allowed {low} to {high}; STORE_USED after every chain expired {used}")
+    if not low <= retired <= high:
+        run.fail(f"RETIRED {retired} outside {low} to {high}")
+    if used != retired:
+        run.fail(f"STORE_USED {used} after every chain expired, RETIRED {retired}")
+    if run.values.get("irq_retired") != int(retired > 0):
+        run.fail(f"IRQ_STATUS.RETIRED {run.values.get('irq_retired')} with RETIRED {retired}")
+
+
+CASES = {"top_accept_open": check_accept_open, "top_expiry": check_expiry, "top_expiry_short": check_expiry,
+         "top_two_accepts": check_two_accepts, "top_overflow": check_overflow,
+         "top_store_full": check_store_full, "top_resync_event": check_resync_event,
+         "top_desc_table": check_desc_table, "top_upsets": check_upsets}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--window", type=int, default=8)
+    parser.add_argument("--latency", type=int, default=1000)
+    parser.add_argument("--threshold", type=int, default=24)
+    args = parser.parse_args()
+    run = Run(args)
+    report(f"{args.case}: {len(run.accepts)} accepts, {len(run.events)} events")
+    CASES[args.case](run, args)
+    if run.errors:
+        print(f"TEST FAILED: {len(run.errors)} check failures")
+        return 1
+    report("all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
