@@ -126,11 +126,17 @@ Test                Stimulus                                       Cover points 
                     closes
 ``top_expiry``      For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
                     of age ``L`` and one of age ``L + 1``, and     in the expiry stage                            and flagged expired, the same-cycle cases in
-                    accepts well after expiry                                                                     either form as the model allows
+                    accepts well after expiry, at L = 1,000 with                                                  either form as the model allows, ``STORE_USED``
+                    the readout at 30 % ready, and as                                                             within the model's peak and 0 after a quiet tail
+                    ``top_expiry_short`` at W 2, L 4, period 64
 ``top_two_accepts`` Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
                     until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
-``top_overflow``    Bursts of 40 accepts with the readout stalled  queue full, overflow events after the newest   overflow events empty with id ``0x3FF`` and
-                                                                   entry                                          flag 10, event numbers continuous
+``top_overflow``    20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 waiting accepts and high from
+                    with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   14, overflow events empty with id ``0x3FF`` and
+                    bursts of 40 accepts with the readout stalled  entry                                          flag 10, at least 32 accepts queued per burst and
+                                                                                                                  none after the first overflow, event numbers
+                                                                                                                  continuous, ``FLAG_COUNT`` 10 to 12 and ``EVENTS``
+                                                                                                                  equal to the events sent
 =================== ============================================== ============================================== ==================================================
 
 Store, tables and reset
@@ -139,8 +145,11 @@ Store, tables and reset
 ====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
 ====================== ============================================== ============================================== ==================================================
-``top_store_full``     60 clusters per crossing with L = 1,000 and    full store while a zone read holds a bank and  comparison passes, drops flagged store full on
-                       the readout at 20 % ready                      expiry splices pages back                      their crossing, ``FULL_DROPS`` equals the flags
+``top_store_full``     48 clusters per crossing over 12 links at      full store while a zone read holds a bank and  comparison passes, ``FULL_DROPS`` within the
+                       period 64 with L = 1,000, random accepts,      expiry splices pages back                      model's bounds and equal to the records missing
+                       zone outputs stalled for four crossings when                                                  on the zones, every crossing that lost a record
+                       expiry starts, then a quiet tail                                                              flagged store full, ``FLAG_COUNT`` 7 equal to the
+                                                                                                                     flagged crossings, ``STORE_USED`` 0 at the end
 ``top_resync_event``   Resync written while an event of 40 records    event finished with its own data, later        comparison passes, restart at the marked strobe,
                        is being read, marked strobe 45,000 cycles     accepts empty with the resync flag             event numbers restart at 0
                        later
@@ -148,11 +157,20 @@ Test                   Stimulus                                       Cover poin
                        of delays 1 to 6 crossings                     the swap, shadow write held while pending      old table and from ``S`` on from the new one
 ``top_table_first``    Table write in the first cycle after the       write held until the sweep ends                the written entry reads back after the sweep
                        release edge
+``top_desc_table``     Every descriptor read over APB (table 4) at    table reads during closes, expiry and scrub    valid, crossing bits, count and flags as the
+                       crossing 300 with L = 100 and the scrubber                                                    model predicts for closed crossings, expired
+                       every 8 cycles, then a write to table 4                                                       only after age ``L + 1``, head, tail and page
+                                                                                                                     before the tail consistent with the count, never
+                                                                                                                     written entries 0, PSLVERR on the write and on
+                                                                                                                     ``SCRUB.INTERVAL`` 7
 ``top_reset_traffic``  Reset asserted at target load, then traffic    reset during frames, events and zone walks     every output at its reset value, comparison
                        again                                                                                         passes from the new era
-``top_upsets``         Backdoor single and double upsets in stored    corrected and uncorrectable flags per record,  comparison passes with the upset crossings
-                       records, page links, descriptors, translator   cut walk, quarantined chain, retired list      tolerated as the model lists them, and the
-                       and mask words                                                                                flag and ``RETIRED`` counters as expected
+``top_upsets``         Scrubber off, backdoor single and double       corrected and uncorrectable flags per record,  comparison passes with the upset crossings
+                       upsets in stored records and their page links  cut walk, quarantined chain                    tolerated as the model lists them, the model's
+                       read by a later accept, in descriptors, and in                                                required flags on every crossing and event that
+                       translator and mask words looked up after the                                                 read an upset, ``ECC_*`` at least the upsets
+                       upset, then a quiet tail                                                                      read, ``RETIRED`` within the quarantined chains
+                                                                                                                     and equal to ``STORE_USED`` after the tail
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests

@@ -228,14 +228,18 @@
   task automatic trig_desc_table();
     logic [31:0] low, high, status;
     bit error;
-    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'h0, 24'd0});
-    for (int index = 0; index < 1024; index++) begin
+    // Read the upper entries first, while they still hold what the sweep wrote
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'h0, 24'd600});
+    for (int step = 0; step < 1024; step++) begin
       longint at = now();
+      int index = (600 + step) % 1024;
+      if (index == 0) write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'h0, 24'd0});
+      at = now();
       read_register(AK_REG_TBL_RDATA_LO, low);
       read_register(AK_REG_TBL_RDATA_HI, high);
       read_register(AK_REG_TBL_STATUS, status);
       trig_note($sformatf("D %0d %0d %08x%08x %0d", at, index, high, low, status[1:0]));
-      if (index % 256 == 255) $display("[tb] descriptor table: %0d entries read", index + 1);
+      if (step % 256 == 255) $display("[tb] descriptor table: %0d entries read", step + 1);
     end
 
     // Read-only table refuses a write
@@ -364,6 +368,9 @@
     if (copy < 0 || value == 0)
       fail($sformatf("no copy of %s holds the active entry %0d (0x%016x)", trig_xlt_path, device * 32 + column, value));
     trig_flip("xlt1", trig_path(trig_xlt_path, "[C]", copy), device * 32 + column, device * 32 + column, flips, 0, 63);
+
+    // Look the entry up only once the model's parser slack has passed, so that its flag is required
+    crossing_wait(6);
     trig_target(3, device, column, -1, 16'h0021 + 16'(draw(100)));
     crossing_wait(window + 6);
   endtask
@@ -382,6 +389,7 @@
       fail($sformatf("%s bank %0d word %0d is 0x%016x after the table write", trig_mask_path, device % 4, address,
                      word[63:0]));
     trig_flip("mask", trig_path(trig_mask_path, "[B]", device % 4), address, index, flips, 0, 63);
+    crossing_wait(6);
     trig_target(3, device, column, group * 64, 16'h0011 + 16'(draw(200)));
     crossing_wait(window + 6);
   endtask

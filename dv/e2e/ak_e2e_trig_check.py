@@ -333,8 +333,11 @@ def check_desc_table(run, args):
         if flags & entry["must"] & 0x3FF != entry["must"] & 0x3FF or flags & ~entry["may"]:
             problems.append(f"flags 0x{flags:03x}, expected 0x{entry['must'] & 0x3FF:03x} "
                             f"to 0x{entry['may'] & 0x3FF:03x}")
+        # The expired bit of a crossing with no records, which has no chain to free, is left open
         expiry = run.tick(absolute + latency + 1)
-        if expiry is None or cycle < expiry:
+        if count == 0:
+            pass
+        elif expiry is None or cycle < expiry:
             if expired:
                 problems.append("expired before age L + 1")
         elif cycle > expiry + TICK_DELAY + SLACK and not expired:
@@ -348,8 +351,9 @@ def check_desc_table(run, args):
         if problems:
             run.fail(f"descriptor {index} of crossing {entry['cn']} read at cycle {cycle} "
                      f"(0x{word:016x}): " + ", ".join(problems))
+    empty = sum(1 for fields in run.notes["D"] if (int(fields[2], 16) >> 36) & 0x3FFF == 0 and int(fields[2], 16))
     report(f"descriptor table: {len(run.notes['D'])} reads, {checked} checked against the model, {zeros} never "
-           f"written, {skipped} near a close")
+           f"written, {skipped} near a close, {empty} of crossings with no records")
     if checked < 100:
         run.fail(f"only {checked} descriptors checked")
 

@@ -443,7 +443,7 @@ class Model:
                 record = translate(entry, item)
                 must |= item.must
                 may |= item.may
-                if uncorrectable:
+                if uncorrectable or may & F_UNC:
                     crossing.wild = True
                 if item.cycle + options.slack <= low:
                     crossing.stored.append((item.cycle, record, True, must, may))
@@ -671,15 +671,15 @@ class Model:
                 if count > 1:
                     crossing.wild = True
 
-            # Events that read the word after the upset, with no scrub in between, carry its result
-            if self.tables.scrubbed(cycle, self.timeline.end) or (memory == "desc" and count > 1):
-                continue
+            # Events that read the word after the upset may carry its result, and must with no scrub in between
+            required = not self.tables.scrubbed(cycle, self.timeline.end) and not (memory == "desc" and count > 1)
             absolutes = {crossing.absolute for crossing in hits}
             for event in self.events:
-                if event["cycle"] <= cycle + self.options.parse_slack:
-                    continue
                 for alternative in event["alternatives"]:
-                    if alternative["kind"] == "full" and alternative["crossing"] in absolutes:
+                    if alternative["kind"] != "full" or alternative["crossing"] not in absolutes:
+                        continue
+                    alternative["may"] |= flag
+                    if required and event["cycle"] > cycle + self.options.parse_slack:
                         alternative["final"] = alternative.get("final", 0) | flag
             self.notes.append(f"upset of {count} bits in {memory} word {index} at cycle {cycle} "
                               f"is tolerated on crossings {[c.absolute for c in hits]}")
