@@ -37,7 +37,7 @@ that cover the case, and says where a covering test still fails.
      - An accept at age L-1 was still being enqueued when its crossing expired, so its event carried another crossing's records.
      - high
      - Liveness is decided in the expiry engine's stage with a bypass, and expiry is at age L+1.
-     - ``l1_boundary``, ``l1_reuse``, Murphi model ``ak_pages``.
+     - ``l1_boundary``, ``l1_reuse``, ``top_expiry``, ``top_expiry_short``, Murphi model ``ak_pages``.
    * - R5
      - A frame-end token updated a link's pointer while its last cluster was still in the merger, so that cluster was late and unflagged.
      - medium
@@ -92,7 +92,7 @@ that cover the case, and says where a covering test still fails.
      - The older of two accepts for one crossing met a reused descriptor entry and got an empty event.
      - high
      - The expiry engine copies the descriptor into every matching queue entry that holds no copy yet, and the newest one frees the chain.
-     - ``l1_reuse``, Murphi model ``ak_pages``.
+     - ``l1_reuse``, ``top_two_accepts``, Murphi model ``ak_pages``.
    * - R16
      - Synthesis merges the three copies of a triplicated register, so one upset changes a configuration bit for good.
      - high

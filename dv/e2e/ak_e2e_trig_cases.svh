@@ -458,6 +458,11 @@
         ->configure_sinks;
         trig_note($sformatf("P %0d zones released", now()));
       end
+      // Quiet the links before the tail runs at period 12, so the shorter window finds no backlog
+      if (crossing == crossings - 20) begin
+        for (int link = 0; link < 16; link++) link_mean[link] = 0.0;
+        ->configure_links;
+      end
       if (crossing == crossings - 1) begin
         period = 12;
         timing.period = 12;

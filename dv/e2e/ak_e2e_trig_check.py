@@ -255,10 +255,11 @@ def check_store_full(run, args):
             if unflagged <= 3:
                 run.fail(f"crossing {entry['cn']} lost {missing} records with no store-full or late flag")
     full_crossings = sum(1 for value in ends.values() if value & F_FULL)
-    report(f"{missing_total} records missing on the zones, {full_crossings} crossings flagged store full, "
-           f"FLAG_COUNT[7] {run.values.get('flag7')}")
-    if missing_total != drops + late:
-        run.fail(f"{missing_total} records missing on the zones, FULL_DROPS + LATE_HITS {drops + late}")
+    report(f"{missing_total} records the model left open missing on the zones, {low} dropped as the model "
+           f"requires, {full_crossings} crossings flagged store full, FLAG_COUNT[7] {run.values.get('flag7')}")
+    if low + missing_total != drops + late:
+        run.fail(f"{low} required drops and {missing_total} open records missing on the zones, "
+                 f"FULL_DROPS + LATE_HITS {drops + late}")
     if run.values.get("flag7") != full_crossings:
         run.fail(f"FLAG_COUNT[7] {run.values.get('flag7')}, {full_crossings} end markers flagged store full")
     run.store_samples()

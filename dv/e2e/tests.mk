@@ -38,7 +38,7 @@ top_expiry_short_ARGS := $(call E2E_ARGS,top_expiry_short) +seed=33 +crossings=4
 top_two_accepts_ARGS := $(call E2E_ARGS,top_two_accepts) +seed=34 +crossings=60 +latency=100
 top_overflow_ARGS := $(call E2E_ARGS,top_overflow) +seed=35 +crossings=140 +latency=100
 top_store_full_ARGS := $(call E2E_ARGS,top_store_full) +seed=36 +crossings=1100 +period=64
-top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=200
+top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=200 +period=64
 top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +latency=100
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \

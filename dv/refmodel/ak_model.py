@@ -572,6 +572,7 @@ class Model:
         count_lo, count_hi = {}, {}
         free_lo, free_hi = [], []
         drops = maybes = 0
+        granted, dropped = [], []
         era_position = 0
         for cycle, absolute, index in stores:
             while era_position < len(starts) and starts[era_position] <= cycle:
@@ -596,8 +597,11 @@ class Model:
                 crossing.must |= F_FULL
                 crossing.may |= F_FULL
                 crossing.stored[index] = (cycle, record, None, must, may)
+                dropped.append(cycle)
                 drops += 1
                 continue
+            if need_lo:
+                granted.append(cycle)
             if need_hi and used_hi + 1 > capacity:
                 crossing.may |= F_FULL
                 definite = False
@@ -614,10 +618,36 @@ class Model:
             count_hi[absolute] += 1
             used_hi += int(need_hi)
             peak_lo, peak_hi = max(peak_lo, used_lo), max(peak_hi, used_hi)
+        drops, maybes = self._full_edges(granted, dropped, drops, maybes)
         self.counters.update(store_peak_lo=peak_lo, store_peak_hi=peak_hi, full_drops=drops,
                              full_timing_dependent=maybes)
         self.progress(f"[model] store: peak pages in use {peak_lo} to {peak_hi} of {capacity}, "
                       f"{drops} hits dropped full, {maybes} timing-dependent")
+
+    # The writer may take hits up to the grant slack out of commit order, so where one hit got a page
+    # and another missed one that close to it, which hits of those crossings were dropped is open
+    def _full_edges(self, granted, dropped, drops, maybes):
+        slack = self.options.slack
+
+        def near(cycles, cycle):
+            return bisect.bisect_right(cycles, cycle + slack) > bisect.bisect_left(cycles, cycle - slack)
+        edge = 0
+        for crossing in self.crossings.values():
+            cycles = [entry[0] for entry in crossing.stored]
+            if not any(near(granted, cycle) and near(dropped, cycle) for cycle in cycles):
+                continue
+            lost = [entry[1] for entry in crossing.stored if entry[2] is None]
+            crossing.maybe += crossing.records + lost
+            crossing.records = []
+            crossing.may |= F_FULL
+            crossing.must &= ~F_FULL
+            drops -= len(lost)
+            maybes += len(lost)
+            edge += 1
+        if edge:
+            self.notes.append(f"{edge} crossings stored where the store fills or frees pages: "
+                              "which of their hits were dropped is timing-dependent")
+        return drops, maybes
 
     # Events in accept order
     def trigger(self):
