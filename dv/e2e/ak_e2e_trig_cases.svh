@@ -443,11 +443,27 @@
     endcase
   endtask
 
+  // Pages in use and full drops sampled back to back while expiry starts to free pages
+  task automatic trig_watch_full(int cycles);
+    logic [31:0] used, drops;
+    longint stop_at = now() + cycles;
+    trig_sampling = 1'b1;
+    while (now() < stop_at) begin
+      read_register(AK_REG_STORE_USED, used);
+      read_register(AK_REG_FULL_DROPS, drops);
+      trig_note($sformatf("F %0d %0d %0d", now(), used, drops));
+    end
+    trig_sampling = 1'b0;
+  endtask
+
   // Called at every crossing of the traffic loop
   task automatic trig_crossing(int crossing);
     if (crossing == 0) trig_configure();
     if (test == "top_store_full") begin
-      if (crossing % 100 == 0) trig_sample_store_used("fill");
+      if (crossing % 100 == 0 && !trig_sampling) trig_sample_store_used("fill");
+      if (crossing == trig_start - 5) fork
+        trig_watch_full(70 * period);
+      join_none
       if (crossing == trig_start) begin
         for (int zone = 0; zone < 8; zone++) sink_ready[zone] = 0;
         ->configure_sinks;

@@ -255,6 +255,19 @@ def check_store_full(run, args):
             if unflagged <= 3:
                 run.fail(f"crossing {entry['cn']} lost {missing} records with no store-full or late flag")
     full_crossings = sum(1 for value in ends.values() if value & F_FULL)
+
+    # A drop needs every list at its last page and an empty buffer, so STORE_USED at 4,092
+    samples = [tuple(map(int, fields)) for fields in run.notes["F"]]
+    early = [(first, second) for first, second in zip(samples, samples[1:])
+             if second[2] > first[2] and max(first[1], second[1]) <= 4092 - 16 and second[0] - first[0] <= 12]
+    report(f"{len(samples)} samples of STORE_USED and FULL_DROPS while frees start, {len(early)} drops with "
+           "16 or more pages free on both sides")
+    if not samples:
+        run.fail("no samples of STORE_USED and FULL_DROPS")
+    if early:
+        first, second = early[0]
+        run.fail(f"FULL_DROPS rose from {first[2]} to {second[2]} between cycles {first[0]} and {second[0]} "
+                 f"while STORE_USED read {first[1]} and {second[1]}")
     report(f"{missing_total} records the model left open missing on the zones, {low} dropped as the model "
            f"requires, {full_crossings} crossings flagged store full, FLAG_COUNT[7] {run.values.get('flag7')}")
     if low + missing_total != drops + late:

@@ -99,7 +99,8 @@ that is not built, or a weakness found while building the units.
 |---|---|
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
-| `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
+| `e2e_resync` and `top_resync_event` fail | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. In `top_resync_event` the event in progress at the write is finished with its own 40 records and the accepts during the resync get resync events, as specified. |
+| `top_overflow` fails | With the readout stalled, `ak_l1` queues 33 accepts of a burst of 40, overflows three, queues one more and overflows the rest, and `ak_busy_o` rises only at 16 waiting accepts with `L1_BUSY_THRESH` at 12. The interface reference does not say whether an accept whose event has been started but not sent still holds its queue entry. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
@@ -114,5 +115,6 @@ that is not built, or a weakness found while building the units.
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
-| Untested paths | The descriptor-table APB port and scrub, the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
+| Untested paths | The `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset, upsets in free-list links and the scrubber's write-back at the top level. `top_desc_table` reads the descriptor table while the scrubber runs, but places no upset. |
+| Open points of the interface reference | Whether the expiry engine sets the expired bit of a crossing with no records (the DUT leaves it clear, and `top_desc_table` does not check it). No bound is given on the time from an accept to its event, and in a run with every hit late (W = 3 at period 12) the first event left 1,600 cycles after its accept. |
 | House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
