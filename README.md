@@ -100,7 +100,7 @@ that is not built, or a weakness found while building the units.
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` and `top_resync_event` fail | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. In `top_resync_event` the event in progress at the write is finished with its own 40 records and the accepts during the resync get resync events, as specified. |
-| `top_overflow` fails | With the readout stalled, `ak_l1` queues 33 accepts of a burst of 40, overflows three, queues one more and overflows the rest, and `ak_busy_o` rises only at 16 waiting accepts with `L1_BUSY_THRESH` at 12. The interface reference does not say whether an accept whose event has been started but not sent still holds its queue entry. |
+| `top_overflow` fails | With the readout stalled, `ak_l1` queues 33 accepts of a burst of 40 and overflows the next ones, but in two of the three bursts it answers a later accept with its own event (an expired one in one burst, a full one in the other) after accepts before it overflowed, and `ak_busy_o` rises only at 16 waiting accepts with `L1_BUSY_THRESH` at 12. The interface reference does not say whether the accept whose event has been started but not sent still holds a queue entry, nor whether an accept that is not live is checked for a full queue. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
