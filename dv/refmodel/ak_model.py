@@ -605,6 +605,7 @@ class Model:
             if need_hi and used_hi + 1 > capacity:
                 crossing.may |= F_FULL
                 definite = False
+                dropped.append(cycle)
                 maybes += 1
             if definite:
                 count_lo[absolute] += 1
@@ -625,7 +626,8 @@ class Model:
                       f"{drops} hits dropped full, {maybes} timing-dependent")
 
     # The writer may take hits up to the grant slack out of commit order, so where one hit got a page
-    # and another missed one that close to it, which hits of those crossings were dropped is open
+    # and another missed or may have missed one that close to it, which hits of those crossings were
+    # dropped is open
     def _full_edges(self, granted, dropped, drops, maybes):
         slack = self.options.slack
 
