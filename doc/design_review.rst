@@ -47,17 +47,17 @@ that cover the case, and says where a covering test still fails.
      - An event header took its flags from the descriptor, so an uncorrectable record found later went out unflagged.
      - high
      - Event records carry their own ECC flags, and the trailer's flags are authoritative.
-     - ``l1_ecc``. ``e2e_upsets`` fails (known issue).
+     - ``l1_ecc``, ``top_upsets``. ``e2e_upsets`` fails (known issue).
    * - R7
      - A double-bit upset in a free-list link made a pop hand a live page to a second crossing.
      - high
      - No ownership move follows an uncorrectable link or descriptor. The list or chain is retired and reclaimed at resync.
-     - ``wr_upset``, ``store_zrd_badlink``, ``l1_ecc``, Murphi model ``ak_pages`` with one upset.
+     - ``wr_upset``, ``store_zrd_badlink``, ``l1_ecc``, ``top_upsets`` (quarantined descriptor), Murphi model ``ak_pages`` with one upset.
    * - R8
      - During resync the expiry engine spliced chains onto rebuilt lists and later handed one page to two crossings.
      - high
      - The expiry engine and queue frees are frozen from the drain on, and every crossing pointer restarts with the counter.
-     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync. ``e2e_resync`` fails (known issue).
+     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync. ``e2e_resync`` and ``top_resync_event`` fail (known issue).
    * - R9
      - The descriptor's fields came to 76 bits.
      - medium
