@@ -151,8 +151,8 @@ Test                   Stimulus                                       Cover poin
                        expiry starts, then a quiet tail                                                              flagged store full, ``FLAG_COUNT`` 7 equal to the
                                                                                                                      flagged crossings, ``STORE_USED`` 0 at the end
 ``top_resync_event``   Resync written while an event of 40 records    event finished with its own data, later        comparison passes, restart at the marked strobe,
-                       is being read, marked strobe 45,000 cycles     accepts empty with the resync flag             event numbers restart at 0
-                       later
+                       is being read at period 64, marked strobe      accepts empty with the resync flag             event numbers restart at 0
+                       45,000 cycles later
 ``top_table_swap``     Translator swap under target load with links   clusters of one crossing on both sides of      every record of a crossing below ``S`` from the
                        of delays 1 to 6 crossings                     the swap, shadow write held while pending      old table and from ``S`` on from the new one
 ``top_table_first``    Table write in the first cycle after the       write held until the sweep ends                the written entry reads back after the sweep
