@@ -40,7 +40,7 @@ that cover the case, and says where a covering test still fails.
      - An accept at age L-1 was still being enqueued when its crossing expired, so its event carried another crossing's records.
      - high
      - Liveness is decided in the expiry engine's stage with a bypass, and expiry is at age L+1.
-     - ``l1_boundary``, ``l1_reuse``, Murphi model ``ak_pages``.
+     - ``l1_boundary``, ``l1_reuse``, ``top_expiry``, ``top_expiry_short``, Murphi model ``ak_pages``.
    * - R5
      - A frame-end token updated a link's pointer while its last cluster was still in the merger, so that cluster was late and unflagged.
      - medium
@@ -50,17 +50,17 @@ that cover the case, and says where a covering test still fails.
      - An event header took its flags from the descriptor, so an uncorrectable record found later went out unflagged.
      - high
      - Event records carry their own ECC flags, and the trailer's flags are authoritative.
-     - ``l1_ecc``. ``e2e_upsets`` fails (known issue).
+     - ``l1_ecc``, ``top_upsets``. ``e2e_upsets`` fails (known issue).
    * - R7
      - A double-bit upset in a free-list link made a pop hand a live page to a second crossing.
      - high
      - No ownership move follows an uncorrectable link or descriptor. The list or chain is retired and reclaimed at resync.
-     - ``wr_upset``, ``store_zrd_badlink``, ``l1_ecc``, Murphi model ``ak_pages`` with one upset.
+     - ``wr_upset``, ``store_zrd_badlink``, ``l1_ecc``, ``top_upsets`` (quarantined descriptor), Murphi model ``ak_pages`` with one upset.
    * - R8
      - During resync the expiry engine spliced chains onto rebuilt lists and later handed one page to two crossings.
      - high
      - The expiry engine and queue frees are frozen from the drain on, and every crossing pointer restarts with the counter.
-     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync. ``e2e_resync`` fails (known issue).
+     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync. ``e2e_resync`` and ``top_resync_event`` fail (known issue).
    * - R9
      - The descriptor's fields came to 76 bits.
      - medium
@@ -95,7 +95,7 @@ that cover the case, and says where a covering test still fails.
      - The older of two accepts for one crossing met a reused descriptor entry and got an empty event.
      - high
      - The expiry engine copies the descriptor into every matching queue entry that holds no copy yet, and the newest one frees the chain.
-     - ``l1_reuse``, Murphi model ``ak_pages``.
+     - ``l1_reuse``, ``top_two_accepts``, Murphi model ``ak_pages``.
    * - R16
      - Synthesis merges the three copies of a triplicated register, so one upset changes a configuration bit for good.
      - high

@@ -83,6 +83,11 @@ class Tables:
         self.mask_upsets = {}
         self.xlt_upsets = {}
         self.releases = []
+        self.scrub = History(1)
+
+    def scrubbed(self, first, last):
+        """True when the scrubber may have run between two cycles."""
+        return bool(self.scrub.at(first)) or any(self.scrub.at(when) for when in self.scrub.changes(first, last))
 
     def _value(self, table, index, cycle):
         history = table.get(index)
@@ -107,6 +112,8 @@ class Tables:
             settled = cycle > when + self.options.parse_slack
             if flips == 1:
                 may |= F_CORR
+                if settled and not self.scrubbed(when, cycle):
+                    must |= F_CORR
             elif settled:
                 must |= F_UNC
                 uncorrectable = True
@@ -165,6 +172,7 @@ def configure(stim, options, notes):
                               ("mode", REG_HIT_MODE), ("window", REG_WINDOW), ("latency", REG_LATENCY)):
                 config[name].set(release, DEFAULTS[reg])
             tables.clear(release)
+            tables.scrub.set(release, 1)
             release_index += 1
         refused = strobes != 0xF or address not in WRITABLE
         window, latency = registers[REG_WINDOW], registers[REG_LATENCY]
@@ -175,7 +183,7 @@ def configure(stim, options, notes):
         if not refused and address == 0x02C:
             refused = not 1 <= (data & 0xFF) <= 255
         if not refused and address == 0x034:
-            refused = not 1 <= (data >> 16) <= 65535
+            refused = not 8 <= (data >> 16) <= 65535
         if not refused and address == REG_TBL_HI:
             table, index = table_address >> 28, table_address & 0xFFFFFF
             refused = not ((table == 0 and index < 2048) or (table == 2 and index < 8192))
@@ -211,6 +219,8 @@ def configure(stim, options, notes):
             table_address = (table_address & ~0xFFFFFF) | ((index + 1) & 0xFFFFFF)
         else:
             registers[address] = data
+            if address == 0x034:
+                tables.scrub.set(cycle, data & 1)
             for name, reg, width in (("enable", REG_LINK_ENABLE, 0xFFFF), ("format", REG_LINK_FORMAT, 0xFFFF),
                                      ("mode", REG_HIT_MODE, 0xFFFF), ("window", REG_WINDOW, 0x1F),
                                      ("latency", REG_LATENCY, 0x3FF)):
@@ -218,6 +228,7 @@ def configure(stim, options, notes):
                     config[name].set(cycle, data & width)
     while release_index < len(releases):
         tables.clear(releases[release_index])
+        tables.scrub.set(releases[release_index], 1)
         release_index += 1
 
     # Backdoor upsets of tables
@@ -432,7 +443,7 @@ class Model:
                 record = translate(entry, item)
                 must |= item.must
                 may |= item.may
-                if uncorrectable:
+                if uncorrectable or may & F_UNC:
                     crossing.wild = True
                 if item.cycle + options.slack <= low:
                     crossing.stored.append((item.cycle, record, True, must, may))
@@ -561,6 +572,7 @@ class Model:
         count_lo, count_hi = {}, {}
         free_lo, free_hi = [], []
         drops = maybes = 0
+        granted, dropped = [], []
         era_position = 0
         for cycle, absolute, index in stores:
             while era_position < len(starts) and starts[era_position] <= cycle:
@@ -585,11 +597,15 @@ class Model:
                 crossing.must |= F_FULL
                 crossing.may |= F_FULL
                 crossing.stored[index] = (cycle, record, None, must, may)
+                dropped.append(cycle)
                 drops += 1
                 continue
+            if need_lo:
+                granted.append(cycle)
             if need_hi and used_hi + 1 > capacity:
                 crossing.may |= F_FULL
                 definite = False
+                dropped.append(cycle)
                 maybes += 1
             if definite:
                 count_lo[absolute] += 1
@@ -603,10 +619,37 @@ class Model:
             count_hi[absolute] += 1
             used_hi += int(need_hi)
             peak_lo, peak_hi = max(peak_lo, used_lo), max(peak_hi, used_hi)
+        drops, maybes = self._full_edges(granted, dropped, drops, maybes)
         self.counters.update(store_peak_lo=peak_lo, store_peak_hi=peak_hi, full_drops=drops,
                              full_timing_dependent=maybes)
         self.progress(f"[model] store: peak pages in use {peak_lo} to {peak_hi} of {capacity}, "
                       f"{drops} hits dropped full, {maybes} timing-dependent")
+
+    # The writer may take hits up to the grant slack out of commit order, so where one hit got a page
+    # and another missed or may have missed one that close to it, which hits of those crossings were
+    # dropped is open
+    def _full_edges(self, granted, dropped, drops, maybes):
+        slack = self.options.slack
+
+        def near(cycles, cycle):
+            return bisect.bisect_right(cycles, cycle + slack) > bisect.bisect_left(cycles, cycle - slack)
+        edge = 0
+        for crossing in self.crossings.values():
+            cycles = [entry[0] for entry in crossing.stored]
+            if not any(near(granted, cycle) and near(dropped, cycle) for cycle in cycles):
+                continue
+            lost = [entry[1] for entry in crossing.stored if entry[2] is None]
+            crossing.maybe += crossing.records + lost
+            crossing.records = []
+            crossing.may |= F_FULL
+            crossing.must &= ~F_FULL
+            drops -= len(lost)
+            maybes += len(lost)
+            edge += 1
+        if edge:
+            self.notes.append(f"{edge} crossings stored where the store fills or frees pages: "
+                              "which of their hits were dropped is timing-dependent")
+        return drops, maybes
 
     # Events in accept order
     def trigger(self):
@@ -659,6 +702,17 @@ class Model:
                 crossing.ecc = True
                 if count > 1:
                     crossing.wild = True
+
+            # Events that read the word after the upset may carry its result, and must with no scrub in between
+            required = not self.tables.scrubbed(cycle, self.timeline.end) and not (memory == "desc" and count > 1)
+            absolutes = {crossing.absolute for crossing in hits}
+            for event in self.events:
+                for alternative in event["alternatives"]:
+                    if alternative["kind"] != "full" or alternative["crossing"] not in absolutes:
+                        continue
+                    alternative["may"] |= flag
+                    if required and event["cycle"] > cycle + self.options.parse_slack:
+                        alternative["final"] = alternative.get("final", 0) | flag
             self.notes.append(f"upset of {count} bits in {memory} word {index} at cycle {cycle} "
                               f"is tolerated on crossings {[c.absolute for c in hits]}")
 

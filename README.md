@@ -107,6 +107,10 @@ that is not built, or a weakness found while building the units.
 | `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
 | `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
 | `top_table_swap`, `top_reset_traffic` fail | The target-load throughput shortfall of `e2e_load`. |
+| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
+| Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
+| `e2e_resync` and `top_resync_event` fail | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. In `top_resync_event` the event in progress at the write is finished with its own 40 records and the accepts during the resync get resync events, as specified. |
+| `top_overflow` fails | With the readout stalled, `ak_l1` queues 33 accepts of a burst of 40 and overflows the next ones, but in two of the three bursts it answers a later accept with its own event (an expired one in one burst, a full one in the other) after accepts before it overflowed, and `ak_busy_o` rises only at 16 waiting accepts with `L1_BUSY_THRESH` at 12. The interface reference does not say whether the accept whose event has been started but not sent still holds a queue entry, nor whether an accept that is not live is checked for a full queue. |
 | `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
 | `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
 | Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
@@ -131,3 +135,6 @@ that is not built, or a weakness found while building the units.
 | Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
 | Untested paths | The descriptor-table APB port and scrub at the top level (`csr_table` covers the control unit's side only), the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
 | House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) is not yet split. |
+| Untested paths | The `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset, upsets in free-list links and the scrubber's write-back at the top level. `top_desc_table` reads the descriptor table while the scrubber runs, but places no upset. |
+| Open points of the interface reference | Whether the expiry engine sets the expired bit of a crossing with no records (the DUT leaves it clear, and `top_desc_table` does not check it). No bound is given on the time from an accept to its event, and in a run with every hit late (W = 3 at period 12) the first event left 1,600 cycles after its accept. |
+| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
