@@ -619,7 +619,7 @@ tail        ``23:12`` tail page
 before tail ``35:24`` page before the tail, or the tail if there is one page
 count       ``49:36`` records stored
 flags       ``59:50`` crossing flags 0 to 9
-expired     ``60``    chain freed by the expiry engine
+expired     ``60``    chain freed by the expiry engine, clear for a crossing with no records
 crossing    ``62:61`` crossing bits ``[11:10]``
 valid       ``63``    written since the last reset or resync
 =========== ========= ====================================================
@@ -764,13 +764,15 @@ never both miss each other.
 
 Accepts enter a 32-entry queue in arrival order, and every accept yields
 exactly one event, in accept order. Two accepts for one crossing yield two full
-events.
+events. An accept holds its entry from its arrival until the trailer of its
+event has been sent, and ``L1_BUSY_THRESH`` is compared with the number of
+entries held.
 
 * A live accept for a crossing that is still open waits at the head of the
   queue until the crossing closes.
 * An accept that is not live, or whose descriptor no longer names its crossing
   or is marked expired, gets an empty event flagged expired.
-* An accept that finds the queue full is counted on the newest queued entry
+* An accept that finds all 32 entries held, live or not, is counted on the newest queued entry
   and answered, after that entry's event, by an empty event flagged trigger
   overflow. Its crossing id field is ``0x3FF``, because the accept is not
   stored.
