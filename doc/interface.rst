@@ -1076,10 +1076,10 @@ cluster of a late link can fall into the period after the one its crossing
 ended in.
 
 Each buffer is interleaved over eight RAMs by ``col[2:0] ^ dev[2:0]``, and each
-RAM has its own queue of four words, where updates of one word are merged. At
+RAM has its own queue of six words, where updates of one word are merged. At
 the target load (see `Budgets`_) no update is dropped. The hit map never stalls
 the data path, and an update that finds its queue full is dropped and counted
-(``HMAP_DROPS``). Updates of the period just finished are written within 10
+(``HMAP_DROPS``). Updates of the period just finished are written within 15
 cycles of the swap, and a table 3 read waits for them. Because a period of one
 crossing could swap again before they are written, ``MON_PERIOD`` refuses 1.
 

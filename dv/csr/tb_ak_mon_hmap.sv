@@ -7,7 +7,7 @@ module tb_ak_mon_hmap;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int STROBE_PERIOD = 12;
   localparam int WORDS = 2048;
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 6;
 
   logic ak_clk = 1'b0;
   logic ak_rst_n = 1'b0;

@@ -17,7 +17,7 @@ module ak_mon_hmap_bank_sva (
     input logic [255:0] valid1_q
 );
 
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 6;
 
   // Queue bounds and drops only when full
   a_queue_bound :

@@ -17,8 +17,9 @@ module ak_mon_hmap_sva (
     input logic [7:0] bank_pending
 );
 
-  localparam int QUEUE_DEPTH = 4;
-  localparam int DRAIN_MAX = 2 * QUEUE_DEPTH + 2;
+  localparam int QUEUE_DEPTH = 6;
+  // A full queue, the update registered before the swap, and the write in flight
+  localparam int DRAIN_MAX = 2 * (QUEUE_DEPTH + 1) + 1;
 
   // One update per cycle, so at most one drop
   a_one_drop :

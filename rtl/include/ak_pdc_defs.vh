@@ -223,6 +223,7 @@ localparam integer AK_MASK_ADDR_W = 11;
 localparam integer AK_HMAP_WORDS = 2048;
 localparam integer AK_HMAP_WORD_W = 256;
 localparam integer AK_HMAP_BANKS = 8;
+localparam integer AK_HMAP_QUEUE_DEPTH = 6;
 
 // Error-log sources above the link numbers
 localparam integer AK_SRC_W = 5;

@@ -29,7 +29,7 @@ module ak_mon_hmap (
   `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  parameter integer QUEUE_DEPTH = 4;
+  parameter integer QUEUE_DEPTH = AK_HMAP_QUEUE_DEPTH;
 
   localparam integer WORD_IDX_W = AK_DEV_W + AK_COL_W;
   localparam integer ROWS = AK_HMAP_WORD_W;

@@ -21,7 +21,7 @@ module ak_mon_hmap_bank (
   `include "ak_pdc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  parameter integer QUEUE_DEPTH = 4;
+  parameter integer QUEUE_DEPTH = AK_HMAP_QUEUE_DEPTH;
 
   localparam integer WORDS = AK_HMAP_WORDS / AK_HMAP_BANKS;
   localparam integer ADDR_W = $clog2(WORDS);
