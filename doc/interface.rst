@@ -753,6 +753,10 @@ events.
   queue until the crossing closes.
 * An accept that is not live, or whose descriptor no longer names its crossing
   or is marked expired, gets an empty event flagged expired.
+* An accept whose descriptor read is uncorrectable gets an empty event flagged
+  uncorrectable ECC and not expired, because the entry's contents are unknown.
+  This also applies when the uncorrectable read was the expiry engine's, made
+  while the accept was queued.
 * An accept that finds the queue full is counted on the newest queued entry
   and answered, after that entry's event, by an empty event flagged trigger
   overflow. Its crossing id field is ``0x3FF``, because the accept is not
@@ -822,7 +826,8 @@ Ownership also follows these rules:
 * The writer closes crossing ``n``, which writes descriptor entry
   ``n mod 1024``, only after the expiry engine has passed crossing ``n - 1024``.
 * A descriptor that is expired, spliced, handed over or quarantined answers
-  every later read as expired.
+  every later read as expired, unless the entry itself is uncorrectable (see
+  `Accepts`_).
 * An uncorrectable link found by the trigger unit's walk goes to the entry
   that frees the chain, which then quarantines it, or else to the expiry
   engine if it has not passed the crossing yet.

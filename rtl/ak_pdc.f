@@ -18,6 +18,7 @@ rtl/mid/ak_com.v
 rtl/wr/ak_wr_queue.v
 rtl/wr/ak_wr_free.v
 rtl/wr/ak_wr_desc.v
+rtl/wr/ak_wr_cache.v
 rtl/wr/ak_wr.v
 rtl/store/ak_sto_arb.v
 rtl/store/ak_sto.v

@@ -22,6 +22,8 @@ module tb_zrd;
   logic [63:0] desc = '0;
   logic [AK_CN_W-1:0] desc_cn = '0;
   logic desc_resync = 1'b0;
+  logic resync_close = 1'b0;
+  wire zrd_idle;
 
   // Store ports
   wire [NB-1:0] zrd_req;
@@ -146,7 +148,9 @@ module tb_zrd;
       .ak_zrd_ecc_corr(zrd_ecc_corr),
       .ak_zrd_ecc_unc(zrd_ecc_unc),
       .ak_zrd_log_valid(zrd_log_valid),
-      .ak_zrd_log(zrd_log)
+      .ak_zrd_log(zrd_log),
+      .ak_resync_close(resync_close),
+      .ak_zrd_idle(zrd_idle)
   );
 
   // One crossing as the writer would leave it
@@ -171,6 +175,7 @@ module tb_zrd;
   // Settings
   real ready_p = 1.0;
   real desc_p = 1.0;
+  int idle_cycles = 0;
   real l1_load = 0.0;
   real single_p = 0.0;
   real double_p = 0.0;
@@ -460,6 +465,12 @@ module tb_zrd;
         tb_fail("zone data not zero while idle");
     end
 
+    // Idle only in the resync level with nothing offered or unfinished
+    if (zrd_idle && (!resync_close || desc_valid || exp_done_cn.size() != 0))
+      tb_fail($sformatf("idle with resync %b, descriptor %b, %0d crossings unfinished", resync_close,
+                        desc_valid, exp_done_cn.size()));
+    if (zrd_idle) idle_cycles++;
+
     // Finished crossings
     if (done_valid) begin
       if (exp_done_cn.size() == 0) tb_fail("unexpected finished crossing");
@@ -636,6 +647,40 @@ module tb_zrd;
     single_p  = 0.0;
   endtask
 
+  // Resync level in mid-batch: idle only once every crossing has finished
+  task automatic test_resync();
+    for (int n = 0; n < 10; n++) begin
+      int start;
+      for (int k = 0; k < 30; k++) add_crossing(pick_count(), -1);
+      make_batch(1'b1);
+      ready_p = (n % 2 == 0) ? 1.0 : 0.7;
+      repeat ($urandom_range(0, 300)) step();
+      resync_close = 1'b1;
+      finish_batch("resync drain");
+      start = cycle;
+      while (!zrd_idle) begin
+        step();
+        if (cycle - start > 10) tb_fail("not idle after every crossing finished");
+      end
+      $display("[tb_zrd] resync %0d: idle %0d cycles after the last crossing", n, cycle - start);
+      free_batch();
+
+      // Crossings closed during the resync carry the flag and take the idle away
+      for (int k = 0; k < 3; k++) add_crossing(0, -1);
+      make_batch(1'b1);
+      foreach (batch[k]) batch[k].resync = 1'b1;
+      flush_expected();
+      make_batch(1'b0);
+      finish_batch("resync closes");
+      free_batch();
+      repeat (5) step();
+      resync_close = 1'b0;
+      step();
+      if (zrd_idle) tb_fail("idle after the resync level fell");
+    end
+    if (idle_cycles == 0) tb_fail("never idle");
+  endtask
+
   // Reset in mid-walk, then the same chains again
   task automatic test_reset();
     for (int n = 0; n < 20; n++) begin
@@ -666,6 +711,7 @@ module tb_zrd;
       "rate": test_rate();
       "badlink": test_badlink();
       "reset": test_reset();
+      "resync": test_resync();
       default: tb_fail({"unknown test ", name});
     endcase
     repeat (50) step();

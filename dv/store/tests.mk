@@ -17,7 +17,7 @@ store_sto_scrub_rate_TOP := tb_sto
 store_sto_scrub_rate_FILES := $(STORE_STO_FILES)
 store_sto_scrub_rate_ARGS := +test=scrub_rate
 
-TESTS += store_zrd_walk store_zrd_rate store_zrd_badlink store_zrd_reset
+TESTS += store_zrd_walk store_zrd_rate store_zrd_badlink store_zrd_reset store_zrd_resync
 store_zrd_walk_TOP := tb_zrd
 store_zrd_walk_FILES := $(STORE_ZRD_FILES)
 store_zrd_walk_ARGS := +test=walk
@@ -30,3 +30,6 @@ store_zrd_badlink_ARGS := +test=badlink
 store_zrd_reset_TOP := tb_zrd
 store_zrd_reset_FILES := $(STORE_ZRD_FILES)
 store_zrd_reset_ARGS := +test=reset
+store_zrd_resync_TOP := tb_zrd
+store_zrd_resync_FILES := $(STORE_ZRD_FILES)
+store_zrd_resync_ARGS := +test=resync

@@ -28,7 +28,11 @@ module ak_l1_sva #(
     input logic [1:0] q_stat[DEPTH],
     input logic ak_l1_dt_req,
     input logic ak_l1_dt_ack,
-    input logic [9:0] ak_l1_dt_idx
+    input logic [9:0] ak_l1_dt_idx,
+    input logic [3:0] ak_l1_req,
+    input logic ak_resync_hold,
+    input logic reader_busy,
+    input logic ak_l1_idle
 );
 
   localparam logic [1:0] KIND_LIVE = 2'd0;
@@ -46,6 +50,22 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       ak_l1_dt_req && !ak_l1_dt_ack |=> ak_l1_dt_req && $stable(ak_l1_dt_idx))
   else $error("ak_l1: descriptor read withdrawn before its ack");
+
+  // Idle only after the resync hold was seen, with no read, walk or free in flight
+  logic hold_seen;
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) hold_seen <= 1'b0;
+    else if (ak_resync_hold) hold_seen <= 1'b1;
+  end
+
+  a_idle :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_idle |-> hold_seen && !reader_busy && !ak_l1_dt_req && !ak_l1_free_valid
+      && ak_l1_req == 4'b0)
+  else $error("ak_l1: idle with a read or free in flight, or before any resync");
+
+  c_idle :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_idle);
 
   // Queue bounds
   a_fill :
@@ -151,5 +171,9 @@ bind ak_l1 ak_l1_sva #(
     .q_stat(u_queue.stat_q),
     .ak_l1_dt_req(ak_l1_dt_req),
     .ak_l1_dt_ack(ak_l1_dt_ack),
-    .ak_l1_dt_idx(ak_l1_dt_idx)
+    .ak_l1_dt_idx(ak_l1_dt_idx),
+    .ak_l1_req(ak_l1_req),
+    .ak_resync_hold(ak_resync_hold),
+    .reader_busy(reader_busy),
+    .ak_l1_idle(ak_l1_idle)
 );

@@ -38,7 +38,10 @@ module ak_wr_sva #(
     input logic [13:0] close_count,
     input logic restart,
     input logic [3:0] head_valid,
-    input logic [4*ENTRY_W-1:0] head_entry
+    input logic [4*ENTRY_W-1:0] head_entry,
+    input logic ak_wr_idle,
+    input logic resync,
+    input logic open_any
 );
 
   localparam integer ENTRIES = 1 << ENTRY_W;
@@ -153,6 +156,16 @@ module ak_wr_sva #(
       close_go |-> !(s2_valid && s2_entry == close_entry) && !(s1_valid && s1_entry == close_entry))
   else $error("ak_wr: entry %0d closed with a hit in the pipeline", close_entry);
 
+  // Idle only in a resync, with no open crossing, request, descriptor or hit left
+  a_idle :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_wr_idle |-> resync && !open_any && ak_wrq_req == 4'b0 && ak_fl_req == 4'b0
+      && !ak_desc_valid && !s1_valid && !s2_valid)
+  else $error("ak_wr: idle with work in flight or outside a resync");
+
+  c_idle :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_wr_idle);
+
   // Frees are only taken when ready
   c_free :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_free_valid && ak_l1_free_ready);
@@ -191,11 +204,11 @@ bind ak_wr ak_wr_sva #(
     .s2_cn(s2_hit_q[CN_W-1:0]),
     .s2_page(s2_page),
     .s2_count(s2_count_q),
-    .tick_take(tick_take),
-    .tick_entry(tick_entry),
-    .close_go(close_go),
+    .tick_take(u_cache.tick_take && !u_cache.tick_again),
+    .tick_entry(u_cache.tick_entry),
+    .close_go(u_cache.close_go),
     .close_entry(close_entry),
-    .close_count(close_count),
+    .close_count(u_cache.close_count),
     .restart(ak_resync_restart),
     .head_valid({
       g_queue[3].u_queue.used_q[g_queue[3].u_queue.rd_ptr_q],
@@ -208,5 +221,8 @@ bind ak_wr ak_wr_sva #(
       g_queue[2].u_queue.entry_q[g_queue[2].u_queue.rd_ptr_q],
       g_queue[1].u_queue.entry_q[g_queue[1].u_queue.rd_ptr_q],
       g_queue[0].u_queue.entry_q[g_queue[0].u_queue.rd_ptr_q]
-    })
+    }),
+    .ak_wr_idle(ak_wr_idle),
+    .resync(u_cache.resync_q),
+    .open_any(|u_cache.open_q)
 );

@@ -22,7 +22,9 @@ module ak_zrd_sva #(
     input logic [8*5-1:0] fill,
     input logic [3:0] res_q,
     input logic tag_s3_valid_q,
-    input logic [T_W-1:0] tag_s3_q
+    input logic [T_W-1:0] tag_s3_q,
+    input logic ak_resync_close,
+    input logic ak_zrd_idle
 );
 
   localparam int DEPTH = 16;
@@ -36,6 +38,16 @@ module ak_zrd_sva #(
       ak_desc_cn
   ))
   else $error("ak_zrd: descriptor dropped or changed before it was taken");
+
+  // Idle only after a cycle of the resync level, with no descriptor, request or beat in flight
+  a_idle :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_zrd_idle |-> ak_resync_close && $past(ak_resync_close) && !ak_desc_valid
+      && ak_zrd_req == 4'b0 && res_q == 4'b0 && !tag_s3_valid_q)
+  else $error("ak_zrd: idle with work in flight or before the resync level");
+
+  c_idle :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_zrd_idle);
 
   // One request at a time, held until granted
   a_one_request :
@@ -119,5 +131,7 @@ bind ak_zrd ak_zrd_sva #(
     .fill(fill),
     .res_q(res_q),
     .tag_s3_valid_q(tag_s3_valid_q),
-    .tag_s3_q(tag_s3_q)
+    .tag_s3_q(tag_s3_q),
+    .ak_resync_close(ak_resync_close),
+    .ak_zrd_idle(ak_zrd_idle)
 );

@@ -79,6 +79,7 @@ module tb_wr;
   logic desc_ready = 1'b0;
   wire [63:0] desc;
   wire [11:0] desc_cn;
+  wire desc_resync;
   logic dt_req = 1'b0;
   logic dt_we = 1'b0;
   logic [9:0] dt_idx = '0;
@@ -219,6 +220,7 @@ module tb_wr;
       .ak_desc_ready(desc_ready),
       .ak_desc(desc),
       .ak_desc_cn(desc_cn),
+      .ak_desc_resync(desc_resync),
       .ak_l1_dt_req(dt_req),
       .ak_l1_dt_we(dt_we),
       .ak_l1_dt_idx(dt_idx),
@@ -334,20 +336,22 @@ module tb_wr;
   logic [3:0] v_live;
   logic [11:0] v_list_head[4];
   logic [11:0] v_list_tail[4];
+  logic [12:0] v_list_count[4];
   logic [7:0] v_buf_valid;
   logic [11:0] v_buf_page[8];
   logic [63:0] v_fifo[4];
   always_comb begin
-    v_open = dut.open_q;
+    v_open = dut.u_cache.open_q;
     for (int e = 0; e < ENTRIES; e++) begin
-      v_count[e] = dut.count_q[e];
-      v_tail[e] = dut.tail_q[e];
-      v_head[e] = dut.head_q[e];
+      v_count[e] = dut.u_cache.count_q[e];
+      v_tail[e] = dut.u_cache.tail_q[e];
+      v_head[e] = dut.u_cache.head_q[e];
     end
     v_live = dut.u_free.live_q;
     for (int j = 0; j < 4; j++) begin
       v_list_head[j] = dut.u_free.head_q[j];
       v_list_tail[j] = dut.u_free.tail_q[j];
+      v_list_count[j] = dut.u_free.count_q[j];
     end
     v_buf_valid = dut.u_free.buf_valid_q;
     for (int i = 0; i < 8; i++) v_buf_page[i] = dut.u_free.buf_page_q[i];
@@ -392,6 +396,7 @@ module tb_wr;
     logic [9:0] flags;
     int sent;
     int stored;
+    int close_cycle;
     logic [63:0] desc;
     logic [51:0] records[$];
   } xing_t;
@@ -402,6 +407,8 @@ module tb_wr;
   int close_k = 0;
   int desc_k = 0;
   bit resync_mode = 1'b0;
+  int resync_cycle = 0;
+  int n_resync_closes = 0;
 
   // Counts from the model and from the pulses
   longint n_sent = 0;
@@ -467,6 +474,7 @@ module tb_wr;
     int tok_first;
     int tok_last;
     logic [AK_TOK_W-1:0] tok;
+    bit stale;
   } beat_t;
 
   beat_t beats[$];
@@ -485,11 +493,13 @@ module tb_wr;
     b.tok_first = 0;
     b.tok_last = 0;
     b.tok = '0;
+    b.stale = 0;
     return b;
   endfunction
 
   // Apply a beat to the model in stream order: cluster, token, progress, tick
   function automatic void model_beat(beat_t b);
+    if (b.stale) return;
     if (b.hit_valid) begin
       ensure(b.hit_k);
       n_sent++;
@@ -833,7 +843,7 @@ module tb_wr;
     total = 0;
     foreach (seen_page[p]) seen_page[p] = 0;
 
-    // Free lists and the buffer
+    // Free lists and the buffer, each list as long as the manager counts it
     for (int j = 0; j < n_lists; j++) begin
       if (v_live[j]) begin
         int p;
@@ -847,6 +857,8 @@ module tb_wr;
           steps++;
           if (steps > PAGES) tb_fail($sformatf("list %0d does not reach its tail", j));
         end
+        if (steps + 1 != int'(v_list_count[j]))
+          tb_fail($sformatf("list %0d holds %0d pages, counted %0d", j, steps + 1, v_list_count[j]));
       end
     end
     for (int i = 0; i < n_slots; i++) if (v_buf_valid[i]) mark(int'(v_buf_page[i]), "buffer");
@@ -857,7 +869,7 @@ module tb_wr;
     end
 
     // Closed chains on their way to the zone reader, held by the trigger model, or being freed
-    if (dut.close_valid_q) mark_desc(dut.close_desc_q, "close stage");
+    if (dut.u_cache.ak_close_valid) mark_desc(dut.u_cache.ak_close_desc, "close stage");
     for (int i = 0; i < int'(dut.u_desc.u_fifo.count_q); i++)
       mark_desc(v_fifo[(int'(dut.u_desc.u_fifo.rd_ptr_q) + i) % 4], "descriptor FIFO");
     foreach (held[i]) mark_desc(held[i].desc, "held chain");
@@ -1030,9 +1042,18 @@ module tb_wr;
         tb_fail($sformatf("crossing %0d closed early without progress", close_k));
       x[close_k].accepting = 1'b0;
       x[close_k].closed_seen = 1'b1;
+      x[close_k].close_cycle = cycle;
       close_k++;
     end
-    if (desc_taken) take_descriptor(desc, desc_cn);
+    if (desc_taken) begin
+      // Closes after the resync level carry the resync mark, and no others do
+      if (desc_resync && !resync_mode)
+        tb_fail($sformatf("crossing %0d marked closed by a resync outside a resync", desc_k));
+      if (!desc_resync && resync_mode && x.exists(desc_k) && x[desc_k].close_cycle > resync_cycle + 2)
+        tb_fail($sformatf("crossing %0d closed in the resync without the resync mark", desc_k));
+      if (desc_resync) n_resync_closes++;
+      take_descriptor(desc, desc_cn);
+    end
 
     // Pulses
     p_clusters += cnt_clusters;
@@ -1343,6 +1364,34 @@ module tb_wr;
     finish_checks("upset");
   endtask
 
+  // Upset a list link after long traffic, so the list has taken splices next to its pops
+  task automatic test_upset_traffic();
+    int p;
+    int depth;
+    bank_busy_p = 0.02;
+    hits_min = 6;
+    hits_max = 12;
+    free_delay_min = 0;
+    free_delay_max = 30;
+    run_crossings(400);
+    p = int'(dut.u_free.head_q[1]);
+    depth = $urandom_range(20, 60);
+    for (int i = 0; i < depth; i++) p = link_of(p);
+    upset_link = link_of(p);
+    upset_page = p;
+    mem_flip(bank_of(p), word_of(p, 0), $urandom_range(0, 5), $urandom_range(6, 11));
+    $display("[tb_wr] upset_traffic: word 0 of page %0d, %0d pages behind the head of list 1", p,
+             depth);
+    hits_min = 6;
+    hits_max = 12;
+    run_crossings(gen_k + 300);
+    if (dut.u_free.live_q[1]) tb_fail("list 1 not retired");
+    if (store_retired == 0) tb_fail("RETIRED is zero");
+    if (p_retired_irq != 1) tb_fail($sformatf("%0d retired interrupts", p_retired_irq));
+    $display("[tb_wr] upset_traffic: %0d pages retired", store_retired);
+    finish_checks("upset_traffic");
+  endtask
+
   // Quarantined chains are retired, not spliced
   task automatic test_quarantine();
     quarantine_p = 0.2;
@@ -1375,6 +1424,7 @@ module tb_wr;
   // Resync: close everything, rebuild the lists, restart at crossing 0
   task automatic test_resync();
     int start;
+    int old_k;
     bank_busy_p = 0.03;
     run_crossings(100);
     gen_on = 1'b1;
@@ -1387,6 +1437,7 @@ module tb_wr;
     resync_close = 1'b1;
     @(negedge ak_clk);
     resync_mode = 1'b1;
+    resync_cycle = cycle;
     foreach (x[k]) if (x[k].accepting) x[k].accepting = 1'b0;
     pend_k.delete();
     gen_on = 1'b1;
@@ -1420,10 +1471,29 @@ module tb_wr;
     gen_on = 1'b0;
     while (beats.size() > 0) step();
     check_counts("resync first era");
+    if (n_resync_closes == 0) tb_fail("no crossing marked closed by the resync");
+    $display("[tb_wr] resync: %0d crossings marked closed by the resync", n_resync_closes);
+    old_k = gen_k;
     resync_restart = 1'b1;
     @(negedge ak_clk);
     l1_on = 1'b1;
     clear_model();
+
+    // A tick and progress of the old era still in flight, then tick 0 as the merger sends it
+    begin
+      beat_t b;
+      b = empty_beat();
+      b.tick_valid = 1'b1;
+      b.tick_k = old_k + 1;
+      b.prog_valid = 1'b1;
+      b.prog_k = old_k;
+      b.stale = 1'b1;
+      beats.push_back(b);
+      b = empty_beat();
+      b.tick_valid = 1'b1;
+      b.tick_k = 0;
+      beats.push_back(b);
+    end
     hits_min = 4;
     hits_max = 14;
     run_crossings(200);
@@ -1451,6 +1521,7 @@ module tb_wr;
       "full": test_full(0.0);
       "full_busy": test_full(0.08);
       "upset": test_upset();
+      "upset_traffic": test_upset_traffic();
       "quarantine": test_quarantine();
       "reset": test_reset();
       "resync": test_resync();

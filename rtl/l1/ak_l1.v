@@ -558,6 +558,6 @@ module ak_l1 (
     end
   end
 
-  assign ak_l1_idle = !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req && expiry_idle;
+  assign ak_l1_idle = resync_q && !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req && expiry_idle;
 
 endmodule

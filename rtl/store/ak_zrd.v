@@ -27,7 +27,9 @@ module ak_zrd (
     ak_zrd_ecc_corr,
     ak_zrd_ecc_unc,
     ak_zrd_log_valid,
-    ak_zrd_log
+    ak_zrd_log,
+    ak_resync_close,
+    ak_zrd_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -109,6 +111,8 @@ module ak_zrd (
   output reg ak_zrd_ecc_unc;
   output reg ak_zrd_log_valid;
   output reg [LOG_W-1:0] ak_zrd_log;
+  input wire ak_resync_close;
+  output wire ak_zrd_idle;
 
   // Descriptor slice
   wire desc_valid;
@@ -514,5 +518,20 @@ module ak_zrd (
       room_q <= &zone_room;
     end
   end
+
+  // Idle once the resync level is seen and no crossing is offered, loaded or in flight
+  reg resync_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      resync_q <= 1'b0;
+    end else begin
+      resync_q <= ak_resync_close;
+    end
+  end
+
+  assign ak_zrd_idle = resync_q && ak_resync_close && !ak_desc_valid && !desc_valid && !pos_valid_q
+      && !issue_valid_q && !tag_s1_valid_q && !tag_s2_valid_q && !tag_s3_valid_q && !s4_valid_q
+      && !ak_zrd_done_valid;
 
 endmodule

@@ -55,7 +55,6 @@ module ak_pdc (
   localparam integer ADDR_W = AK_BANK_ADDR_W;
   localparam integer QUIET_W = 6;
   localparam [QUIET_W-1:0] QUIET_DONE = {QUIET_W{1'b1}};
-  localparam integer PENDING_W = 6;
   localparam integer EVENT_FLAGS = 3;
 
   // Counter positions in the event vector of the control unit
@@ -718,6 +717,7 @@ module ak_pdc (
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn),
+      .ak_desc_resync(ak_desc_resync),
       .ak_l1_dt_req(ak_l1_dt_req),
       .ak_l1_dt_we(ak_l1_dt_we),
       .ak_l1_dt_idx(ak_l1_dt_idx),
@@ -847,7 +847,9 @@ module ak_pdc (
       .ak_zrd_ecc_corr(ak_zrd_ecc_corr),
       .ak_zrd_ecc_unc(ak_zrd_ecc_unc),
       .ak_zrd_log_valid(ak_zrd_log_valid),
-      .ak_zrd_log(ak_zrd_log)
+      .ak_zrd_log(ak_zrd_log),
+      .ak_resync_close(ak_resync_close),
+      .ak_zrd_idle(ak_zrd_idle)
   );
 
   // Trigger unit
@@ -931,9 +933,6 @@ module ak_pdc (
   // The control unit keeps STORE_PEAK itself
   assign ak_store_peak_reset = 1'b0;
 
-  // The writer has no output that marks a descriptor closed by a resync
-  assign ak_desc_resync = 1'b0;
-
   // Front end drain
   // The front end has no idle output, so it counts as idle after QUIET_DONE
   // cycles of resync hold with no beat but ticks on its streams. The wait
@@ -957,24 +956,6 @@ module ak_pdc (
   end
 
   assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active;
-
-  // Zone reader drain
-  // The zone reader answers every descriptor it takes with one done pulse, so
-  // it is idle when none is outstanding and the writer offers none.
-  wire desc_taken = ak_desc_valid && ak_desc_ready;
-  reg [PENDING_W-1:0] zrd_pending_q;
-
-  always @(posedge ak_clk or negedge ak_core_rst_n) begin
-    if (!ak_core_rst_n) begin
-      zrd_pending_q <= {PENDING_W{1'b0}};
-    end else if (desc_taken && !ak_zrd_done_valid) begin
-      zrd_pending_q <= zrd_pending_q + 1'b1;
-    end else if (!desc_taken && ak_zrd_done_valid) begin
-      zrd_pending_q <= zrd_pending_q - 1'b1;
-    end
-  end
-
-  assign ak_zrd_idle = ak_resync_close && (zrd_pending_q == {PENDING_W{1'b0}}) && !ak_desc_valid;
 
   // Collect the global counters
   // Counter inputs take one increment per cycle, so pulses of several sources

@@ -40,6 +40,7 @@ module ak_wr (
     ak_desc_ready,
     ak_desc,
     ak_desc_cn,
+    ak_desc_resync,
     ak_l1_dt_req,
     ak_l1_dt_we,
     ak_l1_dt_idx,
@@ -105,8 +106,6 @@ module ak_wr (
   localparam integer ADDR_W = PAGE_W;
   localparam integer USED_W = PAGE_W + 1;
   localparam integer ENTRY_W = (CN_W < 5) ? CN_W : 5;
-  localparam integer ENTRIES = 1 << ENTRY_W;
-  localparam integer CNHI_W = 2;
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer DETAIL_W = 16;
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
@@ -154,6 +153,7 @@ module ak_wr (
   input wire ak_desc_ready;
   output wire [AK_REC_W-1:0] ak_desc;
   output wire [CN_W-1:0] ak_desc_cn;
+  output wire ak_desc_resync;
   input wire ak_l1_dt_req;
   input wire ak_l1_dt_we;
   input wire [CID_W-1:0] ak_l1_dt_idx;
@@ -204,7 +204,6 @@ module ak_wr (
   output reg [LOG_W-1:0] ak_wr_log;
 
   genvar g;
-  integer i;
 
   // Input slice
   wire beat_valid;
@@ -248,21 +247,6 @@ module ak_wr (
   wire [CN_W-1:0] beat_tick_cn = beat_tick_full[CN_W-1:0];
   wire [CN_W-1:0] beat_prog_cn = beat_prog_full[CN_W-1:0];
 
-  // Crossing state and pointer cache
-  reg [CN_W-1:0] cur_q;
-  reg [CN_W-1:0] prog_q;
-  reg [CN_W-1:0] close_cn_q;
-  reg resync_q;
-  reg [ENTRIES-1:0] open_q;
-  reg [ENTRIES-1:0] accept_q;
-  reg [CN_W-1:0] entry_cn_q[0:ENTRIES-1];
-  reg [PAGE_W-1:0] head_q[0:ENTRIES-1];
-  reg [PAGE_W-1:0] tail_q[0:ENTRIES-1];
-  reg [PAGE_W-1:0] before_q[0:ENTRIES-1];
-  reg [AK_COUNT_W-1:0] count_q[0:ENTRIES-1];
-  reg [FLAGS_W-1:0] flags_q[0:ENTRIES-1];
-  reg [AK_LINKS-1:0] mask_q[0:ENTRIES-1];
-
   // Hit pipeline: s1 checks the window and reads the cache, s2 writes the record
   reg s1_valid_q;
   reg s1_late_q;
@@ -273,17 +257,6 @@ module ak_wr (
   reg [PAGE_W-1:0] s2_tail_q;
   reg [PAGE_W-1:0] s2_before_q;
   reg [AK_COUNT_W-1:0] s2_count_q;
-
-  // Token stage
-  reg tok_valid_q;
-  reg [AK_TOK_W-1:0] tok_q;
-
-  // Close stage
-  reg close_valid_q;
-  reg close_write_q;
-  reg [CN_W-1:0] close_cn_s2_q;
-  reg [AK_REC_W-1:0] close_desc_q;
-  reg [AK_LINKS-1:0] close_mask_q;
 
   // Units
   wire free_ready;
@@ -312,12 +285,11 @@ module ak_wr (
 
 
   // Judge the window in stream order, so a hit behind the latest-close tick is late
-  wire [ENTRY_W-1:0] beat_entry = beat_hit[ENTRY_W-1:0];
-  wire beat_on_time = accept_q[beat_entry] && entry_cn_q[beat_entry] == beat_hit[CN_W-1:0];
+  wire beat_on_time;
   wire [ENTRY_W-1:0] s1_entry = s1_hit_q[ENTRY_W-1:0];
   wire [CN_W-1:0] s1_cn = s1_hit_q[CN_W-1:0];
   wire s1_late = s1_valid_q && s1_late_q;
-  wire s1_closing = open_q[s1_entry] && entry_cn_q[s1_entry] == s1_cn;
+  wire s1_closing;
 
   // Take a page when the tail is full or absent
   wire [ENTRY_W-1:0] s2_entry = s2_hit_q[ENTRY_W-1:0];
@@ -344,169 +316,93 @@ module ak_wr (
   wire s1_free = !s1_valid_q || s1_move;
 
   // Read the cache for s1, bypassing the write-back of s2
+  wire [PAGE_W-1:0] cache_head;
+  wire [PAGE_W-1:0] cache_tail;
+  wire [PAGE_W-1:0] cache_before;
+  wire [AK_COUNT_W-1:0] cache_count;
   wire bypass = s2_store && s2_entry == s1_entry;
-  wire [PAGE_W-1:0] s1_head = bypass ? new_head : head_q[s1_entry];
-  wire [PAGE_W-1:0] s1_tail = bypass ? s2_page : tail_q[s1_entry];
-  wire [PAGE_W-1:0] s1_before = bypass ? s2_link : before_q[s1_entry];
-  wire [AK_COUNT_W-1:0] s1_count = bypass ? new_count : count_q[s1_entry];
-
-  // Window in crossing-number width
-  wire [CN_W+AK_WINDOW_W-1:0] window_wide = {{CN_W{1'b0}}, ak_cfg_window};
-  wire [CN_W-1:0] window = window_wide[CN_W-1:0];
-  wire unused_window = ^window_wide[CN_W+AK_WINDOW_W-1:CN_W];
+  wire [PAGE_W-1:0] s1_head = bypass ? new_head : cache_head;
+  wire [PAGE_W-1:0] s1_tail = bypass ? s2_page : cache_tail;
+  wire [PAGE_W-1:0] s1_before = bypass ? s2_link : cache_before;
+  wire [AK_COUNT_W-1:0] s1_count = bypass ? new_count : cache_count;
 
   // Take a beat when its hit can enter s1 and its tick finds the entry free
-  wire [ENTRY_W-1:0] tick_entry = beat_tick_cn[ENTRY_W-1:0];
-  wire tick_blocked = beat_tick_valid && open_q[tick_entry];
+  wire tick_blocked;
   assign beat_ready = (!beat_hit_valid || s1_free) && !tick_blocked && !ak_resync_restart;
   wire beat_take = beat_valid && beat_ready;
-  wire [CN_W-1:0] latest_cn = beat_tick_cn - window - 1'b1;
-  wire [ENTRY_W-1:0] latest_entry = latest_cn[ENTRY_W-1:0];
-  wire tick_take = beat_take && beat_tick_valid;
 
-  // Flag the open crossings that a token names
-  wire [CN_W-1:0] tok_first = tok_q[AK_TOK_FIRST_LSB+:CN_W];
-  wire [CN_W-1:0] tok_last = tok_q[AK_TOK_LAST_LSB+:CN_W];
-  wire [FLAGS_W-1:0] tok_flags = tok_q[AK_TOK_CAUSE_LSB+:FLAGS_W];
-  wire [AK_LINK_W-1:0] tok_link = tok_q[AK_TOK_LINK_LSB+:AK_LINK_W];
-  wire unused_tok = ^tok_q[AK_TOK_CAUSE_LSB+FLAGS_W+:AK_FLAGS_W-FLAGS_W];
-  wire [CN_W-1:0] tok_span = tok_last - tok_first;
-  wire [CN_W-1:0] tok_before_open = close_cn_q - tok_first;
-  wire tok_closed = tok_valid_q && tok_before_open != {CN_W{1'b0}} && !tok_before_open[CN_W-1];
-  reg [ENTRIES-1:0] tok_hit;
-  reg [CN_W-1:0] tok_offset;
-  always @(*) begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      tok_offset = entry_cn_q[i] - tok_first;
-      tok_hit[i] = tok_valid_q && open_q[i] && tok_offset <= tok_span;
-    end
-  end
-  reg [AK_CAUSE_W-1:0] tok_cause;
-  always @(*) begin
-    tok_cause = {AK_CAUSE_W{1'b0}};
-    for (i = FLAGS_W - 1; i >= 0; i = i - 1) begin
-      if (tok_flags[i]) tok_cause = i[AK_CAUSE_W-1:0];
-    end
-  end
-
-  // Collect flags from tokens, the hit in s2 and late hits of closing crossings
+  // Flags of the hit in s2 and of late hits of closing crossings
   wire [FLAGS_W-1:0] s2_flags = (s2_drop ? (1 << AK_FLAG_FULL) : {FLAGS_W{1'b0}})
       | (s2_hit_q[AK_HIT_CORR_BIT] ? (1 << AK_FLAG_ECC_CORR) : {FLAGS_W{1'b0}})
       | (s2_hit_q[AK_HIT_UNC_BIT] ? (1 << AK_FLAG_ECC_UNC) : {FLAGS_W{1'b0}});
   wire late_flag = s1_late && s1_move && s1_closing;
-  reg [FLAGS_W-1:0] flag_set[0:ENTRIES-1];
-  always @(*) begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      flag_set[i] = tok_hit[i] ? tok_flags : {FLAGS_W{1'b0}};
-      if (s2_done && s2_entry == i[ENTRY_W-1:0]) flag_set[i] = flag_set[i] | s2_flags;
-      if (late_flag && s1_entry == i[ENTRY_W-1:0]) begin
-        flag_set[i] = flag_set[i] | (1 << AK_FLAG_LATE);
-      end
-    end
-  end
 
-  // Close the oldest open crossing once it is due and every write is granted
-  wire [ENTRY_W-1:0] close_entry = close_cn_q[ENTRY_W-1:0];
-  wire [CN_W-1:0] close_age = cur_q - close_cn_q;
-  wire [CN_W-1:0] prog_age = cur_q - prog_q;
-  wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
-  wire close_due = prog_age <= close_age || close_age > window || resync_q;
+  // Pointer cache and close
+  wire [ENTRY_W-1:0] close_entry;
   wire close_pending = (s1_valid_q && s1_entry == close_entry)
-      || (s2_valid_q && s2_entry == close_entry) || (|qmatch) || tok_valid_q;
-  wire close_arm = close_open && accept_q[close_entry] && close_due;
-  wire close_go = close_open && !accept_q[close_entry] && !close_pending && close_room
-      && !ak_resync_restart;
-  wire [AK_COUNT_W-1:0] close_count = count_q[close_entry];
-  wire close_empty = close_count == {AK_COUNT_W{1'b0}};
-  wire [FLAGS_W-1:0] close_flags = flags_q[close_entry]
-      | ((mask_q[close_entry] != {AK_LINKS{1'b0}}) ? (1 << AK_FLAG_INCOMPLETE) : {FLAGS_W{1'b0}});
-  wire [CNHI_W-1:0] close_hi = close_cn_q[CID_W+:CNHI_W];
+      || (s2_valid_q && s2_entry == close_entry) || (|qmatch);
+  wire [CN_W-1:0] cur_cn;
+  wire cache_idle;
+  wire close_valid;
+  wire close_write;
+  wire close_resync;
+  wire [CN_W-1:0] close_cn;
   wire [AK_REC_W-1:0] close_desc;
-  assign close_desc[AK_DESC_HEAD_LSB+:AK_PAGE_W] = close_empty ? {AK_PAGE_W{1'b0}} :
-      head_q[close_entry];
-  assign close_desc[AK_DESC_TAIL_LSB+:AK_PAGE_W] = close_empty ? {AK_PAGE_W{1'b0}} :
-      tail_q[close_entry];
-  assign close_desc[AK_DESC_PREV_LSB+:AK_PAGE_W] = close_empty ? {AK_PAGE_W{1'b0}} :
-      before_q[close_entry];
-  assign close_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] = close_count;
-  assign close_desc[AK_DESC_FLAGS_LSB+:FLAGS_W] = close_flags;
-  assign close_desc[AK_DESC_EXPIRED_BIT] = 1'b0;
-  assign close_desc[AK_DESC_CNHI_LSB+:CNHI_W] = close_hi;
-  assign close_desc[AK_DESC_VALID_BIT] = 1'b1;
+  wire [AK_LINKS-1:0] close_mask;
+  wire tok_closed;
+  wire [LOG_W-1:0] tok_log;
 
-  // Advance crossings, open and close entries, and update the cache
-  always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      cur_q <= {CN_W{1'b0}};
-      prog_q <= {CN_W{1'b1}};
-      close_cn_q <= {CN_W{1'b0}};
-      resync_q <= 1'b0;
-      open_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-      accept_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        entry_cn_q[i] <= {CN_W{1'b0}};
-        count_q[i] <= {AK_COUNT_W{1'b0}};
-        flags_q[i] <= {FLAGS_W{1'b0}};
-        mask_q[i] <= {AK_LINKS{1'b0}};
-      end
-    end else begin
-      // Record the progress
-      if (beat_take && beat_prog_valid) prog_q <= beat_prog_cn;
-
-      // Set flags and write back the count
-      for (i = 0; i < ENTRIES; i = i + 1) flags_q[i] <= flags_q[i] | flag_set[i];
-      if (s2_store) count_q[s2_entry] <= new_count;
-
-      // Stop taking hits of a due crossing, then close it
-      if (close_arm) accept_q[close_entry] <= 1'b0;
-      if (close_go) begin
-        open_q[close_entry] <= 1'b0;
-        close_cn_q <= close_cn_q + 1'b1;
-      end
-
-      // Open the ticked crossing and note the mask of the crossing it closes at the latest
-      if (tick_take) begin
-        cur_q <= beat_tick_cn;
-        open_q[tick_entry] <= 1'b1;
-        accept_q[tick_entry] <= !resync_q;
-        entry_cn_q[tick_entry] <= beat_tick_cn;
-        count_q[tick_entry] <= {AK_COUNT_W{1'b0}};
-        flags_q[tick_entry] <= {FLAGS_W{1'b0}};
-        mask_q[tick_entry] <= {AK_LINKS{1'b0}};
-        if (open_q[latest_entry] && entry_cn_q[latest_entry] == latest_cn) begin
-          mask_q[latest_entry]   <= beat_tick_mask;
-          accept_q[latest_entry] <= 1'b0;
-        end
-      end
-
-      // Close everything at a resync, and restart at crossing 0
-      if (ak_resync_close) begin
-        resync_q <= 1'b1;
-        accept_q <= {ENTRIES{1'b0}};
-      end
-      if (ak_resync_restart) begin
-        resync_q <= 1'b0;
-        cur_q <= {CN_W{1'b0}};
-        prog_q <= {CN_W{1'b1}};
-        close_cn_q <= {CN_W{1'b0}};
-        open_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-        accept_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-        entry_cn_q[0] <= {CN_W{1'b0}};
-        count_q[0] <= {AK_COUNT_W{1'b0}};
-        flags_q[0] <= {FLAGS_W{1'b0}};
-        mask_q[0] <= {AK_LINKS{1'b0}};
-      end
-    end
-  end
-
-  // Keep the chain pointers
-  always @(posedge ak_clk) begin
-    if (s2_store) begin
-      head_q[s2_entry]   <= new_head;
-      tail_q[s2_entry]   <= s2_page;
-      before_q[s2_entry] <= s2_link;
-    end
-  end
+  ak_wr_cache #(
+      .PAGE_W (PAGE_W),
+      .CN_W   (CN_W),
+      .CID_W  (CID_W),
+      .ENTRY_W(ENTRY_W)
+  ) u_cache (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cfg_window(ak_cfg_window),
+      .ak_beat_take(beat_take),
+      .ak_tick_valid(beat_tick_valid),
+      .ak_tick_cn(beat_tick_cn),
+      .ak_tick_mask(beat_tick_mask),
+      .ak_prog_valid(beat_prog_valid),
+      .ak_prog_cn(beat_prog_cn),
+      .ak_tok_valid(beat_tok_valid),
+      .ak_tok(beat_tok),
+      .ak_tick_blocked(tick_blocked),
+      .ak_lookup_cn(beat_hit[CN_W-1:0]),
+      .ak_lookup_on_time(beat_on_time),
+      .ak_s1_cn(s1_cn),
+      .ak_s1_closing(s1_closing),
+      .ak_s1_head(cache_head),
+      .ak_s1_tail(cache_tail),
+      .ak_s1_before(cache_before),
+      .ak_s1_count(cache_count),
+      .ak_late_flag(late_flag),
+      .ak_s2_done(s2_done),
+      .ak_s2_store(s2_store),
+      .ak_s2_entry(s2_entry),
+      .ak_s2_flags(s2_flags),
+      .ak_s2_head(new_head),
+      .ak_s2_page(s2_page),
+      .ak_s2_link(s2_link),
+      .ak_s2_count(new_count),
+      .ak_close_entry(close_entry),
+      .ak_close_pending(close_pending),
+      .ak_close_room(close_room),
+      .ak_resync_close(ak_resync_close),
+      .ak_resync_restart(ak_resync_restart),
+      .ak_cur_cn(cur_cn),
+      .ak_idle(cache_idle),
+      .ak_close_valid(close_valid),
+      .ak_close_write(close_write),
+      .ak_close_resync(close_resync),
+      .ak_close_cn(close_cn),
+      .ak_close_desc(close_desc),
+      .ak_close_mask(close_mask),
+      .ak_tok_closed(tok_closed),
+      .ak_tok_log(tok_log)
+  );
 
   // Step the hit pipeline
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -520,8 +416,6 @@ module ak_wr (
       s2_tail_q <= {PAGE_W{1'b0}};
       s2_before_q <= {PAGE_W{1'b0}};
       s2_count_q <= {AK_COUNT_W{1'b0}};
-      tok_valid_q <= 1'b0;
-      tok_q <= {AK_TOK_W{1'b0}};
       busy_q <= {AK_BANKS{1'b0}};
     end else begin
       busy_q <= ak_zrd_bank | ak_l1_bank;
@@ -542,8 +436,6 @@ module ak_wr (
           s2_count_q <= s1_count;
         end
       end
-      tok_valid_q <= beat_take && beat_tok_valid;
-      if (beat_take && beat_tok_valid) tok_q <= beat_tok;
     end
   end
 
@@ -585,7 +477,7 @@ module ak_wr (
   ) u_free (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_cn(cur_q),
+      .ak_cn(cur_cn),
       .ak_rebuild(ak_resync_rebuild),
       .ak_rebuild_done(ak_rebuild_done),
       .ak_ready(free_ready),
@@ -631,21 +523,23 @@ module ak_wr (
   ) u_desc (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_cn(cur_q),
+      .ak_cn(cur_cn),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
       .ak_rebuild(ak_resync_rebuild),
       .ak_ready(desc_ready_init),
       .ak_idle(desc_idle),
-      .ak_close_valid(close_valid_q),
-      .ak_close_write(close_write_q),
-      .ak_close_cn(close_cn_s2_q),
-      .ak_close_desc(close_desc_q),
+      .ak_close_valid(close_valid),
+      .ak_close_write(close_write),
+      .ak_close_resync(close_resync),
+      .ak_close_cn(close_cn),
+      .ak_close_desc(close_desc),
       .ak_close_room(close_room),
       .ak_desc_valid(ak_desc_valid),
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn),
+      .ak_desc_resync(ak_desc_resync),
       .ak_late_valid(s1_late && !s1_closing),
       .ak_late_ready(late_ready),
       .ak_late_cn(s1_cn),
@@ -677,9 +571,9 @@ module ak_wr (
 
   assign ak_wr_ecc_corr = free_ecc_corr || desc_ecc_corr;
   assign ak_wr_ecc_unc = free_ecc_unc || desc_ecc_unc;
-  assign ak_wr_cn = cur_q;
-  assign ak_wr_idle = !beat_valid && !s1_valid_q && !s2_valid_q && !tok_valid_q && (&qempty)
-      && !(|open_q) && !close_valid_q && desc_idle && free_idle;
+  assign ak_wr_cn = cur_cn;
+  assign ak_wr_idle = cache_idle && !beat_valid && !s1_valid_q && !s2_valid_q && (&qempty)
+      && desc_idle && free_idle;
 
   // Pending log entries of the close and of tokens on closed crossings
   reg log_close_q;
@@ -690,18 +584,11 @@ module ak_wr (
   reg [LOG_W-1:0] log_free_data_q;
   reg log_desc_q;
   reg [LOG_W-1:0] log_desc_data_q;
-  wire [AK_CN_W-1:0] log_close_cn = close_cn_s2_q;
-  wire [AK_CN_W-1:0] log_tok_cn = tok_first;
-  wire [AK_SRC_W-1:0] log_tok_src = {1'b0, tok_link};
+  wire [AK_CN_W-1:0] log_close_cn = close_cn;
 
   // Register the close, count, and send one log entry per cycle
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      close_valid_q <= 1'b0;
-      close_write_q <= 1'b0;
-      close_cn_s2_q <= {CN_W{1'b0}};
-      close_desc_q <= {AK_REC_W{1'b0}};
-      close_mask_q <= {AK_LINKS{1'b0}};
       ak_wr_ready <= 1'b0;
       ak_wr_closed_valid <= 1'b0;
       ak_wr_closed_cn <= {CN_W{1'b0}};
@@ -721,30 +608,23 @@ module ak_wr (
       ak_wr_log_valid <= 1'b0;
       ak_wr_log <= {LOG_W{1'b0}};
     end else begin
-      close_valid_q <= close_go;
-      if (close_go) begin
-        close_write_q <= !resync_q || !close_empty;
-        close_cn_s2_q <= close_cn_q;
-        close_desc_q  <= close_desc;
-        close_mask_q  <= mask_q[close_entry];
-      end
       if (free_ready && desc_ready_init) ak_wr_ready <= 1'b1;
-      ak_wr_closed_valid <= close_valid_q;
-      if (close_valid_q) ak_wr_closed_cn <= close_cn_s2_q;
+      ak_wr_closed_valid <= close_valid;
+      if (close_valid) ak_wr_closed_cn <= close_cn;
       ak_wr_cnt_clusters <= s2_store;
-      ak_wr_cnt_closed <= close_valid_q;
+      ak_wr_cnt_closed <= close_valid;
       ak_wr_cnt_late <= s1_late && s1_move;
       ak_wr_cnt_full <= s2_drop && s2_done;
-      ak_wr_cnt_flags <= close_valid_q ? close_desc_q[AK_DESC_FLAGS_LSB+:FLAGS_W] : {FLAGS_W{1'b0}};
+      ak_wr_cnt_flags <= close_valid ? close_desc[AK_DESC_FLAGS_LSB+:FLAGS_W] : {FLAGS_W{1'b0}};
 
       // Collect entries
-      if (close_valid_q && close_mask_q != {AK_LINKS{1'b0}}) begin
+      if (close_valid && close_mask != {AK_LINKS{1'b0}}) begin
         log_close_q <= 1'b1;
-        log_close_data_q <= {close_mask_q, AK_SRC_WR, CAUSE_INCOMPLETE, log_close_cn};
+        log_close_data_q <= {close_mask, AK_SRC_WR, CAUSE_INCOMPLETE, log_close_cn};
       end
       if (tok_closed) begin
         log_tok_q <= 1'b1;
-        log_tok_data_q <= {{DETAIL_W{1'b0}}, log_tok_src, tok_cause, log_tok_cn};
+        log_tok_data_q <= tok_log;
       end
       if (free_log_valid) begin
         log_free_q <= 1'b1;
@@ -759,7 +639,7 @@ module ak_wr (
       ak_wr_log_valid <= log_close_q || log_tok_q || log_free_q || log_desc_q;
       if (log_close_q) begin
         ak_wr_log <= log_close_data_q;
-        if (!(close_valid_q && close_mask_q != {AK_LINKS{1'b0}})) log_close_q <= 1'b0;
+        if (!(close_valid && close_mask != {AK_LINKS{1'b0}})) log_close_q <= 1'b0;
       end else if (log_tok_q) begin
         ak_wr_log <= log_tok_data_q;
         if (!tok_closed) log_tok_q <= 1'b0;

@@ -10,6 +10,7 @@ module ak_wr_desc (
     ak_idle,
     ak_close_valid,
     ak_close_write,
+    ak_close_resync,
     ak_close_cn,
     ak_close_desc,
     ak_close_room,
@@ -17,6 +18,7 @@ module ak_wr_desc (
     ak_desc_ready,
     ak_desc,
     ak_desc_cn,
+    ak_desc_resync,
     ak_late_valid,
     ak_late_ready,
     ak_late_cn,
@@ -88,6 +90,7 @@ module ak_wr_desc (
   output wire ak_idle;
   input wire ak_close_valid;
   input wire ak_close_write;
+  input wire ak_close_resync;
   input wire [CN_W-1:0] ak_close_cn;
   input wire [AK_REC_W-1:0] ak_close_desc;
   output wire ak_close_room;
@@ -95,6 +98,7 @@ module ak_wr_desc (
   input wire ak_desc_ready;
   output wire [AK_REC_W-1:0] ak_desc;
   output wire [CN_W-1:0] ak_desc_cn;
+  output wire ak_desc_resync;
   input wire ak_late_valid;
   output wire ak_late_ready;
   input wire [CN_W-1:0] ak_late_cn;
@@ -167,7 +171,7 @@ module ak_wr_desc (
   // Close stream
   wire fifo_in_ready;
   wire [FIFO_CNT_W-1:0] fifo_count;
-  wire [AK_REC_W+CN_W-1:0] fifo_out;
+  wire [AK_REC_W+CN_W:0] fifo_out;
 
   wire unused_tbl = ^{ak_tbl_idx[23:CID_W], ak_tbl_wdata};
   wire l1_req = ak_l1_dt_req && !ak_l1_dt_ack;
@@ -450,14 +454,14 @@ module ak_wr_desc (
 
   // Pass closed crossings to the zone reader in close order
   ak_fifo #(
-      .WIDTH(AK_REC_W + CN_W),
+      .WIDTH(AK_REC_W + CN_W + 1),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .clk(ak_clk),
       .rst_n(ak_rst_n),
       .in_valid(ak_close_valid),
       .in_ready(fifo_in_ready),
-      .in_data({ak_close_cn, ak_close_desc}),
+      .in_data({ak_close_resync, ak_close_cn, ak_close_desc}),
       .out_valid(ak_desc_valid),
       .out_ready(ak_desc_ready),
       .out_data(fifo_out),
@@ -466,6 +470,7 @@ module ak_wr_desc (
 
   assign ak_desc = fifo_out[AK_REC_W-1:0];
   assign ak_desc_cn = fifo_out[AK_REC_W+:CN_W];
+  assign ak_desc_resync = fifo_out[AK_REC_W+CN_W];
   wire unused_fifo = fifo_in_ready;
 
 endmodule

@@ -303,6 +303,17 @@ module ak_wr_free (
     end
   end
 
+  // Count each list's pages, merging a splice and a pop return of one cycle
+  reg [ LISTS-1:0] list_splice;
+  reg [USED_W-1:0] list_count_next[0:LISTS-1];
+  always @(*) begin
+    for (j = 0; j < LISTS; j = j + 1) begin
+      list_splice[j] = splice_fire && splice_list == j[LIST_W-1:0];
+      list_count_next[j] = count_q[j] + (list_splice[j] ? chain_pages : {USED_W{1'b0}})
+          - {{(USED_W - 1) {1'b0}}, list_ret[j]};
+    end
+  end
+
   // Count free and retired pages
   wire rebuild_start = rebuild_pend_q && !(|popping_q) && !(|req_q) && !sweep_q;
   wire take_fire = ak_take && ak_pick_valid;
@@ -324,8 +335,8 @@ module ak_wr_free (
     if (retire_fire) retired_next = retired_next + chain_pages;
     for (j = LISTS - 1; j >= 0; j = j - 1) begin
       if (list_ret[j] && list_ret_unc[j]) begin
-        free_next = free_next - (count_q[j] - 1'b1);
-        retired_next = retired_next + (count_q[j] - 1'b1);
+        free_next = free_next - list_count_next[j];
+        retired_next = retired_next + list_count_next[j];
         retire_list = 1'b1;
         retire_list_id = j[LIST_W-1:0];
       end
@@ -475,7 +486,6 @@ module ak_wr_free (
         addr_q[splice_bank] <= {splice_page[IDX_W-1:0], {AK_SLOT_W{1'b0}}};
         wdata_q[splice_bank] <= {{(AK_REC_W - PAGE_W) {1'b0}}, ak_free_tail};
         tail_q[splice_list] <= ak_free_head;
-        count_q[splice_list] <= count_q[splice_list] + chain_pages;
         splice_turn_q <= splice_list + 1'b1;
       end
 
@@ -501,13 +511,13 @@ module ak_wr_free (
             buf_page_q[j*SLOTS_PER_LIST+1]  <= head_q[j];
           end
           if (list_ret_unc[j]) begin
-            live_q[j]  <= 1'b0;
-            count_q[j] <= {USED_W{1'b0}};
+            live_q[j] <= 1'b0;
           end else begin
-            head_q[j]  <= list_ret_link[j];
-            count_q[j] <= count_q[j] - 1'b1;
+            head_q[j] <= list_ret_link[j];
           end
         end
+        if (list_ret[j] && list_ret_unc[j]) count_q[j] <= {USED_W{1'b0}};
+        else if (list_ret[j] || list_splice[j]) count_q[j] <= list_count_next[j];
       end
 
       // Collect log entries

@@ -99,8 +99,6 @@ that is not built, or a weakness found while building the units.
 |---|---|
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
-| `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
-| `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
@@ -108,11 +106,10 @@ that is not built, or a weakness found while building the units.
 | CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
 | Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
 | Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
-| Resync idle signals | `ak_front_idle` and `ak_zrd_idle` are derived in `ak_pdc` (a 64-cycle quiet time and a descriptor count), not reported by the units. |
+| Resync idle signals | `ak_front_idle` is derived in `ak_pdc` from a 64-cycle quiet time, not reported by the front end. |
 | Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
-| Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
 | Untested paths | The descriptor-table APB port and scrub, the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
-| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
+| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_csr.v` (654 lines) is not yet split. |
