@@ -156,6 +156,8 @@ Signal                    Width  From, to             Meaning
                                                       expired
 ``ak_l1_free_cn``         12     ak_l1, ak_wr
 ``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain
+``ak_l1_expiry_cn``       12     ak_l1, ak_wr         next crossing of the expiry engine, which gates
+                                                      the close of that crossing plus 1,024
 ========================= ====== ==================== ===============================================
 
 Events to the control unit

@@ -41,7 +41,9 @@ module ak_wr_sva #(
     input logic [4*ENTRY_W-1:0] head_entry,
     input logic ak_wr_idle,
     input logic resync,
-    input logic open_any
+    input logic open_any,
+    input logic [CN_W-1:0] close_cn,
+    input logic [CN_W-1:0] expiry_cn
 );
 
   localparam integer ENTRIES = 1 << ENTRY_W;
@@ -166,6 +168,13 @@ module ak_wr_sva #(
   c_idle :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_wr_idle);
 
+  // A close writes its descriptor entry only after the expiry engine has passed the
+  // crossing 1024 before it
+  a_close_gate :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      close_go && !resync |-> CN_W'(close_cn - expiry_cn) < CN_W'(1024))
+  else $error("ak_wr: crossing %0d closed before the expiry engine passed it less 1024", close_cn);
+
   // Frees are only taken when ready
   c_free :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_free_valid && ak_l1_free_ready);
@@ -224,5 +233,7 @@ bind ak_wr ak_wr_sva #(
     }),
     .ak_wr_idle(ak_wr_idle),
     .resync(u_cache.resync_q),
-    .open_any(|u_cache.open_q)
+    .open_any(|u_cache.open_q),
+    .close_cn(u_cache.close_cn_q),
+    .expiry_cn(ak_l1_expiry_cn)
 );

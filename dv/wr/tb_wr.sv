@@ -96,6 +96,8 @@ module tb_wr;
   logic free_expire = 1'b0;
   logic [11:0] free_cn = '0;
   logic [13:0] free_count = '0;
+  logic [11:0] expiry_cn = '0;
+  int expiry_k = 0;
   logic tbl_req = 1'b0;
   logic tbl_we = 1'b0;
   logic [2:0] tbl_sel = 3'd4;
@@ -237,6 +239,7 @@ module tb_wr;
       .ak_l1_free_expire(free_expire),
       .ak_l1_free_cn(free_cn),
       .ak_l1_free_count(free_count),
+      .ak_l1_expiry_cn(expiry_cn),
       .ak_tbl_req(tbl_req),
       .ak_tbl_we(tbl_we),
       .ak_tbl_sel(tbl_sel),
@@ -988,6 +991,17 @@ module tb_wr;
       free_cn = 12'(cn_of(free_cur.k));
     end
 
+    // Trigger unit: the expiry pointer passes a crossing once its chain is freed, or at
+    // once while frees are held, because held chains stand for chains handed to accepts
+    begin
+      int k;
+      k = desc_k;
+      if (!free_hold && held.size() > 0 && held[0].k < k) k = held[0].k;
+      if (!free_hold && free_active && free_cur.k < k) k = free_cur.k;
+      if (k > expiry_k) expiry_k = k;
+      expiry_cn = 12'(cn_of(expiry_k));
+    end
+
     // Trigger unit: descriptor table reads
     if (dt_active && dt_ack) begin
       dt_active = 1'b0;
@@ -1104,6 +1118,7 @@ module tb_wr;
     era_k = 0;
     prog_k = -1;
     close_k = 0;
+    expiry_k = 0;
     desc_k = 0;
     gen_k = 0;
     gen_prog = -1;

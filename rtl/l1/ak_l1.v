@@ -31,6 +31,7 @@ module ak_l1 (
     ak_l1_free_expire,
     ak_l1_free_cn,
     ak_l1_free_count,
+    ak_l1_expiry_cn,
     ak_l1_req,
     ak_l1_we,
     ak_l1_addr,
@@ -115,6 +116,7 @@ module ak_l1 (
   output reg ak_l1_free_expire;
   output reg [CN_W-1:0] ak_l1_free_cn;
   output reg [AK_COUNT_W-1:0] ak_l1_free_count;
+  output wire [CN_W-1:0] ak_l1_expiry_cn;
   output wire [AK_BANKS-1:0] ak_l1_req;
   output wire [AK_BANKS-1:0] ak_l1_we;
   output wire [AK_BANKS*ADDR_W-1:0] ak_l1_addr;
@@ -353,6 +355,8 @@ module ak_l1 (
       .ak_expiry_cn(expiry_cn),
       .ak_idle(expiry_idle)
   );
+
+  assign ak_l1_expiry_cn = expiry_cn;
 
   // Crossings close in order
   reg [CN_W-1:0] closed_q;

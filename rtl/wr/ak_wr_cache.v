@@ -32,6 +32,7 @@ module ak_wr_cache (
     ak_close_entry,
     ak_close_pending,
     ak_close_room,
+    ak_expiry_cn,
     ak_resync_close,
     ak_resync_restart,
     ak_cur_cn,
@@ -93,6 +94,7 @@ module ak_wr_cache (
   output wire [ENTRY_W-1:0] ak_close_entry;
   input wire ak_close_pending;
   input wire ak_close_room;
+  input wire [CN_W-1:0] ak_expiry_cn;
   input wire ak_resync_close;
   input wire ak_resync_restart;
   output wire [CN_W-1:0] ak_cur_cn;
@@ -209,8 +211,13 @@ module ak_wr_cache (
   wire close_due = prog_age <= close_age || close_age > window || resync_q;
   wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
+  // The close writes descriptor entry n mod 1024 only once the expiry engine has passed
+  // n - 1024. A resync freezes the engine, so a close then skips the write instead.
+  wire [CN_W-1:0] expiry_span = close_cn_q - ak_expiry_cn;
+  wire entry_free = expiry_span[CN_W-1:CID_W] == {(CN_W - CID_W) {1'b0}};
+  wire unused_span = ^expiry_span[CID_W-1:0];
   wire close_go = close_open && !accept_q[close_entry] && !close_pending && ak_close_room
-      && !ak_resync_restart;
+      && (entry_free || resync_q) && !ak_resync_restart;
   wire [AK_COUNT_W-1:0] close_count = count_q[close_entry];
   wire close_empty = close_count == {AK_COUNT_W{1'b0}};
   wire [FLAGS_W-1:0] close_flags = flags_q[close_entry]
@@ -328,7 +335,7 @@ module ak_wr_cache (
       if (ak_beat_take && tok_valid) tok_q <= ak_tok;
       ak_close_valid <= close_go;
       if (close_go) begin
-        ak_close_write <= !resync_q || !close_empty;
+        ak_close_write <= (!resync_q || !close_empty) && entry_free;
         ak_close_resync <= resync_q;
         ak_close_cn <= close_cn_q;
         ak_close_desc <= close_desc;

@@ -179,13 +179,28 @@ module ak_wr_desc (
   wire [CID_W-1:0] apb_idx = ak_tbl_idx[CID_W-1:0];
   wire close_wr = ak_close_valid && ak_close_write;
   wire port_free = !close_wr && !sweep_q;
+  // Serve late flags first so late hits do not hold the writer, then the trigger unit's
+  // reads, whose expiry loop waits on each answer, then the expired marks.
   wire issue = (state_q == ST_IDLE) && port_free;
-  wire pick_exp = issue && exp_q;
-  wire pick_late = issue && !exp_q && late_q;
-  wire pick_l1 = issue && !exp_q && !late_q && l1_req;
-  wire pick_apb = issue && !exp_q && !late_q && !l1_req && apb_req;
-  wire pick_scrub = issue && !exp_q && !late_q && !l1_req && !apb_req && scrub_req;
-  wire write_back = (state_q == ST_BACK) && port_free;
+  wire pick_late = issue && late_q;
+  wire pick_l1 = issue && !late_q && l1_req;
+  wire pick_exp = issue && !late_q && !l1_req && exp_q;
+  wire pick_apb = issue && !late_q && !l1_req && !exp_q && apb_req;
+  wire pick_scrub = issue && !late_q && !l1_req && !exp_q && !apb_req && scrub_req;
+
+  // Write a modified entry back in the data cycle when the port is free, else one later
+  wire [CNHI_W-1:0] op_hi = op_cn_q[CID_W+:CNHI_W];
+  wire names_op = data_q[AK_DESC_VALID_BIT] && data_q[AK_DESC_CNHI_LSB+:CNHI_W] == op_hi;
+  wire modify = (state_q == ST_DATA) && (kind_q == KIND_LATE || kind_q == KIND_EXPIRE) && !unc_q
+      && names_op;
+  reg [AK_REC_W-1:0] modified;
+  always @(*) begin
+    modified = data_q;
+    if (kind_q == KIND_LATE) modified[AK_DESC_FLAGS_LSB+AK_FLAG_LATE] = 1'b1;
+    else modified[AK_DESC_EXPIRED_BIT] = 1'b1;
+  end
+  wire write_now = modify && port_free;
+  wire write_back = ((state_q == ST_BACK) && port_free) || write_now;
 
   assign ak_ready = !sweep_q;
   assign ak_idle = !sweep_q && state_q == ST_IDLE && !late_q && !exp_q && !ak_desc_valid;
@@ -193,8 +208,6 @@ module ak_wr_desc (
   assign ak_late_ready = !late_q || late_cn_q == ak_late_cn;
   assign ak_exp_ready = !exp_q;
 
-  wire [CNHI_W-1:0] op_hi = op_cn_q[CID_W+:CNHI_W];
-  wire names_op = data_q[AK_DESC_VALID_BIT] && data_q[AK_DESC_CNHI_LSB+:CNHI_W] == op_hi;
   wire [AK_CN_W-1:0] log_cn = ak_cn;
   wire [AK_CN_W-1:0] log_op_cn = op_cn_q;
 
@@ -213,17 +226,22 @@ module ak_wr_desc (
       ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = sweep_idx_q;
+    end else if (write_now) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = addr_q;
+      ram_data = modified;
     end else if (write_back) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = addr_q;
       ram_data = data_q;
-    end else if (pick_exp) begin
-      ram_en   = 1'b1;
-      ram_addr = exp_cn_q[CID_W-1:0];
     end else if (pick_late) begin
       ram_en   = 1'b1;
       ram_addr = late_cn_q[CID_W-1:0];
+    end else if (pick_exp) begin
+      ram_en   = 1'b1;
+      ram_addr = exp_cn_q[CID_W-1:0];
     end else if (pick_l1) begin
       ram_en   = 1'b1;
       ram_we   = ak_l1_dt_we;
@@ -373,19 +391,11 @@ module ak_wr_desc (
               (kind_q == KIND_LATE || kind_q == KIND_EXPIRE) ? log_op_cn : log_cn
             };
           end
+          if (modify) begin
+            data_q <= modified;
+            if (!write_now) state_q <= ST_BACK;
+          end
           case (kind_q)
-            KIND_LATE: begin
-              if (!unc_q && names_op) begin
-                data_q[AK_DESC_FLAGS_LSB+AK_FLAG_LATE] <= 1'b1;
-                state_q <= ST_BACK;
-              end
-            end
-            KIND_EXPIRE: begin
-              if (!unc_q && names_op) begin
-                data_q[AK_DESC_EXPIRED_BIT] <= 1'b1;
-                state_q <= ST_BACK;
-              end
-            end
             KIND_L1: begin
               ak_l1_dt_ack   <= 1'b1;
               ak_l1_dt_rdata <= data_q;
