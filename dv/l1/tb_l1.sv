@@ -577,6 +577,9 @@ module tb_l1;
       end
     end
 
+    // Idle only once a resync has been seen
+    if (ak_rst_n && l1_idle && !hold_prev) fail("idle outside a resync");
+
     // Free port, frozen for new commands during a resync
     if (ak_rst_n && free_valid && !free_valid_prev && hold_prev) fail("free command issued during a resync");
     free_valid_prev = ak_rst_n && free_valid && !free_ready;

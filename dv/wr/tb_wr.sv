@@ -1095,6 +1095,7 @@ module tb_wr;
     prev_used = int'(store_used);
     if (upset_page >= 0 && !v_live[1]) upset_page = -1;
     if (store_peak < store_used) tb_fail("STORE_PEAK below STORE_USED");
+    if (wr_idle && !resync_mode) tb_fail("idle outside a resync");
   endtask
 
   // Test sequences
