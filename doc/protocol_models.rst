@@ -313,9 +313,11 @@ deadlocks.
        restores all 4,096 pages.
    * - An expired descriptor (spliced, handed over or quarantined) answers
        every later read as expired, so a queued accept for a quarantined
-       crossing gets an empty event flagged expired.
+       crossing gets an empty event, flagged expired, or uncorrectable when
+       the descriptor itself cannot be read.
      - Upset the descriptor of a crossing with a queued accept. The event is
-       empty and flagged, and the chain is neither spliced nor handed over.
+       empty and flagged uncorrectable, and the chain is neither spliced nor
+       handed over.
    * - Resync: from the drain on, queued accepts that are not being read
        become empty resync events and frees by queue entries are dropped. The
        free-list manager issues no new pop. The rebuild waits until the
