@@ -80,9 +80,9 @@ final ports:
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
-| Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 363 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972), measured before the writer waited for the expiry engine | printed | `make test-e2e_load` |
+| Target load, 20,000 crossings | no link FIFO overflow, 22,919 hits late | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 255 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,814 pages (testbench count 2,828, model 2,957 to 2,972) | printed | `make test-e2e_load` |
 | Peak store occupancy at period 8 | STORE_PEAK 1,965 pages (testbench count 1,882, model 2,118 to 2,135) | printed | `make test-e2e_p8` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
@@ -98,8 +98,8 @@ that is not built, or a weakness found while building the units.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
-| Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
+| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load many hits are late (22,919 in `e2e_load`, 19,004 in `e2e_p8`), so most crossings close incomplete. The link FIFO overflows seen earlier came from a page leak in the store, which is fixed; `e2e_recovery` and `e2e_w30` were not rerun since. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
+| Zone latency target missed | 255 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_upsets` fails | The 78 double upsets include some on word 0 of pages in the free lists. Each such page retires the rest of its list when it is popped, as the interface reference requires, so all four lists are retired, every later free is quarantined and the store fills: RETIRED 3,778, STORE_USED 4,096, 4,217 hits dropped full. The reference model does not model list retirement and expects no store-full flag. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
