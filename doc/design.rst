@@ -158,6 +158,7 @@ Signal                    Width  From, to             Meaning
 ``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain
 ``ak_l1_expiry_cn``       12     ak_l1, ak_wr         next crossing of the expiry engine, which gates
                                                       the close of that crossing plus 1,024
+``ak_l1_expiry_frozen``   1      ak_l1, ak_wr         the expiry engine is frozen by a resync
 ========================= ====== ==================== ===============================================
 
 Events to the control unit

@@ -93,6 +93,7 @@ module tb_l1;
   wire l1_busy;
   wire l1_idle;
   wire [11:0] expiry_cn;
+  wire expiry_frozen;
   wire cnt_accept;
   wire cnt_event;
   wire [2:0] cnt_flag;
@@ -183,6 +184,7 @@ module tb_l1;
       .ak_l1_free_cn(free_cn),
       .ak_l1_free_count(free_count),
       .ak_l1_expiry_cn(expiry_cn),
+      .ak_l1_expiry_frozen(expiry_frozen),
       .ak_l1_req(l1_req),
       .ak_l1_we(l1_we),
       .ak_l1_addr(l1_addr),

@@ -43,7 +43,8 @@ module ak_wr_sva #(
     input logic resync,
     input logic open_any,
     input logic [CN_W-1:0] close_cn,
-    input logic [CN_W-1:0] expiry_cn
+    input logic [CN_W-1:0] expiry_cn,
+    input logic expiry_frozen
 );
 
   localparam integer ENTRIES = 1 << ENTRY_W;
@@ -172,7 +173,7 @@ module ak_wr_sva #(
   // crossing 1024 before it
   a_close_gate :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      close_go && !resync |-> CN_W'(close_cn - expiry_cn) < CN_W'(1024))
+      close_go && !resync && !expiry_frozen |-> CN_W'(close_cn - expiry_cn) < CN_W'(1024))
   else $error("ak_wr: crossing %0d closed before the expiry engine passed it less 1024", close_cn);
 
   // Frees are only taken when ready
@@ -235,5 +236,6 @@ bind ak_wr ak_wr_sva #(
     .resync(u_cache.resync_q),
     .open_any(|u_cache.open_q),
     .close_cn(u_cache.close_cn_q),
-    .expiry_cn(ak_l1_expiry_cn)
+    .expiry_cn(ak_l1_expiry_cn),
+    .expiry_frozen(ak_l1_expiry_frozen)
 );

@@ -240,6 +240,7 @@ module tb_wr;
       .ak_l1_free_cn(free_cn),
       .ak_l1_free_count(free_count),
       .ak_l1_expiry_cn(expiry_cn),
+      .ak_l1_expiry_frozen(resync_mode),
       .ak_tbl_req(tbl_req),
       .ak_tbl_we(tbl_we),
       .ak_tbl_sel(tbl_sel),

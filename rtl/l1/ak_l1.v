@@ -32,6 +32,7 @@ module ak_l1 (
     ak_l1_free_cn,
     ak_l1_free_count,
     ak_l1_expiry_cn,
+    ak_l1_expiry_frozen,
     ak_l1_req,
     ak_l1_we,
     ak_l1_addr,
@@ -117,6 +118,7 @@ module ak_l1 (
   output reg [CN_W-1:0] ak_l1_free_cn;
   output reg [AK_COUNT_W-1:0] ak_l1_free_count;
   output wire [CN_W-1:0] ak_l1_expiry_cn;
+  output wire ak_l1_expiry_frozen;
   output wire [AK_BANKS-1:0] ak_l1_req;
   output wire [AK_BANKS-1:0] ak_l1_we;
   output wire [AK_BANKS*ADDR_W-1:0] ak_l1_addr;
@@ -357,6 +359,7 @@ module ak_l1 (
   );
 
   assign ak_l1_expiry_cn = expiry_cn;
+  assign ak_l1_expiry_frozen = resync;
 
   // Crossings close in order
   reg [CN_W-1:0] closed_q;

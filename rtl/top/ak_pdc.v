@@ -293,6 +293,7 @@ module ak_pdc (
   wire [AK_CN_W-1:0] ak_l1_free_cn;
   wire [AK_COUNT_W-1:0] ak_l1_free_count;
   wire [AK_CN_W-1:0] ak_l1_expiry_cn;
+  wire ak_l1_expiry_frozen;
   wire ak_wr_ready;
   wire [AK_CN_W-1:0] ak_wr_cn;
   wire ak_wr_closed_valid;
@@ -736,6 +737,7 @@ module ak_pdc (
       .ak_l1_free_cn(ak_l1_free_cn),
       .ak_l1_free_count(ak_l1_free_count),
       .ak_l1_expiry_cn(ak_l1_expiry_cn),
+      .ak_l1_expiry_frozen(ak_l1_expiry_frozen),
       .ak_tbl_req(ak_tbl_req[OWNER_DESC]),
       .ak_tbl_we(ak_tbl_we),
       .ak_tbl_sel(ak_tbl_sel),
@@ -888,6 +890,7 @@ module ak_pdc (
       .ak_l1_free_cn(ak_l1_free_cn),
       .ak_l1_free_count(ak_l1_free_count),
       .ak_l1_expiry_cn(ak_l1_expiry_cn),
+      .ak_l1_expiry_frozen(ak_l1_expiry_frozen),
       .ak_l1_req(ak_l1_req),
       .ak_l1_we(ak_l1_we),
       .ak_l1_addr(ak_l1_addr),

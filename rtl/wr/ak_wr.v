@@ -58,6 +58,7 @@ module ak_wr (
     ak_l1_free_cn,
     ak_l1_free_count,
     ak_l1_expiry_cn,
+    ak_l1_expiry_frozen,
     ak_tbl_req,
     ak_tbl_we,
     ak_tbl_sel,
@@ -172,6 +173,7 @@ module ak_wr (
   input wire [CN_W-1:0] ak_l1_free_cn;
   input wire [AK_COUNT_W-1:0] ak_l1_free_count;
   input wire [CN_W-1:0] ak_l1_expiry_cn;
+  input wire ak_l1_expiry_frozen;
   input wire ak_tbl_req;
   input wire ak_tbl_we;
   input wire [2:0] ak_tbl_sel;
@@ -393,6 +395,7 @@ module ak_wr (
       .ak_close_pending(close_pending),
       .ak_close_room(close_room),
       .ak_expiry_cn(ak_l1_expiry_cn),
+      .ak_expiry_frozen(ak_l1_expiry_frozen),
       .ak_resync_close(ak_resync_close),
       .ak_resync_restart(ak_resync_restart),
       .ak_cur_cn(cur_cn),

@@ -33,6 +33,7 @@ module ak_wr_cache (
     ak_close_pending,
     ak_close_room,
     ak_expiry_cn,
+    ak_expiry_frozen,
     ak_resync_close,
     ak_resync_restart,
     ak_cur_cn,
@@ -95,6 +96,7 @@ module ak_wr_cache (
   input wire ak_close_pending;
   input wire ak_close_room;
   input wire [CN_W-1:0] ak_expiry_cn;
+  input wire ak_expiry_frozen;
   input wire ak_resync_close;
   input wire ak_resync_restart;
   output wire [CN_W-1:0] ak_cur_cn;
@@ -212,12 +214,13 @@ module ak_wr_cache (
   wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
   // The close writes descriptor entry n mod 1024 only once the expiry engine has passed
-  // n - 1024. A resync freezes the engine, so a close then skips the write instead.
+  // n - 1024. A resync freezes the engine, so a close then skips the write instead,
+  // because waiting would hold the merger while the front end drains.
   wire [CN_W-1:0] expiry_span = close_cn_q - ak_expiry_cn;
   wire entry_free = expiry_span[CN_W-1:CID_W] == {(CN_W - CID_W) {1'b0}};
   wire unused_span = ^expiry_span[CID_W-1:0];
   wire close_go = close_open && !accept_q[close_entry] && !close_pending && ak_close_room
-      && (entry_free || resync_q) && !ak_resync_restart;
+      && (entry_free || resync_q || ak_expiry_frozen) && !ak_resync_restart;
   wire [AK_COUNT_W-1:0] close_count = count_q[close_entry];
   wire close_empty = close_count == {AK_COUNT_W{1'b0}};
   wire [FLAGS_W-1:0] close_flags = flags_q[close_entry]

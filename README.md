@@ -110,7 +110,6 @@ that is not built, or a weakness found while building the units.
 | Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
 | Resync idle signals | `ak_front_idle` is derived in `ak_pdc` from a 64-cycle quiet time, not reported by the front end. |
 | Expiry margin | The descriptor-table engine serves one access at a time, so the expiry loop takes about 6 cycles per crossing with records, leaving about 2 cycles per crossing at period 8 for close writes, late flags, event reads and scrub reads. A writer close waits for the expiry engine to pass the crossing 1,024 before it, so a slower loop now stalls the data path instead of losing pages. |
-| Resync and the close gate | The trigger unit freezes its expiry engine from the resync write, while the writer keeps the close gate until the resync close level. With L = 1,000 the writer can close about 23 more crossings and open 32 more before it stalls the merger, so a front-end drain longer than that would not finish. `e2e_resync` drains well within it. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever count the upset left and the pages stay lost until the next resync. |
 | Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
