@@ -92,6 +92,8 @@ module tb_l1;
   wire ro_tlast;
   wire l1_busy;
   wire l1_idle;
+  wire [11:0] expiry_cn;
+  wire expiry_frozen;
   wire cnt_accept;
   wire cnt_event;
   wire [2:0] cnt_flag;
@@ -181,6 +183,8 @@ module tb_l1;
       .ak_l1_free_expire(free_expire),
       .ak_l1_free_cn(free_cn),
       .ak_l1_free_count(free_count),
+      .ak_l1_expiry_cn(expiry_cn),
+      .ak_l1_expiry_frozen(expiry_frozen),
       .ak_l1_req(l1_req),
       .ak_l1_we(l1_we),
       .ak_l1_addr(l1_addr),
@@ -574,6 +578,9 @@ module tb_l1;
         else fail($sformatf("error-log entry with cause %0d", log_entry[16:12]));
       end
     end
+
+    // Idle only once a resync has been seen
+    if (ak_rst_n && l1_idle && !hold_prev) fail("idle outside a resync");
 
     // Free port, frozen for new commands during a resync
     if (ak_rst_n && free_valid && !free_valid_prev && hold_prev) fail("free command issued during a resync");

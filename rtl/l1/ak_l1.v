@@ -31,6 +31,8 @@ module ak_l1 (
     ak_l1_free_expire,
     ak_l1_free_cn,
     ak_l1_free_count,
+    ak_l1_expiry_cn,
+    ak_l1_expiry_frozen,
     ak_l1_req,
     ak_l1_we,
     ak_l1_addr,
@@ -115,6 +117,8 @@ module ak_l1 (
   output reg ak_l1_free_expire;
   output reg [CN_W-1:0] ak_l1_free_cn;
   output reg [AK_COUNT_W-1:0] ak_l1_free_count;
+  output wire [CN_W-1:0] ak_l1_expiry_cn;
+  output wire ak_l1_expiry_frozen;
   output wire [AK_BANKS-1:0] ak_l1_req;
   output wire [AK_BANKS-1:0] ak_l1_we;
   output wire [AK_BANKS*ADDR_W-1:0] ak_l1_addr;
@@ -354,6 +358,9 @@ module ak_l1 (
       .ak_idle(expiry_idle)
   );
 
+  assign ak_l1_expiry_cn = expiry_cn;
+  assign ak_l1_expiry_frozen = resync;
+
   // Crossings close in order
   reg [CN_W-1:0] closed_q;
   wire [CN_W-1:0] closed_span = closed_q - head_cn;
@@ -558,6 +565,6 @@ module ak_l1 (
     end
   end
 
-  assign ak_l1_idle = !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req && expiry_idle;
+  assign ak_l1_idle = resync_q && !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req && expiry_idle;
 
 endmodule

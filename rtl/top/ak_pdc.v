@@ -59,7 +59,6 @@ module ak_pdc (
   localparam integer OPEN_W = 12;
   localparam [31:0] OPEN_LAST = AK_SWEEP_CYCLES - 2;
   localparam [OPEN_W-1:0] OPEN_DONE = OPEN_LAST[OPEN_W-1:0];
-  localparam integer PENDING_W = 6;
   localparam integer EVENT_FLAGS = 3;
 
   // Counter positions in the event vector of the control unit
@@ -308,6 +307,8 @@ module ak_pdc (
   wire ak_l1_free_expire;
   wire [AK_CN_W-1:0] ak_l1_free_cn;
   wire [AK_COUNT_W-1:0] ak_l1_free_count;
+  wire [AK_CN_W-1:0] ak_l1_expiry_cn;
+  wire ak_l1_expiry_frozen;
   wire ak_wr_ready;
   wire [AK_CN_W-1:0] ak_wr_cn;
   wire ak_wr_closed_valid;
@@ -751,6 +752,7 @@ module ak_pdc (
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn),
+      .ak_desc_resync(ak_desc_resync),
       .ak_l1_dt_req(ak_l1_dt_req),
       .ak_l1_dt_we(ak_l1_dt_we),
       .ak_l1_dt_idx(ak_l1_dt_idx),
@@ -767,6 +769,8 @@ module ak_pdc (
       .ak_l1_free_expire(ak_l1_free_expire),
       .ak_l1_free_cn(ak_l1_free_cn),
       .ak_l1_free_count(ak_l1_free_count),
+      .ak_l1_expiry_cn(ak_l1_expiry_cn),
+      .ak_l1_expiry_frozen(ak_l1_expiry_frozen),
       .ak_tbl_req(ak_tbl_req[OWNER_DESC]),
       .ak_tbl_we(ak_tbl_we),
       .ak_tbl_sel(ak_tbl_sel),
@@ -880,7 +884,9 @@ module ak_pdc (
       .ak_zrd_ecc_corr(ak_zrd_ecc_corr),
       .ak_zrd_ecc_unc(ak_zrd_ecc_unc),
       .ak_zrd_log_valid(ak_zrd_log_valid),
-      .ak_zrd_log(ak_zrd_log)
+      .ak_zrd_log(ak_zrd_log),
+      .ak_resync_close(ak_resync_close),
+      .ak_zrd_idle(ak_zrd_idle)
   );
 
   // Trigger unit
@@ -916,6 +922,8 @@ module ak_pdc (
       .ak_l1_free_expire(ak_l1_free_expire),
       .ak_l1_free_cn(ak_l1_free_cn),
       .ak_l1_free_count(ak_l1_free_count),
+      .ak_l1_expiry_cn(ak_l1_expiry_cn),
+      .ak_l1_expiry_frozen(ak_l1_expiry_frozen),
       .ak_l1_req(ak_l1_req),
       .ak_l1_we(ak_l1_we),
       .ak_l1_addr(ak_l1_addr),
@@ -979,9 +987,6 @@ module ak_pdc (
   // The control unit keeps STORE_PEAK itself
   assign ak_store_peak_reset = 1'b0;
 
-  // The writer has no output that marks a descriptor closed by a resync
-  assign ak_desc_resync = 1'b0;
-
   // Front end drain
   // The clusterizers have no idle output, so the front end also waits for
   // QUIET_DONE cycles of resync hold with no beat but ticks on its streams.
@@ -1005,24 +1010,6 @@ module ak_pdc (
 
   assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active &&
       (&ak_lrx_idle) && (&ak_prs_idle) && ak_mrg_idle;
-
-  // Zone reader drain
-  // The zone reader answers every descriptor it takes with one done pulse, so
-  // it is idle when none is outstanding and the writer offers none.
-  wire desc_taken = ak_desc_valid && ak_desc_ready;
-  reg [PENDING_W-1:0] zrd_pending_q;
-
-  always @(posedge ak_clk or negedge ak_core_rst_n) begin
-    if (!ak_core_rst_n) begin
-      zrd_pending_q <= {PENDING_W{1'b0}};
-    end else if (desc_taken && !ak_zrd_done_valid) begin
-      zrd_pending_q <= zrd_pending_q + 1'b1;
-    end else if (!desc_taken && ak_zrd_done_valid) begin
-      zrd_pending_q <= zrd_pending_q - 1'b1;
-    end
-  end
-
-  assign ak_zrd_idle = ak_resync_close && (zrd_pending_q == {PENDING_W{1'b0}}) && !ak_desc_valid;
 
   // Collect the global counters, the control unit adding up several sources
   assign ak_cnt_evt[CNT_FLAG+:AK_DESC_FLAGS_W] = ak_wr_cnt_flags;

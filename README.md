@@ -89,9 +89,16 @@ final ports:
 | Target load, 20,000 crossings | no FIFO overflow, no late hit, 202,143 records on the zones, no mismatch | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 143 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
 | Peak store occupancy at the target load | STORE_PEAK 2,948 pages (testbench count 2,960, model 2,957 to 2,972) | printed | `make test-e2e_load` |
+| Target load, 20,000 crossings | no link FIFO overflow, 22,919 hits late | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 255 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,814 pages (testbench count 2,828, model 2,957 to 2,972) | printed | `make test-e2e_load` |
+| Peak store occupancy at period 8 | STORE_PEAK 1,965 pages (testbench count 1,882, model 2,118 to 2,135) | printed | `make test-e2e_p8` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
+
+The latency and occupancy rows of the target load and of period 8 come from
+failing runs and are listed below as known issues.
 
 ## Known issues
 
@@ -115,6 +122,10 @@ that is not built, or a weakness found while building the units.
 | `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
 | Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
+| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load many hits are late (22,919 in `e2e_load`, 19,004 in `e2e_p8`), so most crossings close incomplete. The link FIFO overflows seen earlier came from a page leak in the store, which is fixed; `e2e_recovery` and `e2e_w30` were not rerun since. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
+| Zone latency target missed | 255 cycles against 172 at the target load, measured in the failing `e2e_load`. |
+| `e2e_upsets` fails | The 78 double upsets include some on word 0 of pages in the free lists. Each such page retires the rest of its list when it is popped, as the interface reference requires, so all four lists are retired, every later free is quarantined and the store fills: RETIRED 3,778, STORE_USED 4,096, 4,217 hits dropped full. The reference model does not model list retirement and expects no store-full flag. |
+| `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
@@ -138,3 +149,12 @@ that is not built, or a weakness found while building the units.
 | Untested paths | The `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset, upsets in free-list links and the scrubber's write-back at the top level. `top_desc_table` reads the descriptor table while the scrubber runs, but places no upset. |
 | Open points of the interface reference | Whether the expiry engine sets the expired bit of a crossing with no records (the DUT leaves it clear, and `top_desc_table` does not check it). No bound is given on the time from an accept to its event, and in a run with every hit late (W = 3 at period 12) the first event left 1,600 cycles after its accept. |
 | House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
+| Resync idle signals | `ak_front_idle` is derived in `ak_pdc` from a 64-cycle quiet time, not reported by the front end. |
+| Expiry margin | The descriptor-table engine serves one access at a time, so the expiry loop takes about 6 cycles per crossing with records, leaving about 2 cycles per crossing at period 8 for close writes, late flags, event reads and scrub reads. A writer close waits for the expiry engine to pass the crossing 1,024 before it, so a slower loop now stalls the data path instead of losing pages. |
+| Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever count the upset left and the pages stay lost until the next resync. |
+| Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
+| Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
+| Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
+| Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
+| Untested paths | The descriptor-table APB port and scrub, the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
+| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_csr.v` (654 lines) is not yet split. |
