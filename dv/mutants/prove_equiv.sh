@@ -14,12 +14,14 @@ python3 dv/mutants/apply.py "$work/gold.v" "$line" "$old" "$new" "$work/gate.v" 
 others_abs=$(for f in $others; do printf '%s ' "$PWD/$f"; done)
 
 # Compare them with the other modules of the unit as black boxes
+# An out-of-range select reads as zero, as it does in simulation.
 for side in gold gate; do
   cat >>"$work/m.eqy" <<EQY
 [$side]
 read_slang -I$PWD/rtl/include $side.v $others_abs --top $top
 blackbox $boxes
 prep -top $top
+setundef -zero
 
 EQY
 done
