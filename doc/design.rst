@@ -83,7 +83,10 @@ Signal                    Width  Meaning
 
 Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
 ``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
-unit has seen its level and has nothing in flight.
+unit has seen its level and has nothing in flight. Inside the front end the
+translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``. Each is
+high in every cycle that follows a cycle of ``ak_resync_hold`` and in which the
+unit holds no accepted beat, ticks and tokens included.
 
 Memories and their ports
 ========================

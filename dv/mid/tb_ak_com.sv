@@ -34,6 +34,8 @@ module tb_ak_com;
 
   logic ak_clk = 1'b0;
   logic ak_rst_n = 1'b1;
+  logic resync_hold = 1'b0;
+  logic com_idle;
   beat_t in_beat;
   logic in_valid = 1'b0;
   logic in_ready;
@@ -46,6 +48,7 @@ module tb_ak_com;
   ak_com u_dut (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
+      .ak_resync_hold(resync_hold),
       .ak_xlt_valid(in_valid),
       .ak_xlt_ready(in_ready),
       .ak_xlt_clu_valid(in_beat.clu_valid),
@@ -69,7 +72,8 @@ module tb_ak_com;
       .ak_com_prog_valid(out_beat.prog_valid),
       .ak_com_prog_cn(out_beat.prog_cn),
       .ak_com_tok_valid(out_beat.tok_valid),
-      .ak_com_tok(out_beat.tok)
+      .ak_com_tok(out_beat.tok),
+      .ak_com_idle(com_idle)
   );
 
   // Test state
@@ -79,6 +83,9 @@ module tb_ak_com;
   int unsigned received = 0;
   int unsigned clusters_checked = 0;
   int unsigned stall_cycles = 0;
+  int unsigned idle_cycles = 0;
+  int unsigned busy_hold_cycles = 0;
+  bit hold_before = 1'b0;
   int valid_percent = 80;
   int ready_percent = 70;
   int side_percent = 10;
@@ -234,6 +241,12 @@ module tb_ak_com;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
     moved = in_valid && in_ready && ak_rst_n;
     if (ak_rst_n) begin
+      // Idle exactly when the hold was seen and no accepted beat is still held
+      if (com_idle !== (hold_before && expected_queue.size() == 0))
+        fail($sformatf("idle %b with hold seen %b and %0d beats held", com_idle, hold_before,
+                       expected_queue.size()));
+      if (com_idle) idle_cycles++;
+      else if (hold_before) busy_hold_cycles++;
       if (out_valid && out_ready) begin
         if (expected_queue.size() == 0) fail("output beat with nothing sent");
         expected = expected_queue.pop_front();
@@ -260,9 +273,10 @@ module tb_ak_com;
         expected_queue.push_back('{beat: in_beat, result: reference_result(in_beat)});
         sent++;
       end
-    end else if (out_valid) begin
-      fail("output valid in reset");
+    end else if (out_valid || com_idle) begin
+      fail("output valid or idle in reset");
     end
+    hold_before = resync_hold && ak_rst_n;
     #1;
     if (!ak_rst_n) begin
       in_valid <= 1'b0;
@@ -351,6 +365,27 @@ module tb_ak_com;
         drain(1000);
         if (clusters_checked < 10000)
           fail($sformatf("only %0d clusters checked", clusters_checked));
+      end
+      "idle": begin
+        valid_percent = 70;
+        ready_percent = 60;
+        side_percent = 20;
+        for (int round = 0; round < 8; round++) begin
+          generating = 1'b1;
+          repeat (200 + $urandom % 800) @(posedge ak_clk);
+          #1 resync_hold = 1'b1;
+          $display("[%0d] hold raised with %0d beats held", cycle, expected_queue.size());
+          repeat ($urandom % 50) @(posedge ak_clk);
+          generating = 1'b0;
+          drain(1000);
+          repeat (5 + $urandom % 20) @(posedge ak_clk);
+          if (!com_idle) fail("not idle after the drain under hold");
+          #1 resync_hold = 1'b0;
+          repeat (2 + $urandom % 10) @(posedge ak_clk);
+        end
+        if (busy_hold_cycles == 0) fail("hold never seen with beats held");
+        $display("[%0d] %0d idle cycles, %0d busy cycles under hold", cycle, idle_cycles,
+                 busy_hold_cycles);
       end
       default: fail({"unknown case ", test_case});
     endcase

@@ -31,6 +31,8 @@ module tb_ak_xlt;
   logic [AK_CN_W-1:0] cn = '0;
   logic scrub_enable = 1'b0;
   logic [15:0] scrub_interval = 16'd16;
+  logic resync_hold = 1'b0;
+  logic xlt_idle;
   beat_t in_beat;
   logic in_valid = 1'b0;
   logic in_ready;
@@ -66,6 +68,7 @@ module tb_ak_xlt;
       .ak_cn(cn),
       .ak_cfg_scrub_enable(scrub_enable),
       .ak_cfg_scrub_interval(scrub_interval),
+      .ak_resync_hold(resync_hold),
       .ak_mrg_valid(in_valid),
       .ak_mrg_ready(in_ready),
       .ak_mrg_clu_valid(in_beat.clu_valid),
@@ -109,7 +112,8 @@ module tb_ak_xlt;
       .ak_xlt_ecc_corr(ecc_corr),
       .ak_xlt_ecc_unc(ecc_unc),
       .ak_xlt_log_valid(log_valid),
-      .ak_xlt_log(log_entry)
+      .ak_xlt_log(log_entry),
+      .ak_xlt_idle(xlt_idle)
   );
 
   // Reference tables and swap state
@@ -130,6 +134,9 @@ module tb_ak_xlt;
   int unsigned corr_events = 0;
   int unsigned unc_events = 0;
   int unsigned done_pulses = 0;
+  int unsigned idle_cycles = 0;
+  int unsigned busy_hold_cycles = 0;
+  bit hold_before = 1'b0;
   int valid_percent = 80;
   int ready_percent = 70;
   int side_percent = 15;
@@ -201,6 +208,12 @@ module tb_ak_xlt;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
     moved = in_valid && in_ready && ak_rst_n;
     if (ak_rst_n) begin
+      // Idle exactly when the hold was seen and no accepted beat is still held
+      if (xlt_idle !== (hold_before && expected_queue.size() == 0))
+        fail($sformatf("idle %b with hold seen %b and %0d beats held", xlt_idle, hold_before,
+                       expected_queue.size()));
+      if (xlt_idle) idle_cycles++;
+      else if (hold_before) busy_hold_cycles++;
       if (out_valid && out_ready) begin
         if (expected_queue.size() == 0) fail("output beat with nothing sent");
         expected = expected_queue.pop_front();
@@ -224,8 +237,9 @@ module tb_ak_xlt;
       if (log_valid) log_queue.push_back(log_entry);
       if (swap_done) done_pulses++;
     end else begin
-      if (out_valid || in_ready || tbl_ack) fail("activity in reset");
+      if (out_valid || in_ready || tbl_ack || xlt_idle) fail("activity in reset");
     end
+    hold_before = resync_hold && ak_rst_n;
     #1;
     if (!ak_rst_n) begin
       in_valid <= 1'b0;
@@ -767,6 +781,27 @@ module tb_ak_xlt;
     drain();
   endtask
 
+  // Resync hold raised under traffic, several times
+  task automatic test_idle();
+    wait_sweep();
+    for (int i = 0; i < 32; i++) table_write($urandom % AK_XLT_DEPTH, random_entry());
+    for (int round = 0; round < 6; round++) begin
+      send_random(400, 25);
+      repeat (50 + $urandom % 300) @(posedge ak_clk);
+      #1 resync_hold = 1'b1;
+      $display("[%0d] hold raised with %0d beats queued or held", cycle,
+               send_queue.size() + expected_queue.size());
+      drain();
+      repeat (5 + $urandom % 20) @(posedge ak_clk);
+      if (!xlt_idle) fail("not idle after the drain under hold");
+      #1 resync_hold = 1'b0;
+      repeat (2 + $urandom % 10) @(posedge ak_clk);
+    end
+    if (busy_hold_cycles == 0) fail("hold never seen with beats held");
+    $display("[%0d] %0d idle cycles, %0d busy cycles under hold", cycle, idle_cycles,
+             busy_hold_cycles);
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "table";
     $display("[0] ak_xlt test %s", test_case);
@@ -784,6 +819,7 @@ module tb_ak_xlt;
           "ecc":   test_ecc();
           "scrub": test_scrub();
           "reset": test_reset();
+          "idle":  test_idle();
           default: fail({"unknown case ", test_case});
         endcase
       end

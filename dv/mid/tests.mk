@@ -1,5 +1,5 @@
 # Translator and centroid tests
-TESTS += mid_com_exhaustive mid_com_reset
+TESTS += mid_com_exhaustive mid_com_reset mid_com_idle
 
 AK_COM_TB_FILES := -f rtl/ak_com.f dv/sva/ak_com_sva.sv dv/mid/tb_ak_com.sv
 
@@ -11,8 +11,12 @@ mid_com_reset_TOP   := tb_ak_com
 mid_com_reset_FILES := $(AK_COM_TB_FILES)
 mid_com_reset_ARGS  := +case=reset
 
+mid_com_idle_TOP   := tb_ak_com
+mid_com_idle_FILES := $(AK_COM_TB_FILES)
+mid_com_idle_ARGS  := +case=idle
+
 AK_XLT_TB_FILES := -f rtl/ak_xlt.f dv/sva/ak_xlt_sva.sv dv/mid/tb_ak_xlt.sv
-AK_XLT_CASES    := sweep table zone swap ecc scrub reset
+AK_XLT_CASES    := sweep table zone swap ecc scrub reset idle
 
 TESTS += $(addprefix mid_xlt_,$(AK_XLT_CASES))
 $(foreach c,$(AK_XLT_CASES),$(eval mid_xlt_$(c)_TOP := tb_ak_xlt))

@@ -2,6 +2,7 @@
 module ak_com_sva (
     input logic ak_clk,
     input logic ak_rst_n,
+    input logic ak_resync_hold,
     input logic ak_xlt_valid,
     input logic ak_xlt_ready,
     input logic ak_xlt_clu_valid,
@@ -26,6 +27,7 @@ module ak_com_sva (
     input logic [11:0] ak_com_prog_cn,
     input logic ak_com_tok_valid,
     input logic [43:0] ak_com_tok,
+    input logic ak_com_idle,
     input logic advance,
     input logic [5:0] stage_valid
 );
@@ -161,11 +163,20 @@ module ak_com_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     pop && expected.clu_valid |-> observed == expected);
 
+  // Idle only with the hold seen and nothing held, and raised then
+  a_idle_empty :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    ak_com_idle |-> fill == 0 && $past(ak_resync_hold));
+  a_idle_raised :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    $past(ak_rst_n) && $past(ak_resync_hold) && fill == 0 |-> ak_com_idle);
+
 endmodule
 
 bind ak_com ak_com_sva u_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
+    .ak_resync_hold(ak_resync_hold),
     .ak_xlt_valid(ak_xlt_valid),
     .ak_xlt_ready(ak_xlt_ready),
     .ak_xlt_clu_valid(ak_xlt_clu_valid),
@@ -190,6 +201,7 @@ bind ak_com ak_com_sva u_sva (
     .ak_com_prog_cn(ak_com_prog_cn),
     .ak_com_tok_valid(ak_com_tok_valid),
     .ak_com_tok(ak_com_tok),
+    .ak_com_idle(ak_com_idle),
     .advance(advance),
     .stage_valid({valid_s6, valid_s5, valid_s4, valid_s3, valid_s2, valid_s1})
 );

@@ -2,6 +2,7 @@
 module ak_xlt_sva (
     input logic ak_clk,
     input logic ak_rst_n,
+    input logic ak_resync_hold,
     input logic ak_mrg_valid,
     input logic ak_mrg_ready,
     input logic ak_mrg_clu_valid,
@@ -41,6 +42,7 @@ module ak_xlt_sva (
     input logic ak_xlt_ecc_corr,
     input logic ak_xlt_ecc_unc,
     input logic ak_xlt_log_valid,
+    input logic ak_xlt_idle,
     input logic table_go,
     input logic table_write,
     input logic sweep_write,
@@ -197,11 +199,20 @@ module ak_xlt_sva (
     pop && ak_xlt_clu_valid |-> (ak_xlt_clu & ~ECC_FLAGS) == (expected[AK_CLU_W-1:0] & ~ECC_FLAGS)
         && (ak_xlt_clu & expected[AK_CLU_W-1:0] & ECC_FLAGS) == (expected[AK_CLU_W-1:0] & ECC_FLAGS));
 
+  // Idle only with the hold seen and nothing held, and raised then
+  a_idle_empty :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    ak_xlt_idle |-> fill == 0 && $past(ak_resync_hold));
+  a_idle_raised :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    $past(ak_rst_n) && $past(ak_resync_hold) && fill == 0 |-> ak_xlt_idle);
+
 endmodule
 
 bind ak_xlt ak_xlt_sva u_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
+    .ak_resync_hold(ak_resync_hold),
     .ak_mrg_valid(ak_mrg_valid),
     .ak_mrg_ready(ak_mrg_ready),
     .ak_mrg_clu_valid(ak_mrg_clu_valid),
@@ -241,6 +252,7 @@ bind ak_xlt ak_xlt_sva u_sva (
     .ak_xlt_ecc_corr(ak_xlt_ecc_corr),
     .ak_xlt_ecc_unc(ak_xlt_ecc_unc),
     .ak_xlt_log_valid(ak_xlt_log_valid),
+    .ak_xlt_idle(ak_xlt_idle),
     .table_go(table_go),
     .table_write(table_write),
     .sweep_write(sweep_write),

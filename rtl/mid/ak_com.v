@@ -2,6 +2,7 @@
 module ak_com (
     ak_clk,
     ak_rst_n,
+    ak_resync_hold,
     ak_xlt_valid,
     ak_xlt_ready,
     ak_xlt_clu_valid,
@@ -25,7 +26,8 @@ module ak_com (
     ak_com_prog_valid,
     ak_com_prog_cn,
     ak_com_tok_valid,
-    ak_com_tok
+    ak_com_tok,
+    ak_com_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -69,6 +71,7 @@ module ak_com (
 
   input wire ak_clk;
   input wire ak_rst_n;
+  input wire ak_resync_hold;
   input wire ak_xlt_valid;
   output wire ak_xlt_ready;
   input wire ak_xlt_clu_valid;
@@ -93,6 +96,7 @@ module ak_com (
   output wire [AK_CN_W-1:0] ak_com_prog_cn;
   output wire ak_com_tok_valid;
   output wire [AK_TOK_W-1:0] ak_com_tok;
+  output wire ak_com_idle;
 
   reg valid_s1;
   reg valid_s2;
@@ -108,6 +112,7 @@ module ak_com (
   reg [PAY_W-1:0] payload_s6;
   reg [NUMERATOR_W-1:0] numerator_s2;
   reg [DENOMINATOR_W-1:0] denominator_s2;
+  reg hold_seen;
 
   // Every stage moves only while the output slice takes a beat
   wire advance;
@@ -250,6 +255,18 @@ module ak_com (
 
   assign ak_com_hit = out_data[OUT_HIT_LSB+:AK_HIT_W];
   assign ak_com_hit_valid = out_data[OUT_HIT_BIT];
+  // Idle once the hold is seen and no stage or slice word holds a beat
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      hold_seen <= 1'b0;
+    end else begin
+      hold_seen <= ak_resync_hold;
+    end
+  end
+
+  assign ak_com_idle = hold_seen && !ak_com_valid &&
+      !(valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 || valid_s6);
+
   assign ak_com_tok_valid = out_data[OUT_SIDE_LSB+SIDE_TOK_BIT];
   assign ak_com_tok = out_data[OUT_SIDE_LSB+SIDE_TOK_LSB+:AK_TOK_W];
   assign ak_com_prog_valid = out_data[OUT_SIDE_LSB+SIDE_PROG_BIT];

@@ -5,6 +5,7 @@ module ak_xlt (
     ak_cn,
     ak_cfg_scrub_enable,
     ak_cfg_scrub_interval,
+    ak_resync_hold,
     ak_mrg_valid,
     ak_mrg_ready,
     ak_mrg_clu_valid,
@@ -48,7 +49,8 @@ module ak_xlt (
     ak_xlt_ecc_corr,
     ak_xlt_ecc_unc,
     ak_xlt_log_valid,
-    ak_xlt_log
+    ak_xlt_log,
+    ak_xlt_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -91,6 +93,7 @@ module ak_xlt (
   input wire [AK_CN_W-1:0] ak_cn;
   input wire ak_cfg_scrub_enable;
   input wire [15:0] ak_cfg_scrub_interval;
+  input wire ak_resync_hold;
   input wire ak_mrg_valid;
   output reg ak_mrg_ready;
   input wire ak_mrg_clu_valid;
@@ -137,6 +140,7 @@ module ak_xlt (
   output reg ak_xlt_ecc_unc;
   output reg ak_xlt_log_valid;
   output reg [LOG_W-1:0] ak_xlt_log;
+  output wire ak_xlt_idle;
 
   // Control state
   reg [OCCUPANCY_W-1:0] occupancy;
@@ -147,6 +151,7 @@ module ak_xlt (
   reg swap_reached;
   reg table_busy;
   reg scrub_turn;
+  reg hold_seen;
 
   // Stage registers
   reg valid_s1;
@@ -500,10 +505,15 @@ module ak_xlt (
     if (!ak_rst_n) begin
       occupancy <= {OCCUPANCY_W{1'b0}};
       ak_mrg_ready <= 1'b0;
+      hold_seen <= 1'b0;
     end else begin
       occupancy <= occupancy_next;
       ak_mrg_ready <= (occupancy_next < OCCUPANCY_LIMIT) && !(table_wait && lookup_s1);
+      hold_seen <= ak_resync_hold;
     end
   end
+
+  // Idle once the hold is seen and no beat is held
+  assign ak_xlt_idle = hold_seen && (occupancy == {OCCUPANCY_W{1'b0}});
 
 endmodule

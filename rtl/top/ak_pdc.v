@@ -147,6 +147,12 @@ module ak_pdc (
   wire ak_mrg_busy;
   wire ak_l1_busy;
 
+  // Translator and centroid idles are not yet part of ak_front_idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ak_xlt_idle;
+  wire ak_com_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Receivers
   wire [AK_LINKS-1:0] ak_rx_valid;
   wire [AK_LINKS-1:0] ak_rx_ready;
@@ -600,6 +606,7 @@ module ak_pdc (
       .ak_cn(ak_cn),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
+      .ak_resync_hold(ak_resync_hold),
       .ak_mrg_valid(ak_mrg_valid),
       .ak_mrg_ready(ak_mrg_ready),
       .ak_mrg_clu_valid(ak_mrg_clu_valid),
@@ -643,13 +650,15 @@ module ak_pdc (
       .ak_xlt_ecc_corr(ak_xlt_ecc_corr),
       .ak_xlt_ecc_unc(ak_xlt_ecc_unc),
       .ak_xlt_log_valid(ak_xlt_log_valid),
-      .ak_xlt_log(ak_xlt_log)
+      .ak_xlt_log(ak_xlt_log),
+      .ak_xlt_idle(ak_xlt_idle)
   );
 
   // Centroid
   ak_com u_com (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_core_rst_n),
+      .ak_resync_hold(ak_resync_hold),
       .ak_xlt_valid(ak_xlt_valid),
       .ak_xlt_ready(ak_xlt_ready),
       .ak_xlt_clu_valid(ak_xlt_clu_valid),
@@ -673,7 +682,8 @@ module ak_pdc (
       .ak_com_prog_valid(ak_com_prog_valid),
       .ak_com_prog_cn(ak_com_prog_cn),
       .ak_com_tok_valid(ak_com_tok_valid),
-      .ak_com_tok(ak_com_tok)
+      .ak_com_tok(ak_com_tok),
+      .ak_com_idle(ak_com_idle)
   );
 
   // Store writer
