@@ -44,6 +44,7 @@ architecture with the tests that cover them.
 | `make test` | every self-checking test, in parallel |
 | `make test-<name>` | one test, for example `make test-common_fifo` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
+| `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, and `NUM_CORES` sets the flow's threads |
 
 The test command for CI is `make check`, called by `.ci/run`.
 
