@@ -14,7 +14,7 @@ proc unit_of {name} {
   if {[string first "/" $name] < 0} {
     return "(top)"
   }
-  set unit [lindex [split $name "/"] 0]
+  set unit [string map {"\\" ""} [lindex [split $name "/"] 0]]
   regsub {^u_front\[[0-9]+\]\.} $unit "" unit
   return $unit
 }
@@ -27,28 +27,30 @@ proc unit_of_pin {pin} {
   return [unit_of [string range $name 0 [expr {[string last "/" $name] - 1}]]]
 }
 
-# Count cells per unit
+# Count cells and macros per unit
 set total 0
 set macros 0
 array set cells {}
+array set blocks {}
 foreach inst [[ord::get_db_block] getInsts] {
   set unit [unit_of [$inst getName]]
   if {![info exists cells($unit)]} {
     set cells($unit) 0
+    set blocks($unit) 0
   }
   incr cells($unit)
   incr total
   if {[[$inst getMaster] isBlock]} {
+    incr blocks($unit)
     incr macros
   }
 }
 puts "== Cells"
-puts [format "%-12s %8s" unit cells]
+puts [format "%-12s %8s %7s" unit cells macros]
 foreach unit [lsort [array names cells]] {
-  puts [format "%-12s %8d" $unit $cells($unit)]
+  puts [format "%-12s %8d %7d" $unit $cells($unit) $blocks($unit)]
 }
-puts [format "%-12s %8d" total $total]
-puts "macros $macros"
+puts [format "%-12s %8d %7d" total $total $macros]
 
 # Worst setup slack per unit, by endpoint
 set ends [find_timing_paths -path_delay max -group_path_count 1000000 \
@@ -69,9 +71,9 @@ foreach end $ends {
   }
 }
 puts "== Setup slack (ps, slow corner)"
-puts [format "%-12s %10s %10s" unit worst failing]
+puts [format "%-12s %10s %8s" unit worst failing]
 foreach unit [lsort [array names worst]] {
-  puts [format "%-12s %10.1f %10d" $unit [expr {$worst($unit) * 1e12}] $failing($unit)]
+  puts [format "%-12s %10.1f %8d" $unit [expr {$worst($unit) * 1e12}] $failing($unit)]
 }
 puts "worst [format %.1f [expr {[[lindex $ends 0] slack] * 1e12}]]"
 
