@@ -86,7 +86,7 @@ final ports:
 | Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972) | printed | `make test-e2e_load` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +146.5 ps (`ak_wr` free lists), no failing path | no negative slack | `make synth` |
-| Size | 629,603 cells and 46 fakeram macros | printed | `make synth` |
+| Size | 629,523 cells and 46 fakeram macros | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 
@@ -108,7 +108,7 @@ that is not built, or a weakness found while building the units.
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make pnr`, timing after placement and at the fast corner, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Timing before placement | `make synth` times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so the layout will eat into the margin. |
-| Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,603 cells. `make synth` takes about an hour, most of it in ABC, one kept module at a time. |
+| Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour, most of it in ABC, one kept module at a time. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
 | CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
 | Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
