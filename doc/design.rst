@@ -94,6 +94,10 @@ cluster and its output register are empty.
 ``ak_front_idle`` is formed in ``ak_pdc`` from ``ak_lrx_idle``, ``ak_prs_idle``
 and ``ak_clu_idle`` (16 bits each) and ``ak_mrg_idle``, which answer
 ``ak_resync_hold`` in the same way.
+Inside the front end the
+translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``. Each is
+high in every cycle that follows a cycle of ``ak_resync_hold`` and in which the
+unit holds no accepted beat, ticks and tokens included.
 
 Memories and their ports
 ========================
