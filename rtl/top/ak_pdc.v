@@ -54,8 +54,6 @@ module ak_pdc (
   localparam integer USED_W = 13;
   localparam integer MASKED_W = 3;
   localparam integer ADDR_W = AK_BANK_ADDR_W;
-  localparam integer QUIET_W = 6;
-  localparam [QUIET_W-1:0] QUIET_DONE = {QUIET_W{1'b1}};
   localparam integer OPEN_W = 12;
   localparam [31:0] OPEN_LAST = AK_SWEEP_CYCLES - 2;
   localparam [OPEN_W-1:0] OPEN_DONE = OPEN_LAST[OPEN_W-1:0];
@@ -151,11 +149,8 @@ module ak_pdc (
   wire ak_mrg_busy;
   wire ak_l1_busy;
 
-  // Translator and centroid idles are not yet part of ak_front_idle
-  /* verilator lint_off UNUSEDSIGNAL */
   wire ak_xlt_idle;
   wire ak_com_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Receivers
   wire [AK_LINKS-1:0] ak_rx_valid;
@@ -195,10 +190,7 @@ module ak_pdc (
   wire [AK_LINKS*AK_LBEAT_W-1:0] ak_lb_data;
   wire [AK_LINKS*MASKED_W-1:0] ak_clu_masked_evt;
 
-  // Not yet part of ak_front_idle, which still uses the quiet count below
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [AK_LINKS-1:0] ak_clu_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Merger stream
   wire ak_mrg_valid;
@@ -997,29 +989,9 @@ module ak_pdc (
   // The control unit keeps STORE_PEAK itself
   assign ak_store_peak_reset = 1'b0;
 
-  // Front end drain
-  // The clusterizers have no idle output, so the front end also waits for
-  // QUIET_DONE cycles of resync hold with no beat but ticks on its streams.
-  // The receivers, parsers and merger report their own idle beside it.
-  wire front_active = (|ak_rx_valid) || (|ak_prs_valid) || (|ak_lb_valid) ||
-      (ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid)) ||
-      (ak_xlt_valid && (ak_xlt_clu_valid || ak_xlt_tok_valid || ak_xlt_prog_valid)) ||
-      (ak_com_valid && (ak_com_hit_valid || ak_com_tok_valid || ak_com_prog_valid));
-
-  reg [QUIET_W-1:0] front_quiet_q;
-
-  always @(posedge ak_clk or negedge ak_core_rst_n) begin
-    if (!ak_core_rst_n) begin
-      front_quiet_q <= {QUIET_W{1'b0}};
-    end else if (front_active || !ak_resync_hold) begin
-      front_quiet_q <= {QUIET_W{1'b0}};
-    end else if (front_quiet_q != QUIET_DONE) begin
-      front_quiet_q <= front_quiet_q + 1'b1;
-    end
-  end
-
-  assign ak_front_idle = ak_resync_hold && (front_quiet_q == QUIET_DONE) && !front_active &&
-      (&ak_lrx_idle) && (&ak_prs_idle) && ak_mrg_idle;
+  // Front end drain, from the units' own idle states
+  assign ak_front_idle = ak_resync_hold && (&ak_lrx_idle) && (&ak_prs_idle) && (&ak_clu_idle) &&
+      ak_mrg_idle && ak_xlt_idle && ak_com_idle;
 
   // Collect the global counters, the control unit adding up several sources
   assign ak_cnt_evt[CNT_FLAG+:AK_DESC_FLAGS_W] = ak_wr_cnt_flags;
