@@ -9,6 +9,6 @@ module tmr_keep_top (clk, rst_n, en, d, q, mismatch);
   output wire       mismatch;
 
   ak_tmr_reg #(.WIDTH(8), .RESET_VALUE(8'hA5)) u_tmr (
-    .clk(clk), .rst_n(rst_n), .ak_en(en), .ak_d(d), .ak_q(q), .ak_mismatch(mismatch));
+    .ak_clk(clk), .ak_rst_n(rst_n), .ak_en(en), .ak_d(d), .ak_q(q), .ak_mismatch(mismatch));
 endmodule
 `default_nettype wire

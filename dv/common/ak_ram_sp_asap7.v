@@ -14,16 +14,16 @@ module ak_ram_sp_asap7 (clk, en, we, addr, wdata, rdata_a, rdata_b, rdata_c);
   output wire [15:0]  rdata_c;
 
   ak_ram_sp #(.DEPTH(4096), .WIDTH(72)) u_ram_a (
-    .clk(clk), .ak_en(en[0]), .ak_we(we), .ak_addr(addr),
+    .ak_clk(clk), .ak_en(en[0]), .ak_we(we), .ak_addr(addr),
     .ak_wdata(wdata[71:0]), .ak_rdata(rdata_a));
   ak_ram_sp #(.DEPTH(256), .WIDTH(256)) u_ram_b (
-    .clk(clk), .ak_en(en[1]), .ak_we(we), .ak_addr(addr[7:0]),
+    .ak_clk(clk), .ak_en(en[1]), .ak_we(we), .ak_addr(addr[7:0]),
     .ak_wdata(wdata), .ak_rdata(rdata_b));
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_addr = ^addr[11:6];
   /* verilator lint_on UNUSEDSIGNAL */
   ak_ram_sp #(.DEPTH(64), .WIDTH(16)) u_ram_c (
-    .clk(clk), .ak_en(en[2]), .ak_we(we), .ak_addr(addr[5:0]),
+    .ak_clk(clk), .ak_en(en[2]), .ak_we(we), .ak_addr(addr[5:0]),
     .ak_wdata(wdata[15:0]), .ak_rdata(rdata_c));
 endmodule
 `default_nettype wire

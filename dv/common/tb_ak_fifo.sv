@@ -11,8 +11,8 @@ module fifo_h #(parameter int WIDTH = 8, parameter int DEPTH = 4) (
   int  seen_full, seen_empty;
 
   ak_fifo #(.WIDTH(WIDTH), .DEPTH(DEPTH)) u_fifo (
-    .clk(clk), .rst_n(rst_n), .in_valid(in_valid), .in_ready(in_ready), .in_data(in_data),
-    .out_valid(out_valid), .out_ready(out_ready), .out_data(out_data), .count(count));
+    .ak_clk(clk), .ak_rst_n(rst_n), .ak_in_valid(in_valid), .ak_in_ready(in_ready), .ak_in_data(in_data),
+    .ak_out_valid(out_valid), .ak_out_ready(out_ready), .ak_out_data(out_data), .ak_count(count));
 
   initial begin errors = 0; pops = 0; seen_full = 0; seen_empty = 0; end
 

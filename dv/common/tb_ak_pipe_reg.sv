@@ -11,8 +11,8 @@ module tb_ak_pipe_reg;
   always #5 clk = ~clk;
 
   ak_pipe_reg #(.WIDTH(W)) u_pipe (
-    .clk(clk), .rst_n(rst_n), .in_valid(in_valid), .in_ready(in_ready), .in_data(in_data),
-    .out_valid(out_valid), .out_ready(out_ready), .out_data(out_data));
+    .ak_clk(clk), .ak_rst_n(rst_n), .ak_in_valid(in_valid), .ak_in_ready(in_ready), .ak_in_data(in_data),
+    .ak_out_valid(out_valid), .ak_out_ready(out_ready), .ak_out_data(out_data));
 
   always @(posedge clk) begin
     if (rst_n) begin

@@ -17,7 +17,7 @@ module ram_h #(parameter int DEPTH = 64, parameter int WIDTH = 16, parameter int
   int               reads = 0;
 
   ak_ram_sp #(.DEPTH(DEPTH), .WIDTH(WIDTH)) u_ram (
-    .clk(clk), .ak_en(en), .ak_we(we), .ak_addr(addr), .ak_wdata(wdata), .ak_rdata(rdata));
+    .ak_clk(clk), .ak_en(en), .ak_we(we), .ak_addr(addr), .ak_wdata(wdata), .ak_rdata(rdata));
 
   // own xorshift32 per harness, so the stimulus does not depend on the
   // order in which the simulator runs the harnesses

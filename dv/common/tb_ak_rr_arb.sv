@@ -6,7 +6,7 @@ module arb_h #(parameter int N = 4) (input logic clk, input logic rst_n, input i
   logic         adv;
   int           last;
 
-  ak_rr_arb #(.N(N)) u_arb (.clk(clk), .rst_n(rst_n), .ak_req(req), .ak_advance(adv), .ak_gnt(gnt));
+  ak_rr_arb #(.N(N)) u_arb (.ak_clk(clk), .ak_rst_n(rst_n), .ak_req(req), .ak_advance(adv), .ak_gnt(gnt));
 
   function automatic logic [N-1:0] ref_gnt(input logic [N-1:0] r, input int l);
     for (int k = 1; k <= N; k++) if (r[(l + k) % N]) return N'(1) << ((l + k) % N);

@@ -5,7 +5,7 @@ module tb_ak_rst_sync;
   int errors = 0;
   always #5 clk = ~clk;
 
-  ak_rst_sync u_sync (.clk(clk), .rst_n(rst_n), .ak_rst_n(ak_rst_n));
+  ak_rst_sync u_sync (.ak_clk(clk), .ak_rst_async_n(rst_n), .ak_rst_n(ak_rst_n));
 
   task automatic expect_rst(input logic v, input string what);
     if (ak_rst_n !== v) begin errors++; $display("%s: ak_rst_n %b, expected %b", what, ak_rst_n, v); end

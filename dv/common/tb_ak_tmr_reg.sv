@@ -10,7 +10,7 @@ module tb_ak_tmr_reg;
   always #5 clk = ~clk;
 
   ak_tmr_reg #(.WIDTH(W), .RESET_VALUE(RV)) u_tmr (
-    .clk(clk), .rst_n(rst_n), .ak_en(en), .ak_d(d), .ak_q(q), .ak_mismatch(mism));
+    .ak_clk(clk), .ak_rst_n(rst_n), .ak_en(en), .ak_d(d), .ak_q(q), .ak_mismatch(mism));
 
   function automatic logic [W-1:0] copy(input int n);
     case (n)

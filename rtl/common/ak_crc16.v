@@ -1,18 +1,20 @@
-// ak_crc16: CRC-16/IBM-3740 (CCITT-FALSE) parallel next-state, combinational.
-//   Polynomial 0x1021, not reflected, data shifted in MSB first
-//   (ak_data[DATA_W-1] first). ak_crc_next is the register after DATA_W bits.
-//   The user starts the register at 16'hFFFF; no final XOR.
+// CRC-16 next state
+
 `default_nettype none
-module ak_crc16 (ak_crc, ak_data, ak_crc_next);
+module ak_crc16 (
+    ak_crc,
+    ak_data,
+    ak_crc_next
+);
   parameter DATA_W = 32;
 
-  input  wire [15:0]       ak_crc;
-  input  wire [DATA_W-1:0] ak_data;
-  output wire [15:0]       ak_crc_next;
+  input wire [15:0] ak_crc;
+  input wire [DATA_W-1:0] ak_data;
+  output wire [15:0] ak_crc_next;
 
   localparam [15:0] POLY = 16'h1021;
 
-  wire [15:0] state [0:DATA_W];
+  wire [15:0] state[0:DATA_W];
   assign state[0] = ak_crc;
 
   genvar k;

@@ -1,20 +1,20 @@
-// ak_rst_sync: reset synchronizer, asynchronous assertion, synchronous
-// deassertion through two flip-flops. The only reset synchronizer of the
-// design: every clock domain derives its rst_n from one of these.
-//   rst_n     raw asynchronous reset, active low
-//   ak_rst_n  synchronized reset, active low: goes low at once with rst_n,
-//             goes high on the second rising clk edge after rst_n rises
+// Reset synchronizer
+
 `default_nettype none
-module ak_rst_sync (clk, rst_n, ak_rst_n);
-  input  wire clk;
-  input  wire rst_n;
+module ak_rst_sync (
+    ak_clk,
+    ak_rst_async_n,
+    ak_rst_n
+);
+  input wire ak_clk;
+  input wire ak_rst_async_n;
   output wire ak_rst_n;
 
-  (* keep *) reg sync1_q;
-  (* keep *) reg sync2_q;
+  (* keep *)reg sync1_q;
+  (* keep *)reg sync2_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge ak_clk or negedge ak_rst_async_n) begin
+    if (!ak_rst_async_n) begin
       sync1_q <= 1'b0;
       sync2_q <= 1'b0;
     end else begin

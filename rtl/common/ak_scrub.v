@@ -77,7 +77,7 @@ module ak_scrub (
       ak_scrub_evt_addr <= {ADDR_W{1'b0}};
     end else begin
       ak_scrub_corr_evt <= 1'b0;
-      ak_scrub_unc_evt <= 1'b0;
+      ak_scrub_unc_evt  <= 1'b0;
 
       // Count cycles since the last read grant
       if ((state_q == ST_READ) && ak_scrub_gnt) begin
@@ -113,7 +113,7 @@ module ak_scrub (
               state_q <= ST_WRITE;
             end else begin
               state_q <= ST_WAIT;
-              addr_q <= addr_next;
+              addr_q  <= addr_next;
             end
           end
         end
@@ -122,7 +122,7 @@ module ak_scrub (
           // Drop the write-back when the word was rewritten since the read
           if (hit_write || ak_scrub_gnt) begin
             state_q <= ST_WAIT;
-            addr_q <= addr_next;
+            addr_q  <= addr_next;
           end
         end
       endcase

@@ -1,24 +1,21 @@
-// ak_secded_dec: (72,64) Hsiao SEC-DED decoder, combinational.
-//   H matrix and code word layout as in ak_secded_enc ({check[7:0], data}).
-//   syndrome = received check XOR check recomputed from received data.
-//     zero                          no error: data as received
-//     equal to data column i        data bit i flipped back, ak_corrected
-//     weight 1 (check column)       check bit error, data as received,
-//                                   ak_corrected
-//     anything else (even weight,   ak_uncorrectable; data as received,
-//     or odd and no column)         nothing corrected
-//   Users register before and/or after this block as their timing needs.
-`default_nettype none
-module ak_secded_dec (ak_code, ak_data, ak_corrected, ak_uncorrectable);
-  input  wire [71:0] ak_code;
-  output wire [63:0] ak_data;
-  output wire        ak_corrected;
-  output wire        ak_uncorrectable;
+// SECDED decoder
 
-`include "ak_secded.vh"
+`default_nettype none
+module ak_secded_dec (
+    ak_code,
+    ak_data,
+    ak_corrected,
+    ak_uncorrectable
+);
+  input wire [71:0] ak_code;
+  output wire [63:0] ak_data;
+  output wire ak_corrected;
+  output wire ak_uncorrectable;
+
+  `include "ak_secded.vh"
 
   wire [63:0] data_in = ak_code[63:0];
-  wire [7:0]  syndrome;
+  wire [ 7:0] syndrome;
   wire [63:0] flip;
 
   genvar i, j;
@@ -36,7 +33,7 @@ module ak_secded_dec (ak_code, ak_data, ak_corrected, ak_uncorrectable);
   endgenerate
 
   wire check_err = (syndrome != 8'h00) && ((syndrome & (syndrome - 8'h01)) == 8'h00);
-  wire data_err  = |flip;
+  wire data_err = |flip;
 
   assign ak_data          = data_in ^ flip;
   assign ak_corrected     = data_err || check_err;

@@ -76,8 +76,8 @@ module ak_csr_cfg (
       .WIDTH(AK_LINKS),
       .RESET_VALUE(16'hFFFF)
   ) u_link_enable (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_LINK_ENABLE]),
       .ak_d(ak_wdata[AK_LINKS-1:0]),
       .ak_q(ak_cfg_link_enable),
@@ -88,8 +88,8 @@ module ak_csr_cfg (
       .WIDTH(AK_LINKS),
       .RESET_VALUE(16'h0000)
   ) u_link_format (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_LINK_FORMAT]),
       .ak_d(ak_wdata[AK_LINKS-1:0]),
       .ak_q(ak_cfg_link_format),
@@ -100,8 +100,8 @@ module ak_csr_cfg (
       .WIDTH(AK_LINKS),
       .RESET_VALUE(16'h0000)
   ) u_hit_mode (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_HIT_MODE]),
       .ak_d(ak_wdata[AK_LINKS-1:0]),
       .ak_q(ak_cfg_hit_mode),
@@ -112,8 +112,8 @@ module ak_csr_cfg (
       .WIDTH(AK_WINDOW_W),
       .RESET_VALUE(AK_DEFAULT_WINDOW)
   ) u_window (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_WINDOW]),
       .ak_d(ak_wdata[AK_WINDOW_W-1:0]),
       .ak_q(ak_cfg_window),
@@ -124,8 +124,8 @@ module ak_csr_cfg (
       .WIDTH(AK_LATENCY_W),
       .RESET_VALUE(AK_DEFAULT_LATENCY)
   ) u_latency (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_LATENCY]),
       .ak_d(ak_wdata[AK_LATENCY_W-1:0]),
       .ak_q(ak_cfg_latency),
@@ -136,8 +136,8 @@ module ak_csr_cfg (
       .WIDTH(7),
       .RESET_VALUE(AK_DEFAULT_MRG_BUSY)
   ) u_mrg_busy (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_MRG_BUSY]),
       .ak_d(ak_wdata[6:0]),
       .ak_q(ak_cfg_mrg_busy),
@@ -148,8 +148,8 @@ module ak_csr_cfg (
       .WIDTH(6),
       .RESET_VALUE(AK_DEFAULT_L1_BUSY)
   ) u_l1_busy (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_L1_BUSY]),
       .ak_d(ak_wdata[5:0]),
       .ak_q(ak_cfg_l1_busy),
@@ -160,8 +160,8 @@ module ak_csr_cfg (
       .WIDTH(8),
       .RESET_VALUE(AK_DEFAULT_STARVE)
   ) u_starve (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_STARVE]),
       .ak_d(ak_wdata[7:0]),
       .ak_q(ak_cfg_starve),
@@ -172,8 +172,8 @@ module ak_csr_cfg (
       .WIDTH(16),
       .RESET_VALUE(AK_DEFAULT_MON_PERIOD)
   ) u_mon_period (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_MON_PERIOD]),
       .ak_d(ak_wdata[15:0]),
       .ak_q(ak_cfg_mon_period),
@@ -184,8 +184,8 @@ module ak_csr_cfg (
       .WIDTH(17),
       .RESET_VALUE({AK_DEFAULT_SCRUB_INTERVAL, 1'b1})
   ) u_scrub (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_SCRUB]),
       .ak_d({ak_wdata[SCRUB_INTERVAL_LSB+:16], ak_wdata[0]}),
       .ak_q(scrub),
@@ -196,8 +196,8 @@ module ak_csr_cfg (
       .WIDTH(AK_CN_W),
       .RESET_VALUE(12'd0)
   ) u_swap_cn (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_SWAP_CN]),
       .ak_d(ak_wdata[AK_CN_W-1:0]),
       .ak_q(ak_cfg_swap_cn),
@@ -208,8 +208,8 @@ module ak_csr_cfg (
       .WIDTH(IRQ_W),
       .RESET_VALUE(6'd0)
   ) u_irq_enable (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(ak_write[CFG_IRQ_ENABLE]),
       .ak_d(ak_wdata[IRQ_W-1:0]),
       .ak_q(ak_cfg_irq_enable),
@@ -221,8 +221,8 @@ module ak_csr_cfg (
       .WIDTH(1),
       .RESET_VALUE(1'b0)
   ) u_swap_pending (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(1'b1),
       .ak_d(ak_swap_start || (ak_swap_pending && !ak_swap_done)),
       .ak_q(ak_swap_pending),

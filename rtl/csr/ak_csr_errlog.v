@@ -95,8 +95,8 @@ module ak_csr_errlog (
   ak_rr_arb #(
       .N(PORTS)
   ) u_arb (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_req(queue_nonempty),
       .ak_advance(1'b1),
       .ak_gnt(grant)

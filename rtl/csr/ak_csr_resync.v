@@ -100,8 +100,8 @@ module ak_csr_resync (
       .WIDTH(STATE_W),
       .RESET_VALUE(ST_IDLE)
   ) u_state (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(1'b1),
       .ak_d(state_next),
       .ak_q(state),
@@ -116,8 +116,8 @@ module ak_csr_resync (
       .WIDTH(SETTLE_W),
       .RESET_VALUE({SETTLE_W{1'b0}})
   ) u_settle (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(1'b1),
       .ak_d(settle_next),
       .ak_q(settle),
@@ -134,8 +134,8 @@ module ak_csr_resync (
       .WIDTH(AK_CN_W),
       .RESET_VALUE(12'd0)
   ) u_cn (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_en(1'b1),
       .ak_d(cn_next),
       .ak_q(ak_cn),

@@ -156,15 +156,15 @@ module ak_clu (
       .WIDTH(AK_PITEM_W + 1),
       .DEPTH(AK_CLU_QUEUE_DEPTH)
   ) u_items (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(ak_prs_valid && request_room),
-      .in_ready(item_room),
-      .in_data({issue_s1, ak_prs_data}),
-      .out_valid(head_valid),
-      .out_ready(head_advance),
-      .out_data(head_entry),
-      .count(item_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(ak_prs_valid && request_room),
+      .ak_in_ready(item_room),
+      .ak_in_data({issue_s1, ak_prs_data}),
+      .ak_out_valid(head_valid),
+      .ak_out_ready(head_advance),
+      .ak_out_data(head_entry),
+      .ak_count(item_count)
   );
 
   // Pick the word of the head item
@@ -184,15 +184,15 @@ module ak_clu (
       .WIDTH(AK_MASK_PORT_ADDR_W),
       .DEPTH(AK_CLU_QUEUE_DEPTH)
   ) u_requests (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(take_s1 && issue_s1),
-      .in_ready(request_room),
-      .in_data(addr_s1),
-      .out_valid(ak_mask_req),
-      .out_ready(ak_mask_gnt),
-      .out_data(ak_mask_addr),
-      .count(request_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(take_s1 && issue_s1),
+      .ak_in_ready(request_room),
+      .ak_in_data(addr_s1),
+      .ak_out_valid(ak_mask_req),
+      .ak_out_ready(ak_mask_gnt),
+      .ak_out_data(ak_mask_addr),
+      .ak_count(request_count)
   );
 
   // Ignore an answer with no read in flight, as after a reset of this unit alone
@@ -205,15 +205,15 @@ module ak_clu (
       .WIDTH(ANSWER_W),
       .DEPTH(AK_CLU_QUEUE_DEPTH)
   ) u_answers (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(answer_take),
-      .in_ready(answer_room),
-      .in_data({ak_mask_corr, ak_mask_unc, ak_mask_rdata}),
-      .out_valid(answer_valid),
-      .out_ready(head_advance && head_issue),
-      .out_data(answer_entry),
-      .count(answer_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(answer_take),
+      .ak_in_ready(answer_room),
+      .ak_in_data({ak_mask_corr, ak_mask_unc, ak_mask_rdata}),
+      .ak_out_valid(answer_valid),
+      .ak_out_ready(head_advance && head_issue),
+      .ak_out_data(answer_entry),
+      .ak_count(answer_count)
   );
 
   // Track the tag and the reads in flight
@@ -438,14 +438,14 @@ module ak_clu (
   ak_pipe_reg #(
       .WIDTH(AK_LBEAT_W)
   ) u_out (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(out_valid_s2),
-      .in_ready(out_free),
-      .in_data(out_beat_s2),
-      .out_valid(ak_lb_valid),
-      .out_ready(ak_lb_ready),
-      .out_data(ak_lb_data)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(out_valid_s2),
+      .ak_in_ready(out_free),
+      .ak_in_data(out_beat_s2),
+      .ak_out_valid(ak_lb_valid),
+      .ak_out_ready(ak_lb_ready),
+      .ak_out_data(ak_lb_data)
   );
 
   // Report idle once the hold is seen and nothing is left in flight

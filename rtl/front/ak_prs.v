@@ -110,14 +110,14 @@ module ak_prs (
   ak_pipe_reg #(
       .WIDTH(AK_RXW_W)
   ) u_in (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(ak_rx_valid),
-      .in_ready(ak_rx_ready),
-      .in_data(ak_rx_word),
-      .out_valid(rx_valid_s1),
-      .out_ready(rx_take_s1),
-      .out_data(rx_word_s1)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(ak_rx_valid),
+      .ak_in_ready(ak_rx_ready),
+      .ak_in_data(ak_rx_word),
+      .ak_out_valid(rx_valid_s1),
+      .ak_out_ready(rx_take_s1),
+      .ak_out_data(rx_word_s1)
   );
 
   // Decode the word
@@ -447,14 +447,14 @@ module ak_prs (
   ak_pipe_reg #(
       .WIDTH(AK_PITEM_W)
   ) u_out (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(out_valid_s1),
-      .in_ready(out_free),
-      .in_data(out_item),
-      .out_valid(ak_prs_valid),
-      .out_ready(ak_prs_ready),
-      .out_data(ak_prs_data)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(out_valid_s1),
+      .ak_in_ready(out_free),
+      .ak_in_data(out_item),
+      .ak_out_valid(ak_prs_valid),
+      .ak_out_ready(ak_prs_ready),
+      .ak_out_data(ak_prs_data)
   );
 
 endmodule

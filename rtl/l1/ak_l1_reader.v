@@ -572,15 +572,15 @@ module ak_l1_reader (
       .WIDTH(BEAT_W + 1),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(p_valid_q),
-      .in_ready(unused_fifo_in_ready),
-      .in_data({p_kind_q == BEAT_TRAILER, beat}),
-      .out_valid(ak_ro_tvalid),
-      .out_ready(ak_ro_tready),
-      .out_data(out_word),
-      .count(unused_fifo_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(p_valid_q),
+      .ak_in_ready(unused_fifo_in_ready),
+      .ak_in_data({p_kind_q == BEAT_TRAILER, beat}),
+      .ak_out_valid(ak_ro_tvalid),
+      .ak_out_ready(ak_ro_tready),
+      .ak_out_data(out_word),
+      .ak_count(unused_fifo_count)
   );
 
   // Drive zeros while no beat is offered, since the FIFO array is not reset

@@ -243,14 +243,14 @@ module ak_com (
   ak_pipe_reg #(
       .WIDTH(OUT_W)
   ) u_out (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(valid_s6),
-      .in_ready(advance),
-      .in_data({hit_s6, payload_s6[PAY_CLU_BIT], payload_s6[PAY_SIDE_LSB+:SIDE_W]}),
-      .out_valid(ak_com_valid),
-      .out_ready(ak_com_ready),
-      .out_data(out_data)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(valid_s6),
+      .ak_in_ready(advance),
+      .ak_in_data({hit_s6, payload_s6[PAY_CLU_BIT], payload_s6[PAY_SIDE_LSB+:SIDE_W]}),
+      .ak_out_valid(ak_com_valid),
+      .ak_out_ready(ak_com_ready),
+      .ak_out_data(out_data)
   );
 
   assign ak_com_hit = out_data[OUT_HIT_LSB+:AK_HIT_W];

@@ -272,7 +272,7 @@ module ak_xlt (
           .DEPTH(AK_XLT_DEPTH),
           .WIDTH(AK_ECC_W)
       ) u_ram (
-          .clk(ak_clk),
+          .ak_clk(ak_clk),
           .ak_en(ram_enable[copy]),
           .ak_we(ram_write[copy]),
           .ak_addr(ram_address[copy]),
@@ -473,15 +473,15 @@ module ak_xlt (
       .WIDTH(OUT_W),
       .DEPTH(CAPACITY)
   ) u_out (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(valid_s3),
-      .in_ready(fifo_in_ready),
-      .in_data({zone_code_s3, entry_s3, clu_s3, clu_valid_s3, side_s3}),
-      .out_valid(ak_xlt_valid),
-      .out_ready(ak_xlt_ready),
-      .out_data(out_data),
-      .count(fifo_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(valid_s3),
+      .ak_in_ready(fifo_in_ready),
+      .ak_in_data({zone_code_s3, entry_s3, clu_s3, clu_valid_s3, side_s3}),
+      .ak_out_valid(ak_xlt_valid),
+      .ak_out_ready(ak_xlt_ready),
+      .ak_out_data(out_data),
+      .ak_count(fifo_count)
   );
 
   assign ak_xlt_zone = out_data[OUT_ZONE_LSB+:AK_ZONE_W];

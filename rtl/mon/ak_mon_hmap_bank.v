@@ -202,7 +202,7 @@ module ak_mon_hmap_bank (
           .DEPTH(WORDS),
           .WIDTH(ROWS)
       ) u_ram (
-          .clk(ak_clk),
+          .ak_clk(ak_clk),
           .ak_en(eng_here || tbl_here),
           .ak_we(eng_here && eng_we),
           .ak_addr(eng_here ? eng_addr : ak_tbl_addr),

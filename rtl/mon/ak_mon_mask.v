@@ -209,8 +209,8 @@ module ak_mon_mask (
       ak_rr_arb #(
           .N(PORTS)
       ) u_arb (
-          .clk(ak_clk),
-          .rst_n(ak_rst_n),
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_rst_n),
           .ak_req(lookup_req),
           .ak_advance(lookup_go),
           .ak_gnt(lookup_pick)
@@ -278,7 +278,7 @@ module ak_mon_mask (
           .DEPTH(AK_MASK_BANK_DEPTH),
           .WIDTH(AK_ECC_W)
       ) u_ram (
-          .clk(ak_clk),
+          .ak_clk(ak_clk),
           .ak_en(access_s1),
           .ak_we(write_s1),
           .ak_addr(addr_s1),

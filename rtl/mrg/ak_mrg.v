@@ -252,8 +252,8 @@ module ak_mrg (
   ak_rr_arb #(
       .N(AK_LINKS)
   ) u_grant_arb (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_req(grant_req),
       .ak_advance(grant_enable),
       .ak_gnt(grant_arb)
@@ -305,8 +305,8 @@ module ak_mrg (
   ak_rr_arb #(
       .N(AK_LINKS)
   ) u_token_arb (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_req(token_req),
       .ak_advance(1'b1),
       .ak_gnt(token_gnt)
@@ -418,14 +418,14 @@ module ak_mrg (
   ak_pipe_reg #(
       .WIDTH(BEAT_W)
   ) u_out (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(beat_valid),
-      .in_ready(beat_ready),
-      .in_data(beat),
-      .out_valid(ak_mrg_valid),
-      .out_ready(ak_mrg_ready),
-      .out_data(out_beat)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(beat_valid),
+      .ak_in_ready(beat_ready),
+      .ak_in_data(beat),
+      .ak_out_valid(ak_mrg_valid),
+      .ak_out_ready(ak_mrg_ready),
+      .ak_out_data(out_beat)
   );
 
   assign ak_mrg_clu_valid = ak_mrg_valid && out_beat[BEAT_CLU_BIT];

@@ -66,15 +66,15 @@ module ak_mrg_link (
       .WIDTH(AK_LBEAT_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(ak_lb_valid && ak_run),
-      .in_ready(queue_ready),
-      .in_data(ak_lb_data),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data(queue_data),
-      .count(queue_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(ak_lb_valid && ak_run),
+      .ak_in_ready(queue_ready),
+      .ak_in_data(ak_lb_data),
+      .ak_out_valid(queue_valid),
+      .ak_out_ready(queue_pop),
+      .ak_out_data(queue_data),
+      .ak_count(queue_count)
   );
 
   assign ak_lb_ready = queue_ready && ak_run;

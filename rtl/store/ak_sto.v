@@ -187,7 +187,7 @@ module ak_sto (
           .DEPTH(PAGES),
           .WIDTH(AK_ECC_W)
       ) u_ram (
-          .clk(ak_clk),
+          .ak_clk(ak_clk),
           .ak_en(access),
           .ak_we(write),
           .ak_addr(addr),

@@ -126,11 +126,11 @@ module ak_zrd (
   ak_pipe_reg #(
       .WIDTH(D_W)
   ) u_desc (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(ak_desc_valid),
-      .in_ready(ak_desc_ready),
-      .in_data({
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(ak_desc_valid),
+      .ak_in_ready(ak_desc_ready),
+      .ak_in_data({
         ak_desc_cn,
         ak_desc_resync,
         ak_desc[AK_DESC_FLAGS_LSB+:AK_DESC_FLAGS_W],
@@ -138,9 +138,9 @@ module ak_zrd (
         ak_desc[AK_DESC_TAIL_LSB+:PAGE_W],
         ak_desc[AK_DESC_PREV_LSB+:PAGE_W]
       }),
-      .out_valid(desc_valid),
-      .out_ready(desc_load),
-      .out_data(desc)
+      .ak_out_valid(desc_valid),
+      .ak_out_ready(desc_load),
+      .ak_out_data(desc)
   );
 
   wire [AK_COUNT_W-1:0] desc_count = desc[D_COUNT_LSB+:AK_COUNT_W];

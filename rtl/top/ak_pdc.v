@@ -387,8 +387,8 @@ module ak_pdc (
 
   // Synchronize the reset release
   ak_rst_sync u_rst_sync (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
+      .ak_clk(ak_clk),
+      .ak_rst_async_n(ak_rst_n),
       .ak_rst_n(ak_core_rst_n)
   );
 

@@ -217,11 +217,11 @@ module ak_wr (
   ak_pipe_reg #(
       .WIDTH(BEAT_W)
   ) u_in (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(ak_com_valid),
-      .in_ready(ak_com_ready),
-      .in_data({
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(ak_com_valid),
+      .ak_in_ready(ak_com_ready),
+      .ak_in_data({
         ak_com_hit_valid,
         ak_com_hit,
         ak_com_tick_valid,
@@ -232,9 +232,9 @@ module ak_wr (
         ak_com_tok_valid,
         ak_com_tok
       }),
-      .out_valid(beat_valid),
-      .out_ready(beat_ready),
-      .out_data(beat)
+      .ak_out_valid(beat_valid),
+      .ak_out_ready(beat_ready),
+      .ak_out_data(beat)
   );
 
   wire beat_hit_valid;

@@ -267,7 +267,7 @@ module ak_wr_desc (
       .DEPTH(DEPTH),
       .WIDTH(AK_ECC_W)
   ) u_ram (
-      .clk(ak_clk),
+      .ak_clk(ak_clk),
       .ak_en(ram_en),
       .ak_we(ram_we),
       .ak_addr(ram_addr),
@@ -467,15 +467,15 @@ module ak_wr_desc (
       .WIDTH(AK_REC_W + CN_W + 1),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .clk(ak_clk),
-      .rst_n(ak_rst_n),
-      .in_valid(ak_close_valid),
-      .in_ready(fifo_in_ready),
-      .in_data({ak_close_resync, ak_close_cn, ak_close_desc}),
-      .out_valid(ak_desc_valid),
-      .out_ready(ak_desc_ready),
-      .out_data(fifo_out),
-      .count(fifo_count)
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in_valid(ak_close_valid),
+      .ak_in_ready(fifo_in_ready),
+      .ak_in_data({ak_close_resync, ak_close_cn, ak_close_desc}),
+      .ak_out_valid(ak_desc_valid),
+      .ak_out_ready(ak_desc_ready),
+      .ak_out_data(fifo_out),
+      .ak_count(fifo_count)
   );
 
   assign ak_desc = fifo_out[AK_REC_W-1:0];
