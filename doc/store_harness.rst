@@ -8,8 +8,7 @@ together at a reduced size. The units are wired in ``ak_store_harness`` exactly
 as in ``ak_pdc``, with a small stand-in for the shared inputs of ``ak_csr``: a
 register for the crossing strobe, the crossing counter, which changes in the
 cycle after a strobe, and a ready flag set once the writer's sweep is done.
-Configuration comes in on ports. Resync and the table port are tied off, and
-``ak_desc_resync`` is tied low because the writer has no such output yet.
+Configuration comes in on ports. Resync and the table port are tied off.
 
 The checker ``ak_store_harness_sva`` is bound into ``ak_store_harness`` and
 reads only unit ports. Its tracking registers follow the page lifecycle of the

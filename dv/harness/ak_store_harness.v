@@ -168,6 +168,8 @@ module ak_store_harness (
   wire ak_l1_free_expire;
   wire [CN_W-1:0] ak_l1_free_cn;
   wire [AK_COUNT_W-1:0] ak_l1_free_count;
+  wire [CN_W-1:0] ak_l1_expiry_cn;
+  wire ak_desc_resync;
 
   // Outputs that only the checkers and counters read
   wire ak_tbl_ack;
@@ -251,6 +253,7 @@ module ak_store_harness (
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn),
+      .ak_desc_resync(ak_desc_resync),
       .ak_l1_dt_req(ak_l1_dt_req),
       .ak_l1_dt_we(1'b0),
       .ak_l1_dt_idx(ak_l1_dt_idx),
@@ -267,6 +270,7 @@ module ak_store_harness (
       .ak_l1_free_expire(ak_l1_free_expire),
       .ak_l1_free_cn(ak_l1_free_cn),
       .ak_l1_free_count(ak_l1_free_count),
+      .ak_l1_expiry_cn(ak_l1_expiry_cn),
       .ak_tbl_req(1'b0),
       .ak_tbl_we(1'b0),
       .ak_tbl_sel(3'd0),
@@ -365,7 +369,8 @@ module ak_store_harness (
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn_full),
-      .ak_desc_resync(1'b0),
+      .ak_desc_resync(ak_desc_resync),
+      .ak_resync_close(1'b0),
       .ak_zrd_req(ak_zrd_req),
       .ak_zrd_we(ak_zrd_we),
       .ak_zrd_addr(ak_zrd_addr),
@@ -386,7 +391,8 @@ module ak_store_harness (
       .ak_zrd_ecc_corr(ak_zrd_ecc_corr),
       .ak_zrd_ecc_unc(ak_zrd_ecc_unc),
       .ak_zrd_log_valid(ak_zrd_log_valid),
-      .ak_zrd_log(ak_zrd_log)
+      .ak_zrd_log(ak_zrd_log),
+      .ak_zrd_idle()
   );
 
   // Trigger unit
@@ -426,6 +432,7 @@ module ak_store_harness (
       .ak_l1_free_expire(ak_l1_free_expire),
       .ak_l1_free_cn(ak_l1_free_cn),
       .ak_l1_free_count(ak_l1_free_count),
+      .ak_l1_expiry_cn(ak_l1_expiry_cn),
       .ak_l1_req(ak_l1_req),
       .ak_l1_we(ak_l1_we),
       .ak_l1_addr(ak_l1_addr),

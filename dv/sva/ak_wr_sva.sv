@@ -2,6 +2,7 @@
 module ak_wr_sva #(
     parameter integer PAGE_W = 12,
     parameter integer CN_W = 12,
+    parameter integer CID_W = 10,
     parameter integer ENTRY_W = 5
 ) (
     input logic ak_clk,
@@ -169,11 +170,14 @@ module ak_wr_sva #(
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_wr_idle);
 
   // A close writes its descriptor entry only after the expiry engine has passed the
-  // crossing 1024 before it
+  // crossing one table size (1024 entries at full size) before it
   a_close_gate :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      close_go && !resync |-> CN_W'(close_cn - expiry_cn) < CN_W'(1024))
-  else $error("ak_wr: crossing %0d closed before the expiry engine passed it less 1024", close_cn);
+      close_go && !resync |-> (CN_W + 1)'(CN_W'(close_cn - expiry_cn)) < (CN_W + 1)'(1 << CID_W))
+  else
+    $error(
+        "ak_wr: crossing %0d closed before the expiry engine passed it less %0d", close_cn, 1 << CID_W
+    );
 
   // Frees are only taken when ready
   c_free :
@@ -184,6 +188,7 @@ endmodule
 bind ak_wr ak_wr_sva #(
     .PAGE_W (PAGE_W),
     .CN_W   (CN_W),
+    .CID_W  (CID_W),
     .ENTRY_W(ENTRY_W)
 ) u_ak_wr_sva (
     .ak_clk(ak_clk),
