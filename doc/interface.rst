@@ -550,6 +550,12 @@ crossing's descriptor if the descriptor still names it. A hit for a crossing
 that has not been ticked does not occur, because a cluster never passes the
 tick of its own crossing.
 
+The writer takes late hits at one per cycle. It holds up to eight crossings
+whose late flags wait for the descriptor table, and later late hits of those
+crossings cost no further table access. A late hit of a ninth crossing stalls
+the stream until one of the eight has been passed to the table, which takes at
+most 14 cycles in which no descriptor is written by a close.
+
 An error or range token sets its cause flags on every open crossing that it
 names. A crossing that it names and that has already closed was closed with
 the link's incomplete flag, and the token is only counted and logged.
@@ -606,6 +612,13 @@ expired     ``60``    chain freed by the expiry engine
 crossing    ``62:61`` crossing bits ``[11:10]``
 valid       ``63``    written since the last reset or resync
 =========== ========= ====================================================
+
+A close writes its entry at once. Every other access to the table reads one
+entry and may write it back: reads of the trigger unit and of APB, expired
+marks, late flags and the scrubber. These requesters take turns, one access at
+a time, so a request is started after at most 12 cycles in which no close
+writes the table. A read of the trigger unit is answered at most 15 such cycles
+after its request.
 
 Free lists
 ----------

@@ -17,6 +17,7 @@ rtl/mid/ak_com_div.v
 rtl/mid/ak_com.v
 rtl/wr/ak_wr_queue.v
 rtl/wr/ak_wr_free.v
+rtl/wr/ak_wr_late.v
 rtl/wr/ak_wr_desc.v
 rtl/wr/ak_wr_cache.v
 rtl/wr/ak_wr.v

@@ -561,6 +561,8 @@ module tb_wr;
   real lag_p = 0.0;
   int lag_extra = 3;
   real late_p = 0.0;
+  bit late_burst = 1'b0;
+  int late_span = 40;
   real tok_p = 0.0;
   real closed_tok_p = 0.0;
   real hit_rate = 1.0;
@@ -650,9 +652,9 @@ module tb_wr;
     end
 
     // Late hits on crossings seen closed
-    if (chance(late_p) && close_k > 0) begin
+    if ((late_burst || chance(late_p)) && close_k > 0) begin
       int k;
-      k = $urandom_range((close_k > 40) ? close_k - 40 : 0, close_k - 1);
+      k = $urandom_range((close_k > late_span) ? close_k - late_span : 0, close_k - 1);
       if (x.exists(k) && x[k].closed_seen) begin
         b.hit_valid = 1'b1;
         b.hit_k = k;
@@ -690,6 +692,10 @@ module tb_wr;
   bit free_hold = 1'b0;
   bit l1_on = 1'b1;
   real dt_read_p = 0.02;
+  int dt_wait = 0;
+  int dt_closes = 0;
+  int dt_worst = 0;
+  int dt_done = 0;
 
   typedef struct {
     int k;
@@ -1006,6 +1012,13 @@ module tb_wr;
     if (dt_active && dt_ack) begin
       dt_active = 1'b0;
       dt_req = 1'b0;
+      dt_done++;
+      if (dt_wait - dt_closes > dt_worst) dt_worst = dt_wait - dt_closes;
+      if (dt_wait > AK_DESC_READ_MAX + dt_closes)
+        tb_fail($sformatf("descriptor read answered after %0d cycles with %0d closes", dt_wait,
+                          dt_closes));
+      dt_wait   = 0;
+      dt_closes = 0;
       if (dt_unc) tb_fail("uncorrectable descriptor read");
       if (x.exists(dt_k) && x[dt_k].in_table && x[dt_k].desc_seen) begin
         logic [63:0] w;
@@ -1029,6 +1042,10 @@ module tb_wr;
     if (cycle > WATCHDOG) tb_fail("watchdog expired");
     com_taken = com_valid && com_ready;
     if (com_valid && !com_ready && wr_ready) n_stall++;
+
+    // Time the descriptor read, less the cycles that close writes take from the table
+    if (dt_active && !dt_ack) dt_wait++;
+    if (dt_active && closed_valid) dt_closes++;
     desc_taken = desc_valid && desc_ready;
     free_taken = free_valid && free_ready;
     zrd_gnt_seen = zrd_gnt;
@@ -1222,7 +1239,15 @@ module tb_wr;
   // Read the descriptor table through the backdoor and compare with the descriptors seen
   task automatic check_table(string label);
     int checked;
+    int start;
     checked = 0;
+
+    // Wait for late flags that the writer has taken but not yet written
+    start = cycle;
+    while (!dut.u_late.ak_idle || dut.u_desc.late_q || dut.u_desc.state_q != 2'd0) begin
+      step();
+      if (cycle - start > 1000) tb_fail("late flags did not reach the descriptor table");
+    end
     foreach (x[k]) begin
       if (x[k].desc_seen && x[k].in_table) begin
         logic [63:0] w;
@@ -1273,6 +1298,56 @@ module tb_wr;
     if (n_late != 0) tb_fail("late hits at one hit per cycle");
     if (stalls * 100 > n_sent) tb_fail($sformatf("%0d stalls for %0d hits", stalls, n_sent));
     finish_checks("rate");
+  endtask
+
+  // A late hit in every cycle between ticks, spread over the last six closed crossings
+  task automatic test_late_burst();
+    longint stalls;
+    longint late_before;
+    bank_busy_p = 0.0;
+    desc_ready_p = 1.0;
+    hits_min = 0;
+    hits_max = 0;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 20) step();
+    stalls = n_stall;
+    late_before = n_late;
+    late_burst = 1'b1;
+    late_span = 6;
+    while (gen_k < 220) begin
+      step();
+      if (cycle % 1000 == 0)
+        $display("[tb_wr] late_burst: cycle %0d, crossing %0d, %0d late, %0d stalled", cycle,
+                 gen_k, n_late - late_before, n_stall - stalls);
+    end
+    late_burst = 1'b0;
+    stalls = n_stall - stalls;
+    $display("[tb_wr] late_burst: %0d late hits, %0d stalled cycles", n_late - late_before, stalls);
+    if (n_late - late_before < 2000) tb_fail("too few late hits in the burst");
+    if (stalls != 0) tb_fail($sformatf("%0d stalled cycles during the burst", stalls));
+    drain();
+    finish_checks("late_burst");
+  endtask
+
+  // Trigger-unit reads in every cycle against late flags of many crossings, expiry marks
+  // and scrub reads
+  task automatic test_starve();
+    bank_busy_p = 0.0;
+    dt_read_p = 1.0;
+    cfg_scrub_interval = 16'd1;
+    free_delay_min = 10;
+    free_delay_max = 60;
+    hits_min = 0;
+    hits_max = 4;
+    late_p = 0.5;
+    late_span = 40;
+    run_crossings(400);
+    $display("[tb_wr] starve: %0d descriptor reads, worst %0d cycles less closes, bound %0d",
+             dt_done, dt_worst, AK_DESC_READ_MAX);
+    if (dt_done < 500) tb_fail("too few descriptor reads");
+    if (n_late < 1000) tb_fail("too few late hits");
+    finish_checks("starve");
   endtask
 
   // Links lag past the window, so crossings close at the latest tick with a mask
@@ -1530,6 +1605,8 @@ module tb_wr;
       "rate": test_rate();
       "latest": test_latest();
       "late": test_late();
+      "late_burst": test_late_burst();
+      "starve": test_starve();
       "window1": test_window(1);
       "window30": test_window(30);
       "wrap": test_wrap();

@@ -168,6 +168,7 @@ localparam integer AK_REC_Z_BIT = 42;
 localparam integer AK_REC_ZONE_LSB = 43;
 localparam integer AK_REC_PH_LSB = 47;
 localparam integer AK_REC_CUT_BIT = 63;
+localparam integer AK_LATE_ENTRIES = 8;
 localparam integer AK_COUNT_W = 14;
 localparam integer AK_FREE_LISTS = 4;
 
@@ -255,6 +256,8 @@ localparam integer AK_TRANSPORT_MAX = 64;
 localparam integer AK_TICK_DELAY_MAX = 16;
 localparam integer AK_RESYNC_MAX = 40000;
 localparam integer AK_READ_LATENCY_MAX = 4;
+localparam integer AK_DESC_WAIT_MAX = 12;
+localparam integer AK_DESC_READ_MAX = 15;
 localparam integer AK_ZONE_FIFO_DEPTH = 16;
 localparam integer AK_FREE_BUFFER_DEPTH = 8;
 localparam integer AK_ERRLOG_DEPTH = 32;

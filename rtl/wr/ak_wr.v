@@ -519,6 +519,28 @@ module ak_wr (
 
   assign ak_l1_free_ready = free_port_ready && free_fire_ok;
 
+  // Late crossings on their way to the descriptor table
+  wire late_idle;
+  wire late_out_valid;
+  wire late_out_ready;
+  wire [CN_W-1:0] late_out_cn;
+
+  ak_wr_late #(
+      .CN_W(CN_W)
+  ) u_late (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_cn(cur_cn),
+      .ak_rebuild(ak_resync_rebuild),
+      .ak_idle(late_idle),
+      .ak_in_valid(s1_late && !s1_closing),
+      .ak_in_ready(late_ready),
+      .ak_in_cn(s1_cn),
+      .ak_out_valid(late_out_valid),
+      .ak_out_ready(late_out_ready),
+      .ak_out_cn(late_out_cn)
+  );
+
   // Descriptor table
   ak_wr_desc #(
       .CN_W (CN_W),
@@ -543,9 +565,9 @@ module ak_wr (
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn),
       .ak_desc_resync(ak_desc_resync),
-      .ak_late_valid(s1_late && !s1_closing),
-      .ak_late_ready(late_ready),
-      .ak_late_cn(s1_cn),
+      .ak_late_valid(late_out_valid),
+      .ak_late_ready(late_out_ready),
+      .ak_late_cn(late_out_cn),
       .ak_exp_valid(ak_l1_free_valid && ak_l1_free_expire && free_port_ready),
       .ak_exp_ready(exp_ready),
       .ak_exp_cn(ak_l1_free_cn),
@@ -576,7 +598,7 @@ module ak_wr (
   assign ak_wr_ecc_unc = free_ecc_unc || desc_ecc_unc;
   assign ak_wr_cn = cur_cn;
   assign ak_wr_idle = cache_idle && !beat_valid && !s1_valid_q && !s2_valid_q && (&qempty)
-      && desc_idle && free_idle;
+      && desc_idle && free_idle && late_idle;
 
   // Pending log entries of the close and of tokens on closed crossings
   reg log_close_q;
