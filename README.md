@@ -80,6 +80,8 @@ final ports:
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
+| Writer rate on late hits | 2,200 late hits over 200 crossings at 11 per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_late_burst` |
+| Descriptor read under contention | worst 11 cycles, less close writes, with late flags, expired marks and scrub reads competing | 15 cycles | `make test-wr_starve` |
 | Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 363 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
 | Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972), measured before the writer waited for the expiry engine | printed | `make test-e2e_load` |
@@ -102,6 +104,8 @@ that is not built, or a weakness found while building the units.
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_upsets` fails | The 78 double upsets include some on word 0 of pages in the free lists. Each such page retires the rest of its list when it is popped, as the interface reference requires, so all four lists are retired, every later free is quarantined and the store fills: RETIRED 3,778, STORE_USED 4,096, 4,217 hits dropped full. The reference model does not model list retirement and expects no store-full flag. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
+| `harness_full` fails | The test offers 9 hits per 8-cycle crossing on average, more than its stream carries (0.9 hit per cycle), so the queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings late and carries the number of an open crossing, which stores it. Until then no checker fails, and the event wait stays within 770 cycles. |
+| `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, which exceeds the harness checker's capacity. At cycle 10,263 the writer had closed 447 of 1,000 crossings behind zone stalls of up to 2,000 cycles. The cause of the backlog has not been analysed. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
@@ -109,7 +113,7 @@ that is not built, or a weakness found while building the units.
 | Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
 | Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
 | Resync idle signals | `ak_front_idle` is derived in `ak_pdc` from a 64-cycle quiet time, not reported by the front end. |
-| Expiry margin | The descriptor-table engine serves one access at a time, so the expiry loop takes about 6 cycles per crossing with records, leaving about 2 cycles per crossing at period 8 for close writes, late flags, event reads and scrub reads. A writer close waits for the expiry engine to pass the crossing 1,024 before it, so a slower loop now stalls the data path instead of losing pages. |
+| Expiry margin | The descriptor-table engine serves one access at a time, taking its requesters in turn, so the expiry loop takes about 6 cycles per crossing with records, leaving about 2 cycles per crossing at period 8 for close writes, late flags, event reads and scrub reads. A writer close waits for the expiry engine to pass the crossing 1,024 before it, so a slower loop now stalls the data path instead of losing pages. |
 | Resync and the close gate | The trigger unit freezes its expiry engine from the resync write, while the writer keeps the close gate until the resync close level. With L = 1,000 the writer can close about 23 more crossings and open 32 more before it stalls the merger, so a front-end drain longer than that would not finish. `e2e_resync` drains well within it. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever count the upset left and the pages stay lost until the next resync. |
 | Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
