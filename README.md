@@ -82,9 +82,9 @@ final ports:
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
 | Writer rate on late hits | 2,200 late hits over 200 crossings at 11 per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_late_burst` |
 | Descriptor read under contention | worst 11 cycles, less close writes, with late flags, expired marks and scrub reads competing | 15 cycles | `make test-wr_starve` |
-| Target load, 20,000 crossings | FIFO overflows and 170,140 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 363 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 3,634 pages (testbench count 2,650, model 2,957 to 2,972), measured before the writer waited for the expiry engine | printed | `make test-e2e_load` |
+| Target load, 20,000 crossings | 277 frame FIFO overflows on link 15 and 22,909 of 202,143 hits late | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 254 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,810 pages (testbench count 2,828, model 2,957 to 2,972) | printed | `make test-e2e_load` |
 | Peak store occupancy at period 8 | STORE_PEAK 1,965 pages (testbench count 1,882, model 2,118 to 2,135) | printed | `make test-e2e_p8` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
@@ -100,8 +100,8 @@ that is not built, or a weakness found while building the units.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
-| Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
+| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and hits are late. In `e2e_load` link 15 overflows 277 times and 22,909 of 202,143 hits are late, so some crossings close incomplete. `e2e_p8`, `e2e_recovery` and `e2e_w30` were not rerun. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
+| Zone latency target missed | 254 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_upsets` fails | The 78 double upsets include some on word 0 of pages in the free lists. Each such page retires the rest of its list when it is popped, as the interface reference requires, so all four lists are retired, every later free is quarantined and the store fills: RETIRED 3,778, STORE_USED 4,096, 4,217 hits dropped full. The reference model does not model list retirement and expects no store-full flag. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `harness_full` fails | The test offers 9 hits per 8-cycle crossing on average, more than its stream carries (0.9 hit per cycle), so the queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings late and carries the number of an open crossing, which stores it. Until then no checker fails, and the event wait stays within 770 cycles. |
