@@ -129,6 +129,8 @@ that is not built, or a weakness found while building the units.
 | Zone latency target missed | 255 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_upsets` fails | The 78 double upsets include some on word 0 of pages in the free lists. Each such page retires the rest of its list when it is popped, as the interface reference requires, so all four lists are retired, every later free is quarantined and the store fills: RETIRED 3,778, STORE_USED 4,096, 4,217 hits dropped full. The reference model does not model list retirement and expects no store-full flag. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
+| `harness_full` fails | The test offers 9 hits per 8-cycle crossing on average, more than its stream carries (0.9 hit per cycle), so the queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings late and carries the number of an open crossing, which stores it. Until then no checker fails, and the event wait stays within 770 cycles. |
+| `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, which exceeds the harness checker's capacity. At cycle 10,263 the writer had closed 447 of 1,000 crossings behind zone stalls of up to 2,000 cycles. The cause of the backlog has not been analysed. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make pnr`, timing after placement and at the fast corner, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
 | Timing before placement | `make synth` times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so the layout will eat into the margin. |
