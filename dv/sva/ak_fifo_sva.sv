@@ -42,5 +42,5 @@ module ak_fifo_sva #(parameter int WIDTH = 8, parameter int DEPTH = 4) (
 endmodule
 
 bind ak_fifo ak_fifo_sva #(.WIDTH(WIDTH), .DEPTH(DEPTH)) u_ak_fifo_sva (
-  .clk(ak_clk), .rst_n(ak_rst_n), .in_valid(ak_in_valid), .in_ready(ak_in_ready), .in_data(ak_in_data),
-  .out_valid(ak_out_valid), .out_ready(ak_out_ready), .out_data(ak_out_data), .count(ak_count));
+  .ak_clk(ak_clk), .ak_rst_n(ak_rst_n), .ak_in_valid(ak_in_valid), .ak_in_ready(ak_in_ready), .ak_in_data(ak_in_data),
+  .ak_out_valid(ak_out_valid), .ak_out_ready(ak_out_ready), .ak_out_data(ak_out_data), .ak_count(ak_count));

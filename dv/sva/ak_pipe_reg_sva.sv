@@ -36,5 +36,5 @@ module ak_pipe_reg_sva #(parameter int WIDTH = 1) (
 endmodule
 
 bind ak_pipe_reg ak_pipe_reg_sva #(.WIDTH(WIDTH)) u_ak_pipe_reg_sva (
-  .clk(ak_clk), .rst_n(ak_rst_n), .in_valid(ak_in_valid), .in_ready(ak_in_ready), .in_data(ak_in_data),
-  .out_valid(ak_out_valid), .out_ready(ak_out_ready), .out_data(ak_out_data));
+  .ak_clk(ak_clk), .ak_rst_n(ak_rst_n), .ak_in_valid(ak_in_valid), .ak_in_ready(ak_in_ready), .ak_in_data(ak_in_data),
+  .ak_out_valid(ak_out_valid), .ak_out_ready(ak_out_ready), .ak_out_data(ak_out_data));
