@@ -21,6 +21,8 @@ for side in gold gate; do
 read_slang -I$PWD/rtl/include $side.v $others_abs --top $top
 blackbox $boxes
 prep -top $top
+memory_map
+opt -full
 setundef -zero
 
 EQY
