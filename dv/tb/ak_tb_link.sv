@@ -62,6 +62,7 @@ module ak_tb_link #(
   bit           slip_request = 1'b0;
   int           slip_bits = 0;
   bit           fault_open = 1'b0;
+  bit           slip_cleared = 1'b0;
 
   // Directed controls
   task automatic slip(int count);
@@ -89,8 +90,9 @@ module ak_tb_link #(
     return count;
   endfunction
 
+  // Apply the time-stamp slip until a resync restart realigns the chip's counter
   function automatic int stamp(int at);
-    return (ts_slip_from >= 0 && at >= ts_slip_from) ? at + ts_slip : at;
+    return (ts_slip_from >= 0 && at >= ts_slip_from && !slip_cleared) ? at + ts_slip : at;
   endfunction
 
   // Random clusters of a new crossing
@@ -248,6 +250,7 @@ module ak_tb_link #(
     end else if (strobe) begin
       if (restart_armed && mark) begin
         restart_armed = 1'b0;
+        slip_cleared = 1'b1;
         crossing = 0;
         pend_crossing = {};
         pend_device = {};
