@@ -115,7 +115,8 @@ Test                   Stimulus                                       Cover poin
                        misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of the next sync
                        crossings                                                                                     word
 ``top_ts_slip``        One link with a time-stamp slip of +2 from     slip flagged on the reported and the expected  every crossing from the slip to the resync
-                       crossing 300, resync at 900                    crossing of every frame, adopt after resync    flagged time stamp on that link, none after
+                       crossing 300, resync at 900, the chip's        crossing of every frame, adopt after resync    flagged time stamp on that link, none after
+                       counter realigned at the restart
 ``top_malformed``      Malformed words with good CRCs in every        every malformed case of the parser, context    comparison passes, malformed and time-stamp
                        format and hit mode                            skip to the next context word                  counters of every link equal to the model's,
                                                                                                                      at least the injected count
@@ -138,9 +139,10 @@ Test                Stimulus                                       Cover points 
                     ``top_expiry_short`` at W 2, L 4, period 64
 ``top_two_accepts`` Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
                     until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
-``top_overflow``    20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 waiting accepts and high from
-                    with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   14, overflow events empty with id ``0x3FF`` and
-                    bursts of 40 accepts with the readout stalled  entry                                          flag 10, at least 32 accepts queued per burst and
+``top_overflow``    20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 held entries and high from 13,
+                    with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   busy low again at the trailer that leaves 12
+                    bursts of 40 accepts with the readout stalled  entry                                          held, overflow events empty with id ``0x3FF`` and
+                                                                                                                  flag 10, exactly 32 accepts queued per burst and
                                                                                                                   none after the first overflow, event numbers
                                                                                                                   continuous, ``FLAG_COUNT`` 10 to 12 and ``EVENTS``
                                                                                                                   equal to the events sent

@@ -163,27 +163,29 @@ def check_two_accepts(run, args):
 
 def check_overflow(run, args):
     threshold = args.threshold
+
+    # With the readout stalled no trailer is sent, so every accept still holds its entry
     samples = [tuple(map(int, fields)) for fields in run.notes["Q"]]
     rise = [(count, busy, status) for _, count, busy, status in samples if count < 40]
     for count, busy, status in rise:
         if count <= threshold and (busy or status):
             run.fail(f"{count} queued accepts: ak_busy_o {busy}, STATUS.L1_BUSY {status}, expected 0 at "
                      f"threshold {threshold}")
-        if count >= threshold + 2 and not (busy and status):
+        if count > threshold and not (busy and status):
             run.fail(f"{count} queued accepts: ak_busy_o {busy}, STATUS.L1_BUSY {status}, expected 1 at "
                      f"threshold {threshold}")
     edge = [s for s in rise if s[0] == threshold + 1]
     report(f"busy rise: {len(rise)} samples, at {threshold + 1} entries busy {edge[0][1] if edge else '?'}")
 
-    # Fall of busy against the trailers of the first phase
+    # Fall of busy at the trailer that leaves the threshold's number of entries held
     start = run.marker("busy")[0]
     first = [index for index, (cycle, _) in enumerate(run.accepts) if cycle > start][0]
     count = len(rise)
     trailers = [event[4] for event in run.events[first:first + count]]
     falls = [int(cycle) for cycle, value in run.notes["B"] if value == "0" and int(cycle) > samples[count - 1][0]]
     if len(trailers) == count and falls:
-        high_until = trailers[count - threshold - 2]
-        low_by = trailers[count - threshold - 1] + 16
+        high_until = trailers[count - threshold - 1]
+        low_by = high_until + 16
         report(f"busy fall at cycle {falls[0]}, allowed {high_until} to {low_by}")
         if not high_until <= falls[0] <= low_by:
             run.fail(f"ak_busy_o fell at cycle {falls[0]}, expected between {high_until} and {low_by}")
@@ -202,8 +204,9 @@ def check_overflow(run, args):
                f"{kinds.count('overflow')} overflow events")
         if len(members) != 40:
             run.fail(f"burst {number} has {len(members)} accepts")
-        if first_overflow < 32:
-            run.fail(f"burst {number}: overflow after {first_overflow} accepts, the queue holds 32")
+        if first_overflow != 32:
+            run.fail(f"burst {number}: overflow after {first_overflow} accepts, the queue holds 32 and no "
+                     "trailer was sent")
         if first_overflow == len(kinds):
             run.fail(f"burst {number}: 40 accepts into a stalled readout gave no overflow")
         if any(k != "overflow" for k in kinds[first_overflow:]):
