@@ -152,7 +152,9 @@ def ts_slip(notes, expected, flagged, report):
     errors = []
     link, start, _ = (int(value) for value in notes["TS_SLIP"][0])
     entries = expected["crossings"]
-    restart = next((e for e in entries if e["cn"] == 0 and e["crossing"] > start), None)
+    # The counter also wraps through 0 while the resync waits for its marked strobe
+    restart = next((e for e in entries if e["cn"] == 0 and e["crossing"] > start and e["tick"] is not None
+                    and not any(note.startswith("ticked while a resync waited") for note in e["notes"])), None)
     slipped = [e["crossing"] for e in entries if e["crossing"] >= start and e["crossing"] in flagged
                and (restart is None or e["crossing"] < restart["crossing"])
                and not e["optional"] and e["closing"] != "resync"]
