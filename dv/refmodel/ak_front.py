@@ -251,7 +251,8 @@ class Parser:
         now = self._parse(item, item.cycle)
         after = (self.adopt, self.expected, self.pending)
         later_cycle = item.cycle + self.slack
-        if self.timeline.current(later_cycle) != self.timeline.current(item.cycle):
+        if self.timeline.current(later_cycle) != self.timeline.current(item.cycle) \
+                or self._setting(later_cycle) != self._setting(item.cycle):
             counts = (self.counters.malformed, self.counters.timestamp, self.counters.masked)
             self.adopt, self.expected, self.pending = before
             later = self._parse(item, later_cycle)
@@ -268,10 +269,15 @@ class Parser:
             self.counters.malformed, self.counters.timestamp, self.counters.masked = counts
         self.out.extend(now)
 
+    # Format and hit mode of the link; a write that lands while a frame waits for its parser may or may
+    # not apply to it
+    def _setting(self, cycle):
+        return (bool(self.config["format"].at(cycle) >> self.link & 1),
+                bool(self.config["mode"].at(cycle) >> self.link & 1))
+
     def _parse(self, item, cycle):
         out = []
-        context_format = bool(self.config["format"].at(item.cycle) >> self.link & 1)
-        group_mode = bool(self.config["mode"].at(item.cycle) >> self.link & 1)
+        context_format, group_mode = self._setting(cycle)
         open_cluster = None
         expected = self.expected
 
