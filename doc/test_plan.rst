@@ -38,7 +38,7 @@ event as timing-dependent and the comparison accepts every allowed outcome:
 * a link that completes a crossing within the slack of its latest close may
   or may not be in the incomplete mask;
 * an accept in the same cycle as a strobe may see either crossing as current;
-* a frame committed within the same slack before a ``LINK_FORMAT`` or
+* a frame committed within 64 cycles before a ``LINK_FORMAT`` or
   ``HIT_MODE`` write may be decoded in either setting;
 * the queue may or may not overflow when its fill is near 32 under the
   readout bounds of the model;
