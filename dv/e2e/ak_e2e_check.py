@@ -67,6 +67,97 @@ def cut_at_reset(zones, readout, expected, reset_at, args):
            f"before it, {len(dropped)} queued events lost, {lost} crossings near it made optional")
 
 
+def list_upsets(folder):
+    """Cycles of the double store upsets on word 0 of a page, which can hit a free-list link."""
+    cycles = []
+    with open(os.path.join(folder, "stim.log")) as log:
+        for line in log:
+            if line.startswith("U "):
+                _, cycle, memory, index, flips, _ = line.split()
+                if memory == "store" and bin(int(flips, 16)).count("1") == 2 and int(index) % 4 == 0:
+                    cycles.append(int(cycle))
+    return sorted(cycles)
+
+
+def allow_retired_lists(args, expected, zones, first):
+    """Allow store full, and the records lost to it, on crossings open after a free list can have retired."""
+
+    # Which list such an upset hits, and when a pop reads it, follows the writer's page choice, which the
+    # model does not predict, so the losses are checked against FULL_DROPS and RETIRED afterwards
+    full = set()
+    for zone, entry, cycle, end, records in align(zones, expected["crossings"]):
+        if (end >> 22) & F_FULL:
+            full.add(entry["crossing"])
+    # A drop needs 4,092 pages in use, and chains hold at most the model's peak, so the rest must be retired
+    peak = expected["counters"].get("store_peak_hi", 0)
+    possible = first is not None and args.retired > 0 and args.retired + peak + 64 >= 4092
+    relaxed = {}
+    for entry in expected["crossings"]:
+        if not possible or entry["hi"] <= first:
+            continue
+        relaxed[entry["crossing"]] = (len(entry["records"]), len(entry["maybe"]), entry["wild"])
+        entry["may"] |= F_FULL
+        if entry["crossing"] in full:
+            entry["maybe"] = entry["maybe"] + entry["records"]
+            entry["records"] = []
+    for event in expected["events"]:
+        for alternative in event["alternatives"]:
+            if alternative["kind"] == "full" and alternative["crossing"] in relaxed:
+                alternative["may"] |= F_FULL
+    report(f"free-list upsets: {len(list_upsets(args.folder))} double upsets on word 0 of a page, first at cycle "
+           f"{first}; RETIRED {args.retired} and the model's peak {peak}, so {len(relaxed)} crossings may carry "
+           "store full and "
+           f"{len(full & set(relaxed))} flagged ones may miss records")
+    return relaxed, full
+
+
+def retired_lists(args, expected, matched, relaxed, full):
+    """Drops for a full store only after a list can have been retired, and counters that agree."""
+    errors = []
+    if min(args.full_drops, args.retired, args.store_used) < 0:
+        return ["FULL_DROPS, RETIRED or STORE_USED not passed to the check"]
+    seen, ended = defaultdict(int), set()
+    for zone, entry, cycle, end, records in matched:
+        seen[entry["crossing"]] += sum(1 for r in records if (r >> 17) & 7 == zone)
+        ended.add(entry["crossing"])
+    missing_lo = missing_hi = 0
+    for crossing, (definite, maybe, wild) in relaxed.items():
+        if crossing not in ended:
+            missing_hi += definite + maybe
+            continue
+        if crossing not in full:
+            continue
+        lost = definite + maybe - seen[crossing]
+        if lost <= 0 and not wild:
+            errors.append(f"crossing {crossing} carries store full with every record sent")
+        missing_lo += 0 if wild else max(definite - seen[crossing], 0)
+        missing_hi += max(lost, 0)
+    allowed = {entry["crossing"] for entry in expected["crossings"] if entry["may"] & F_FULL}
+    stray = sorted(full - allowed)
+    if stray:
+        errors.append(f"{len(stray)} crossings carry store full before a free list can have been retired, "
+                      f"first {stray[0]}")
+    model = expected["counters"]
+    low = model.get("full_drops", 0) + missing_lo
+    high = model.get("full_drops", 0) + model.get("full_timing_dependent", 0) + missing_hi
+    report(f"full store: FULL_DROPS {args.full_drops}, {len(full)} crossings flagged, records missing on them "
+           f"allow {low} to {high}; RETIRED {args.retired}, STORE_USED {args.store_used}")
+    if not low <= args.full_drops <= high:
+        errors.append(f"FULL_DROPS {args.full_drops} outside the {low} to {high} that the flagged crossings allow")
+    if (args.full_drops or full) and not relaxed:
+        errors.append(f"FULL_DROPS {args.full_drops} with RETIRED {args.retired}, too few retired pages to fill "
+                      "the store")
+    if not args.retired <= args.store_used <= 4096:
+        errors.append(f"RETIRED {args.retired} and STORE_USED {args.store_used}: retired pages are in use")
+
+    # Pages held by chains are at most the model's highest occupancy
+    peak = model.get("store_peak_hi", 0)
+    if args.store_used - args.retired > peak + 64:
+        errors.append(f"STORE_USED {args.store_used} less RETIRED {args.retired} is above the model's peak {peak} "
+                      "plus 64")
+    return errors
+
+
 def recovery(args, expected, matched, flagged, body):
     """Faults flagged, nothing else flagged, links realigned, and every unflagged crossing compared."""
     errors = []
@@ -158,6 +249,9 @@ def main():
     parser.add_argument("--latency-bound", action="store_true")
     parser.add_argument("--store-peak", type=int, default=-1)
     parser.add_argument("--late-hits", type=int, default=0)
+    parser.add_argument("--full-drops", type=int, default=-1)
+    parser.add_argument("--retired", type=int, default=-1)
+    parser.add_argument("--store-used", type=int, default=-1)
     parser.add_argument("--reset-at", type=int, default=-1)
     parser.add_argument("--stall-cid", type=int, default=-1)
     parser.add_argument("--front", action="store_true")
@@ -172,6 +266,9 @@ def main():
         cut_at_reset(zones, readout, expected, args.reset_at, args)
     crossings = expected["crossings"]
     errors = []
+    if args.upsets:
+        upsets = list_upsets(args.folder)
+        relaxed, full = allow_retired_lists(args, expected, zones, upsets[0] if upsets else None)
 
     # How much of the run the model decided exactly
     exact = [e for e in crossings if not e["optional"] and not e["wild"] and not e["maybe"]
@@ -301,6 +398,7 @@ def main():
         report(f"upsets: {ecc} crossings tolerated for store upsets")
         if not ecc:
             errors.append("no upset landed on a stored record")
+        errors += retired_lists(args, expected, matched, relaxed, full)
 
     if args.front:
         errors += front_checks(args.folder, expected, readout, flagged, report)

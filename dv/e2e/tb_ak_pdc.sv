@@ -797,8 +797,10 @@ module tb_ak_pdc;
     command = $sformatf("python3 dv/e2e/ak_e2e_check.py %s %s --window %0d --period %0d --latency %0d", folder,
                         check_args, window, period, latency);
     if (latency_bound) command = {command, " --latency-bound"};
-    command = {command, $sformatf(" --store-peak %0d --late-hits %0d --reset-at %0d --stall-cid %0d > %s/check.log 2>&1",
-                                  store_peak, late_hits, reset_assert_cycle, stall_cid, folder)};
+    command = {command, $sformatf(" --store-peak %0d --late-hits %0d --full-drops %0d --retired %0d --store-used %0d",
+                                  store_peak, late_hits, full_drops, retired, store_used)};
+    command = {command, $sformatf(" --reset-at %0d --stall-cid %0d > %s/check.log 2>&1", reset_assert_cycle, stall_cid,
+                                  folder)};
     run_python("comparison and checks", command, {folder, "/check.log"}, "^\\[(compare|check)\\]");
     if (trig_case(test)) trig_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));

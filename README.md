@@ -112,19 +112,16 @@ that is not built, or a weakness found while building the units.
 | Zone latency target missed at period 8 | 183 cycles against 168, measured in the failing `e2e_p8`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
 | `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
-| `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
-| `top_table_swap`, `top_reset_traffic` fail | The target-load throughput shortfall of `e2e_load`. |
+| `top_table_swap` fails | The target-load throughput shortfall of `e2e_load`. |
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` and `top_resync_event` fail | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. In `top_resync_event` the event in progress at the write is finished with its own 40 records and the accepts during the resync get resync events, as specified. |
-| `top_overflow` fails | With the readout stalled, `ak_l1` queues 33 accepts of a burst of 40 and overflows the next ones, but in two of the three bursts it answers a later accept with its own event (an expired one in one burst, a full one in the other) after accepts before it overflowed, and `ak_busy_o` rises only at 16 waiting accepts with `L1_BUSY_THRESH` at 12. The interface reference does not say whether the accept whose event has been started but not sent still holds a queue entry, nor whether an accept that is not live is checked for a full queue. |
-| `e2e_upsets` fails | RETIRED reads 8,149 after 78 double upsets, more pages than the store holds. |
+| `top_overflow` fails | With the readout stalled, so that no trailer is sent, `ak_busy_o` and `STATUS.L1_BUSY` stay low at 13, 14 and 15 held entries with `L1_BUSY_THRESH` at 12 and rise only at 16. Every burst of 40 queues 33 accepts before the first overflow, and in two of the three bursts a later live accept gets its own full event after accepts before it overflowed. The interface reference holds an entry from the accept to its trailer, so the 33rd and every later accept of a burst must overflow. |
 | `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
 | Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load many hits are late (22,919 in `e2e_load`, 19,004 in `e2e_p8`), so most crossings close incomplete. The link FIFO overflows seen earlier came from a page leak in the store, which is fixed; `e2e_recovery` and `e2e_w30` were not rerun since. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 255 cycles against 172 at the target load, measured in the failing `e2e_load`. |
-| `e2e_upsets` fails | The 78 double upsets include some on word 0 of pages in the free lists. Each such page retires the rest of its list when it is popped, as the interface reference requires, so all four lists are retired, every later free is quarantined and the store fills: RETIRED 3,778, STORE_USED 4,096, 4,217 hits dropped full. The reference model does not model list retirement and expects no store-full flag. |
 | `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
 | `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
 | Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
