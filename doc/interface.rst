@@ -327,7 +327,9 @@ link is disabled and enabled again.
 Note that a slip that coincides with a frame loss is taken as the loss, so it
 is flagged only once. A chip that skips a frame without a receiver error is
 indistinguishable from a slip and is flagged in the same way until it is
-adopted again.
+adopted again. A link whose markers stay ahead of the current crossing is never
+adopted, so every frame counts a time-stamp error and its crossings close
+incomplete.
 
 Hits
 ----
@@ -663,7 +665,8 @@ When the buffer is empty the writer stalls while pops are in flight. Only when
 every list is down to its last page and the buffer is empty is a hit dropped,
 counted (``FULL_DROPS``) and its crossing flagged store full. Pages in use
 (``STORE_USED``) counts every page that is in no free list and not in the
-buffer.
+buffer. A retired list counts as down to its last page, and retired and
+quarantined pages count as in use.
 
 Bank arbitration
 ----------------
@@ -1127,6 +1130,9 @@ resync and an event in progress                  the event is finished with its 
 resync write during a resync                     ignored
 link enable change during traffic                the link's parser enters adopt mode and its
                                                  pointer is reloaded
+``LINK_FORMAT`` or ``HIT_MODE`` write and frames  a frame committed after the write completes is
+of the link                                      decoded in the new setting, an earlier frame
+                                                 in either
 ================================================ ============================================
 
 Budgets
