@@ -634,9 +634,9 @@ valid       ``63``    written since the last reset or resync
 
 A close writes its entry at once. Every other access to the table reads one
 entry and may write it back: reads of the trigger unit and of APB, expired
-marks, late flags and the scrubber. These requesters take turns, one access at
-a time, so a request is started after at most 12 cycles in which no close
-writes the table. A read of the trigger unit is answered at most 15 such cycles
+marks, late flags and the scrubber. The first four take turns, one access at a
+time, so a request is started after at most 12 cycles in which no close writes
+the table. The scrubber takes the table only when none of them requests. A read of the trigger unit is answered at most 15 such cycles
 after its request.
 
 Free lists

@@ -30,7 +30,8 @@ module ak_wr_desc_sva #(
     end
   end
 
-  for (genvar r = 0; r < 5; r++) begin : g_request
+  // The scrubber takes idle turns only, so the bound covers the other four
+  for (genvar r = 0; r < 4; r++) begin : g_request
     a_desc_starve :
     assert property (@(posedge ak_clk) disable iff (!ak_rst_n) waited[r] <= WAIT_MAX)
     else $error("ak_wr_desc: requester %0d waited %0d cycles", r, waited[r]);

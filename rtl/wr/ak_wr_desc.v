@@ -79,12 +79,11 @@ module ak_wr_desc (
   localparam [2:0] KIND_L1 = 3'd2;
   localparam [2:0] KIND_APB = 3'd3;
   localparam [2:0] KIND_SCRUB = 3'd4;
-  localparam integer PICKS = 5;
+  localparam integer PICKS = 4;
   localparam integer PICK_LATE = 0;
   localparam integer PICK_L1 = 1;
   localparam integer PICK_EXPIRE = 2;
   localparam integer PICK_APB = 3;
-  localparam integer PICK_SCRUB = 4;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -185,21 +184,23 @@ module ak_wr_desc (
   wire [CID_W-1:0] apb_idx = ak_tbl_idx[CID_W-1:0];
   wire close_wr = ak_close_valid && ak_close_write;
   wire port_free = !close_wr && !sweep_q;
-  // Take requesters in turn, so none waits for more than four operations
+  // Take requesters in turn, so none waits for more than three operations
+  // The scrubber only takes a cycle that no other requester wants, because at
+  // period 8 the expiry loop needs nearly every turn of the table.
   wire issue = (state_q == ST_IDLE) && port_free;
   wire [PICKS-1:0] grant;
   wire pick_late = issue && grant[PICK_LATE];
   wire pick_l1 = issue && grant[PICK_L1];
   wire pick_exp = issue && grant[PICK_EXPIRE];
   wire pick_apb = issue && grant[PICK_APB];
-  wire pick_scrub = issue && grant[PICK_SCRUB];
+  wire pick_scrub = issue && !late_q && !l1_req && !exp_q && !apb_req && scrub_req;
 
   ak_rr_arb #(
       .N(PICKS)
   ) u_arb (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_req({scrub_req, apb_req, exp_q, l1_req, late_q}),
+      .ak_req({apb_req, exp_q, l1_req, late_q}),
       .ak_advance(issue),
       .ak_gnt(grant)
   );
