@@ -310,19 +310,27 @@ Case                                 Action
 ==================================== ===============================================================
 adopt mode, age of ``m`` 1 to 32     frame end ``m``, ``e = m + 1``, leave adopt mode
 adopt mode, other age                time-stamp error counted, no crossing flagged, adopt mode kept
-``m = e``, age 1 to 32               frame end ``m``, ``e = m + 1``, clear pending
-pending, ``m - e`` in 1 to 31        range token ``[e, m - 1]`` with the pending causes, then frame
+``m = e``                            frame end ``m``, ``e = m + 1``, clear pending
+pending, ``m - e`` in 1 to 2,047     range token ``[e, m - 1]`` with the pending causes, then frame
                                      end ``m``, ``e = m + 1``, clear pending
 any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
                                      32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
 ==================================== ===============================================================
 
-Outside adopt mode every row also needs the age of ``m`` to be 1 to 32, and a
-marker that fails that falls to the last row. The last row is a link whose
-time stamps have slipped. Because ``e`` advances
-by one per frame and is reloaded only in adopt mode, a lasting slip flags the
-reported and the expected crossing of every frame until a resync or until the
-link is disabled and enabled again.
+Outside adopt mode every row also needs the age of ``m`` to be at least 1, and
+a marker of age 0 falls to the last row. There is no upper bound, because a
+link whose frames wait in its frame FIFO delivers markers of any age, and the
+window already flags its crossings as late or incomplete. A bound would keep
+such a link in the last row, and the tokens of every frame would slow it
+further, so it could never catch up. The ``m - e`` bound of the range row is
+half the crossing range for the same reason, so that a link that has lost a
+long run of frames while it was behind resumes at its next good marker.
+
+The last row is a link whose time stamps have slipped. Because ``e`` advances
+by one per frame and is reloaded only in adopt mode or by a range, a lasting
+slip flags the reported and the expected crossing of every frame until a
+resync, until the link is disabled and enabled again, or until a frame loss is
+followed by a marker ahead of ``e``.
 
 Note that a slip that coincides with a frame loss is taken as the loss, so it
 is flagged only once. A chip that skips a frame without a receiver error is
@@ -334,10 +342,12 @@ Hits
 
 Every hit is extended to its crossing ``h``. With neither adopt mode nor the
 pending state, a hit is out of range when ``e - h``, taken modulo 4,096 as a
-signed number, is below 0 or above 31. In adopt mode or the pending state,
-where the frame's own crossing is not known yet, a hit is out of range when
-the age of ``h`` is 0 or above 32. An out-of-range hit is dropped and raises
-an error token with cause time stamp on ``e`` (on no crossing in adopt mode).
+signed number, is below 0 or above 31. In adopt mode, where the frame's own
+crossing is not known yet, a hit is out of range when the age of ``h`` is 0 or
+above 32. In the pending state the frame's crossing is ``e`` or later, so a hit
+is out of range when the age of ``h`` is 0 or ``e - h``, taken as above, is
+above 31. An out-of-range hit is dropped and raises an error token with cause
+time stamp on ``e`` (on no crossing in adopt mode).
 
 Malformed sequences
 -------------------
@@ -376,7 +386,12 @@ range        first and last crossing, cause flags         flag the range, comple
 
 A receiver token becomes an error token on ``e`` with the matching crossing
 flag (CRC, lost alignment, or overflow for both overflow and frame too long).
-Range tokens carry the same flags. Per-link counters count malformed sequences
+Range tokens carry the same flags. In the pending state ``e`` does not move, so
+a receiver token whose flags are all pending already sends nothing. Note that
+a link held back by the merger loses a frame every crossing, and its receiver
+writes one token per lost frame. A token for each would exceed what the
+merger passes, and the link's frame FIFO would then hold nothing but tokens
+and never drain. Per-link counters count malformed sequences
 and time-stamp errors.
 
 Clusterizer and noisy-pixel mask

@@ -50,7 +50,7 @@ module tb_ak_prs;
   logic [32:0] inq[$];
   logic [AK_PITEM_W-1:0] expq[$];
   int exp_malformed, exp_ts, got_malformed, got_ts;
-  int items_checked, tokens_checked, ranges_checked, errors_checked;
+  int items_checked, tokens_checked, ranges_checked, errors_checked, hits_checked;
   int valid_pct = 90;
   int ready_pct = 80;
   int cycle = 0;
@@ -110,7 +110,7 @@ module tb_ak_prs;
           AK_LBEAT_RANGE: ranges_checked++;
           AK_LBEAT_ERROR: errors_checked++;
           AK_LBEAT_FRAME_END: tokens_checked++;
-          default: ;
+          default: hits_checked++;
         endcase
       end
     end
@@ -164,7 +164,8 @@ module tb_ak_prs;
                                     input logic [7:0] row, input logic [15:0] ph, input bit group);
     logic [AK_PITEM_W-1:0] it = '0;
     int lag = int'(12'(m_e - h));
-    bit ok = (m_adopt || m_pend) ? (age(h) >= 1 && age(h) <= 32) : (lag <= 31);
+    bit ok = m_adopt ? (age(h) >= 1 && age(h) <= 32) :
+        m_pend ? (age(h) >= 1 && (lag <= 31 || lag >= 2048)) : (lag <= 31);
     if (!ok) begin
       exp_ts++;
       model_error(AK_FLAG_TIMESTAMP);
@@ -205,10 +206,10 @@ module tb_ak_prs;
       end else begin
         exp_ts++;
       end
-    end else if (m == m_e && age_ok) begin
+    end else if (m == m_e && am >= 1) begin
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
       m_e = m + 1; m_pend = 0; m_cause = 0;
-    end else if (m_pend && age_ok && ahead >= 1 && ahead <= 31) begin
+    end else if (m_pend && am >= 1 && ahead >= 1 && ahead <= 2047) begin
       expq.push_back(tok(AK_LBEAT_RANGE, m_e, m - 1, m_cause));
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
       m_e = m + 1; m_pend = 0; m_cause = 0;
@@ -229,7 +230,7 @@ module tb_ak_prs;
       c[AK_FLAG_CRC] = w[0];
       c[AK_FLAG_ALIGN] = w[1];
       c[AK_FLAG_OVERFLOW] = w[2] | w[3];
-      if (!m_adopt) expq.push_back(tok(AK_LBEAT_ERROR, m_e, m_e, c));
+      if (!m_adopt && !(m_pend && (c & ~m_cause) == 0)) expq.push_back(tok(AK_LBEAT_ERROR, m_e, m_e, c));
       m_pend = 1; m_cause |= c;
       f_ctx = 0; f_drop = 0; f_td = 0;
       return;
@@ -431,10 +432,20 @@ module tb_ak_prs;
     strobe(5);
     frame(e + 5, 0, 0);
     strobe(1);
-    // pending, but too far ahead
+    // pending, with a marker after the current crossing
     e = m_e;
     token(4'b0001);
     frame(e + 40, 0, 0);
+    strobe(1);
+    // pending after a long loss, then pending and behind e
+    e = m_e;
+    token(4'b0001);
+    strobe(40);
+    frame(e + 40, 0, 0);
+    strobe(1);
+    e = m_e;
+    token(4'b0001);
+    frame(e - 3, 0, 0);
     strobe(1);
     // pending, marker equal to e
     e = m_e;
@@ -565,6 +576,57 @@ module tb_ak_prs;
     if (rate_refused != 0) fail($sformatf("parser refused a word in %0d cycles with its output ready", rate_refused));
   endtask
 
+  // A link far behind loses a long run of frames, then must resume with its hits
+  task automatic backlog_case();
+    int errors_before;
+    int ranges_before;
+    int hits_before;
+    int ends_before;
+    set_mode(1'b0, 1'b0);
+    valid_pct = 100;
+    ready_pct = 100;
+    cn = 12'd3000;
+    frame(cn - 12'd1, 0, 0);
+    strobe(1);
+    if (m_adopt) fail("backlog case did not adopt");
+
+    // Fall 100 crossings behind, then keep the lag
+    strobe(100);
+    for (int i = 0; i < 10; i++) begin
+      backlog_frame(m_e);
+      strobe(1);
+    end
+    check_counts("backlog, in step");
+
+    // Lose 45 frames while behind, one overflow token each, then send 20 more frames
+    errors_before = errors_checked;
+    ranges_before = ranges_checked;
+    hits_before = hits_checked;
+    ends_before = tokens_checked;
+    for (int i = 0; i < 45; i++) begin
+      token(4'b0100);
+      strobe(1);
+    end
+    for (int i = 0; i < 20; i++) begin
+      backlog_frame(m_adopt ? cn - 12'd100 : m_e + (i == 0 ? 12'd45 : 12'd0));
+      strobe(1);
+    end
+    check_counts("backlog, after a loss");
+    $display("[prs] backlog: %0d errors, %0d ranges, %0d frame ends, %0d hits after the loss, lag %0d",
+             errors_checked - errors_before, ranges_checked - ranges_before, tokens_checked - ends_before,
+             hits_checked - hits_before, age(m_e));
+    if (ranges_checked - ranges_before != 1 || errors_checked - errors_before != 1)
+      fail("a link behind did not resume with one error and one range after its loss");
+    if (hits_checked - hits_before != 60 || tokens_checked - ends_before != 20)
+      fail("a link behind lost hits or frame ends after its loss");
+  endtask
+
+  // Three on-time hits and the marker of crossing m
+  task automatic backlog_frame(input logic [11:0] m);
+    for (int i = 0; i < 3; i++) push({1'b0, w_fhit(m - 12'(i), 6'(i), 5'd7, 8'(i), 4'd9)});
+    push({1'b0, w_marker(m)});
+  endtask
+
   // Idle only in the hold and with nothing held
   task automatic directed_idle();
     strobe(2);
@@ -626,6 +688,12 @@ module tb_ak_prs;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+    if ($test$plusargs("backlog")) begin
+      $display("[prs] link far behind with a long loss");
+      backlog_case();
+      $display("TEST PASSED");
+      $finish;
+    end
     $display("[prs] rate with the output ready");
     rate_check();
     $display("[prs] idle in the resync hold");

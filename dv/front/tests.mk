@@ -4,6 +4,12 @@ TESTS += front_prs front_clu front_mon_mask
 front_prs_TOP   := tb_ak_prs
 front_prs_FILES := -f rtl/ak_prs.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_prs_sva.sv dv/front/tb_ak_prs.sv
 
+# A link far behind that loses a long run of frames
+TESTS += front_prs_backlog
+front_prs_backlog_TOP   := tb_ak_prs
+front_prs_backlog_FILES := $(front_prs_FILES)
+front_prs_backlog_ARGS  := +backlog
+
 front_clu_TOP   := tb_ak_clu
 front_clu_FILES := -f rtl/ak_clu.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv dv/front/tb_ak_clu.sv
 

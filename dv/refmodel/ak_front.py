@@ -242,7 +242,9 @@ class Parser:
     def token(self, item):
         flags = rx_flags(item.causes)
         if not self.adopt:
-            self.out.append(Token("error", self.expected, self.expected, flags, self.link, item.cycle))
+            # A token that adds no flag to the pending state repeats the one already sent on e
+            if not self.pending or flags & ~self.pending:
+                self.out.append(Token("error", self.expected, self.expected, flags, self.link, item.cycle))
             self.pending |= flags
 
     # Committed frame
@@ -293,11 +295,13 @@ class Parser:
 
         def in_range(timestamp):
             crossing, age, valid = self.timeline.extend(timestamp, 8, cycle)
-            if self.adopt or self.pending:
+            difference = (expected - crossing) % 4096 if expected is not None else 0
+            difference = difference - 4096 if difference >= 2048 else difference
+            if self.adopt:
                 good = 1 <= age <= 32 and valid
+            elif self.pending:
+                good = age >= 1 and valid and difference <= 31
             else:
-                difference = (expected - crossing) % 4096
-                difference = difference - 4096 if difference >= 2048 else difference
                 good = 0 <= difference <= 31
             if not good:
                 self.counters.timestamp += 1
@@ -429,11 +433,14 @@ class Parser:
                 self.counters.timestamp += 1
                 close()
             return out
-        if marker == expected and fresh:
+        # A late marker still matches e, and a range may span any forward distance, so a
+        # backlogged link is never held in the last row by its age
+        past = age >= 1 and valid
+        if marker == expected and past:
             close()
             out.append(Token("end", marker, marker, 0, self.link, item.cycle))
             self.expected, self.pending = marker + 1, 0
-        elif self.pending and 1 <= (marker - expected) % 4096 <= 31:
+        elif self.pending and past and 1 <= (marker - expected) % 4096 <= 2047:
             close()
             last = expected + (marker - expected) % 4096 - 1
             out.append(Token("range", expected, last, self.pending, self.link, item.cycle))

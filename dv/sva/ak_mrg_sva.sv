@@ -25,7 +25,10 @@ module ak_mrg_sva (
     ak_mrg_idle,
     link_empty,
     clu_valid_s2,
-    slice_count_q
+    slice_count_q,
+    head_valid,
+    head_pop,
+    tick_take
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -57,6 +60,12 @@ module ak_mrg_sva (
   input wire [AK_LINKS-1:0] link_empty;
   input wire clu_valid_s2;
   input wire [1:0] slice_count_q;
+  input wire [AK_LINKS-1:0] head_valid;
+  input wire [AK_LINKS-1:0] head_pop;
+  input wire tick_take;
+
+  // Cycles a head may wait at a ready output with nothing moving: the strobe cycle and the tick
+  localparam integer GRANT_BOUND = 4;
 
   // A cluster is checked against ticks only while its link keeps the epoch it was accepted in,
   // and only if no claim of its own link already covered it at the input.
@@ -226,6 +235,20 @@ module ak_mrg_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) out_fire && ak_mrg_clu_valid |-> !clu_ahead_of_tick)
   else $error("ak_mrg_sva: cluster of crossing %0d passes its own tick", clu_cn);
 
+  // Count the cycles in which a head waits, the output is ready and neither a head nor a tick moves
+  logic [3:0] stuck_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) stuck_q <= 4'd0;
+    else if ((|head_valid) && ak_mrg_ready && !(|head_pop) && !tick_take)
+      stuck_q <= stuck_q + {3'd0, stuck_q != 4'hF};
+    else stuck_q <= 4'd0;
+  end
+
+  a_grant_bound :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) stuck_q < 4'(GRANT_BOUND))
+  else $error("ak_mrg_sva: a head waited %0d cycles at a ready output with nothing taken", stuck_q);
+
   // Idle only in the hold, with no beat but ticks inside
   wire out_data = ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid);
 
@@ -271,5 +294,8 @@ bind ak_mrg ak_mrg_sva u_sva (
     .ak_mrg_idle(ak_mrg_idle),
     .link_empty(link_empty),
     .clu_valid_s2(clu_valid_s2),
-    .slice_count_q(slice_count_q)
+    .slice_count_q(slice_count_q),
+    .head_valid(head_valid),
+    .head_pop(head_pop),
+    .tick_take(tick_take)
 );

@@ -48,7 +48,7 @@ module ak_prs_sva (
                                          !ak_prs_data[AK_PITEM_GROUP_BIT]);
   a_token_first_last: assert property (ak_prs_valid && (out_type == AK_LBEAT_FRAME_END || out_type == AK_LBEAT_ERROR)
                                        |-> out_first == out_last);
-  a_range_span: assert property (ak_prs_valid && out_type == AK_LBEAT_RANGE |-> 12'(out_last - out_first) <= 12'd30);
+  a_range_span: assert property (ak_prs_valid && out_type == AK_LBEAT_RANGE |-> 12'(out_last - out_first) <= 12'd2046);
 
   // Adopt mode
   a_restart_adopts: assert property (ak_resync_restart |=> adopt_q);

@@ -178,7 +178,9 @@ module ak_prs (
   // Check the hit crossing against e, or against the age while e is not known
   wire [AK_CN_W-1:0] hit_age_s1 = ak_cn - hit_cn_s1;
   wire [AK_CN_W-1:0] hit_lag_s1 = expect_q - hit_cn_s1;
-  wire hit_in_range_s1 = (adopt_q || pending_q) ? ((hit_age_s1 != {AK_CN_W{1'b0}}) && (hit_age_s1 <= AGE_VALID_MAX)) :
+  wire hit_past_s1 = (hit_age_s1 != {AK_CN_W{1'b0}});
+  wire hit_in_range_s1 = adopt_q ? (hit_past_s1 && (hit_age_s1 <= AGE_VALID_MAX)) :
+      pending_q ? (hit_past_s1 && ((hit_lag_s1 < AGE_WINDOW) || hit_lag_s1[AK_CN_W-1])) :
       (hit_lag_s1 < AGE_WINDOW);
 
   // Check the word against the frame format
@@ -236,11 +238,14 @@ module ak_prs (
   wire [AK_CN_W-1:0] marker_cn_s1 = ts_cn_s1;
   wire [AK_CN_W-1:0] marker_age_s1 = ak_cn - marker_cn_s1;
   wire [AK_CN_W-1:0] marker_ahead_s1 = marker_cn_s1 - expect_q;
-  wire marker_age_ok_s1 = (marker_age_s1 != {AK_CN_W{1'b0}}) && (marker_age_s1 <= AGE_VALID_MAX);
+  wire marker_past_s1 = (marker_age_s1 != {AK_CN_W{1'b0}});
+  wire marker_age_ok_s1 = marker_past_s1 && (marker_age_s1 <= AGE_VALID_MAX);
   wire marker_adopt_s1 = adopt_q && marker_age_ok_s1;
-  wire marker_expected_s1 = !adopt_q && (marker_cn_s1 == expect_q) && marker_age_ok_s1;
-  wire marker_range_s1 = !adopt_q && !marker_expected_s1 && pending_q && marker_age_ok_s1 &&
-      (marker_ahead_s1 != {AK_CN_W{1'b0}}) && (marker_ahead_s1 < AGE_WINDOW);
+
+  // Take a late marker of e and a range of any forward distance, so a backlogged link catches up
+  wire marker_expected_s1 = !adopt_q && (marker_cn_s1 == expect_q) && marker_past_s1;
+  wire marker_range_s1 = !adopt_q && !marker_expected_s1 && pending_q && marker_past_s1 &&
+      (marker_ahead_s1 != {AK_CN_W{1'b0}}) && !marker_ahead_s1[AK_CN_W-1];
   wire marker_slip_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1;
 
   wire [SLOTS-1:0] marker_slots_s1;
@@ -297,7 +302,8 @@ module ak_prs (
     word_emit_s1 = 1'b0;
     word_item_s1 = token_item(AK_LBEAT_ERROR, expect_q, expect_q, CAUSE_TIMESTAMP);
     if (token_s1) begin
-      word_emit_s1 = !adopt_q;
+      // Send nothing for a token whose causes are already pending on the same e
+      word_emit_s1 = !adopt_q && !(pending_q && ((rx_cause_s1 & ~pending_cause_q) == NO_CAUSE));
       word_item_s1 = token_item(AK_LBEAT_ERROR, expect_q, expect_q, rx_cause_s1);
     end else if (is_marker_s1) begin
       word_emit_s1 = (marker_slots_s1 != {SLOTS{1'b0}});
