@@ -566,7 +566,8 @@ module tb_ak_front_chain;
 
   function automatic bit in_range(int crossing);
     int distance = (expect_cn - crossing) & 4095;
-    if (adopt || pending) return age(crossing) >= 1 && age(crossing) <= AK_AGE_MAX;
+    if (adopt) return age(crossing) >= 1 && age(crossing) <= AK_AGE_MAX;
+    if (pending) return age(crossing) >= 1 && (distance <= 31 || distance >= 2048);
     return distance <= 31;
   endfunction
 
@@ -645,12 +646,12 @@ module tb_ak_front_chain;
       end else begin
         model_ts_errors++;
       end
-    end else if (marker == expect_cn && age_ok) begin
+    end else if (marker == expect_cn && age(marker) >= 1) begin
       emit_token(AK_LBEAT_FRAME_END, marker, marker, '0, 1'b0);
       expect_cn = (marker + 1) & 4095;
       pending = 1'b0;
       pending_cause = '0;
-    end else if (pending && ahead >= 1 && ahead <= 31 && age_ok) begin
+    end else if (pending && ahead >= 1 && ahead <= 2047 && age(marker) >= 1) begin
       emit_token(AK_LBEAT_RANGE, expect_cn, (marker - 1) & 4095, pending_cause, 1'b0);
       emit_token(AK_LBEAT_FRAME_END, marker, marker, '0, 1'b0);
       expect_cn = (marker + 1) & 4095;
@@ -686,7 +687,7 @@ module tb_ak_front_chain;
     $display("[chain] crossing %0d: receiver token, causes %04b, expected crossing %0d%s", model_cn, causes,
              expect_cn, adopt ? " (adopt mode)" : "");
     if (adopt) return;
-    emit_token(AK_LBEAT_ERROR, expect_cn, expect_cn, flags, 1'b1);
+    if (!pending || (flags & ~pending_cause) != '0) emit_token(AK_LBEAT_ERROR, expect_cn, expect_cn, flags, 1'b1);
     pending = 1'b1;
     pending_cause |= flags;
   endtask
