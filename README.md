@@ -107,9 +107,9 @@ that is not built, or a weakness found while building the units.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_p8` fails | From about crossing 2,440 on, every link's frame FIFO overflows (about 15,650 times each) and 4,419 hits are late. STORE_PEAK reaches 4,092 pages and FULL_DROPS 1,431, while the testbench counts at most 2,104 pages in use, so the store reports full with half its pages unaccounted for. |
+| `e2e_p8` fails | From about cycle 48,000 on, `ak_wr` refuses a beat in about 16,400 of every 24,000 cycles, so about 6,600 clusters pass per 24,000 cycles, every link's frame FIFO overflows (about 10,500 times each) and 36,821 hits are late. The front end keeps moving and the lost crossings are flagged. STORE_PEAK reaches 4,092 pages and FULL_DROPS 2,130, while the testbench counts at most 2,122 pages in use, so the store reports full with half its pages unaccounted for. |
 | `e2e_recovery` fails | No FIFO overflows, but 515 zone mismatches: crossings of links with injected faults carry the CRC flag and miss the time-stamp flag that the model expects. |
-| Zone latency target missed at period 8 | 183 cycles against 168, measured in the failing `e2e_p8`. |
+| Zone latency target missed at period 8 | 203 cycles against 168, measured in the failing `e2e_p8`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
 | `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
 | `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
@@ -142,6 +142,7 @@ that is not built, or a weakness found while building the units.
 | Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is still counted and logged. The interface reference and the reference model agree with this. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
+| Link far behind | The 8-bit time stamp is extended against the current crossing, so a link whose frames wait more than 255 crossings in its FIFO reads them as slipped and drops their hits until the wait falls below 255 crossings. A link that loses more than 2,047 frames in a row stays in the slip row until a resync. Neither has been tested. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
 | Untested paths | The descriptor-table APB port and scrub at the top level (`csr_table` covers the control unit's side only), the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
