@@ -107,9 +107,7 @@ that is not built, or a weakness found while building the units.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_p8` fails | From about cycle 48,000 on, `ak_wr` refuses a beat in about 16,400 of every 24,000 cycles, so about 6,600 clusters pass per 24,000 cycles, every link's frame FIFO overflows (about 10,500 times each) and 36,821 hits are late. The front end keeps moving and the lost crossings are flagged. STORE_PEAK reaches 4,092 pages and FULL_DROPS 2,130, while the testbench counts at most 2,122 pages in use, so the store reports full with half its pages unaccounted for. |
 | `e2e_recovery` fails | No FIFO overflows, but 515 zone mismatches: crossings of links with injected faults carry the CRC flag and miss the time-stamp flag that the model expects. |
-| Zone latency target missed at period 8 | 203 cycles against 168, measured in the failing `e2e_p8`. |
 | `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
 | `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
 | `top_ts_slip` fails | The resync shortfall of `e2e_resync`. The slipped crossings are all flagged. |
