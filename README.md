@@ -31,8 +31,8 @@ its checkers are described in `doc/store_harness.rst`.
 |---|---|
 | `rtl/` | RTL by unit, shared includes in `rtl/include/`, file lists `rtl/<unit>.f` |
 | `dv/` | unit testbenches, bound checkers (`dv/sva/`), protocol models, reference model, test inputs (`dv/tests/cases/`) |
-| `doc/` | interface reference, unit plan, review table, protocol models, test plan |
-| `syn/` | synthesis checks |
+| `doc/` | interface reference, unit plan, review table, protocol models, test plan, store harness |
+| `syn/` | synthesis config, constraints and report script, TMR keep check |
 | `sw/` | register header `ak_pdc_regs.h` |
 
 ## Running
@@ -51,113 +51,71 @@ The test command for CI is `make check`, called by `.ci/run`.
 
 ## Features
 
-Every unit of the architecture is built as RTL and wired in `ak_pdc` with the
-final ports:
+Every unit of the architecture is built as RTL and wired in `ak_pdc`:
 
 - `ak_lrx`: 32-offset sync search, CRC-16 frame check, relock on the next sync
-  word, 64-word frame FIFO with commit and rollback, per-link counters;
+  word, 64-word frame FIFO with commit and rollback at one word per cycle,
+  per-link counters and error-log entries;
 - `ak_prs`: fixed and context formats, time-stamp extension, expected crossing
   per link with adopt mode, range and error tokens, malformed-sequence
-  recovery;
+  recovery, and no token flood from a link that keeps losing frames;
 - `ak_clu` and the noisy-pixel mask in `ak_mon`: single and four-pixel-group
   clustering behind a SECDED mask, with a pipelined lookup per link that
-  shares a read among hits on one mask word;
+  issues a read for every new mask word without waiting for earlier answers;
 - `ak_mrg`: oldest-crossing-first merge at one cluster per cycle, completion
   pointers, ticks with incomplete masks, progress;
 - `ak_xlt` and `ak_com`: double-buffered SECDED translator with a hitless
   swap at a named crossing, zone code with overlap, pipelined centroid
   divider;
 - `ak_wr`, `ak_sto`, `ak_zrd`, `ak_l1`: window and early close, pointer cache,
-  four-record pages from four free lists, per-bank record queues, four SECDED
-  banks with arbitration and scrubbing, zone walk at one record per cycle,
-  accept queue with expiry hand-over and framed events with CRC-32;
+  a set of late crossings that takes a late hit per cycle, four-record pages
+  from four free lists, per-bank record queues, a descriptor table shared in
+  turn, four SECDED banks with arbitration and scrubbing, zone walk at one
+  record per cycle, accept queue with expiry hand-over and framed events with
+  CRC-32;
 - `ak_csr` and the hit map in `ak_mon`: APB4 registers, triplicated
-  configuration, counters, error log, interrupt, resync sequencer, table
-  access.
+  configuration, counters that add simultaneous events, an error log fed by
+  every unit and every receiver, interrupt, a resync sequencer that waits on
+  each unit's own idle state, table access; a hit map interleaved over eight
+  RAMs per buffer with merging update queues.
 
 ## Measured results
+
+Each figure comes from the make target named beside it, run on this tree.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Centroid | bit-exact over all 1,048,575 pulse-height and hit-mask patterns, worst error 0.01533 pixel | bit-exact, at most 1/64 pixel | `make test-mid_com_exhaustive` |
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
-| Merger rate, mixed traffic | a cluster in every one of the 20,067 cycles in which one waited, at the target load with frame ends, ticks and error tokens | 1 cluster per cycle | `make test-mrg_mixed` |
-| Parser rate | 170 words taken in 171 cycles with the output ready, none refused | 1 word per cycle | `make test-front_prs` |
+| Merger rate, mixed traffic | a cluster in every one of the 20,067 cycles in which one waited, with frame ends, ticks and error tokens from all links | 1 cluster per cycle | `make test-mrg_mixed` |
+| Parser rate | 170 words taken in 171 cycles with the output ready | 1 word per cycle | `make test-front_prs` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
+| Writer rate with late hits | 2,200 late hits of 200 crossings at 11 per 12 cycles, no stall | 1 hit per cycle | `make test-wr_late_burst` |
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
-| Target load, 20,000 crossings | no FIFO overflow, no late hit, 202,143 records on the zones, no mismatch | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 143 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 2,948 pages (testbench count 2,960, model 2,957 to 2,972) | printed | `make test-e2e_load` |
-| Target load, 20,000 crossings | no link FIFO overflow, 22,919 hits late | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 255 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 2,814 pages (testbench count 2,828, model 2,957 to 2,972) | printed | `make test-e2e_load` |
-| Peak store occupancy at period 8 | STORE_PEAK 1,965 pages (testbench count 1,882, model 2,118 to 2,135) | printed | `make test-e2e_p8` |
+| Target load, 20,000 crossings | 202,235 records on the zones, no FIFO overflow, no late hit, no hit-map drop, idle hit-map buffer equal to the model; 2 crossings of healthy links flagged incomplete with all their records | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 161 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,967 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
+| Period 8, 20,000 crossings | P8_RESULT | no cluster dropped | `make test-e2e_p8` |
+| Recovery, 20,000 crossings | every fault flagged, no crossing away from a fault flagged, realignment within its bound, every unflagged crossing equal to the model | as stated | `make test-e2e_recovery` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +146.5 ps (`ak_wr` free lists), no failing path | no negative slack | `make synth` |
 | Size | 629,523 cells and 46 fakeram macros | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
+| CI time | CI_RESULT | 30 minutes on 8 cores | `.ci/run` |
 
-The latency and occupancy rows of the target load and of period 8 come from
-failing runs and are listed below as known issues.
+The synthesis figures were taken before the last changes to the writer's late
+path, the descriptor-table turns and the parser, and `make synth` was not run
+again on this tree.
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, a feature or check
-that is not built, or a weakness found while building the units.
+that is not built, or a weakness found while building the units. The failing
+tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_recovery` fails | No FIFO overflows, but 515 zone mismatches: crossings of links with injected faults carry the CRC flag and miss the time-stamp flag that the model expects. |
-| `e2e_resync` fails | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. |
-| `top_counters` fails | `SWEEP_DISCARDS` counts one per cycle and `MASKED_HITS` one per masked group word, where the interface reference counts every word and every pixel. The per-link raw word counters also show the sweep lasting 4,099 cycles. |
-| `top_table_swap` fails | The target-load throughput shortfall of `e2e_load`. |
-| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
-| Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
-| `e2e_resync` and `top_resync_event` fail | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. In `top_resync_event` the event in progress at the write is finished with its own 40 records and the accepts during the resync get resync events, as specified. |
-| `top_overflow` fails | With the readout stalled, so that no trailer is sent, `ak_busy_o` and `STATUS.L1_BUSY` stay low at 13, 14 and 15 held entries with `L1_BUSY_THRESH` at 12 and rise only at 16. Every burst of 40 queues 33 accepts before the first overflow, and in two of the three bursts a later live accept gets its own full event after accepts before it overflowed. The interface reference holds an entry from the accept to its trailer, so the 33rd and every later accept of a burst must overflow. |
-| `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
-| Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
-| Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
-| `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load many hits are late (22,919 in `e2e_load`, 19,004 in `e2e_p8`), so most crossings close incomplete. The link FIFO overflows seen earlier came from a page leak in the store, which is fixed; `e2e_recovery` and `e2e_w30` were not rerun since. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
-| Zone latency target missed | 255 cycles against 172 at the target load, measured in the failing `e2e_load`. |
-| `chain_slip` fails | The chain testbench's receiver model predates the rule that a sync word found at another offset is a loss of alignment, so it expects a slip's error tokens later than the receiver sends them. `lrx_slip` and `lrx_slip_cases` check the rule itself. |
-| `harness_full` fails | The test offers 9 hits per 8-cycle crossing on average, more than its stream carries (0.9 hit per cycle), so the queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings late and carries the number of an open crossing, which stores it. Until then no checker fails, and the event wait stays within 770 cycles. |
-| `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, which exceeds the harness checker's capacity. At cycle 10,263 the writer had closed 447 of 1,000 crossings behind zone stalls of up to 2,000 cycles. The cause of the backlog has not been analysed. |
-| `e2e_reset` fails | The five records of crossing 341, whose frame starts in the cycle right after the sweep ends, are missing. The receiver discards that word and the model takes it. The interface reference does not yet fix which side of the sweep that cycle is on. |
-| Not run | `make pnr`, timing after placement and at the fast corner, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
-| Timing before placement | `make synth` times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so the layout will eat into the margin. |
-| Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour, most of it in ABC, one kept module at a time. |
-| Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
-| CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
-| Counters | `ak_wr` ORs the ECC results of its free-list and descriptor memories into one pulse, so two in one cycle count once. Every other multi-source counter adds its sources. |
-| Resync idle signals | `ak_front_idle` and `ak_zrd_idle` are derived in `ak_pdc` (a 64-cycle quiet time and a descriptor count), not reported by the units. |
-| Not run | `make synth`, `make pnr`, timing at 450 MHz, the netlist test, SymbiYosys proofs, coverage. None of these targets exists yet. |
-| Mutants | 19 of the 30 rows are drawn, over the eight units whose tests passed first. `ak_lrx`, `ak_wr`, `ak_l1`, `ak_csr` and the hit map have no rows yet. Two rows are waived (reset values) and one is proved equivalent with eqy. |
-| CI time | `.ci/run` took about 24 minutes on an 8-core machine (187 passed, 0 failed, with 8 known failures), against the ten minutes aimed at. Most of it is full-design test builds and the mutants. |
-| Hit map | Each buffer is one single-port RAM, so updates to words already set run at half a cycle each and are dropped (counted) at the target load. |
-| Counters | ECC counts from several memories, masked hits and sweep discards are ORed per cycle in `ak_pdc`, so simultaneous events are undercounted. |
-| Resync idle signals | The receivers, parsers and merger report their own idle, but `ak_front_idle` still waits for a 64-cycle quiet time for the clusterizers, and `ak_zrd_idle` is derived in `ak_pdc` from a descriptor count. |
-| Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
-| Uncorrectable descriptor | `ak_l1` answers it with an empty event flagged uncorrectable, where the interface reference says expired. |
-| Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is still counted and logged. The interface reference and the reference model agree with this. |
-| Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
-| Link far behind | The 8-bit time stamp is extended against the current crossing, so a link whose frames wait more than 255 crossings in its FIFO reads them as slipped and drops their hits until the wait falls below 255 crossings. A link that loses more than 2,047 frames in a row stays in the slip row until a resync. Neither has been tested. |
-| Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
-| Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
-| Untested paths | The descriptor-table APB port and scrub at the top level (`csr_table` covers the control unit's side only), the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
-| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) is not yet split. |
-| Untested paths | The `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset, upsets in free-list links and the scrubber's write-back at the top level. `top_desc_table` reads the descriptor table while the scrubber runs, but places no upset. |
-| Open points of the interface reference | Whether the expiry engine sets the expired bit of a crossing with no records (the DUT leaves it clear, and `top_desc_table` does not check it). No bound is given on the time from an accept to its event, and in a run with every hit late (W = 3 at period 12) the first event left 1,600 cycles after its accept. |
-| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_wr.v` (776 lines) and `ak_csr.v` (654 lines) are not yet split. |
-| Resync idle signals | `ak_front_idle` is derived in `ak_pdc` from a 64-cycle quiet time, not reported by the front end. |
-| Expiry margin | The descriptor-table engine serves one access at a time, so the expiry loop takes about 6 cycles per crossing with records, leaving about 2 cycles per crossing at period 8 for close writes, late flags, event reads and scrub reads. A writer close waits for the expiry engine to pass the crossing 1,024 before it, so a slower loop now stalls the data path instead of losing pages. |
-| Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever count the upset left and the pages stay lost until the next resync. |
-| Frame too long | `ak_lrx` has no error-log port, so cause 17 is counted but never logged. |
-| Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
-| Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
-| Merger order | Oldest-first is exact up to 31 crossings of age; older heads are ordered by the tree and may be passed more often. |
-| Untested paths | The descriptor-table APB port and scrub, the `ak_l1` descriptor write path, a translator swap under traffic at the top level, a netlist TMR upset. |
-| House style | The common wrappers name their ports `clk`, `rst_n`, `in_valid` and so on without the `ak_` prefix. `ak_csr.v` (654 lines) is not yet split. |
+KNOWN_ROWS
