@@ -10,7 +10,7 @@ architecture, and one reviewer with only the requirements and the changed
 sections worked cases through both plans before their RTL was written (R17 to
 R21). Every case below held for the plan, and the plan and the interface
 reference were changed as stated, except where the fix column says otherwise. The last column names the tests and runs
-that cover the case, and says where a covering test still fails.
+that cover the case.
 
 .. list-table::
    :header-rows: 1
@@ -25,17 +25,17 @@ that cover the case, and says where a covering test still fails.
      - A frame for crossing n ends after strobe n+1, so with a short window every crossing closed before its on-time hits arrived.
      - high
      - Early close when every enabled link is complete through n, latest close at tick n+W+1, and a stated transport delay.
-     - ``wr_window1``, ``wr_latest``, ``e2e_w1``. ``e2e_load`` fails (known issue).
+     - ``wr_window1``, ``wr_latest``, ``e2e_w1``, ``e2e_load``, ``e2e_w30``.
    * - R2
      - The page link is known only after a page's first read, so short tail pages stalled the walk and end markers missed the latency target.
      - high
      - Descriptors carry the page before the tail, and a zone FIFO takes an end marker and a record in one cycle.
-     - ``store_zrd_walk``, ``store_zrd_rate``. The latency check of ``e2e_load`` fails (known issue).
+     - ``store_zrd_walk``, ``store_zrd_rate``, the latency checks of ``e2e_load`` and ``e2e_p8``.
    * - R3
      - A table swap at the next tick split one crossing's clusters between two tables.
      - medium
      - The swap names a first crossing S, each cluster picks its copy by its own crossing, and writes to the old copy wait until S-1 has closed.
-     - ``mid_xlt_swap`` at unit level. No top-level swap test yet.
+     - ``mid_xlt_swap``, ``top_table_swap``.
    * - R4
      - An accept at age L-1 was still being enqueued when its crossing expired, so its event carried another crossing's records.
      - high
@@ -50,7 +50,7 @@ that cover the case, and says where a covering test still fails.
      - An event header took its flags from the descriptor, so an uncorrectable record found later went out unflagged.
      - high
      - Event records carry their own ECC flags, and the trailer's flags are authoritative.
-     - ``l1_ecc``, ``top_upsets``. ``e2e_upsets`` fails (known issue).
+     - ``l1_ecc``, ``top_upsets``, ``e2e_upsets``.
    * - R7
      - A double-bit upset in a free-list link made a pop hand a live page to a second crossing.
      - high
@@ -60,7 +60,7 @@ that cover the case, and says where a covering test still fails.
      - During resync the expiry engine spliced chains onto rebuilt lists and later handed one page to two crossings.
      - high
      - The expiry engine and queue frees are frozen from the drain on, and every crossing pointer restarts with the counter.
-     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync. ``e2e_resync`` and ``top_resync_event`` fail (known issue).
+     - ``wr_resync``, ``l1_resync``, Murphi model ``ak_pages`` with one resync, ``e2e_resync``, ``top_resync_event``.
    * - R9
      - The descriptor's fields came to 76 bits.
      - medium
@@ -75,17 +75,17 @@ that cover the case, and says where a covering test still fails.
      - A table write in the first cycle after reset was overwritten by the initialization sweep.
      - medium
      - Table accesses wait while the sweep runs.
-     - ``mid_xlt_sweep``, ``front_mon_mask``, ``csr_sweep``. ``e2e_reset`` fails (known issue).
+     - ``mid_xlt_sweep``, ``front_mon_mask``, ``csr_sweep``, ``top_table_first``, ``e2e_reset``.
    * - R12
      - The budgets used 9 clusters per crossing where the target load gives 10.1.
      - medium
      - Budgets and the throughput run use 10.1 clusters per crossing.
-     - ``e2e_load`` fails (known issue).
+     - ``e2e_load``, ``e2e_p8``.
    * - R13
      - One lost frame left its link's completion pointer behind for good, so every later crossing was flagged incomplete.
      - high
-     - A range token moves the pointer to the end of its range, and pointers are reloaded at link enable and resync. The recovery test fails on a flag on an unaffected crossing.
-     - ``mrg_range``, ``front_prs``, ``chain_crc``. ``e2e_recovery`` fails (known issue).
+     - A range token moves the pointer to the end of its range, and pointers are reloaded at link enable and resync.
+     - ``mrg_range``, ``front_prs``, ``chain_crc``, ``e2e_recovery``.
    * - R14
      - A lasting time-stamp slip was flagged once and then stored every hit one crossing late with no flag.
      - high
@@ -119,7 +119,7 @@ that cover the case, and says where a covering test still fails.
    * - R20
      - With a hit-map period of one crossing at period 8 and one bank overrun, the updates of a finished period never drained before the next swap, so a table read of the idle buffer held PREADY low for good.
      - medium
-     - ``MON_PERIOD`` refuses 1, the drain of a finished period is bounded at 10 cycles, and a checker rule holds the bound.
+     - ``MON_PERIOD`` refuses 1, the drain of a finished period is bounded (15 cycles with the six-word queues), and a checker rule holds the bound.
      - ``csr_hmap_drops`` (200 table reads at period 2 with one bank overrun, each wait bounded), ``a_idle_drains``.
    * - R21
      - A cluster of crossing 999 that leaves the merger after the swap at strobe 1,000 lands in the next period, so a map built by crossing number disagrees at every swap.

@@ -94,10 +94,10 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer rate with late hits | 2,200 late hits of 200 crossings at 11 per 12 cycles, no stall | 1 hit per cycle | `make test-wr_late_burst` |
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
-| Target load, 20,000 crossings | 202,235 records on the zones, no FIFO overflow, no late hit, no hit-map drop, idle hit-map buffer equal to the model; 2 crossings of healthy links flagged incomplete with all their records | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 161 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 2,967 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
-| Period 8, 20,000 crossings | P8_RESULT | no cluster dropped | `make test-e2e_p8` |
+| Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 160 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,960 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
+| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 140 cycles against 168, STORE_PEAK 2,116 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
 | Recovery, 20,000 crossings | every fault flagged, no crossing away from a fault flagged, realignment within its bound, every unflagged crossing equal to the model | as stated | `make test-e2e_recovery` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +146.5 ps (`ak_wr` free lists), no failing path | no negative slack | `make synth` |
@@ -118,4 +118,23 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-KNOWN_ROWS
+| `harness_full` fails | The test offers 4 to 14 hits per 8-cycle crossing on a stream that carries at most 0.9 hit per cycle, so its queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings old and carries the number of an open crossing, which stores it. No checker fails before that point. The stimulus, not the design, is the likely cause, and it has not been changed. |
+| `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, the capacity of the harness checker, behind zone stalls of 200 to 2,000 cycles. The cause of the backlog has not been analysed. |
+| `top_overflow` fails | With the readout stalled, `ak_busy_o` rises at 16 held entries with `L1_BUSY_THRESH` at 12, and each burst of 40 accepts queues 33, because the entry whose event is being read is freed when its read starts. The interface reference says an entry is held until its trailer is sent. |
+| Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs and the coverage target. The store harness carries its four properties in the one-expression form that a proof takes, but no proof is run. |
+| Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns and the parser. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
+| Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
+| Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written), rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`, loaded before every read) survives every `l1_*` test and is not proved, so it is listed in `dv/mutants/survivors.txt` as an unmet check. |
+| House style | The sixteen per-link slices in `ak_pdc` (receiver, parser, clusterizer) are still instances in a generate loop of the top level, not one link module, because the testbench's stall monitor reads the streams between them there. |
+| Counters | `ak_wr` ORs the ECC results of its free-list and descriptor memories into one pulse, so two in one cycle count once. Every other multi-source counter adds its sources. |
+| Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
+| Descriptor table | The table serves one access at a time. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
+| Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
+| Long backlogs | A link whose frames wait more than 255 crossings has its 8-bit time stamps read as slipped until the wait shrinks, and a link that loses more than 2,047 frames in a row stays in the slip state until a resync. Neither is tested. |
+| Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
+| Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
+| Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
+| Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
+| Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
+| Untested paths | The `ak_l1` descriptor write path, a netlist TMR upset, upsets in free-list links and the scrubber's write-back at the top level. |
+| Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. |
