@@ -749,7 +749,7 @@ module tb_l1;
     end
     if (expq.size() > 0) begin
       $display("[tb] reader state %0d, queue fill %0d, head kind %0d crossing %03h copied %0d, beats promised %0d, readout valid %0d",
-               u_dut.u_reader.state_q, u_dut.fill, u_dut.head_kind, u_dut.head_cn, u_dut.head_copied,
+               u_dut.u_reader.state_q, u_dut.u_queue.fill_q, u_dut.head_kind, u_dut.head_cn, u_dut.head_copied,
                u_dut.u_reader.used_q, ro_tvalid);
       $display("[tb] pos %0d need_link %0d link %0d issue %0d req %b rem %0d page %03h", u_dut.u_reader.pos_valid_q, u_dut.u_reader.pos_need_link_q, u_dut.u_reader.link_valid_q, u_dut.u_reader.issue_valid_q, l1_req, u_dut.u_reader.pos_rem_q, u_dut.u_reader.pos_page_q);
       fail($sformatf("%0d events still missing after %0d cycles", expq.size(), max_cycles));
@@ -904,6 +904,59 @@ module tb_l1;
     if (over != 5) fail($sformatf("overflow model expected 5 overflowed accepts, has %0d", over));
   endtask
 
+  // With the readout stalled no trailer leaves, so every accept that gets an entry keeps it
+  task automatic test_held();
+    int thresh = 12;
+    int issued = 0;
+    int over = 0;
+    wait_crossing(cn_total + 40);
+    drain(20000);
+    cfg_busy = 6'(thresh);
+    ready_pct = 0;
+    repeat (4) @(negedge ak_clk);
+    expect_overflow_model = 1;
+    model_fill = 0;
+
+    // Step up to two past the threshold, expired accepts first to fill the readout FIFO
+    $display("[tb] readout stalled, busy threshold %0d, accepts one at a time", thresh);
+    for (int i = 0; i < thresh + 2; i++) begin
+      cmd_q.push_back(id_of(cn_total - ((i < 6) ? 60 : 2 + i)));
+      issued++;
+      repeat (30) @(negedge ak_clk);
+      if (model_fill != issued) fail($sformatf("model holds %0d entries after %0d accepts", model_fill, issued));
+      if (l1_busy != (model_fill > thresh))
+        fail($sformatf("busy is %0d with %0d entries held and threshold %0d", l1_busy, model_fill, thresh));
+    end
+    $display("[tb] busy follows the threshold up to %0d held entries", model_fill);
+
+    // Fill past 32 back to back, every 8th accept not live
+    $display("[tb] burst up to 40 accepts, then 8 more after a pause");
+    while (issued < 40) begin
+      cmd_q.push_back(id_of(cn_total - ((issued % 8 == 7) ? 60 : 2 + issued % 20)));
+      issued++;
+    end
+    repeat (300) @(negedge ak_clk);
+    for (int i = 0; i < 8; i++) cmd_q.push_back(id_of(cn_total - ((i % 8 == 7) ? 60 : 2 + i)));
+    issued += 8;
+    repeat (300) @(negedge ak_clk);
+    expect_overflow_model = 0;
+
+    // Check the model first, then the unit against it
+    foreach (expq[i]) begin
+      if (expq[i].kind == EV_OVERFLOW) over++;
+      else if (over > 0) fail("model queued an accept behind an overflowed one");
+    end
+    if (over != issued - DEPTH) fail($sformatf("model overflowed %0d of %0d accepts", over, issued));
+    if (events_seen != 0) fail("an event left with the readout stalled");
+    if (!l1_busy) fail($sformatf("not busy with %0d entries held", model_fill));
+    $display("[tb] %0d accepts, %0d overflowed, readout released", issued, over);
+    ready_pct = 90;
+    drain(40000);
+    repeat (10) @(negedge ak_clk);
+    if (l1_busy) fail("busy with every trailer sent");
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_ecc();
     int n;
     wait_crossing(cn_total + 20);
@@ -1016,6 +1069,7 @@ module tb_l1;
       "boundary": test_boundary();
       "reuse": test_reuse();
       "overflow": test_overflow();
+      "held": test_held();
       "ecc": test_ecc();
       "reset": test_reset();
       "resync": test_resync();

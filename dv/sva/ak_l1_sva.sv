@@ -16,6 +16,8 @@ module ak_l1_sva #(
     input logic [FILL_W-1:0] fill,
     input logic push,
     input logic pop,
+    input logic ovf_inc,
+    input logic [FILL_W-1:0] held,
     input logic p_valid,
     input logic fifo_in_ready,
     input logic ak_l1_free_valid,
@@ -38,6 +40,7 @@ module ak_l1_sva #(
   localparam logic [1:0] KIND_LIVE = 2'd0;
   localparam logic [1:0] STAT_OK = 2'd0;
   localparam int NUMS = 1024;
+  localparam int TRAIL_TRIG_BIT = 42;
 
   // Readout follows AXI4-Stream
   a_ro_hold :
@@ -79,6 +82,27 @@ module ak_l1_sva #(
   a_push_room :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) push |-> fill != FILL_W'(DEPTH))
   else $error("ak_l1: push into a full queue");
+
+  // Entries are held from their push until their trailers leave, at most DEPTH of them
+  int unsigned held_ref;
+  wire entry_sent = ak_ro_tvalid && ak_ro_tready && ak_ro_tlast && !ak_ro_tdata[TRAIL_TRIG_BIT];
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) held_ref <= 0;
+    else held_ref <= held_ref + int'(push) - int'(entry_sent);
+  end
+
+  a_held_max :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) held_ref <= DEPTH)
+  else $error("ak_l1: %0d entries held", held_ref);
+
+  a_held_count :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) held == FILL_W'(held_ref))
+  else $error("ak_l1: held count %0d, %0d entries pushed and not yet sent", held, held_ref);
+
+  a_overflow_full :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ovf_inc |-> held_ref == DEPTH && fill != '0)
+  else $error("ak_l1: accept overflowed with %0d entries held and %0d queued", held_ref, fill);
 
   a_fifo_room :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) p_valid |-> fifo_in_ready)
@@ -156,9 +180,11 @@ bind ak_l1 ak_l1_sva #(
     .ak_ro_tlast(ak_ro_tlast),
     .acc_valid_s1(acc_valid_s1),
     .acc_num(acc_num),
-    .fill(fill),
+    .fill(u_queue.fill_q),
     .push(push),
     .pop(pop),
+    .ovf_inc(ovf_inc),
+    .held(held_q),
     .p_valid(u_reader.p_valid_q),
     .fifo_in_ready(u_reader.unused_fifo_in_ready),
     .ak_l1_free_valid(ak_l1_free_valid),

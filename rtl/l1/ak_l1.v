@@ -73,6 +73,7 @@ module ak_l1 (
   localparam integer ADDR_W = PAGE_W;
   localparam integer CNHI_W = CN_W - CID_W;
   localparam integer FILL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [FILL_W-1:0] HELD_FULL = QUEUE_DEPTH[FILL_W-1:0];
   localparam integer NUM_W = AK_EVT_NUM_W;
   localparam integer DFLAGS_W = AK_DESC_FLAGS_W;
   localparam integer BUSY_W = 6;
@@ -208,8 +209,8 @@ module ak_l1 (
   end
 
   // Queue, expiry engine and event reader
-  wire [FILL_W-1:0] fill;
-  wire full;
+  reg [FILL_W-1:0] held_q;
+  wire full = held_q == HELD_FULL;
   wire head_valid;
   wire [1:0] head_kind;
   wire [CN_W-1:0] head_cn;
@@ -244,6 +245,7 @@ module ak_l1 (
   wire pop;
   wire started;
   wire trail;
+  wire sent;
   wire reader_busy;
   wire retire_ok;
   wire bad_valid;
@@ -301,8 +303,6 @@ module ak_l1 (
       .ak_commit_found(commit_found),
       .ak_bad_valid(bad_valid),
       .ak_bad_cn(bad_cn),
-      .ak_fill(fill),
-      .ak_full(full),
       .ak_head_valid(head_valid),
       .ak_head_kind(head_kind),
       .ak_head_cn(head_cn),
@@ -401,6 +401,7 @@ module ak_l1 (
       .ak_pop(pop),
       .ak_started(started),
       .ak_trail(trail),
+      .ak_sent(sent),
       .ak_busy(reader_busy),
       .ak_dt_req(h_dt_req),
       .ak_dt_idx(h_dt_idx),
@@ -553,15 +554,24 @@ module ak_l1 (
     end
   end
 
+  // Count entries held from their push until their trailers leave
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      held_q <= {FILL_W{1'b0}};
+    end else begin
+      held_q <= held_q + {{(FILL_W - 1) {1'b0}}, push} - {{(FILL_W - 1) {1'b0}}, sent};
+    end
+  end
+
   // Busy above the threshold, idle once nothing owns a read or a free
   localparam integer CMP_W = FILL_W > BUSY_W ? FILL_W : BUSY_W;
-  wire [CMP_W-1:0] fill_wide = fill;
+  wire [CMP_W-1:0] held_wide = held_q;
   wire [CMP_W-1:0] busy_wide = ak_cfg_l1_busy;
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_l1_busy <= 1'b0;
     end else begin
-      ak_l1_busy <= fill_wide > busy_wide;
+      ak_l1_busy <= held_wide > busy_wide;
     end
   end
 

@@ -22,8 +22,6 @@ module ak_l1_queue (
     ak_commit_found,
     ak_bad_valid,
     ak_bad_cn,
-    ak_fill,
-    ak_full,
     ak_head_valid,
     ak_head_kind,
     ak_head_cn,
@@ -58,7 +56,6 @@ module ak_l1_queue (
   localparam [1:0] KIND_RESYNC = 2'd2;
   localparam [1:0] STAT_OK = 2'd0;
   localparam [OVF_W-1:0] OVF_MAX = {OVF_W{1'b1}};
-  localparam [FILL_W-1:0] FILL_FULL = DEPTH[FILL_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -82,8 +79,6 @@ module ak_l1_queue (
   output wire ak_commit_found;
   input wire ak_bad_valid;
   input wire [CN_W-1:0] ak_bad_cn;
-  output wire [FILL_W-1:0] ak_fill;
-  output wire ak_full;
   output wire ak_head_valid;
   output wire [1:0] ak_head_kind;
   output wire [CN_W-1:0] ak_head_cn;
@@ -257,8 +252,6 @@ module ak_l1_queue (
     end
   end
 
-  assign ak_fill = fill_q;
-  assign ak_full = fill_q == FILL_FULL;
   assign ak_head_valid = valid_q[0];
   assign ak_head_kind = kind_q[0];
   assign ak_head_cn = cn_q[0];

@@ -18,6 +18,7 @@ module ak_l1_reader (
     ak_pop,
     ak_started,
     ak_trail,
+    ak_sent,
     ak_busy,
     ak_dt_req,
     ak_dt_idx,
@@ -117,6 +118,7 @@ module ak_l1_reader (
   output wire ak_pop;
   output wire ak_started;
   output wire ak_trail;
+  output wire ak_sent;
   output wire ak_busy;
   output wire ak_dt_req;
   output wire [CID_W-1:0] ak_dt_idx;
@@ -585,6 +587,11 @@ module ak_l1_reader (
 
   // Drive zeros while no beat is offered, since the FIFO array is not reset
   assign {ak_ro_tlast, ak_ro_tdata} = ak_ro_tvalid ? out_word : {(BEAT_W + 1) {1'b0}};
+
+  // Release an entry as its trailer leaves. Only overflow events carry the
+  // trigger-overflow flag, because descriptor flags stop below it.
+  wire ro_overflow = ak_ro_tdata[AK_EVT_TFLAGS_LSB+AK_FLAG_TRIG_OVERFLOW];
+  assign ak_sent = ro_take && ak_ro_tlast && !ro_overflow;
 
   // Count events as their trailers leave
   always @(posedge ak_clk or negedge ak_rst_n) begin
