@@ -119,7 +119,6 @@ that is not built, or a weakness found while building the units.
 | `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` fail | At the target load the link frame FIFOs overflow and most hits are late, so nearly every crossing closes incomplete. The one-link chain test showed the front end moving about one parser item every two cycles, which is the first suspect. |
 | Zone latency target missed | 363 cycles against 172 at the target load, measured in the failing `e2e_load`. |
 | `e2e_resync` and `top_resync_event` fail | `ak_wr` has no `ak_desc_resync` output yet (tied 0 in `ak_pdc`), so crossings closed by a resync carry no resync flag, and the outputs stop a few crossings after the restart. In `top_resync_event` the event in progress at the write is finished with its own 40 records and the accepts during the resync get resync events, as specified. |
-| `top_overflow` fails | With the readout stalled, so that no trailer is sent, `ak_busy_o` and `STATUS.L1_BUSY` stay low at 13, 14 and 15 held entries with `L1_BUSY_THRESH` at 12 and rise only at 16. Every burst of 40 queues 33 accepts before the first overflow, and in two of the three bursts a later live accept gets its own full event after accepts before it overflowed. The interface reference holds an entry from the accept to its trailer, so the 33rd and every later accept of a burst must overflow. |
 | `harness_full`, `harness_stall` fail | `ak_wr_desc` gives late-flag updates priority over the trigger unit's descriptor reads with no starvation limit. A stream of late hits (after a stall, or with more hits than the writer takes) holds the expiry engine and the event at the head of the queue for thousands of cycles with the readout ready, past the harness bound of 770 cycles. |
 | Descriptor overwrite | `ak_wr` does not wait for the expiry engine before it closes crossing `n` into descriptor entry `n mod 1024`. In `harness_stall` with the bound check relaxed, the starved expiry engine fell 256 crossings behind and an accept for crossing 39 at age 2 got an empty event flagged expired, because crossing 295 had overwritten its entry. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
