@@ -120,7 +120,6 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 |---|---|
 | `harness_full` fails | The test offers 4 to 14 hits per 8-cycle crossing on a stream that carries at most 0.9 hit per cycle, so its queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings old and carries the number of an open crossing, which stores it. No checker fails before that point. The stimulus, not the design, is the likely cause, and it has not been changed. |
 | `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, the capacity of the harness checker, behind zone stalls of 200 to 2,000 cycles. The cause of the backlog has not been analysed. |
-| `top_overflow` fails | With the readout stalled, `ak_busy_o` rises at 16 held entries with `L1_BUSY_THRESH` at 12, and each burst of 40 accepts queues 33, because the entry whose event is being read is freed when its read starts. The interface reference says an entry is held until its trailer is sent. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs and the coverage target. The store harness carries its four properties in the one-expression form that a proof takes, but no proof is run. |
 | Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns and the parser. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
