@@ -10,7 +10,7 @@ architecture, and one reviewer with only the requirements and the changed
 sections worked cases through both plans before their RTL was written (R17 to
 R21). Every case below held for the plan, and the plan and the interface
 reference were changed as stated, except where the fix column says otherwise. The last column names the tests and runs
-that cover the case.
+that cover the case, and says where a covering test still fails.
 
 .. list-table::
    :header-rows: 1
