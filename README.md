@@ -118,7 +118,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_recovery` fails | It passed before the last change to the descriptor-table turns and the trigger-queue accounting. Since then, around crossing 1,880, 20 crossings away from any fault close with the incomplete and late flags and 65 records are lost, while every fault is still flagged and every link realigns within its bound. A run with the parser as it was before its last change fails the same way, so the parser is not the cause. The cause has not been found. |
+| `e2e_recovery` fails | Around crossing 1,880, 20 crossings away from any fault close with the incomplete and late flags and 65 records are lost, while every fault is still flagged and every link realigns within its bound. It fails since the descriptor table gives the scrubber only turns that no other requester wants. With the scrubber taking turns like the other requesters it passes (0 mismatches, 203,224 records), but then `e2e_p8` falls behind for good. A run with the parser as it was before its last change fails the same way. The mechanism by which the table's turn order makes these hits late has not been found. |
 | `harness_full` fails | The test offers 4 to 14 hits per 8-cycle crossing on a stream that carries at most 0.9 hit per cycle, so its queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings old and carries the number of an open crossing, which stores it. No checker fails before that point. The stimulus, not the design, is the likely cause, and it has not been changed. |
 | `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, the capacity of the harness checker, behind zone stalls of 200 to 2,000 cycles. The cause of the backlog has not been analysed. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs and the coverage target. The store harness carries its four properties in the one-expression form that a proof takes, but no proof is run. |
