@@ -53,7 +53,7 @@ test:
 	dv/scripts/summary.sh $(BUILD)/results $(TESTS)
 
 $(addprefix test-,$(TESTS)): test-%: build-model-%
-	@dv/scripts/run_test.sh $* '$($*_TOP)' '$($*_FILES)' '$($*_ARGS)'
+	@dv/scripts/run_test.sh $* '$($*_TOP)' '$($*_FILES)' '$($*_ARGS)' '$($*_KEY)'
 
 $(addprefix build-model-,$(TESTS)): build-model-%: $(BUILD)/objs/$$($$*_KEY).built
 

@@ -1,14 +1,13 @@
 #!/usr/bin/env bash
 # Build and run one Verilator test
 set -u
-name=$1 top=$2 files=$3 args=$4
+name=$1 top=$2 files=$3 args=$4 key=$5
 build=${BUILD:-build}
 dir=$build/tests/$name
 results=$build/results
 mkdir -p "$dir" "$results"
 
-# Build the model once for every test that shares its top and files
-key=$(printf '%s %s' "$top" "$files" | md5sum | cut -c1-16)
+# Build the model once for every test that shares its top and files (key from the Makefile)
 obj=$build/objs/$key
 echo "[test] $name: model $top ($key)"
 dv/scripts/build_model.sh "$key" "$top" "$files"
