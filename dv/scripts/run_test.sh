@@ -19,13 +19,15 @@ fi
 
 # Run it from random initial state
 echo "[test] $name: running"
+start=$(date +%s)
 "$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$dir/run.log" 2>&1
 rc=$?
+took=$(($(date +%s) - start))
 if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
-  echo "[test] $name: PASS"
+  echo "[test] $name: PASS in $took s"
   echo PASS >"$results/$name.result"
 else
-  echo "[test] $name: FAIL (exit $rc, see $dir/run.log)"
+  echo "[test] $name: FAIL in $took s (exit $rc, see $dir/run.log)"
   tail -n 15 "$dir/run.log" | sed "s/^/[test] $name: /"
   echo FAIL >"$results/$name.result"
 fi
