@@ -48,7 +48,8 @@ SymbiYosys proof takes. A few sequence assertions are added for simulation.
 The open-source Yosys front end (``read_verilog -sv``) does not parse the
 ``disable iff`` form, so a proof needs the Verific front end. The checker body
 without its assertions elaborates in Yosys. Its per-crossing tables have
-1,024 entries and the accept list 256, which a proof will want to shrink.
+1,024 entries, which a proof will want to shrink. The accept model has the 32
+entries of the trigger unit's queue.
 
 Page ownership
 --------------
@@ -96,16 +97,27 @@ reached the zone reader, so its reads are allowed on open chains too.
 Events
 ------
 
-``a_event_order`` keeps every accept in arrival order with its number modulo
-256. Every event header must answer the oldest unanswered accept, with its
-number and its id, or with the id ``0xFF``, the trigger-overflow flag and no
-records.
+The checker models the trigger unit's queue of 32 entries. An accept that
+finds all 32 entries held is counted on the newest entry instead of taking one,
+and an entry stays held until the trailer of its own event has been sent. The
+interface reference does not fix the cycle in which an accept finds the
+entries held. The checker counts it in the cycle after the accept arrives, in
+which the entry of a trailer sent in that cycle is already free, and the
+trigger unit behaves in the same way. The number of accepts counted on one
+entry is not limited by the interface reference, and the checker counts up to
+65,535 (``a_accept_capacity``).
+
+Events answer accepts in arrival order, so ``a_event_order`` expects the event
+number to be the count of answered accepts modulo 256. After the event of an
+entry, every accept counted on it must be answered by a header with the id
+``0xFF``, the trigger-overflow flag and no records. Every other header must
+carry the id of the oldest held entry and no trigger-overflow flag.
 
 ``a_event_bound`` counts the cycles in which ``ak_ro_tready`` is high while
-the oldest unanswered accept can be answered: its crossing has closed (an
-accept in the cycle of a strobe must see both readings closed) and the event
-before it has ended. The count must stay at or below 770 cycles. The interface
-reference gives no readout latency, so the bound is built from its arbitration
+the oldest unanswered accept can be answered: it overflowed, or its crossing
+has closed (an accept in the cycle of a strobe must see both readings closed),
+and the event before it has ended. The count must stay at or below 770 cycles.
+The interface reference gives no readout latency, so the bound is built from its arbitration
 figures: for each of at most 32 records (4 records in each of 8 pages) 16
 refused cycles (``STARVE_LIMIT``), the grant and 4 cycles of read latency,
 plus one beat per record, the header and the trailer. A further 64 cycles
@@ -142,6 +154,15 @@ rule and checks:
   answered, every closed crossing has its end marker on all zones, no page is
   in use and none retired.
 
+The hits of a crossing are queued in the testbench when its frame starts and
+leave at most one per beat, so a slow stream makes them wait. A link's 8-bit
+time stamp names crossings of age 0 to 255 only, so the testbench drops a
+queued hit whose crossing reaches age 256 and never sends it, and a test that
+dropped any hit fails at the end. A run whose ticks fall 256 crossings behind
+the crossing counter fails at once. Either failure means that the offered load
+or the stalls were more than the stream could carry. The summary prints the
+age of the oldest queued hit and how far the ticks fell behind.
+
 Tests
 =====
 
@@ -153,16 +174,37 @@ Test                     W       L     Period Stimulus
 ======================== ======= ===== ====== ================================================
 ``harness_random``       1       3     12     0 to 6 hits per crossing, lagging links, stray
                                               late hits, tokens, accepts at ages 0 to L + 2
-``harness_stall``        2       6     10     zone stalls and readout stalls of 200 to 2,000
+``harness_stall``        2       6     20     zone stalls and readout stalls of 200 to 2,000
                                               cycles, accept bursts
-``harness_full``         2       8     8      4 to 14 hits per crossing, more than the writer
-                                              takes, so the store fills
+``harness_full``         2       8     8      2 to 10 hits per crossing (0.75 per cycle), so
+                                              the store stays full
 ``harness_full_paced``   2       8     16     4 to 14 hits per crossing within the writer's
                                               rate
 ``harness_overflow``     1       4     12     readout stalls of 200 to 2,000 cycles with
                                               accept bursts, no zone stall
 ``harness_window``       30      34    8      0 to 2 hits per crossing, lagging links
 ======================== ======= ===== ====== ================================================
+
+In ``harness_stall`` every zone starts a stall of 200 to 2,000 cycles with a
+chance of 1 in 25,000 per cycle. A stalled zone stops the zone reader once its
+FIFO is full, the writer then cannot pass the descriptor of a crossing due to
+close, and it holds the stream. The ticks fall behind the crossing counter, and
+accepts for crossings that have not closed wait at the head of the trigger
+unit's queue, so many later accepts overflow. The test expects at least one
+cycle in which the writer holds the stream for the zone reader and at least one
+trigger overflow. The stall rate and the period are chosen so that the writer
+catches up between stalls. At a higher rate the writer falls behind without
+limit, which the interface reference allows, and the run fails on its lag.
+
+``harness_full`` offers 0.75 hit per cycle, below the 0.84 of the target load.
+A crossing of 6 hits takes 2 pages and keeps them until it expires, about
+``L + 2`` crossings later, so the load needs far more than the 6 usable pages.
+The test requires all usable pages to be in use in at least half of the
+traffic cycles and at least 5 crossings to be flagged full. Chains are freed by
+expiry once the zone reader has sent them.
+
+``+hits_min=N``, ``+hits_max=N``, ``+period=N``, ``+zone_stall_p=R``,
+``+stall_zones=N`` and ``+ro_stall_p=R`` change the stimulus of a test.
 
 Run a test with::
 

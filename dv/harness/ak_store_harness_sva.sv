@@ -3,7 +3,7 @@ module ak_store_harness_sva #(
     parameter integer PAGES = 8,
     parameter integer CN_W = 10,
     parameter integer CID_W = 8,
-    parameter integer ACC_DEPTH = 256,
+    parameter integer QUEUE_DEPTH = 32,
     parameter integer STARVE_MAX = 16
 ) (
     input logic ak_clk,
@@ -65,7 +65,8 @@ module ak_store_harness_sva #(
   localparam integer LISTS = 4;
   localparam integer CNS = 1 << CN_W;
   localparam integer SLOTS = 4;
-  localparam integer ACC_W = $clog2(ACC_DEPTH);
+  localparam integer ENT_W = $clog2(QUEUE_DEPTH);
+  localparam integer OVF_W = 16;
   localparam integer SPL_W = $clog2(PAGES);
   localparam integer RECORDS_MAX = SLOTS * PAGES;
 
@@ -433,18 +434,22 @@ module ak_store_harness_sva #(
   // the writer, so only those pages may be counted either way.
   assign err_used = int'(ak_store_used) < used_min || int'(ak_store_used) > used_max;
 
-  // Accepts in arrival order, with both readings of the crossing when a strobe is in flight
+  // Accepts as the trigger unit's held entries, each with a count of the accepts that overflowed
+  // onto it. Events answer accepts in arrival order, so the expected event number is the count of
+  // answered accepts.
 
-  logic [CID_W-1:0] acc_id_q[ACC_DEPTH];
-  logic [7:0] acc_num_q[ACC_DEPTH];
-  logic [CN_W-1:0] acc_cn_a_q[ACC_DEPTH];
-  logic [CN_W-1:0] acc_cn_b_q[ACC_DEPTH];
-  logic [ACC_DEPTH-1:0] acc_ready_a_q;
-  logic [ACC_DEPTH-1:0] acc_ready_b_q;
-  logic [ACC_W:0] acc_count_q;
-  logic [ACC_W-1:0] acc_rd_q;
-  logic [ACC_W-1:0] acc_wr_q;
-  logic [7:0] acc_num_next_q;
+  logic [CID_W-1:0] ent_id_q[QUEUE_DEPTH];
+  logic [CN_W-1:0] ent_cn_a_q[QUEUE_DEPTH];
+  logic [CN_W-1:0] ent_cn_b_q[QUEUE_DEPTH];
+  logic [OVF_W-1:0] ent_ovf_q[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] ent_ready_a_q;
+  logic [QUEUE_DEPTH-1:0] ent_ready_b_q;
+  logic [ENT_W:0] held_q;
+  logic [ENT_W-1:0] ent_rd_q;
+  logic [ENT_W-1:0] ent_wr_q;
+  logic [OVF_W-1:0] ovf_due_q;
+  logic [7:0] answer_num_q;
+  logic answer_ovf_q;
   logic [CNS-1:0] closed_q;
   logic in_event_q;
   integer bound_q;
@@ -463,11 +468,24 @@ module ak_store_harness_sva #(
   wire [CID_W-1:0] hdr_cid = ak_ro_tdata[50+:CID_W];
   wire hdr_cid_high = |(ak_ro_tdata[59:50] >> CID_W);
   wire [7:0] hdr_num = ak_ro_tdata[19:12];
-  wire hdr_ovf = ak_ro_tdata[20+FLAG_TRIG_OVERFLOW] && ak_ro_tdata[36+:14] == 14'd0;
+  wire hdr_ovf_flag = ak_ro_tdata[20+FLAG_TRIG_OVERFLOW];
+  wire hdr_ovf = hdr_ovf_flag && ak_ro_tdata[36+:14] == 14'd0 && hdr_cid == {CID_W{1'b1}};
   wire [CN_W-1:0] cn_next = ak_cn + CN_W'(ak_strobe);
   wire [CN_W-1:0] acc_cn_a = extend(ak_l1a_crossing, ak_cn);
   wire [CN_W-1:0] acc_cn_b = extend(ak_l1a_crossing, cn_next);
-  wire head_armed = acc_count_q != 0 && acc_ready_a_q[acc_rd_q] && acc_ready_b_q[acc_rd_q];
+  wire [ENT_W-1:0] ent_newest = ent_wr_q - ENT_W'(1);
+
+  // Count an accept against the entries held in the cycle after it arrives, when an entry whose
+  // trailer is sent in that cycle is already free. The interface reference does not fix this
+  // cycle, and this is the one that the trigger unit keeps to.
+  logic acc_valid_q;
+  logic [CID_W-1:0] acc_id_q;
+  logic [CN_W-1:0] acc_cn_a_q;
+  logic [CN_W-1:0] acc_cn_b_q;
+  wire entry_leaves = trl_fire && !answer_ovf_q && held_q != 0;
+  wire acc_overflow = acc_valid_q && held_q - (ENT_W + 1)'(entry_leaves) == (ENT_W + 1)'(QUEUE_DEPTH);
+  wire answer_due = ovf_due_q != 0 || held_q != 0;
+  wire head_armed = ovf_due_q != 0 || (held_q != 0 && ent_ready_a_q[ent_rd_q] && ent_ready_b_q[ent_rd_q]);
 
   logic err_order;
   logic err_capacity;
@@ -475,61 +493,82 @@ module ak_store_harness_sva #(
   always_comb begin
     err_order = 1'b0;
     if (hdr_fire) begin
-      if (acc_count_q == 0 || ak_ro_tdata[63:60] != 4'hE || hdr_cid_high
-          || hdr_num != acc_num_q[acc_rd_q])
+      if (!answer_due || ak_ro_tdata[63:60] != 4'hE || hdr_cid_high || hdr_num != answer_num_q)
         err_order = 1'b1;
-      else if (hdr_cid != acc_id_q[acc_rd_q] && !(hdr_cid == {CID_W{1'b1}} && hdr_ovf))
+      else if (ovf_due_q != 0 && !hdr_ovf)
+        err_order = 1'b1;
+      else if (ovf_due_q == 0 && (hdr_cid != ent_id_q[ent_rd_q] || hdr_ovf_flag))
         err_order = 1'b1;
     end
-    err_capacity = ak_l1a_valid && acc_count_q == (ACC_W + 1)'(ACC_DEPTH) && !trl_fire;
+    err_capacity = acc_overflow && ent_ovf_q[ent_newest] == {OVF_W{1'b1}};
     err_bound = bound_q > EVENT_BOUND;
   end
 
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      acc_count_q <= '0;
-      acc_rd_q <= '0;
-      acc_wr_q <= '0;
-      acc_num_next_q <= '0;
-      acc_ready_a_q <= '0;
-      acc_ready_b_q <= '0;
+      held_q <= '0;
+      acc_valid_q <= 1'b0;
+      acc_id_q <= '0;
+      acc_cn_a_q <= '0;
+      acc_cn_b_q <= '0;
+      ent_rd_q <= '0;
+      ent_wr_q <= '0;
+      ovf_due_q <= '0;
+      answer_num_q <= '0;
+      answer_ovf_q <= 1'b0;
+      ent_ready_a_q <= '0;
+      ent_ready_b_q <= '0;
       closed_q <= {{(CNS - 1) {1'b1}}, 1'b0};
       in_event_q <= 1'b0;
       bound_q <= 0;
       bound_max_q <= 0;
     end else begin
-      logic [ACC_DEPTH-1:0] ready_a;
-      logic [ACC_DEPTH-1:0] ready_b;
-      ready_a = acc_ready_a_q;
-      ready_b = acc_ready_b_q;
+      logic [QUEUE_DEPTH-1:0] ready_a;
+      logic [QUEUE_DEPTH-1:0] ready_b;
+      ready_a = ent_ready_a_q;
+      ready_b = ent_ready_b_q;
 
       // Crossing n is open from the strobe that starts it until the writer closes it
       if (ak_strobe) closed_q[cn_next] <= 1'b0;
       if (ak_wr_closed_valid) begin
         closed_q[ak_wr_closed_cn] <= 1'b1;
-        for (int e = 0; e < ACC_DEPTH; e++) begin
-          if (acc_cn_a_q[e] == ak_wr_closed_cn) ready_a[e] = 1'b1;
-          if (acc_cn_b_q[e] == ak_wr_closed_cn) ready_b[e] = 1'b1;
+        for (int e = 0; e < QUEUE_DEPTH; e++) begin
+          if (ent_cn_a_q[e] == ak_wr_closed_cn) ready_a[e] = 1'b1;
+          if (ent_cn_b_q[e] == ak_wr_closed_cn) ready_b[e] = 1'b1;
         end
       end
 
-      if (ak_l1a_valid) begin
-        acc_id_q[acc_wr_q] <= ak_l1a_crossing;
-        acc_num_q[acc_wr_q] <= acc_num_next_q;
-        acc_cn_a_q[acc_wr_q] <= acc_cn_a;
-        acc_cn_b_q[acc_wr_q] <= acc_cn_b;
-        ready_a[acc_wr_q] = closed_q[acc_cn_a] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_a);
-        ready_b[acc_wr_q] = (closed_q[acc_cn_b] && !(ak_strobe && acc_cn_b == cn_next))
-            || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_b);
-        acc_wr_q <= ACC_W'((int'(acc_wr_q) + 1) % ACC_DEPTH);
-        acc_num_next_q <= acc_num_next_q + 8'd1;
+      // Take an entry, or count the accept on the newest entry
+      acc_valid_q <= ak_l1a_valid;
+      acc_id_q <= ak_l1a_crossing;
+      acc_cn_a_q <= acc_cn_a;
+      acc_cn_b_q <= acc_cn_b;
+      if (acc_overflow) begin
+        ent_ovf_q[ent_newest] <= ent_ovf_q[ent_newest] + OVF_W'(1);
+      end else if (acc_valid_q) begin
+        ent_id_q[ent_wr_q] <= acc_id_q;
+        ent_cn_a_q[ent_wr_q] <= acc_cn_a_q;
+        ent_cn_b_q[ent_wr_q] <= acc_cn_b_q;
+        ent_ovf_q[ent_wr_q] <= '0;
+        ready_a[ent_wr_q] = closed_q[acc_cn_a_q] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_a_q);
+        ready_b[ent_wr_q] = closed_q[acc_cn_b_q] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_b_q);
+        ent_wr_q <= ENT_W'((int'(ent_wr_q) + 1) % QUEUE_DEPTH);
       end
-      acc_ready_a_q <= ready_a;
-      acc_ready_b_q <= ready_b;
+      ent_ready_a_q <= ready_a;
+      ent_ready_b_q <= ready_b;
 
+      // Answer: the overflows of the entry just released, then the oldest held entry
+      if (hdr_fire) begin
+        answer_num_q <= answer_num_q + 8'd1;
+        answer_ovf_q <= ovf_due_q != 0;
+      end
+      if (trl_fire && answer_ovf_q && ovf_due_q != 0) ovf_due_q <= ovf_due_q - OVF_W'(1);
+      if (entry_leaves) begin
+        ovf_due_q <= ent_ovf_q[ent_rd_q];
+        ent_rd_q <= ENT_W'((int'(ent_rd_q) + 1) % QUEUE_DEPTH);
+      end
+      held_q <= held_q + (ENT_W + 1)'(acc_valid_q && !acc_overflow) - (ENT_W + 1)'(entry_leaves);
       if (ro_fire) in_event_q <= !ak_ro_tlast;
-      if (trl_fire && acc_count_q != 0) acc_rd_q <= ACC_W'((int'(acc_rd_q) + 1) % ACC_DEPTH);
-      acc_count_q <= acc_count_q + (ACC_W + 1)'(ak_l1a_valid) - (ACC_W + 1)'(trl_fire && acc_count_q != 0);
 
       // Count ready cycles of the sink while the oldest accept can be answered
       if (trl_fire || !head_armed) bound_q <= 0;
@@ -621,17 +660,17 @@ module ak_store_harness_sva #(
 
   a_event_order :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_order)
-  else $error("harness: event header %h does not answer accept %0d (id %0d)", ak_ro_tdata,
-              acc_num_q[acc_rd_q], acc_id_q[acc_rd_q]);
+  else $error("harness: event header %h does not answer accept %0d (%s)", ak_ro_tdata, answer_num_q,
+              ovf_due_q != 0 ? "trigger overflow" : "held entry");
 
   a_accept_capacity :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_capacity)
-  else $error("harness: more than %0d accepts unanswered, checker too small", ACC_DEPTH);
+  else $error("harness: more than %0d accepts overflowed onto one entry, checker too small", {OVF_W{1'b1}});
 
   a_event_bound :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_bound)
-  else $error("harness: event for accept %0d open for %0d ready cycles, bound %0d", acc_num_q[acc_rd_q],
-              bound_q, EVENT_BOUND);
+  else $error("harness: event for accept %0d open for %0d ready cycles, bound %0d", answer_num_q, bound_q,
+              EVENT_BOUND);
 
   a_no_late_store :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_late)
@@ -659,7 +698,7 @@ module ak_store_harness_sva #(
 
   a_header_answers :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      hdr_fire |-> acc_count_q != 0 && hdr_num == acc_num_q[acc_rd_q])
+      hdr_fire |-> answer_due && hdr_num == answer_num_q)
   else $error("harness: event %0d without an accept waiting for it", hdr_num);
 
   a_closed_once :
@@ -672,7 +711,8 @@ endmodule
 bind ak_store_harness ak_store_harness_sva #(
     .PAGES(PAGES),
     .CN_W (CN_W),
-    .CID_W(CID_W)
+    .CID_W(CID_W),
+    .QUEUE_DEPTH(AK_L1_QUEUE_DEPTH)
 ) u_ak_store_harness_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),

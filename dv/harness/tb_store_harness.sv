@@ -9,6 +9,10 @@ module tb_store_harness;
   localparam int CNS = 1 << CN_W;
   localparam int IDS = 1 << CID_W;
   localparam int ZONES = AK_ZONES;
+  // A link's 8-bit time stamp names crossings of age 0 to 255 only
+  localparam int STALE_AGE = 256;
+  // Each built free list keeps its last page
+  localparam int PAGES_USABLE = PAGES - PAGES / 4;
 
   logic ak_clk = 1'b0;
   logic ak_rst_n = 1'b0;
@@ -38,6 +42,9 @@ module tb_store_harness;
   int min_late = 1;
   int min_overflow = 0;
   int min_live = 50;
+  real min_full_share = 0.0;
+  int min_close_waits = 0;
+  int stall_zones_max = ZONES;
 
   // Ports of the harness
   logic bx_strobe = 1'b0;
@@ -174,7 +181,17 @@ module tb_store_harness;
   longint n_resync = 0;
   longint n_markers = 0;
   longint n_zone_records = 0;
+  longint n_stale = 0;
   int max_used = 0;
+  int max_lag = 0;
+  int max_queue_age = 0;
+  longint n_full_cycles = 0;
+  longint n_zone_blocked = 0;
+  longint n_stream_stalled = 0;
+  longint n_ro_blocked = 0;
+  longint n_close_blocked = 0;
+  longint n_frees = 0;
+  bit zone_stalled = 1'b0;
 
   // Stream generator: hits of crossing k follow tick k + 1, then progress, then the cut tick
 
@@ -247,6 +264,14 @@ module tb_store_harness;
       kv = 0;
       hk = 0;
       h = '0;
+
+      // Drop hits older than a time stamp can name
+      while (hitq.size() > 0 && cur_k - hitq[0].k >= STALE_AGE) begin
+        x[hitq[0].k].pending--;
+        void'(hitq.pop_front());
+        n_stale++;
+      end
+      if (hitq.size() > 0 && cur_k - hitq[0].k > max_queue_age) max_queue_age = cur_k - hitq[0].k;
 
       // Cluster: a stray hit for a closed crossing, or the oldest hit that may go
       if (hits_on && chance(stray_p) && cur_k > 2) begin
@@ -362,6 +387,21 @@ module tb_store_harness;
       if (cn != CN_W'(cn_of(cur_k))) fail($sformatf("crossing counter %0d, expected %0d", cn, cn_of(cur_k)));
       tick_due.push_back(cur_k);
       tick_at.push_back(cycle + $urandom_range(1, 8));
+    end
+  end
+
+  // Stream lag, zone blocking and store-full cycles
+  always @(posedge ak_clk) begin
+    if (ak_rst_n && traffic) begin
+      if (cur_k - sent_tick > max_lag) max_lag = cur_k - sent_tick;
+      if (cur_k - sent_tick >= STALE_AGE)
+        fail($sformatf("ticks %0d crossings behind the counter, the stream fell behind", cur_k - sent_tick));
+      if (com_valid && !com_ready) n_stream_stalled++;
+      if (zone_stalled) n_zone_blocked++;
+      if (ro_stall > 0) n_ro_blocked++;
+      if (com_valid && !com_ready && dut.ak_desc_valid && !dut.ak_desc_ready) n_close_blocked++;
+      if (int'(store_used) >= PAGES_USABLE) n_full_cycles++;
+      if (dut.ak_l1_free_valid && dut.ak_l1_free_ready) n_frees++;
     end
   end
 
@@ -519,6 +559,8 @@ module tb_store_harness;
     int k_b;
     bit must_live;
     bit sweep;
+    int k_now;
+    int k_closed;
   } acc_t;
 
   acc_t accq[$];
@@ -585,7 +627,9 @@ module tb_store_harness;
     end
     if (tflags[AK_FLAG_EXPIRED]) begin
       n_expired++;
-      if (a.must_live) fail($sformatf("event %0d: crossing %0d expired at age below L", a.num, a.k_a));
+      if (a.must_live)
+        fail($sformatf("event %0d: crossing %0d expired at age below L (accepted in crossing %0d, closed through %0d)",
+                       a.num, a.k_a, a.k_now, a.k_closed));
       if (count != 0 || sent != 0) fail($sformatf("event %0d: expired event with %0d records", a.num, sent));
       return;
     end
@@ -640,6 +684,8 @@ module tb_store_harness;
       a.k_b = extend(CID_W'(cur_k - age), cur_k + 1);
       a.id = CID_W'(cur_k - age);
       a.sweep = !ready;
+      a.k_now = cur_k;
+      a.k_closed = close_k - 1;
       a.must_live = ready && !dut.ak_strobe && !bx_strobe && a.k_a >= 0 && cur_k - a.k_a < latency;
       accq.push_back(a);
       acc_num++;
@@ -654,11 +700,18 @@ module tb_store_harness;
   int ro_stall = 0;
   bit sinks_free = 1'b0;
   always @(posedge ak_clk) begin
+    int stalled;
+    stalled = 0;
+    for (int z = 0; z < ZONES; z++) if (zone_stall[z] > 0) stalled++;
     for (int z = 0; z < ZONES; z++) begin
       if (zone_stall[z] > 0) zone_stall[z]--;
-      else if (!sinks_free && chance(zone_stall_p)) zone_stall[z] = $urandom_range(stall_min, stall_max);
+      else if (!sinks_free && stalled < stall_zones_max && chance(zone_stall_p)) begin
+        zone_stall[z] = $urandom_range(stall_min, stall_max);
+        stalled++;
+      end
       zone_tready[z] <= sinks_free || (zone_stall[z] == 0 && chance(zone_ready_p));
     end
+    zone_stalled <= stalled > 0;
     if (ro_stall > 0) ro_stall--;
     else if (!sinks_free && chance(ro_stall_p)) ro_stall = $urandom_range(stall_min, stall_max);
     ro_tready <= sinks_free || (ro_stall == 0 && chance(ro_ready_p));
@@ -678,22 +731,24 @@ module tb_store_harness;
       "stall": begin
         window = 2;
         latency = 6;
-        period = 10;
+        period = 20;
         hits_max = 5;
-        zone_stall_p = 0.0005;
+        zone_stall_p = 0.00004;
         ro_stall_p = 0.001;
         acc_p = 0.03;
         acc_burst_p = 0.01;
         min_overflow = 1;
+        min_close_waits = 1;
       end
       "full": begin
         window = 2;
         latency = 8;
         period = 8;
-        hits_min = 4;
-        hits_max = 14;
+        hits_min = 2;
+        hits_max = 10;
         acc_p = 0.03;
         min_full = 5;
+        min_full_share = 0.5;
       end
       "full_paced": begin
         window = 2;
@@ -721,6 +776,12 @@ module tb_store_harness;
       default: fail($sformatf("unknown test %s", test));
     endcase
     void'($value$plusargs("cycles=%d", traffic_cycles));
+    void'($value$plusargs("hits_min=%d", hits_min));
+    void'($value$plusargs("hits_max=%d", hits_max));
+    void'($value$plusargs("zone_stall_p=%f", zone_stall_p));
+    void'($value$plusargs("stall_zones=%d", stall_zones_max));
+    void'($value$plusargs("ro_stall_p=%f", ro_stall_p));
+    void'($value$plusargs("period=%d", period));
     cfg_window = 5'(window);
     cfg_latency = 10'(latency);
     $display("[harness] test %s seed %0d: PAGES %0d, %0d crossing numbers, %0d descriptors, W %0d, L %0d, period %0d",
@@ -741,8 +802,8 @@ module tb_store_harness;
     hits_on = 1'b1;
     for (int c = 0; c < traffic_cycles; c += 10_000) begin
       repeat (10_000) @(posedge ak_clk);
-      $display("[harness] cycle %0d: crossing %0d, %0d hits (%0d late), %0d closed, %0d events, %0d markers",
-               cycle, cur_k, n_hits, n_late, close_k, n_events, n_markers);
+      $display("[harness] cycle %0d: crossing %0d, ticked %0d, %0d closed, %0d hits (%0d late, %0d queued), %0d events, %0d markers",
+               cycle, cur_k, sent_tick, close_k, n_hits, n_late, hitq.size(), n_events, n_markers);
     end
 
     // Drain: no hits or accepts, sinks ready, until every crossing with records has expired
@@ -758,9 +819,18 @@ module tb_store_harness;
              close_k, n_full, n_incomplete, n_markers, n_zone_records);
     $display("[harness] %0d accepts, %0d events: %0d live (%0d records), %0d expired, %0d overflow, %0d resync",
              n_accepts, n_events, n_live, n_live_records, n_expired, n_overflow, n_resync);
-    $display("[harness] peak pages in use %0d of %0d, longest event wait %0d ready cycles (bound %0d)", max_used,
-             PAGES, dut.u_ak_store_harness_sva.bound_max_q, dut.u_ak_store_harness_sva.EVENT_BOUND);
+    $display("[harness] peak pages in use %0d of %0d, %0d cycles with all %0d usable pages in use, longest event wait %0d ready cycles (bound %0d)",
+             max_used, PAGES, n_full_cycles, PAGES_USABLE, dut.u_ak_store_harness_sva.bound_max_q,
+             dut.u_ak_store_harness_sva.EVENT_BOUND);
+    $display("[harness] stream stalled %0d cycles (%0d with a descriptor waiting for the zone reader), zone stalls %0d cycles, readout stalls %0d cycles",
+             n_stream_stalled, n_close_blocked, n_zone_blocked, n_ro_blocked);
+    $display("[harness] %0d chains freed during traffic, ticks up to %0d crossings behind the counter", n_frees, max_lag);
+    $display("[harness] oldest queued hit %0d crossings behind the counter, %0d dropped at age %0d", max_queue_age,
+             n_stale, STALE_AGE);
 
+    if (n_stale != 0)
+      fail($sformatf("%0d hits reached age %0d in the queue and were dropped, the stream fell behind", n_stale,
+                     STALE_AGE));
     if (accq.size() != 0) fail($sformatf("%0d accepts never answered", accq.size()));
     for (int z = 0; z < ZONES; z++)
       if (zone_next[z] != close_k)
@@ -770,6 +840,9 @@ module tb_store_harness;
     if (store_retired != 0) fail($sformatf("%0d pages retired without an upset", store_retired));
     if (n_late < min_late) fail("no late hit was sent");
     if (n_full < min_full) fail($sformatf("only %0d crossings flagged full", n_full));
+    if (real'(n_full_cycles) < min_full_share * real'(traffic_cycles))
+      fail($sformatf("all usable pages in use in only %0d of %0d cycles", n_full_cycles, traffic_cycles));
+    if (n_close_blocked < min_close_waits) fail("the writer never waited for the zone reader");
     if (n_overflow < min_overflow) fail("no trigger overflow");
     if (n_live < min_live) fail($sformatf("only %0d live events", n_live));
     $display("TEST PASSED");
