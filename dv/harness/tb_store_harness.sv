@@ -390,21 +390,6 @@ module tb_store_harness;
     end
   end
 
-  // Stream lag, zone blocking and store-full cycles
-  always @(posedge ak_clk) begin
-    if (ak_rst_n && traffic) begin
-      if (cur_k - sent_tick > max_lag) max_lag = cur_k - sent_tick;
-      if (cur_k - sent_tick >= STALE_AGE)
-        fail($sformatf("ticks %0d crossings behind the counter, the stream fell behind", cur_k - sent_tick));
-      if (com_valid && !com_ready) n_stream_stalled++;
-      if (zone_stalled) n_zone_blocked++;
-      if (ro_stall > 0) n_ro_blocked++;
-      if (com_valid && !com_ready && dut.ak_desc_valid && !dut.ak_desc_ready) n_close_blocked++;
-      if (int'(store_used) >= PAGES_USABLE) n_full_cycles++;
-      if (dut.ak_l1_free_valid && dut.ak_l1_free_ready) n_frees++;
-    end
-  end
-
   // Closed crossings, descriptors and pages in use
 
   typedef struct {
@@ -715,6 +700,21 @@ module tb_store_harness;
     if (ro_stall > 0) ro_stall--;
     else if (!sinks_free && chance(ro_stall_p)) ro_stall = $urandom_range(stall_min, stall_max);
     ro_tready <= sinks_free || (ro_stall == 0 && chance(ro_ready_p));
+  end
+
+  // Stream lag, zone blocking and store-full cycles
+  always @(posedge ak_clk) begin
+    if (ak_rst_n && traffic) begin
+      if (cur_k - sent_tick > max_lag) max_lag = cur_k - sent_tick;
+      if (cur_k - sent_tick >= STALE_AGE)
+        fail($sformatf("ticks %0d crossings behind the counter, the stream fell behind", cur_k - sent_tick));
+      if (com_valid && !com_ready) n_stream_stalled++;
+      if (zone_stalled) n_zone_blocked++;
+      if (ro_stall > 0) n_ro_blocked++;
+      if (com_valid && !com_ready && dut.ak_desc_valid && !dut.ak_desc_ready) n_close_blocked++;
+      if (int'(store_used) >= PAGES_USABLE) n_full_cycles++;
+      if (dut.ak_l1_free_valid && dut.ak_l1_free_ready) n_frees++;
+    end
   end
 
   // Run
