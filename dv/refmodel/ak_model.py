@@ -148,6 +148,14 @@ class Tables:
 
 # Configuration
 
+def disabled(enable, link, start):
+    """First cycle after start at which the link's enable bit is clear."""
+    for when, value in zip(enable.cycles, enable.values):
+        if when > start and not value >> link & 1:
+            return when
+    return NEVER
+
+
 def configure(stim, options, notes):
     config = {name: History(DEFAULTS[address]) for name, address in
               (("enable", REG_LINK_ENABLE), ("format", REG_LINK_FORMAT), ("mode", REG_HIT_MODE),
@@ -354,7 +362,11 @@ class Model:
                 and closer not in timeline.dead else None
             latest = NEVER if latest is None else latest
             links = [link for link in range(LINKS) if enable.at(start) >> link & 1]
-            done = max((complete[link].get(absolute, NEVER) for link in links), default=NEVER)
+
+            # A link disabled while the crossing is open leaves the progress and the incomplete mask
+            finished = {link: min(complete[link].get(absolute, NEVER), disabled(enable, link, start))
+                        for link in links}
+            done = max(finished.values(), default=NEVER)
             following = timeline.tick.get(absolute + 1) or start
             lo = max(following, min(done, latest))
             hi = min(done + options.slack if done < NEVER else NEVER,
@@ -369,7 +381,7 @@ class Model:
                 crossing.closing = "either"
             if crossing.closing != "early" and latest < NEVER:
                 for link in links:
-                    when = complete[link].get(absolute, NEVER)
+                    when = finished[link]
                     if when >= latest + 2:
                         crossing.must |= F_INCOMPLETE if crossing.closing == "latest" else 0
                         crossing.may |= F_INCOMPLETE
