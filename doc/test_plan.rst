@@ -191,6 +191,95 @@ Test                   Stimulus                                       Cover poin
                                                                                                                      and equal to ``STORE_USED`` after the tail
 ====================== ============================================== ============================================== ==================================================
 
+Resets and clears
+=================
+
+The interface reference names six sequences that clear state: the assertion
+of ``ak_rst_n`` with its release edge, the initialization sweep that follows
+it, the resync from ``CTRL.RESYNC`` to the restart at the marked strobe, the
+disable and enable of a link (the receiver is held in Hunt, and the parser
+enters adopt mode with its pointer reloaded), ``CTRL.COUNTER_CLEAR`` and
+``CTRL.ERRLOG_CLEAR``. Each is run alone, in traffic, and followed by an APB
+access that starts in the first cycle after it ends. The APB driver leaves one
+idle cycle between two of its own transfers, so after a link enable or a clear,
+which are APB writes themselves, the next access starts in the second cycle.
+
+=================== ======================================== ======================================== ========================================
+Sequence            Alone                                    In traffic                               Access in the first cycle after
+=================== ======================================== ======================================== ========================================
+Reset and release   ``top_table_first``, ``top_reset_first`` ``e2e_reset``, ``top_reset_traffic``     ``e2e_reset`` (ID read in traffic),
+edge                                                                                                  ``top_reset_traffic`` (register write in
+                                                                                                      traffic), ``top_table_first`` (table
+                                                                                                      write), ``top_reset_first`` (register
+                                                                                                      write, then every register)
+Initialization      start of every test,                     ``e2e_reset``, ``top_reset_traffic``     ``top_reset_first`` (table write and the
+sweep               ``top_table_first``,                     (strobes, accepts and link words in the  first link words at the sweep end); not
+                    ``top_reset_first``                      sweep)                                   run in traffic
+Resync              ``top_resync_first`` (first resync)      ``e2e_resync``, ``top_resync_event``,    ``top_resync_first`` (``IRQ_STATUS``
+                                                             ``top_ts_slip``, ``top_resync_first``    write after the first resync, table
+                                                             (second resync), ``top_mixed``           write after the second)
+Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5)            ``top_link_restart`` (``LINK_FORMAT`` or
+enable              strobes)                                                                          ``HIT_MODE`` of that link)
+Counter clear       ``top_clear_first``                      ``top_clear_first``                      ``top_clear_first`` (counter reads)
+Error-log clear     ``top_clear_first``                      not run                                  ``top_clear_first`` (log reads)
+=================== ======================================== ======================================== ========================================
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_reset_first``    Four links, then strobes, accepts and link     register write from the cycle after the        the write with no wait state, every register at
+                       words stopped and reset asserted for 8         release edge, table write from the cycle       its reset value (``STATUS`` BUSY only) during the
+                       cycles, ``MON_PERIOD`` written from the first  after the sweep end, first link words at       sweep, ``SWEEP_DISCARDS`` equal to the link words
+                       cycle after the release edge, links driven     edge 4,090 after the release edge              sampled after the release edge and before edge
+                       again from edge 4,090 and a translator write                                                  4,096, ``STATUS`` READY only, ``STORE_USED`` 0,
+                       from the cycle after edge 4,096                                                               descriptor, mask and active translator entries
+                                                                                                                     0, the written entry reads back, comparison
+                                                                                                                     passes from the new era
+``top_resync_first``   Four links, a resync with no hits and no       register write and table write in the first    ``ak_irq_o`` rising within 2 cycles of the
+                       accepts, then one in traffic, each marked      cycle after the restart, ``RESYNC_DONE``       restart, ``RESYNC_DONE`` cleared by the write
+                       45,000 cycles after its write, with a          interrupt                                      after the first resync and still set after the
+                       ``IRQ_STATUS`` clear or a translator write                                                    second, ``CROSSING``, ``STORE_USED`` and
+                       from the cycle after the marked strobe                                                        ``RETIRED`` 0, configuration kept, no descriptor
+                                                                                                                     of the top 120 entries naming records, the
+                                                                                                                     written entry reads back, comparison passes
+``top_link_restart``   Eight links, link 2 disabled and enabled with  link out of the progress and the incomplete    good frames unchanged while disabled, comparison
+                       no strobes, link 5 for 30 crossings in         mask while disabled, adopt mode and pointer    passes, with no incomplete flag on the crossings
+                       traffic, each link changing its format or hit  reload at enable, format change right after    open at the disable
+                       mode while disabled                            the enable
+``top_clear_first``    Four links, link 1 silent for W + 4 crossings  counter and log clears with nothing            counters 0 (raw words at most the cycles since
+                       to fill the error log with incomplete          counting, counter clear while crossings        the clear), log empty and ``ERRLOG_NONEMPTY``
+                       crossings, then both clears with no strobes,   close and events leave                         clear, in traffic ``CLOSED`` and ``EVENTS`` at
+                       and a counter clear in traffic                                                                most what happened since the clear, comparison
+                                                                                                                     passes
+====================== ============================================== ============================================== ==================================================
+
+Mixed traffic
+=============
+
+``top_mixed`` runs every disturbance at once at the target load, so that
+faults which only meet under load are found. Each is drawn from the seed:
+corrupted words on every link at 20 to 150 per million, one forced
+misalignment, accepts at random with bursts of 5 to 40, zone stalls of one to
+six crossings on one zone or on all, counter and descriptor reads, one
+translator swap and one resync. The end-marker bound of `Latency` in the
+interface reference holds only while every zone is ready, so the check leaves
+out a crossing whose bound meets a stall, or which ticks within eight stall
+lengths after it (the backlog of a stall drains at 0.16 cluster per cycle at
+the target load). You can leave parts out with ``+mixed_skip=`` and the words
+``faults``, ``bursts``, ``stalls``, ``reads``, ``swap`` and ``resync`` to narrow a
+failure down.
+
+=================== ============================================== ============================================== ==================================================
+Test                Stimulus                                       Cover points                                   Pass criteria
+=================== ============================================== ============================================== ==================================================
+``top_mixed``       5,000 crossings at period 12, W = 8, sixteen   faults, bursts, stalls, APB reads, a swap and  comparison passes with the model's flags, every
+                    links at the target load with the              a resync in one run                            end marker outside a stall within
+                    disturbances above, sinks at 90 % ready                                                       ``(W + 1) P + 64`` cycles, every counter within
+                                                                                                                  the model's bounds, counters read in traffic
+                                                                                                                  never falling, descriptors read in traffic as the
+                                                                                                                  model predicts, every disturbance present
+=================== ============================================== ============================================== ==================================================
+
 Component self-tests
 ====================
 

@@ -58,3 +58,14 @@ top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
                    +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
+
+# Reset, resync and link-restart cases, and the mixed random run (dv/e2e/ak_e2e_mixed_cases.svh)
+MIXED_TESTS := top_reset_first top_resync_first top_link_restart top_clear_first top_mixed
+TESTS += $(MIXED_TESTS)
+$(foreach test,$(MIXED_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(MIXED_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_reset_first_ARGS := $(call E2E_ARGS,top_reset_first) +seed=41 +crossings=500
+top_resync_first_ARGS := $(call E2E_ARGS,top_resync_first) +seed=42 +crossings=600
+top_link_restart_ARGS := $(call E2E_ARGS,top_link_restart) +seed=43 +crossings=700
+top_clear_first_ARGS := $(call E2E_ARGS,top_clear_first) +seed=45 +crossings=600
+top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
