@@ -5,6 +5,12 @@ key=$1 top=$2 files=$3
 build=${BUILD:-build}
 obj=$build/objs/$key
 mkdir -p "$build/objs"
+
+# Share compiled objects between models through ccache where it is installed
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$build")/ccache}
+fi
 (
   flock 9
   # Rebuild when any source is newer than the model, so an edited tree never runs a stale build

@@ -40,6 +40,18 @@ for target in $targets; do
 done
 echo "[check] static checks done after $(($(date +%s) - start)) s"
 
+# Run the mutants beside the tests, so neither waits for the other's last runs
+export CCACHE_DIR=$(realpath -m "$build")/ccache
+mutants_rc=0
+if [ -x dv/mutants/run_mutants.sh ]; then
+  (dv/mutants/run_mutants.sh 2>&1 | tee "$build/mutants.log") &
+  mutants_pid=$!
+else
+  echo "[check] mutant runner missing"
+  fail=$((fail + 1))
+  mutants_pid=
+fi
+
 # Run the tests and take their counts
 make -s --no-print-directory test | tee "$build/test.log"
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/test.log" | tail -n 1)
@@ -52,12 +64,12 @@ else
 fi
 echo "[check] tests done after $(($(date +%s) - start)) s"
 
-# Run the mutants of units whose tests pass
-if [ -x dv/mutants/run_mutants.sh ]; then
-  dv/mutants/run_mutants.sh | tee "$build/mutants.log"
+# Take the mutant counts
+if [ -n "$mutants_pid" ]; then
+  wait "$mutants_pid" || mutants_rc=$?
   line=$(grep -E '^mutants: [0-9]+ killed, [0-9]+ survived' "$build/mutants.log" | tail -n 1)
   if [ -z "$line" ]; then
-    echo "[check] mutant summary missing"
+    echo "[check] mutant summary missing (runner exit $mutants_rc)"
     fail=$((fail + 1))
   else
     killed=$(echo "$line" | awk '{print $2}')
@@ -67,9 +79,7 @@ if [ -x dv/mutants/run_mutants.sh ]; then
     pass=$((pass + killed + waived))
     fail=$((fail + survived + errors))
   fi
-else
-  echo "[check] mutant runner missing"
-  fail=$((fail + 1))
+  echo "[check] mutants done after $(($(date +%s) - start)) s"
 fi
 
 echo "[check] wall time $(($(date +%s) - start)) s"
