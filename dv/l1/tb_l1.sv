@@ -292,6 +292,8 @@ module tb_l1;
   int model_fill;
   int zdone_hold = 1 << 30;
   int fixed_count[int];
+  int expect_expire[int];
+  int marks_checked = 0;
   bit free_valid_prev = 0;
   bit hold_prev = 0;
 
@@ -490,6 +492,15 @@ module tb_l1;
     if (free_quar != (c.cut || c.desc_bad))
       fail($sformatf("free of crossing %03h has quarantine %0d, expected %0d", free_cn, free_quar,
                      c.cut || c.desc_bad));
+    if (expect_expire.exists(key)) begin
+      if (free_expire !== 1'(expect_expire[key]))
+        fail($sformatf("free of crossing %03h has expire %0d, expected %0d", free_cn, free_expire,
+                       expect_expire[key]));
+      if (free_expire && cn_total - c.n <= cfg_latency)
+        fail($sformatf("crossing %0d spliced and marked expired at crossing %0d, before age %0d",
+                       c.n, cn_total, cfg_latency + 1));
+      marks_checked++;
+    end
     c.freed = 1'b1;
     frees++;
     if (free_quar) quarantines++;
@@ -983,6 +994,50 @@ module tb_l1;
                      log_corr, log_retired));
   endtask
 
+  // Chains that no queued accept takes are marked expired, a handed-over chain is not
+  task automatic test_mark();
+    int n;
+    int seen;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    n = close_next + 2;
+    for (int i = 0; i < 4; i++) begin
+      fixed_count[n+i] = (i == 3) ? 14 : 8;
+      expect_expire[epoch*65536+n+i] = (i == 2) ? 0 : 1;
+    end
+    while (close_next < n + 4) @(negedge ak_clk);
+
+    // Fill the readout FIFO with one event, so the next entry waits at the head
+    $display("[tb] readout stalled, event of crossing %0d fills the FIFO, crossing %0d queued behind it", n + 3, n + 2);
+    ready_pct = 0;
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(n + 3));
+    cmd_q.push_back(id_of(n + 2));
+    seen = events_seen;
+
+    // Let the expiry engine pass all four crossings
+    wait_crossing(n + 3 + cfg_latency + 6);
+    $display("[tb] expiry passed crossing %0d with the readout stalled", n + 3);
+    if (events_seen != seen) fail("an event left with the readout stalled");
+    if (u_dut.u_queue.fill_q != 1) fail($sformatf("queue holds %0d entries, expected 1", u_dut.u_queue.fill_q));
+    for (int i = 0; i < 4; i++) begin
+      chain_c c = chains[epoch*65536+n+i];
+      if (c.freed != (i != 2))
+        fail($sformatf("chain of crossing %0d freed %0d with the readout stalled, expected %0d", n + i,
+                       c.freed, i != 2));
+    end
+
+    // Release the readout so the queued entry sends its event and frees the chain
+    $display("[tb] readout released");
+    ready_pct = 90;
+    drain(20000);
+    repeat (20) @(negedge ak_clk);
+    if (!chains[epoch*65536+n+2].freed) fail($sformatf("chain of crossing %0d never freed", n + 2));
+    if (marks_checked != 4) fail($sformatf("%0d of 4 frees checked for the expired mark", marks_checked));
+    $display("[tb] %0d frees checked for the expired mark", marks_checked);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1071,6 +1126,7 @@ module tb_l1;
       "overflow": test_overflow();
       "held": test_held();
       "ecc": test_ecc();
+      "mark": test_mark();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));
