@@ -43,17 +43,14 @@ export table
 echo "$rows" | grep . | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
 
 # Count verdicts: waived and proved survivors are listed in waivers.txt and
-# equivalent.txt, unmet ones in survivors.txt
-killed=0 survived=0 waived=0 errors=0 known=0
+# equivalent.txt, and any other survivor fails
+killed=0 survived=0 waived=0 errors=0
 for id in $rows; do
   case $(cat "$work/$id.verdict" 2>/dev/null) in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
       if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt dv/mutants/equivalent.txt 2>/dev/null; then
         waived=$((waived + 1))
-      elif grep -q "^$id[[:space:]]" dv/mutants/survivors.txt 2>/dev/null; then
-        echo "[mutant] $id: known survivor, listed in dv/mutants/survivors.txt"
-        known=$((known + 1))
       else
         survived=$((survived + 1))
       fi
@@ -61,5 +58,5 @@ for id in $rows; do
     *) errors=$((errors + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors, $known known survivors"
+echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors"
 [ $survived -eq 0 ] && [ $errors -eq 0 ]
