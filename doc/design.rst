@@ -31,7 +31,7 @@ From, to         Signals                    Payload
 ak_lrx, ak_prs   ``ak_rx_valid``,           ``ak_rx_word[32:0]``: ``{token, word}``. Committed body
                  ``ak_rx_ready``            words and markers, and error tokens with the causes
                                             of the receiver in ``word[3:0]``
-ak_prs, ak_clu   internal to the front end  pixel hits and tokens
+ak_prs, ak_clu   inside ``ak_link``         pixel hits and tokens
 ak_clu, ak_mrg   ``ak_lb_valid[16]``,       ``ak_lb_data[16x60]``: link beats (``AK_LBEAT_*``)
                  ``ak_lb_ready[16]``
 ak_mrg, ak_xlt   ``ak_mrg_valid``,          ``ak_mrg_clu_valid``, ``ak_mrg_clu[57:0]``,
@@ -52,6 +52,39 @@ ak_wr, ak_zrd    ``ak_desc_valid``,         ``ak_desc[63:0]``, ``ak_desc_cn[11:0
 A beat between the merger and the writer may carry a cluster and any of the
 three side bands at once. Within a beat the cluster comes first, then the
 token, then the progress, then the tick.
+
+Link front end
+--------------
+
+Each link has its own front end, ``ak_link`` (parameter ``LINK``), which
+contains the receiver ``ak_lrx``, the parser ``ak_prs`` and the clusterizer
+``ak_clu`` of that link and collects the link's counter events. ``ak_pdc``
+places sixteen of them in the generate loop ``u_front``, so the units of link
+``i`` are ``u_front[i].u_link.u_lrx``, ``u_prs`` and ``u_clu``. The streams
+between the three units stay inside ``ak_link``. Besides ``ak_clk``,
+``ak_rst_n``, ``ak_cn``, ``ak_resync_hold`` and ``ak_resync_restart`` from the
+shared inputs, its ports are:
+
+========================= ====== =============================================
+Signal                    Width  Meaning
+========================= ====== =============================================
+``ak_link_data``          32     link word, from ``ak_link_data_i``
+``ak_link_valid``         1      from ``ak_link_valid_i``
+``ak_cfg_enable``         1      the link's bit of ``LINK_ENABLE``
+``ak_cfg_format``         1      the link's bit of ``LINK_FORMAT``
+``ak_cfg_group``          1      the link's bit of ``HIT_MODE``
+``ak_ready``              1      ``ak_link_open`` of ``ak_pdc``, links open
+``ak_mask_*``                    the link's mask port of ``ak_mon``
+``ak_lb_*``                      the link's beats to ``ak_mrg``
+``ak_rx_fill``            7      frame FIFO fill, to ``ak_mrg``
+``ak_rx_locked``          1      receiver locked
+``ak_link_evt``           8      per-link counter events, in register order
+``ak_discard_evt``        1      to ``SWEEP_DISCARDS``
+``ak_masked_evt``         3      to ``MASKED_HITS``
+``ak_log_valid``          1      the receiver's error-log entry is valid
+``ak_log``                38     the receiver's error-log entry
+``ak_link_idle``          1      receiver, parser and clusterizer all idle
+========================= ====== =============================================
 
 Shared inputs
 =============
@@ -91,9 +124,10 @@ quiet time.
 Within the front end, clusterizer ``i`` raises ``ak_clu_idle[i]`` under
 ``ak_resync_hold`` once its queues, its outstanding mask reads, its open
 cluster and its output register are empty.
-``ak_front_idle`` is formed in ``ak_pdc`` from ``ak_lrx_idle``, ``ak_prs_idle``
-and ``ak_clu_idle`` (16 bits each) and ``ak_mrg_idle``, which answer
-``ak_resync_hold`` in the same way.
+``ak_lrx_idle`` and ``ak_prs_idle`` answer ``ak_resync_hold`` in the same way,
+and ``ak_link`` ANDs the three into ``ak_link_idle``. ``ak_front_idle`` is
+formed in ``ak_pdc`` from the sixteen ``ak_link_idle`` bits and
+``ak_mrg_idle``.
 Inside the front end the
 translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``. Each is
 high in every cycle that follows a cycle of ``ak_resync_hold`` and in which the

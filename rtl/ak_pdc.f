@@ -6,6 +6,7 @@ rtl/lrx/ak_lrx_fifo.v
 rtl/lrx/ak_lrx.v
 rtl/front/ak_prs.v
 rtl/front/ak_clu.v
+rtl/front/ak_link.v
 rtl/mon/ak_mon_mask.v
 rtl/mon/ak_mon_hmap_bank.v
 rtl/mon/ak_mon_hmap.v

@@ -9,13 +9,19 @@ load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
 
 # Name the unit of a cell or pin by its top-level instance. The links' units
-# sit in the generate block u_front[N] and are counted together.
+# sit in u_front[N].u_link, are named by their instance there and are counted
+# together over the links. Cells of ak_link itself count as u_link, and the
+# units keep their names if the flow flattens ak_link.
 proc unit_of {name} {
-  if {[string first "/" $name] < 0} {
+  set parts [split [string map {"\\" ""} $name] "/"]
+  if {[llength $parts] < 2} {
     return "(top)"
   }
-  set unit [string map {"\\" ""} [lindex [split $name "/"] 0]]
-  regsub {^u_front\[[0-9]+\]\.} $unit "" unit
+  set unit [lindex $parts 0]
+  regsub {^u_front\[[0-9]+\]\.(u_link\.)?} $unit "" unit
+  if {$unit eq "u_link" && [llength $parts] > 2} {
+    set unit [lindex $parts 1]
+  }
   return $unit
 }
 

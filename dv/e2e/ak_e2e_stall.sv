@@ -5,12 +5,7 @@ module ak_e2e_stall (
     ak_ready,
     ak_link_open,
     ak_link_valid,
-    ak_overflow_evt,
     ak_rx_fill,
-    ak_rx_valid,
-    ak_rx_ready,
-    ak_prs_valid,
-    ak_prs_ready,
     ak_mask_req,
     ak_mask_gnt,
     ak_lb_valid,
@@ -51,12 +46,7 @@ module ak_e2e_stall (
   input wire ak_ready;
   input wire ak_link_open;
   input wire [LINKS-1:0] ak_link_valid;
-  input wire [LINKS-1:0] ak_overflow_evt;
   input wire [LINKS*FILL_W-1:0] ak_rx_fill;
-  input wire [LINKS-1:0] ak_rx_valid;
-  input wire [LINKS-1:0] ak_rx_ready;
-  input wire [LINKS-1:0] ak_prs_valid;
-  input wire [LINKS-1:0] ak_prs_ready;
   input wire [LINKS-1:0] ak_mask_req;
   input wire [LINKS-1:0] ak_mask_gnt;
   input wire [LINKS-1:0] ak_lb_valid;
@@ -83,6 +73,21 @@ module ak_e2e_stall (
   input wire [BANKS-1:0] ak_fl_gnt;
   input wire [BANKS-1:0] ak_l1_req;
   input wire [BANKS-1:0] ak_l1_gnt;
+
+  // Streams between the receiver, parser and clusterizer of each link module
+  wire [LINKS-1:0] ak_overflow_evt;
+  wire [LINKS-1:0] ak_rx_valid;
+  wire [LINKS-1:0] ak_rx_ready;
+  wire [LINKS-1:0] ak_prs_valid;
+  wire [LINKS-1:0] ak_prs_ready;
+
+  for (genvar g = 0; g < LINKS; g++) begin : g_link
+    assign ak_overflow_evt[g] = ak_pdc.u_front[g].u_link.ak_lrx_overflow_evt;
+    assign ak_rx_valid[g] = ak_pdc.u_front[g].u_link.ak_rx_valid;
+    assign ak_rx_ready[g] = ak_pdc.u_front[g].u_link.ak_rx_ready;
+    assign ak_prs_valid[g] = ak_pdc.u_front[g].u_link.ak_prs_valid;
+    assign ak_prs_ready[g] = ak_pdc.u_front[g].u_link.ak_prs_ready;
+  end
 
   // Per-link boundaries: link to ak_lrx, ak_lrx to ak_prs, ak_prs to ak_clu,
   // mask port of ak_clu, ak_clu to ak_mrg
@@ -279,12 +284,7 @@ bind ak_pdc ak_e2e_stall u_stall (
     .ak_ready        (ak_ready),
     .ak_link_open    (ak_link_open),
     .ak_link_valid   (ak_link_valid_i),
-    .ak_overflow_evt (ak_lrx_overflow_evt),
     .ak_rx_fill      (ak_rx_fill),
-    .ak_rx_valid     (ak_rx_valid),
-    .ak_rx_ready     (ak_rx_ready),
-    .ak_prs_valid    (ak_prs_valid),
-    .ak_prs_ready    (ak_prs_ready),
     .ak_mask_req     (ak_mask_req),
     .ak_mask_gnt     (ak_mask_gnt),
     .ak_lb_valid     (ak_lb_valid),

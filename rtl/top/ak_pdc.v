@@ -73,16 +73,6 @@ module ak_pdc (
   localparam integer CNT_CLUSTERS = 22;
   localparam integer CNT_CLOSED = 23;
 
-  // Per-link counter offsets
-  localparam integer LCNT_WORDS = 0;
-  localparam integer LCNT_FRAMES = 1;
-  localparam integer LCNT_CRC = 2;
-  localparam integer LCNT_ALIGN = 3;
-  localparam integer LCNT_OVERFLOW = 4;
-  localparam integer LCNT_LONG = 5;
-  localparam integer LCNT_MALFORMED = 6;
-  localparam integer LCNT_TIMESTAMP = 7;
-
   input wire ak_clk;
   input wire ak_rst_n;
   input wire [AK_LINKS*AK_WORD_W-1:0] ak_link_data_i;
@@ -152,31 +142,14 @@ module ak_pdc (
   wire ak_xlt_idle;
   wire ak_com_idle;
 
-  // Receivers
-  wire [AK_LINKS-1:0] ak_rx_valid;
-  wire [AK_LINKS-1:0] ak_rx_ready;
-  wire [AK_LINKS*AK_RXW_W-1:0] ak_rx_word;
+  // Link front ends
   wire [AK_LINKS*FILL_W-1:0] ak_rx_fill;
-  wire [AK_LINKS-1:0] ak_lrx_word_evt;
-  wire [AK_LINKS-1:0] ak_lrx_frame_evt;
-  wire [AK_LINKS-1:0] ak_lrx_crc_evt;
-  wire [AK_LINKS-1:0] ak_lrx_align_evt;
-  wire [AK_LINKS-1:0] ak_lrx_overflow_evt;
-  wire [AK_LINKS-1:0] ak_lrx_long_evt;
   wire [AK_LINKS-1:0] ak_lrx_discard_evt;
   wire [AK_LINKS-1:0] ak_lrx_log_valid;
   wire [AK_LINKS*LOG_W-1:0] ak_lrx_log;
-  wire [AK_LINKS-1:0] ak_lrx_idle;
+  wire [AK_LINKS-1:0] ak_link_idle;
 
-  // Parsers
-  wire [AK_LINKS-1:0] ak_prs_valid;
-  wire [AK_LINKS-1:0] ak_prs_ready;
-  wire [AK_LINKS*AK_PITEM_W-1:0] ak_prs_data;
-  wire [AK_LINKS-1:0] ak_prs_malformed_evt;
-  wire [AK_LINKS-1:0] ak_prs_ts_evt;
-  wire [AK_LINKS-1:0] ak_prs_idle;
-
-  // Clusterizers and mask lookups
+  // Mask lookups and link beats
   wire [AK_LINKS-1:0] ak_mask_req;
   wire [AK_LINKS*AK_MASK_PORT_ADDR_W-1:0] ak_mask_addr;
   wire [AK_LINKS-1:0] ak_mask_gnt;
@@ -189,8 +162,6 @@ module ak_pdc (
   wire [AK_LINKS-1:0] ak_lb_ready;
   wire [AK_LINKS*AK_LBEAT_W-1:0] ak_lb_data;
   wire [AK_LINKS*MASKED_W-1:0] ak_clu_masked_evt;
-
-  wire [AK_LINKS-1:0] ak_clu_idle;
 
   // Merger stream
   wire ak_mrg_valid;
@@ -469,63 +440,20 @@ module ak_pdc (
   genvar link;
   generate
     for (link = 0; link < AK_LINKS; link = link + 1) begin : u_front
-      ak_lrx #(
+      ak_link #(
           .LINK(link)
-      ) u_lrx (
+      ) u_link (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_core_rst_n),
+          .ak_cn(ak_cn),
           .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
           .ak_link_valid(ak_link_valid_i[link]),
           .ak_cfg_enable(ak_cfg_link_enable[link]),
-          .ak_ready(ak_link_open),
-          .ak_resync_hold(ak_resync_hold),
-          .ak_rx_valid(ak_rx_valid[link]),
-          .ak_rx_ready(ak_rx_ready[link]),
-          .ak_rx_word(ak_rx_word[link*AK_RXW_W+:AK_RXW_W]),
-          .ak_rx_fill(ak_rx_fill[link*FILL_W+:FILL_W]),
-          .ak_rx_locked(ak_rx_locked[link]),
-          .ak_lrx_word_evt(ak_lrx_word_evt[link]),
-          .ak_lrx_frame_evt(ak_lrx_frame_evt[link]),
-          .ak_lrx_crc_evt(ak_lrx_crc_evt[link]),
-          .ak_lrx_align_evt(ak_lrx_align_evt[link]),
-          .ak_lrx_overflow_evt(ak_lrx_overflow_evt[link]),
-          .ak_lrx_long_evt(ak_lrx_long_evt[link]),
-          .ak_lrx_discard_evt(ak_lrx_discard_evt[link]),
-          .ak_cn(ak_cn),
-          .ak_lrx_log_valid(ak_lrx_log_valid[link]),
-          .ak_lrx_log(ak_lrx_log[link*LOG_W+:LOG_W]),
-          .ak_lrx_idle(ak_lrx_idle[link])
-      );
-
-      ak_prs u_prs (
-          .ak_clk(ak_clk),
-          .ak_rst_n(ak_core_rst_n),
-          .ak_cn(ak_cn),
-          .ak_cfg_enable(ak_cfg_link_enable[link]),
           .ak_cfg_format(ak_cfg_link_format[link]),
           .ak_cfg_group(ak_cfg_hit_mode[link]),
+          .ak_ready(ak_link_open),
+          .ak_resync_hold(ak_resync_hold),
           .ak_resync_restart(ak_resync_restart),
-          .ak_resync_hold(ak_resync_hold),
-          .ak_rx_valid(ak_rx_valid[link]),
-          .ak_rx_ready(ak_rx_ready[link]),
-          .ak_rx_word(ak_rx_word[link*AK_RXW_W+:AK_RXW_W]),
-          .ak_prs_valid(ak_prs_valid[link]),
-          .ak_prs_ready(ak_prs_ready[link]),
-          .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
-          .ak_prs_malformed_evt(ak_prs_malformed_evt[link]),
-          .ak_prs_ts_evt(ak_prs_ts_evt[link]),
-          .ak_prs_idle(ak_prs_idle[link])
-      );
-
-      ak_clu #(
-          .LINK(link)
-      ) u_clu (
-          .ak_clk(ak_clk),
-          .ak_rst_n(ak_core_rst_n),
-          .ak_resync_hold(ak_resync_hold),
-          .ak_prs_valid(ak_prs_valid[link]),
-          .ak_prs_ready(ak_prs_ready[link]),
-          .ak_prs_data(ak_prs_data[link*AK_PITEM_W+:AK_PITEM_W]),
           .ak_mask_req(ak_mask_req[link]),
           .ak_mask_addr(ak_mask_addr[link*AK_MASK_PORT_ADDR_W+:AK_MASK_PORT_ADDR_W]),
           .ak_mask_gnt(ak_mask_gnt[link]),
@@ -537,19 +465,15 @@ module ak_pdc (
           .ak_lb_valid(ak_lb_valid[link]),
           .ak_lb_ready(ak_lb_ready[link]),
           .ak_lb_data(ak_lb_data[link*AK_LBEAT_W+:AK_LBEAT_W]),
-          .ak_clu_masked_evt(ak_clu_masked_evt[link*MASKED_W+:MASKED_W]),
-          .ak_clu_idle(ak_clu_idle[link])
+          .ak_rx_fill(ak_rx_fill[link*FILL_W+:FILL_W]),
+          .ak_rx_locked(ak_rx_locked[link]),
+          .ak_link_evt(ak_link_evt[link*LINK_COUNTERS+:LINK_COUNTERS]),
+          .ak_discard_evt(ak_lrx_discard_evt[link]),
+          .ak_masked_evt(ak_clu_masked_evt[link*MASKED_W+:MASKED_W]),
+          .ak_log_valid(ak_lrx_log_valid[link]),
+          .ak_log(ak_lrx_log[link*LOG_W+:LOG_W]),
+          .ak_link_idle(ak_link_idle[link])
       );
-
-      // Collect the link counters
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_WORDS] = ak_lrx_word_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_FRAMES] = ak_lrx_frame_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_CRC] = ak_lrx_crc_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_ALIGN] = ak_lrx_align_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_OVERFLOW] = ak_lrx_overflow_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_LONG] = ak_lrx_long_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_MALFORMED] = ak_prs_malformed_evt[link];
-      assign ak_link_evt[link*LINK_COUNTERS+LCNT_TIMESTAMP] = ak_prs_ts_evt[link];
     end
   endgenerate
 
@@ -990,8 +914,8 @@ module ak_pdc (
   assign ak_store_peak_reset = 1'b0;
 
   // Front end drain, from the units' own idle states
-  assign ak_front_idle = ak_resync_hold && (&ak_lrx_idle) && (&ak_prs_idle) && (&ak_clu_idle) &&
-      ak_mrg_idle && ak_xlt_idle && ak_com_idle;
+  assign ak_front_idle = ak_resync_hold && (&ak_link_idle) && ak_mrg_idle && ak_xlt_idle &&
+      ak_com_idle;
 
   // Collect the global counters, the control unit adding up several sources
   assign ak_cnt_evt[CNT_FLAG+:AK_DESC_FLAGS_W] = ak_wr_cnt_flags;
