@@ -225,9 +225,11 @@ Where several sources feed one counter, each keeps its own input to
 ======================= ================================= =====================
 Input                   Sources                           Counter
 ======================= ================================= =====================
-``ak_ecc_corr_evt[9]``  translator, writer, store, zone   ``ECC_CORRECTED``
-                        reader, trigger unit, mask banks
-``ak_ecc_unc_evt[9]``   as above                          ``ECC_UNCORRECTABLE``
+``ak_ecc_corr_evt[13]`` translator, writer (one per free   ``ECC_CORRECTED``
+                        list and one for the descriptor
+                        table), store, zone reader,
+                        trigger unit, mask banks
+``ak_ecc_unc_evt[13]``  as above                          ``ECC_UNCORRECTABLE``
 ``ak_discard_evt[16]``  link receivers                    ``SWEEP_DISCARDS``
 ``ak_masked_evt[16x3]`` clusterizers, pixels per beat     ``MASKED_HITS``
 ======================= ================================= =====================

@@ -50,7 +50,7 @@ localparam integer AK_CNT_ECC_UNC = 16;
 localparam integer AK_CNT_SWEEP_DISCARDS = 20;
 localparam integer AK_CNT_MASKED = 21;
 localparam integer AK_CNT_INC_W = 7;
-localparam integer AK_ECC_SOURCES = 9;
+localparam integer AK_ECC_SOURCES = 13;
 localparam integer AK_MASKED_W = 3;
 
 // Per-link counter offsets

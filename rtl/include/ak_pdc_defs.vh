@@ -172,6 +172,10 @@ localparam integer AK_LATE_ENTRIES = 8;
 localparam integer AK_COUNT_W = 14;
 localparam integer AK_FREE_LISTS = 4;
 
+// Writer ECC results, one bit per free list and one for the descriptor table
+localparam integer AK_WR_ECC_W = AK_FREE_LISTS + 1;
+localparam integer AK_WR_ECC_DESC_BIT = AK_FREE_LISTS;
+
 // Crossing descriptor
 localparam integer AK_DESC_DEPTH = 1024;
 localparam integer AK_DESC_HEAD_LSB = 0;

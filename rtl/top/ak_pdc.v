@@ -290,8 +290,8 @@ module ak_pdc (
   wire ak_wr_cnt_late;
   wire ak_wr_cnt_full;
   wire [AK_DESC_FLAGS_W-1:0] ak_wr_cnt_flags;
-  wire ak_wr_ecc_corr;
-  wire ak_wr_ecc_unc;
+  wire [AK_WR_ECC_W-1:0] ak_wr_ecc_corr;
+  wire [AK_WR_ECC_W-1:0] ak_wr_ecc_unc;
   wire ak_wr_irq_retired;
   wire ak_wr_log_valid;
   wire [LOG_W-1:0] ak_wr_log;

@@ -201,8 +201,8 @@ module ak_wr (
   output reg ak_wr_cnt_late;
   output reg ak_wr_cnt_full;
   output reg [FLAGS_W-1:0] ak_wr_cnt_flags;
-  output wire ak_wr_ecc_corr;
-  output wire ak_wr_ecc_unc;
+  output wire [AK_WR_ECC_W-1:0] ak_wr_ecc_corr;
+  output wire [AK_WR_ECC_W-1:0] ak_wr_ecc_unc;
   output wire ak_wr_irq_retired;
   output reg ak_wr_log_valid;
   output reg [LOG_W-1:0] ak_wr_log;
@@ -269,8 +269,8 @@ module ak_wr (
   wire [PAGE_W-1:0] pick_page;
   wire store_full;
   wire free_port_ready;
-  wire free_ecc_corr;
-  wire free_ecc_unc;
+  wire [AK_FREE_LISTS-1:0] free_ecc_corr;
+  wire [AK_FREE_LISTS-1:0] free_ecc_unc;
   wire free_log_valid;
   wire [LOG_W-1:0] free_log;
   wire desc_ready_init;
@@ -597,8 +597,10 @@ module ak_wr (
       .ak_log(desc_log)
   );
 
-  assign ak_wr_ecc_corr = free_ecc_corr || desc_ecc_corr;
-  assign ak_wr_ecc_unc = free_ecc_unc || desc_ecc_unc;
+  // Give each free list and the descriptor table its own result bit, so that results of one
+  // cycle all count
+  assign ak_wr_ecc_corr = {desc_ecc_corr, free_ecc_corr};
+  assign ak_wr_ecc_unc = {desc_ecc_unc, free_ecc_unc};
   assign ak_wr_cn = cur_cn;
   assign ak_wr_idle = cache_idle && !beat_valid && !s1_valid_q && !s2_valid_q && (&qempty)
       && desc_idle && free_idle && late_idle;

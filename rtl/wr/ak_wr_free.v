@@ -103,8 +103,8 @@ module ak_wr_free (
   output wire [USED_W-1:0] ak_used;
   output reg [USED_W-1:0] ak_peak;
   output reg [USED_W-1:0] ak_retired;
-  output reg ak_ecc_corr;
-  output reg ak_ecc_unc;
+  output reg [LISTS-1:0] ak_ecc_corr;
+  output reg [LISTS-1:0] ak_ecc_unc;
   output reg ak_irq_retired;
   output reg ak_log_valid;
   output reg [LOG_W-1:0] ak_log;
@@ -414,8 +414,8 @@ module ak_wr_free (
       ak_peak <= {USED_W{1'b0}};
       ak_retired <= {USED_W{1'b0}};
       ak_rebuild_done <= 1'b0;
-      ak_ecc_corr <= 1'b0;
-      ak_ecc_unc <= 1'b0;
+      ak_ecc_corr <= {LISTS{1'b0}};
+      ak_ecc_unc <= {LISTS{1'b0}};
       ak_irq_retired <= 1'b0;
       log_ret_q <= 1'b0;
       log_ret_data_q <= {LOG_W{1'b0}};
@@ -558,8 +558,8 @@ module ak_wr_free (
 
       free_total_q <= free_next;
       ak_retired <= retired_next;
-      ak_ecc_corr <= |(list_ret & list_ret_corr);
-      ak_ecc_unc <= |(list_ret & list_ret_unc);
+      ak_ecc_corr <= list_ret & list_ret_corr;
+      ak_ecc_unc <= list_ret & list_ret_unc;
       ak_irq_retired <= retire_fire || retire_list;
 
       // Track the peak of pages in use
