@@ -10,6 +10,9 @@ module tb_ak_csr;
   localparam int LOG_W = 38;
   localparam int GLOBAL_COUNTERS = 24;
   localparam int LINK_TOTAL = 128;
+
+  // Writer bits in the ECC source vectors, after the translator's bit as ak_pdc packs them
+  localparam int ECC_WR_LSB = 1;
   localparam int STROBE_PERIOD = 12;
 
   logic ak_clk = 1'b0;
@@ -786,6 +789,20 @@ module tb_ak_csr;
     $display("[%0d] ECC %0d and %0d, discards %0d, masked %0d", cycle,
              model_global[AK_CNT_ECC_CORR], model_global[AK_CNT_ECC_UNC],
              model_global[AK_CNT_SWEEP_DISCARDS], model_global[AK_CNT_MASKED]);
+
+    $display("[%0d] a free list and the descriptor table of the writer in one cycle count two", cycle);
+    write_reg(AK_REG_CTRL, 32'h8);
+    @(negedge ak_clk);
+    ecc_corr_evt[ECC_WR_LSB] = 1'b1;
+    ecc_corr_evt[ECC_WR_LSB+AK_WR_ECC_DESC_BIT] = 1'b1;
+    ecc_unc_evt[ECC_WR_LSB+AK_FREE_LISTS-1] = 1'b1;
+    ecc_unc_evt[ECC_WR_LSB+AK_WR_ECC_DESC_BIT] = 1'b1;
+    @(negedge ak_clk);
+    ecc_corr_evt = '0;
+    ecc_unc_evt = '0;
+    repeat (4) @(negedge ak_clk);
+    check_reg(AK_REG_ECC_CORRECTED, 32'd2);
+    check_reg(AK_REG_ECC_UNCORRECTABLE, 32'd2);
 
     $display("[%0d] a sum that passes the maximum saturates", cycle);
     write_reg(AK_REG_IRQ_STATUS, 32'h3F);

@@ -126,8 +126,8 @@ module tb_wr;
   wire cnt_late;
   wire cnt_full;
   wire [9:0] cnt_flags;
-  wire wr_ecc_corr;
-  wire wr_ecc_unc;
+  wire [AK_WR_ECC_W-1:0] wr_ecc_corr;
+  wire [AK_WR_ECC_W-1:0] wr_ecc_unc;
   wire irq_retired;
   wire log_valid;
   wire [37:0] log_entry;
@@ -307,6 +307,15 @@ module tb_wr;
     endcase
   endtask
 
+  task automatic mem_flip_one(int b, int a, int bit0);
+    case (b)
+      0: u_sto.u_bank[0].u_ram.mem[a][bit0] = ~u_sto.u_bank[0].u_ram.mem[a][bit0];
+      1: u_sto.u_bank[1].u_ram.mem[a][bit0] = ~u_sto.u_bank[1].u_ram.mem[a][bit0];
+      2: u_sto.u_bank[2].u_ram.mem[a][bit0] = ~u_sto.u_bank[2].u_ram.mem[a][bit0];
+      default: u_sto.u_bank[3].u_ram.mem[a][bit0] = ~u_sto.u_bank[3].u_ram.mem[a][bit0];
+    endcase
+  endtask
+
   function automatic int bank_of(int page);
     return page >> AK_PAGE_IDX_W;
   endfunction
@@ -426,6 +435,12 @@ module tb_wr;
   longint p_full = 0;
   longint p_flag[10];
   longint p_retired_irq = 0;
+  longint p_ecc_corr[AK_WR_ECC_W];
+  longint p_ecc_unc[AK_WR_ECC_W];
+  longint p_ecc_both = 0;
+  longint n_fl_reads = 0;
+  longint n_fl_corr = 0;
+  longint n_fl_corr_pairs = 0;
   int n_closed_tok_logs = 0;
   int n_incomplete_logs = 0;
   int n_retire_logs = 0;
@@ -1094,6 +1109,14 @@ module tb_wr;
     p_full += cnt_full;
     for (int f = 0; f < 10; f++) p_flag[f] += cnt_flags[f];
     p_retired_irq += irq_retired;
+    for (int s = 0; s < AK_WR_ECC_W; s++) begin
+      p_ecc_corr[s] += wr_ecc_corr[s];
+      p_ecc_unc[s] += wr_ecc_unc[s];
+    end
+    if (|wr_ecc_corr[AK_WR_ECC_DESC_BIT-1:0] && wr_ecc_corr[AK_WR_ECC_DESC_BIT]) p_ecc_both++;
+    n_fl_reads += $countones(fl_rvalid);
+    n_fl_corr += $countones(fl_rvalid & fl_corr);
+    if ($countones(fl_rvalid & fl_corr) > 1) n_fl_corr_pairs++;
     if (cnt_full) begin
       // Drop only with every list at its last page and the buffer empty
       if (prev_used < PAGES - 4 - int'(store_retired))
@@ -1453,7 +1476,74 @@ module tb_wr;
     if (p_retired_irq != 1) tb_fail($sformatf("%0d retired interrupts", p_retired_irq));
     if (n_retire_logs != 1) tb_fail($sformatf("%0d retired log entries", n_retire_logs));
     $display("[tb_wr] upset: %0d pages retired", store_retired);
+    check_ecc_together("upset");
     finish_checks("upset");
+  endtask
+
+  // Flip one check bit in every descriptor entry and in the link word of every page on a live
+  // list, so that pops and table reads both return corrected errors. The data bits stay intact,
+  // so the model's view of links and descriptors holds.
+  task automatic check_ecc_together(string label);
+    longint corr_before[AK_WR_ECC_W];
+    longint unc_before[AK_WR_ECC_W];
+    longint both_before;
+    longint free_corr;
+    longint reads_before;
+    longint fl_corr_before;
+    longint pairs_before;
+    int pages;
+    pages = 0;
+    for (int e = 0; e < AK_DESC_DEPTH; e++) begin
+      int b;
+      b = AK_REC_W + $urandom_range(0, AK_ECC_W - AK_REC_W - 1);
+      dut.u_desc.u_ram.mem[e][b] = ~dut.u_desc.u_ram.mem[e][b];
+    end
+    for (int j = 0; j < n_lists; j++) begin
+      if (v_live[j]) begin
+        int p;
+        p = int'(v_list_head[j]);
+        forever begin
+          mem_flip_one(bank_of(p), word_of(p, 0), AK_REC_W + $urandom_range(0, AK_ECC_W - AK_REC_W - 1));
+          pages++;
+          if (p == int'(v_list_tail[j])) break;
+          p = link_of(p);
+        end
+      end
+    end
+    $display("[tb_wr] %s: check bit flipped in %0d descriptor entries and %0d list pages", label,
+             AK_DESC_DEPTH, pages);
+    for (int s = 0; s < AK_WR_ECC_W; s++) begin
+      corr_before[s] = p_ecc_corr[s];
+      unc_before[s] = p_ecc_unc[s];
+    end
+    both_before = p_ecc_both;
+    reads_before = n_fl_reads;
+    fl_corr_before = n_fl_corr;
+    pairs_before = n_fl_corr_pairs;
+
+    // Run traffic and compare the writer's result bits with the store's corrected reads
+    hits_min = 6;
+    hits_max = 12;
+    run_crossings(gen_k + 150);
+    free_corr = 0;
+    for (int s = 0; s < AK_WR_ECC_DESC_BIT; s++) free_corr += p_ecc_corr[s] - corr_before[s];
+    $display("[tb_wr] %s: corrected results %0d from the free lists, %0d from the table, %0d cycles with both",
+             label, free_corr, p_ecc_corr[AK_WR_ECC_DESC_BIT] - corr_before[AK_WR_ECC_DESC_BIT],
+             p_ecc_both - both_before);
+    $display("[tb_wr] %s: %0d free-list reads returned by the store, %0d of them corrected, %0d cycles with two or more",
+             label, n_fl_reads - reads_before, n_fl_corr - fl_corr_before, n_fl_corr_pairs - pairs_before);
+    if (free_corr != n_fl_corr - fl_corr_before)
+      tb_fail($sformatf("%s: %0d corrected results from the free lists, the store corrected %0d of their reads",
+                        label, free_corr, n_fl_corr - fl_corr_before));
+    for (int s = 0; s < AK_WR_ECC_W; s++)
+      if (p_ecc_unc[s] != unc_before[s])
+        tb_fail($sformatf("%s: %0d uncorrectable results on writer bit %0d after single flips",
+                          label, p_ecc_unc[s] - unc_before[s], s));
+    if (free_corr == 0) tb_fail({label, ": no corrected result from the free lists"});
+    if (p_ecc_corr[AK_WR_ECC_DESC_BIT] == corr_before[AK_WR_ECC_DESC_BIT])
+      tb_fail({label, ": no corrected result from the descriptor table"});
+    if (p_ecc_both == both_before)
+      tb_fail({label, ": free lists and descriptor table never reported in the same cycle"});
   endtask
 
   // Upset a list link after long traffic, so the list has taken splices next to its pops
