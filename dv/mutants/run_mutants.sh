@@ -7,6 +7,22 @@ work=${BUILD:-build}/mutants
 rm -rf "$work"
 mkdir -p "$work"
 
+# Prove a survivor listed as equivalent again, so that a stale proof fails
+check_survivor() {
+  local id=$1 test=$2 where=$3 command
+  command=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/equivalent.txt)
+  if [ -z "$command" ]; then
+    echo "[mutant] $id: SURVIVED $test ($where)"
+    echo SURVIVED >"$work/$id.verdict"
+  elif BUILD=$work/proofs bash -c "$command" >"$work/$id.proof.log" 2>&1; then
+    echo "[mutant] $id: survived $test, proved equivalent"
+    echo PROVED >"$work/$id.verdict"
+  else
+    echo "[mutant] $id: survived $test and its equivalence proof failed, see $work/$id.proof.log"
+    echo ERROR >"$work/$id.verdict"
+  fi
+}
+
 run_one() {
   local id=$1 unit class file line old new test
   IFS=$'\t' read -r id unit class file line old new test < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
@@ -26,12 +42,12 @@ run_one() {
   result=$(cat "$copy/build/results/$test.result" 2>/dev/null || echo MISSING)
   case $result in
     FAIL) echo "[mutant] $id: killed by $test"; echo KILLED >"$work/$id.verdict" ;;
-    PASS) echo "[mutant] $id: SURVIVED $test ($file:$line)"; echo SURVIVED >"$work/$id.verdict" ;;
+    PASS) check_survivor "$id" "$test" "$file:$line" ;;
     *) echo "[mutant] $id: ERROR ($result) in $test"; echo ERROR >"$work/$id.verdict" ;;
   esac
   rm -rf "$copy/build/tests"
 }
-export -f run_one
+export -f run_one check_survivor
 export work
 
 # Run the rows of the joined units in parallel
@@ -42,14 +58,15 @@ echo "[mutant] running $(echo "$rows" | grep -c .) mutants"
 export table
 echo "$rows" | grep . | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
 
-# Count verdicts: waived and proved survivors are listed in waivers.txt and
-# equivalent.txt, and any other survivor fails
-killed=0 survived=0 waived=0 errors=0
+# Count verdicts: waived survivors are listed in waivers.txt, and any other
+# survivor that is not proved equivalent fails
+killed=0 survived=0 waived=0 errors=0 proved=0
 for id in $rows; do
   case $(cat "$work/$id.verdict" 2>/dev/null) in
     KILLED) killed=$((killed + 1)) ;;
+    PROVED) proved=$((proved + 1)) ;;
     SURVIVED)
-      if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt dv/mutants/equivalent.txt 2>/dev/null; then
+      if grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
         waived=$((waived + 1))
       else
         survived=$((survived + 1))
@@ -58,5 +75,5 @@ for id in $rows; do
     *) errors=$((errors + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors"
+echo "mutants: $killed killed, $survived survived, $waived waived, $errors errors, $proved proved"
 [ $survived -eq 0 ] && [ $errors -eq 0 ]

@@ -76,7 +76,8 @@ if [ -n "$mutants_pid" ]; then
     survived=$(echo "$line" | awk '{print $4}')
     waived=$(echo "$line" | awk '{print $6}')
     errors=$(echo "$line" | awk '{print $8}')
-    pass=$((pass + killed + waived))
+    proved=$(echo "$line" | awk '{print $10}')
+    pass=$((pass + killed + waived + ${proved:-0}))
     fail=$((fail + survived + errors))
   fi
   echo "[check] mutants done after $(($(date +%s) - start)) s"
