@@ -189,6 +189,22 @@ Test                   Stimulus                                       Cover poin
                        translator and mask words looked up after the                                                 read an upset, ``ECC_*`` at least the upsets
                        upset, then a quiet tail                                                                      read, ``RETIRED`` within the quarantined chains
                                                                                                                      and equal to ``STORE_USED`` after the tail
+``top_scrub``          Scrubber at ``SCRUB.INTERVAL`` 8, four links   scrub read and write-back in every SECDED      every single upset logged once as corrected
+                       at 9/16 cluster per crossing, period 24,       memory, uncorrectable word left alone, table   with its source and address and written back
+                       single and double backdoor upsets in free      write between a scrub read and its             to its original word, every double logged
+                       pages far down their lists (links, record      write-back                                     uncorrectable at most once per pass and left
+                       slots, check bits), in descriptors not yet                                                    as upset, ``ECC_CORRECTED`` and
+                       written, and in both translator copies and the                                                ``ECC_UNCORRECTABLE`` equal to the log, no ECC
+                       mask banks for devices no link sends, then                                                    entry without an upset, every timed table
+                       mask table writes timed around the scrub                                                      write kept, comparison passes
+                       write-back of upset words
+``top_upsets_free``    Scrubber off, four links at 9/16 cluster per   corrected pop, pop of an uncorrectable link,   every link logged once with its cause,
+                       crossing, L = 1,000, single upsets in the      retired list skipped by pops and splices,      comparison passes with no store-full flag
+                       links of all four free lists and doubles on    store full with every list retired, frees      before the last lists retire, ``RETIRED`` equal
+                       lists 1 and 3 a few pops ahead of the heads,   quarantined                                    to the rest of lists 1 and 3, tail pages of
+                       doubles on lists 0 and 2 after frees have                                                     retired lists never spliced, store-full drops
+                       been spliced onto them, then a quiet tail                                                     afterwards, ``RETIRED`` and ``STORE_USED`` 4,096
+                                                                                                                     at the end
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests

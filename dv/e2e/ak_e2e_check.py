@@ -255,7 +255,8 @@ def main():
     parser.add_argument("--reset-at", type=int, default=-1)
     parser.add_argument("--stall-cid", type=int, default=-1)
     parser.add_argument("--front", action="store_true")
-    for mode in ("one-link", "healthy", "window-one", "recovery", "reset", "accepts", "upsets", "resync"):
+    for mode in ("one-link", "healthy", "window-one", "recovery", "reset", "accepts", "upsets", "resync",
+                 "free-lists"):
         parser.add_argument(f"--{mode}", action="store_true")
     args = parser.parse_args()
 
@@ -266,7 +267,7 @@ def main():
         cut_at_reset(zones, readout, expected, args.reset_at, args)
     crossings = expected["crossings"]
     errors = []
-    if args.upsets:
+    if args.upsets or args.free_lists:
         upsets = list_upsets(args.folder)
         relaxed, full = allow_retired_lists(args, expected, zones, upsets[0] if upsets else None)
 
@@ -398,6 +399,8 @@ def main():
         report(f"upsets: {ecc} crossings tolerated for store upsets")
         if not ecc:
             errors.append("no upset landed on a stored record")
+        errors += retired_lists(args, expected, matched, relaxed, full)
+    if args.free_lists:
         errors += retired_lists(args, expected, matched, relaxed, full)
 
     if args.front:

@@ -522,6 +522,7 @@ module tb_ak_pdc;
 
 `include "ak_e2e_front_cases.svh"
 `include "dv/e2e/ak_e2e_trig_cases.svh"
+`include "dv/e2e/ak_e2e_ecc_cases.svh"
 
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
@@ -683,6 +684,8 @@ module tb_ak_pdc;
       default: begin
         if (trig_case(test)) begin
           trig_setup();
+        end else if (ecc_case(test)) begin
+          ecc_setup();
         end else begin
           front_configure();
           if (!front_cases) fail($sformatf("unknown test %s", test));
@@ -694,7 +697,7 @@ module tb_ak_pdc;
              latency);
     limit = 200000 + longint'(crossings + (quiet_tail ? latency + 40 : 0)) * period + 50000
             + (translator ? 20000 : 0) + (test == "e2e_resync" ? 50000 : 0) + (test == "e2e_accepts" ? (latency + 1300) * period : 0);
-    limit += trig_cycles;
+    limit += trig_cycles + ecc_cycles;
 
     // Logs
     logger.open_log({folder, "/stim.log"});
@@ -732,6 +735,7 @@ module tb_ak_pdc;
       if (test == "e2e_resync" && crossing == crossings / 2) resync_phase();
       front_crossing(crossing);
       if (trig_case(test)) trig_crossing(crossing);
+      if (ecc_case(test)) ecc_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -757,6 +761,7 @@ module tb_ak_pdc;
     read_counters();
     front_checks();
     if (trig_case(test)) trig_finish();
+    if (ecc_case(test)) ecc_finish();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);
@@ -803,6 +808,7 @@ module tb_ak_pdc;
                                   folder)};
     run_python("comparison and checks", command, {folder, "/check.log"}, "^\\[(compare|check)\\]");
     if (trig_case(test)) trig_check();
+    if (ecc_case(test)) ecc_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));
     $display("TEST PASSED");
     $finish;

@@ -58,3 +58,13 @@ top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
                    +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
+
+# Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build
+ECC_TESTS := top_scrub top_upsets_free
+TESTS += $(ECC_TESTS)
+$(foreach test,$(ECC_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(ECC_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
+ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
+             +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
+top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
+top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)

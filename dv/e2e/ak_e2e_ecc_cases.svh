@@ -1,0 +1,504 @@
+// ECC cases of the top-level testbench
+
+  int     ecc_fd = 0;
+  longint ecc_cycles = 0;
+  int     ecc_start = 20;
+
+  function automatic bit ecc_case(string name);
+    return name == "top_scrub" || name == "top_upsets_free";
+  endfunction
+
+  function automatic void ecc_note(string text);
+    if (ecc_fd != 0) $fwrite(ecc_fd, "%s\n", text);
+  endfunction
+
+  // Pop every entry of the error log into the notes
+  task automatic ecc_drain_log();
+    logic [31:0] first, detail;
+    for (int entry = 0; entry < 64; entry++) begin
+      read_register(AK_REG_ERRLOG0, first);
+      if (!first[31]) break;
+      read_register(AK_REG_ERRLOG1, detail);
+      ecc_note($sformatf("E %0d %0d %0d %0d %0d", now(), first[30:26], first[25:21], first[11:0], detail[15:0]));
+    end
+  endtask
+
+  task automatic ecc_note_register(string name, logic [15:0] address);
+    logic [31:0] value;
+    read_register(address, value);
+    ecc_note($sformatf("V %s %0d", name, value));
+  endtask
+
+  task automatic ecc_note_counters(string tag);
+    logic [31:0] value;
+    ecc_note_register({tag, "_corrected"}, AK_REG_ECC_CORRECTED);
+    ecc_note_register({tag, "_uncorrectable"}, AK_REG_ECC_UNCORRECTABLE);
+    read_register(AK_REG_ERRLOG_STATUS, value);
+    ecc_note($sformatf("V %s_lost %0d", tag, value[31:16]));
+  endtask
+
+  // Page at a position of a free list in the order the sweep builds it, as {bank, index}
+  function automatic int ecc_list_page(int list, int position);
+    return (position % 4) * 1024 + 4 * (position / 4) + list;
+  endfunction
+
+  task automatic ecc_setup();
+    ecc_fd = $fopen({folder, "/ecc.log"}, "w");
+    if (ecc_fd == 0) fail($sformatf("cannot write %s/ecc.log", folder));
+    trig_links(4, 0.5625);
+    timing.accept_per_million = 0;
+    check_args = "";
+    case (test)
+      "top_scrub": begin
+        ecc_start = 20;
+        ecc_cycles = 70000;
+      end
+      "top_upsets_free": begin
+        ecc_start = 40;
+        ecc_cycles = (latency + 40) * period;
+        check_args = "--free-lists";
+      end
+      default: ;
+    endcase
+`ifdef AK_E2E_BACKDOOR
+    void'($value$plusargs("store_path=%s", ecc_store_path));
+    void'($value$plusargs("desc_path=%s", ecc_desc_path));
+    void'($value$plusargs("mask_path=%s", ecc_mask_path));
+    void'($value$plusargs("xlt_path=%s", ecc_xlt_path));
+`endif
+  endtask
+
+`ifdef AK_E2E_BACKDOOR
+  string ecc_store_path = "";
+  string ecc_desc_path = "";
+  string ecc_mask_path = "";
+  string ecc_xlt_path = "";
+
+  typedef struct {
+    string      memory;
+    string      path;
+    int         address;
+    int         logged;
+    int         flips;
+    string      tag;
+    bit [71:0]  original;
+    bit [71:0]  flipped;
+  } ecc_upset_t;
+
+  ecc_upset_t ecc_upsets[$];
+
+  task automatic ecc_peek(input string path, input int address, output bit [71:0] word);
+    bit [95:0] raw;
+    int size;
+    if (path == "tb_ak_pdc.") fail("backdoor path not given, see the test's plusargs");
+    size = ak_e2e_peek(path, address, raw);
+    if (size == 0) fail($sformatf("memory %s not found", path));
+    if (size != 72) fail($sformatf("memory %s has %0d-bit words, 72 expected", path, size));
+    word = raw[71:0];
+  endtask
+
+  function automatic string ecc_bank_path(string path, int bank);
+    return trig_path(path, "[B]", bank);
+  endfunction
+
+  // Flip one or two bits between low and high of a word, and log the upset
+  task automatic ecc_flip(string memory, string path, int address, int logged, int flips, int low, int high,
+                          string tag);
+    ecc_upset_t upset;
+    bit [71:0] word, check;
+    bit [71:0] mask = '0;
+    int first, second;
+    ecc_peek(path, address, word);
+    first = low + draw(high - low + 1);
+    mask[first] = 1'b1;
+    if (flips == 2) begin
+      do second = low + draw(high - low + 1); while (second == first);
+      mask[second] = 1'b1;
+    end
+    logger.upset(memory, logged, mask, word[63:0]);
+    void'(ak_e2e_poke(path, address, {24'h0, word ^ mask}));
+    ecc_peek(path, address, check);
+    if (check != (word ^ mask)) fail($sformatf("backdoor write of %s word %0d had no effect", path, address));
+    upset.memory = memory;
+    upset.path = path;
+    upset.address = address;
+    upset.logged = logged;
+    upset.flips = flips;
+    upset.tag = tag;
+    upset.original = word;
+    upset.flipped = word ^ mask;
+    ecc_upsets.push_back(upset);
+    ecc_note($sformatf("U %0d %s %0d %0d %s %018x %018x", now(), memory, logged, flips, tag, word, word ^ mask));
+    $display("[tb] %0d-bit upset in %s word %0d (%s) at cycle %0d", flips, memory, logged, tag, now());
+  endtask
+
+  // Note every upset word of one memory as it reads now
+  task automatic ecc_note_words(string memory);
+    bit [71:0] word;
+    foreach (ecc_upsets[i]) begin
+      if (ecc_upsets[i].memory != memory) continue;
+      ecc_peek(ecc_upsets[i].path, ecc_upsets[i].address, word);
+      ecc_note($sformatf("M %0d %s %0d %s %018x", now(), memory, ecc_upsets[i].logged, ecc_upsets[i].tag, word));
+    end
+  endtask
+
+  // Store word of a page slot
+  task automatic ecc_flip_page(int page, int slot, int flips, int low, int high, string tag);
+    int bank = page / 1024, address = 4 * (page % 1024) + slot;
+    ecc_flip("store", ecc_bank_path(ecc_store_path, bank), address, bank * 4096 + address, flips, low, high, tag);
+  endtask
+
+  // A free page still as the sweep left it: link to the next page of its list, zero data
+  task automatic ecc_page_swept(input int list, input int position, output bit swept);
+    bit [71:0] word;
+    int page = ecc_list_page(list, position);
+    swept = 1'b1;
+    for (int slot = 0; slot < 4; slot++) begin
+      ecc_peek(ecc_bank_path(ecc_store_path, page / 1024), 4 * (page % 1024) + slot, word);
+      if (slot == 0 && position < 1023 && word[63:0] != 64'(ecc_list_page(list, position + 1))) swept = 1'b0;
+      if (slot != 0 && word[63:0] != 0) swept = 1'b0;
+    end
+  endtask
+
+  task automatic ecc_require_swept(int list, int first, int last);
+    bit swept;
+    for (int position = first; position <= last; position++) begin
+      ecc_page_swept(list, position, swept);
+      if (!swept)
+        fail($sformatf("page %0d at position %0d of free list %0d is not as the sweep builds it",
+                       ecc_list_page(list, position), position, list));
+    end
+  endtask
+
+  // Mask word of a device, column and row group, by its table index
+  function automatic int ecc_mask_address(int index);
+    return (index / 512) * 128 + index % 128;
+  endfunction
+
+  task automatic ecc_flip_mask(int index, int flips, string tag);
+    ecc_flip("mask", ecc_bank_path(ecc_mask_path, (index / 128) % 4), ecc_mask_address(index), index, flips, 0, 63,
+             tag);
+  endtask
+
+  // Table index of the mask word at an address of a bank
+  function automatic int ecc_mask_index(int bank, int address);
+    return (address / 128) * 512 + bank * 128 + address % 128;
+  endfunction
+
+  // Poll the error log for a number of cycles
+  task automatic ecc_poll(longint cycles, int every);
+    longint stop_at = now() + cycles;
+    while (now() < stop_at) begin
+      repeat (every) @(posedge clk);
+      ecc_drain_log();
+    end
+  endtask
+
+  // Upsets the scrubber reads first: free pages far down their lists, descriptors of crossings not yet
+  // closed, and translator and mask words of devices that no driven link sends
+  task automatic ecc_scrub_upsets();
+    int entries[$];
+    int entry;
+
+    // Store: links and record slots of pages the writer does not reach in this run
+    ecc_require_swept(0, 960, 1023);
+    ecc_require_swept(1, 960, 1023);
+    ecc_require_swept(2, 960, 1023);
+    ecc_require_swept(3, 960, 1023);
+    for (int list = 0; list < 4; list++) begin
+      ecc_flip_page(ecc_list_page(list, 964 + 4 * list + list), 0, 1, 0, 11, "link");
+      ecc_flip_page(ecc_list_page(list, 984 + 4 * list + (list + 1) % 4), 1 + list % 3, 1, 0, 63, "slot");
+    end
+    ecc_flip_page(ecc_list_page(0, 1000), 2, 1, 64, 71, "check");
+    ecc_flip_page(ecc_list_page(2, 1005), 3, 2, 0, 63, "slot");
+    ecc_flip_page(ecc_list_page(3, 1014), 0, 2, 0, 11, "link");
+
+    // Descriptors first written by the close of crossing 900 or later
+    entry = 900 + draw(30);
+    entries = '{entry, entry + 31 + draw(30), entry + 62 + draw(30)};
+    ecc_flip("desc", trig_path(ecc_desc_path, "[X]", 0), entries[0], entries[0], 1, 0, 63, "entry");
+    ecc_flip("desc", trig_path(ecc_desc_path, "[X]", 0), entries[1], entries[1], 1, 0, 63, "entry");
+    ecc_flip("desc", trig_path(ecc_desc_path, "[X]", 0), entries[2], entries[2], 2, 0, 63, "entry");
+
+    // Translator copies: devices 16 to 63
+    entry = 512 + draw(1536);
+    ecc_flip("xlt0", trig_path(ecc_xlt_path, "[C]", 0), entry, entry, 1, 0, 63, "entry");
+    entry = 512 + draw(768);
+    ecc_flip("xlt1", trig_path(ecc_xlt_path, "[C]", 1), entry, entry, 1, 0, 63, "entry");
+    entry = 1280 + draw(768);
+    ecc_flip("xlt1", trig_path(ecc_xlt_path, "[C]", 1), entry, entry, 2, 0, 63, "entry");
+
+    // Mask banks 2 and 3, devices 16 to 63
+    ecc_flip_mask(ecc_mask_index(2, 512 + draw(1536)), 1, "entry");
+    ecc_flip_mask(ecc_mask_index(3, 512 + draw(768)), 1, "entry");
+    ecc_flip_mask(ecc_mask_index(3, 1280 + draw(768)), 2, "entry");
+  endtask
+
+  // Cycle at which a mask word next changes, or -1 after the given number of cycles
+  task automatic ecc_watch_mask(input int bank, input int addresses[$], input longint cycles,
+                                output longint changed_at, output int which);
+    bit [71:0] seen[$], word;
+    longint stop_at = now() + cycles;
+    changed_at = -1;
+    which = -1;
+    foreach (addresses[i]) begin
+      ecc_peek(ecc_bank_path(ecc_mask_path, bank), addresses[i], word);
+      seen.push_back(word);
+    end
+    while (now() < stop_at && changed_at < 0) begin
+      @(negedge clk);
+      foreach (addresses[i]) begin
+        ecc_peek(ecc_bank_path(ecc_mask_path, bank), addresses[i], word);
+        if (word != seen[i] && changed_at < 0) begin
+          changed_at = now();
+          which = i;
+        end
+      end
+    end
+  endtask
+
+  // A table write timed into the gap between the scrub read of a word and its write-back. Each try places
+  // a corrected upset on a leader word and one on the target two words later. The leader's write-back
+  // times the target's, and each try issues the write at another offset before it.
+  task automatic ecc_scrub_drop(int bank, int tries);
+    int addresses[$], position, leader, target, which;
+    longint changed_at, started, lag, landing, position_at;
+    bit [71:0] word;
+    logic [63:0] written, value;
+    logic [31:0] status;
+
+    // Latency of a table write to the RAM
+    addresses = '{1900};
+    written = {$urandom, $urandom};
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_MASK), 4'h0, 24'(ecc_mask_index(bank, 1900))});
+    write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
+    fork
+      ecc_watch_mask(bank, addresses, 200, changed_at, which);
+      begin
+        @(posedge clk);
+        started = now();
+        write_register(AK_REG_TBL_WDATA_HI, written[63:32]);
+      end
+    join
+    if (changed_at < 0) fail("a mask table write never reached the RAM");
+    lag = changed_at - started;
+    ecc_note($sformatf("V drop_write_lag %0d", lag));
+    $display("[tb] mask table write reaches the RAM %0d cycles after its last transfer starts", lag);
+
+    // Find the scrubber with leaders spread over the bank
+    addresses.delete();
+    for (int address = 512; address < 2048; address += 64) begin
+      ecc_flip_mask(ecc_mask_index(bank, address), 1, "locate");
+      addresses.push_back(address);
+    end
+    ecc_watch_mask(bank, addresses, 6000, changed_at, which);
+    if (changed_at < 0) fail($sformatf("no scrub write-back in mask bank %0d within 6,000 cycles", bank));
+    position = addresses[which];
+    position_at = changed_at;
+    $display("[tb] mask bank %0d scrubbed word %0d at cycle %0d", bank, position, changed_at);
+
+    for (int attempt = 0; attempt < tries; attempt++) begin
+      int offset = attempt - 2;
+      bit [71:0] history[$];
+      ecc_drain_log();
+
+      // Leader well ahead of the scrubber, off the locator words
+      leader = position + int'((now() - position_at) / 8) + 24;
+      if (leader % 64 == 0 || (leader + 2) % 64 == 0 || (leader + 1) % 64 == 0) leader += 3;
+      if (leader + 2 >= 2048) leader = 517;
+      target = leader + 2;
+      ecc_flip_mask(ecc_mask_index(bank, leader), 1, "lead");
+      ecc_flip_mask(ecc_mask_index(bank, target), 1, "drop");
+      written = {$urandom, $urandom} | 64'h1;
+      write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_MASK), 4'h0, 24'(ecc_mask_index(bank, target))});
+      write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
+      addresses = '{leader};
+      ecc_watch_mask(bank, addresses, 20000, changed_at, which);
+      if (changed_at < 0) fail($sformatf("mask bank %0d word %0d never written back", bank, leader));
+
+      // Write so that it reaches the RAM offset cycles before the target's write-back would
+      landing = changed_at + 16 - offset;
+      do @(posedge clk); while (now() + lag < landing);
+      started = now();
+      fork
+        write_register(AK_REG_TBL_WDATA_HI, written[63:32]);
+        begin
+          for (int cycle = 0; cycle < 40; cycle++) begin
+            @(negedge clk);
+            ecc_peek(ecc_bank_path(ecc_mask_path, bank), target, word);
+            if (history.size() == 0 || word != history[history.size() - 1]) history.push_back(word);
+          end
+        end
+      join
+      trig_read_table(AK_TBL_MASK, ecc_mask_index(bank, target), value);
+      read_register(AK_REG_TBL_STATUS, status);
+      begin
+        string text = $sformatf("D %0d %0d %0d %0d %0d %016x %016x %0d", attempt, offset,
+                                ecc_mask_index(bank, target), changed_at, started, written, value, status[1:0]);
+        foreach (history[i]) text = {text, $sformatf(" %018x", history[i])};
+        ecc_note(text);
+      end
+      position = target;
+      position_at = changed_at + 16;
+    end
+    ecc_drain_log();
+  endtask
+
+  task automatic ecc_scrub();
+    longint placed;
+    ecc_drain_log();
+    ecc_note_counters("before");
+    ecc_note($sformatf("P %0d upsets", now()));
+    ecc_scrub_upsets();
+    placed = now();
+    ecc_scrub_drop(1, 12);
+    ecc_note($sformatf("P %0d drop_done", now()));
+
+    // Descriptors after one pass of 1,024 words, tables after 2,048, store banks after 4,096
+    ecc_poll(placed + 12000 - now(), 500);
+    ecc_note_words("desc");
+    ecc_poll(placed + 24000 - now(), 500);
+    ecc_note_words("xlt0");
+    ecc_note_words("xlt1");
+    ecc_note_words("mask");
+    ecc_poll(placed + 42000 - now(), 500);
+    ecc_note_words("store");
+
+    // Stop the scrubber, so the doubles are read no more, and collect the rest of the log
+    write_register(AK_REG_SCRUB, 32'h0008_0000);
+    repeat (200) @(posedge clk);
+    ecc_drain_log();
+    ecc_note_counters("after");
+    ecc_note($sformatf("P %0d end", now()));
+  endtask
+
+  // Position after the last page of a list that the writer has written, or -1 when that is past 990.
+  // The writer takes buffered pages out of order, so a popped page can still look swept below it.
+  task automatic ecc_list_head(input int list, output int position);
+    bit swept;
+    position = 0;
+    for (int candidate = 0; candidate < 1000; candidate++) begin
+      ecc_page_swept(list, candidate, swept);
+      if (!swept) position = candidate + 1;
+    end
+    if (position > 990) position = -1;
+  endtask
+
+  // Free-list links: singles and doubles on pages a few pops ahead of each list head. Pages in the
+  // buffer still look swept, so a head is at most eight positions past the last written page.
+  task automatic ecc_free_first();
+    logic [31:0] used;
+    int first[4];
+    read_register(AK_REG_STORE_USED, used);
+    ecc_note($sformatf("V start_used %0d", used));
+    for (int list = 0; list < 4; list++) begin
+      bit [71:0] word;
+      ecc_list_head(list, first[list]);
+      ecc_note($sformatf("H first %0d %0d", list, first[list]));
+      if (first[list] < 0 || first[list] > 960) fail($sformatf("free list %0d has no page left as the sweep built it", list));
+      ecc_require_swept(list, first[list], first[list] + 30);
+      ecc_peek(ecc_bank_path(ecc_store_path, ecc_list_page(list, 1023) / 1024), 4 * (ecc_list_page(list, 1023) % 1024),
+               word);
+      ecc_note($sformatf("T %0d %0d %018x", list, ecc_list_page(list, 1023), word));
+    end
+    for (int list = 0; list < 4; list++)
+      ecc_flip_page(ecc_list_page(list, first[list] + 10 + list), 0, 1, 0, 11,
+                    $sformatf("list%0d_%0d", list, first[list] + 10 + list));
+    ecc_flip_page(ecc_list_page(1, first[1] + 18), 0, 2, 0, 11, $sformatf("list1_%0d", first[1] + 18));
+    ecc_flip_page(ecc_list_page(3, first[3] + 20), 0, 2, 0, 11, $sformatf("list3_%0d", first[3] + 20));
+    ecc_note($sformatf("R %0d", (1023 - (first[1] + 18)) + (1023 - (first[3] + 20))));
+  endtask
+
+  // Doubles a few pops ahead on the two lists left, after frees have been spliced onto them
+  task automatic ecc_free_second();
+    for (int list = 0; list < 4; list++) begin
+      int position;
+      ecc_list_head(list, position);
+      ecc_note($sformatf("H second %0d %0d", list, position));
+      if (list % 2 == 1) continue;
+      if (position < 0 || position > 960) begin
+        problem($sformatf("free list %0d has no page left as the sweep built it at crossing %0d", list,
+                          timing.crossing));
+        continue;
+      end
+      ecc_require_swept(list, position, position + 20);
+      ecc_flip_page(ecc_list_page(list, position + 14), 0, 2, 0, 11, $sformatf("list%0d_%0d", list, position + 14));
+    end
+  endtask
+
+  task automatic ecc_free_states(string tag);
+    logic [31:0] value;
+    ecc_note_register({tag, "_used"}, AK_REG_STORE_USED);
+    ecc_note_register({tag, "_retired"}, AK_REG_RETIRED);
+    ecc_note_register({tag, "_full_drops"}, AK_REG_FULL_DROPS);
+    read_register(AK_REG_STATUS, value);
+    ecc_note($sformatf("V %s_status_retired %0d", tag, value[AK_STATUS_RETIRED]));
+    read_register(AK_REG_IRQ_STATUS, value);
+    ecc_note($sformatf("V %s_irq_retired %0d", tag, value[AK_IRQ_RETIRED]));
+    ecc_note_counters(tag);
+  endtask
+
+  task automatic ecc_free_crossing(int crossing);
+    if (crossing % 5 == 0) ecc_drain_log();
+    if (crossing == ecc_start) begin
+      ecc_note($sformatf("P %0d first", now()));
+      ecc_free_first();
+    end
+    if (crossing == ecc_start + 200) ecc_free_states("first");
+    if (crossing == latency + 150) begin
+      ecc_free_states("second_before");
+      ecc_note($sformatf("P %0d second", now()));
+      ecc_free_second();
+    end
+    if (crossing == latency + 250) begin
+      bit [71:0] word;
+
+      // Quiet tail: every chain expires, and frees that find every list retired are quarantined
+      for (int link = 0; link < 16; link++) link_mean[link] = 0.0;
+      ->configure_links;
+      ecc_note($sformatf("P %0d tail", now()));
+      for (int step = 0; step < latency + 30; step += 5) begin
+        crossing_wait(5);
+        ecc_drain_log();
+      end
+      ecc_drain_log();
+      ecc_free_states("end");
+      for (int list = 0; list < 4; list++) begin
+        ecc_peek(ecc_bank_path(ecc_store_path, ecc_list_page(list, 1023) / 1024), 4 * (ecc_list_page(list, 1023) % 1024),
+                 word);
+        ecc_note($sformatf("T %0d %0d %018x", list, ecc_list_page(list, 1023), word));
+      end
+      ecc_note($sformatf("P %0d end", now()));
+    end
+  endtask
+`else
+  task automatic ecc_scrub();
+    fail("top_scrub needs the backdoor build (+define+AK_E2E_BACKDOOR)");
+  endtask
+
+  task automatic ecc_free_crossing(int crossing);
+    fail("top_upsets_free needs the backdoor build (+define+AK_E2E_BACKDOOR)");
+  endtask
+`endif
+
+  // Called at every crossing of the traffic loop
+  task automatic ecc_crossing(int crossing);
+    if (crossing == 0) begin
+      if (test == "top_scrub") write_register(AK_REG_SCRUB, 32'h0008_0001);
+      else write_register(AK_REG_SCRUB, 32'h0010_0000);
+    end
+    if (test == "top_upsets_free") ecc_free_crossing(crossing);
+    else if (crossing == ecc_start) ecc_scrub();
+  endtask
+
+  task automatic ecc_finish();
+    $fclose(ecc_fd);
+    ecc_fd = 0;
+  endtask
+
+  task automatic ecc_check();
+    run_python("checks of the case", $sformatf(
+               "python3 dv/e2e/ak_e2e_ecc_check.py %s --case %s --period %0d --full-drops %0d --store-used %0d --retired %0d > %s/ecc_check.log 2>&1",
+               folder, test, period, full_drops, store_used, retired, folder), {folder, "/ecc_check.log"},
+               "^\\[ecc\\]");
+  endtask

@@ -1,0 +1,336 @@
+#!/usr/bin/env python3
+"""Ackee-PDC scrubber and free-list upset checks"""
+
+import argparse
+import os
+import sys
+from collections import defaultdict
+
+CAUSE_CORRECTED, CAUSE_UNCORRECTABLE, CAUSE_RETIRED = 8, 9, 16
+SCRUB_INTERVAL = 8
+F_FULL = 1 << 7
+
+# Error-log source and words per memory (scrubber pass length)
+SOURCES = {"store": 19, "desc": 18, "xlt0": 17, "xlt1": 17, "mask": 22}
+WORDS = {"store": 4096, "desc": 1024, "xlt0": 2048, "xlt1": 2048, "mask": 2048}
+
+# A pop reads the store for the writer, so either unit may log it
+POP_SOURCES = (18, 19)
+
+# Pages a list head can run ahead of another while pops take the lists in turn, with eight pages in the buffer
+TURN_SPREAD = 10
+
+
+def detail_of(memory, index):
+    """Address an entry names: {bank, word} for the store, {copy, entry} for the translator."""
+    if memory in ("xlt0", "xlt1"):
+        return int(memory[-1]) * 2048 + index
+    return index
+
+
+def report(text):
+    print(f"[ecc] {text}", flush=True)
+
+
+class Run:
+    def __init__(self, folder):
+        self.upsets, self.entries, self.words, self.drops, self.tails = [], [], defaultdict(list), [], {}
+        self.values, self.phases, self.heads = {}, {}, defaultdict(dict)
+        self.retire_expected = None
+        self.errors = []
+        path = os.path.join(folder, "ecc.log")
+        if not os.path.exists(path):
+            self.fail(f"{path} missing")
+            return
+        with open(path) as log:
+            for line in log:
+                fields = line.split()
+                if not fields:
+                    continue
+                kind = fields[0]
+                if kind == "U":
+                    self.upsets.append({"cycle": int(fields[1]), "memory": fields[2], "index": int(fields[3]),
+                                        "flips": int(fields[4]), "tag": fields[5], "original": int(fields[6], 16),
+                                        "flipped": int(fields[7], 16)})
+                elif kind == "E":
+                    self.entries.append(tuple(int(f) for f in fields[1:6]))
+                elif kind == "M":
+                    self.words[(fields[2], int(fields[3]), fields[4])].append((int(fields[1]), int(fields[5], 16)))
+                elif kind == "D":
+                    self.drops.append({"attempt": int(fields[1]), "offset": int(fields[2]), "index": int(fields[3]),
+                                       "leader": int(fields[4]), "started": int(fields[5]),
+                                       "written": int(fields[6], 16), "read": int(fields[7], 16),
+                                       "status": int(fields[8]), "history": [int(f, 16) for f in fields[9:]]})
+                elif kind == "T":
+                    self.tails.setdefault(int(fields[1]), []).append(int(fields[3], 16))
+                elif kind == "V":
+                    self.values[fields[1]] = int(fields[2])
+                elif kind == "P":
+                    self.phases[fields[2]] = int(fields[1])
+                elif kind == "H":
+                    self.heads[fields[1]][int(fields[2])] = int(fields[3])
+                elif kind == "R":
+                    self.retire_expected = int(fields[1])
+                else:
+                    self.fail(f"unknown line in ecc.log: {line.strip()}")
+
+    def fail(self, text):
+        self.errors.append(text)
+        report(f"FAIL: {text}")
+
+    def value(self, name):
+        if name not in self.values:
+            self.fail(f"value {name} missing from ecc.log")
+            return -1
+        return self.values[name]
+
+    def ecc_entries(self, memory, index, cause, sources=None):
+        sources = sources or (SOURCES[memory],)
+        return [e for e in self.entries
+                if e[1] == cause and e[2] in sources and e[4] == detail_of(memory, index) & 0xFFFF]
+
+
+def check_log_sources(run, sources=None):
+    """Every ECC entry belongs to an upset of a memory whose source and address it names."""
+    known = {(source, detail_of(u["memory"], u["index"]))
+             for u in run.upsets for source in (sources or (SOURCES[u["memory"]],))}
+    for cycle, cause, source, crossing, detail in run.entries:
+        if cause in (CAUSE_CORRECTED, CAUSE_UNCORRECTABLE) and (source, detail) not in known:
+            run.fail(f"error-log entry at cycle {cycle}: cause {cause}, source {source}, detail 0x{detail:04x} "
+                     "matches no upset")
+    others = defaultdict(int)
+    for entry in run.entries:
+        if entry[1] not in (CAUSE_CORRECTED, CAUSE_UNCORRECTABLE):
+            others[(entry[1], entry[2])] += 1
+    for (cause, source), count in sorted(others.items()):
+        report(f"other error-log entries: {count} of cause {cause} from source {source}")
+    return others
+
+
+def check_scrub(run, args):
+    check_log_sources(run)
+    for tag in ("before_corrected", "before_uncorrectable"):
+        if run.value(tag) != 0:
+            run.fail(f"{tag.replace('_', ' ')} is {run.value(tag)} before the first upset")
+    end = run.phases.get("end")
+    if end is None:
+        run.fail("the case did not reach its end")
+        return
+
+    drops = {d["index"]: d for d in run.drops}
+    corrected = 0
+    for upset in run.upsets:
+        memory, index, tag = upset["memory"], upset["index"], upset["tag"]
+        name = f"{upset['flips']}-bit upset in {memory} word {index} ({tag}) at cycle {upset['cycle']}"
+        words = run.words.get((memory, index, tag), [])
+        if not words:
+            run.fail(f"{name}: word not read back through the backdoor")
+            continue
+        after = words[-1][1]
+        if upset["flips"] == 1:
+            found = run.ecc_entries(memory, index, CAUSE_CORRECTED)
+            stray = run.ecc_entries(memory, index, CAUSE_UNCORRECTABLE)
+            if stray:
+                run.fail(f"{name}: logged uncorrectable {len(stray)} times")
+            if tag == "drop":
+                drop = drops.get(index)
+                if drop is None:
+                    run.fail(f"{name}: no record of its table write")
+                    continue
+                if len(found) > 1:
+                    run.fail(f"{name}: logged corrected {len(found)} times")
+                corrected += len(found)
+                if after & ((1 << 64) - 1) != drop["written"]:
+                    run.fail(f"{name}: reads 0x{after:018x} after the scrub pass, the table wrote "
+                             f"0x{drop['written']:016x}")
+                continue
+            corrected += 1
+            if len(found) != 1:
+                run.fail(f"{name}: logged corrected {len(found)} times, expected once")
+            if after != upset["original"]:
+                run.fail(f"{name}: reads 0x{after:018x} after the scrub pass, expected the corrected word "
+                         f"0x{upset['original']:018x}")
+        else:
+            found = run.ecc_entries(memory, index, CAUSE_UNCORRECTABLE)
+            stray = run.ecc_entries(memory, index, CAUSE_CORRECTED)
+            passes = (end - upset["cycle"]) // (WORDS[memory] * SCRUB_INTERVAL) + 1
+            if stray:
+                run.fail(f"{name}: logged corrected {len(stray)} times")
+            if not 1 <= len(found) <= passes:
+                run.fail(f"{name}: logged uncorrectable {len(found)} times, expected 1 to {passes} (one per pass)")
+            if after != upset["flipped"]:
+                run.fail(f"{name}: reads 0x{after:018x} after the scrub pass, expected it left as upset "
+                         f"0x{upset['flipped']:018x}")
+        report(f"{name}: logged {len(found)} times, word after the pass "
+               f"{'corrected' if after == upset['original'] else 'as upset' if after == upset['flipped'] else 'changed'}")
+
+    # Counters against the log
+    uncorrectable = sum(1 for e in run.entries if e[1] == CAUSE_UNCORRECTABLE)
+    logged_corrected = sum(1 for e in run.entries if e[1] == CAUSE_CORRECTED)
+    report(f"ECC_CORRECTED {run.value('after_corrected')} (expected {corrected}, logged {logged_corrected}), "
+           f"ECC_UNCORRECTABLE {run.value('after_uncorrectable')} (logged {uncorrectable}), "
+           f"ERRLOG_STATUS.LOST {run.value('after_lost')}")
+    if run.value("after_corrected") != corrected:
+        run.fail(f"ECC_CORRECTED {run.value('after_corrected')}, expected one per single upset read, {corrected}")
+    if run.value("after_uncorrectable") != uncorrectable:
+        run.fail(f"ECC_UNCORRECTABLE {run.value('after_uncorrectable')}, the log holds {uncorrectable} "
+                 "uncorrectable entries")
+    if run.value("after_lost") != 0:
+        run.fail(f"ERRLOG_STATUS.LOST {run.value('after_lost')}, the log was drained often enough to lose nothing")
+
+    # Table writes between a scrub read and its write-back
+    upsets = {(u["memory"], u["index"], u["tag"]): u for u in run.upsets}
+    kinds = defaultdict(list)
+    for drop in run.drops:
+        upset = upsets.get(("mask", drop["index"], "drop"))
+        if upset is None:
+            run.fail(f"table write {drop['attempt']}: no upset recorded on mask word {drop['index']}")
+            continue
+        logged = len(run.ecc_entries("mask", drop["index"], CAUSE_CORRECTED))
+        history = drop["history"]
+        if drop["read"] != drop["written"] or drop["status"] != 0:
+            run.fail(f"table write {drop['attempt']} to mask word {drop['index']}: table 2 reads "
+                     f"0x{drop['read']:016x} with TBL_STATUS {drop['status']}, written 0x{drop['written']:016x}")
+        if not history or history[-1] & ((1 << 64) - 1) != drop["written"]:
+            run.fail(f"table write {drop['attempt']} to mask word {drop['index']}: the RAM ends at "
+                     f"0x{history[-1] if history else 0:018x}, not the written word")
+        if logged == 0:
+            kind = "before the scrub read"
+        elif upset["original"] in history:
+            kind = "after the write-back"
+        else:
+            kind = "between the scrub read and the write-back"
+        kinds[kind].append(drop["offset"])
+    for kind, offsets in kinds.items():
+        report(f"table writes {kind}: {len(offsets)}, at offsets {offsets}")
+    if run.drops and not kinds["between the scrub read and the write-back"]:
+        report("no table write landed between a scrub read and its write-back, so the dropped write-back "
+               "was not reached")
+
+
+def check_free(run, args):
+    check_log_sources(run, POP_SOURCES)
+    first, second = run.phases.get("first"), run.phases.get("second")
+    if first is None or second is None or "end" not in run.phases:
+        run.fail("the case did not reach every phase")
+        return
+
+    # Pops read every link once, with the scrubber off
+    for upset in run.upsets:
+        name = f"{upset['flips']}-bit upset in the link of page {upset['index'] // 4} ({upset['tag']})"
+        cause = CAUSE_CORRECTED if upset["flips"] == 1 else CAUSE_UNCORRECTABLE
+        other = CAUSE_UNCORRECTABLE if upset["flips"] == 1 else CAUSE_CORRECTED
+        found = run.ecc_entries("store", upset["index"], cause, POP_SOURCES)
+        report(f"{name} at cycle {upset['cycle']}: logged {len(found)} times, at cycles {[e[0] for e in found]}")
+        if len(found) != 1:
+            run.fail(f"{name}: logged {len(found)} times with cause {cause}, the pop reads it once")
+        bankless = [e for e in run.entries if e[1] == cause and e[2] in POP_SOURCES
+                    and e[4] == upset["index"] % 4096 and upset["index"] >= 4096]
+        if bankless:
+            run.fail(f"{name}: logged with detail 0x{bankless[0][4]:04x}, the address in its bank without the bank")
+        if run.ecc_entries("store", upset["index"], other, POP_SOURCES):
+            run.fail(f"{name}: logged with cause {other}")
+    singles = sum(1 for u in run.upsets if u["flips"] == 1)
+    doubles = len(run.upsets) - singles
+    if singles != 4 or doubles != 4:
+        run.fail(f"{singles} single and {doubles} double upsets placed, 4 and 4 intended")
+    for tag, expected in (("end_corrected", singles), ("end_uncorrectable", doubles), ("end_lost", 0),
+                          ("first_lost", 0)):
+        if run.value(tag) != expected:
+            run.fail(f"{tag.replace('_', ' ')} is {run.value(tag)}, expected {expected}")
+
+    # Pops take the lists in turn
+    for phase, heads in sorted(run.heads.items()):
+        report(f"list heads after the last written page, {phase} upsets: "
+               + ", ".join(f"list {lst} at {position}" for lst, position in sorted(heads.items())))
+    heads = run.heads.get("first", {})
+    if len(heads) != 4:
+        run.fail("list heads not found before the first upsets")
+    elif max(heads.values()) - min(heads.values()) > TURN_SPREAD:
+        run.fail(f"list heads at positions {[heads[lst] for lst in range(4)]} before the first upsets, more than "
+                 f"{TURN_SPREAD} apart, so pops do not take the lists in turn")
+
+    # Two lists retired: the rest of each list after the page whose link was uncorrectable
+    expected = run.retire_expected
+    report(f"after the first doubles: RETIRED {run.value('first_retired')} (expected {expected}), STORE_USED "
+           f"{run.value('first_used')}, STATUS.RETIRED {run.value('first_status_retired')}, IRQ_STATUS.RETIRED "
+           f"{run.value('first_irq_retired')}")
+    if run.value("first_retired") != expected:
+        run.fail(f"RETIRED {run.value('first_retired')} after two lists retired, expected {expected}")
+    if run.value("first_status_retired") != 1 or run.value("first_irq_retired") != 1:
+        run.fail("STATUS.RETIRED or IRQ_STATUS.RETIRED clear after a list retired")
+    retired_logged = [e for e in run.entries if e[1] == CAUSE_RETIRED and first <= e[0] < second]
+    if not retired_logged:
+        run.fail("no retired-pages entry in the error log after a list retired")
+    if run.value("second_before_retired") != expected:
+        run.fail(f"RETIRED {run.value('second_before_retired')} once frees had started, expected {expected}: "
+                 "frees onto the lists left are spliced, not quarantined")
+    if run.value("second_before_full_drops") != 0:
+        run.fail(f"FULL_DROPS {run.value('second_before_full_drops')} with two lists left")
+
+    # Splices only onto the lists left
+    for lst in range(4):
+        words = run.tails.get(lst, [])
+        if len(words) != 2:
+            run.fail(f"tail page of list {lst} not read at the start and the end")
+            continue
+        changed = words[0] != words[1]
+        report(f"list {lst}: tail page word 0 {'rewritten by a splice' if changed else 'unchanged'}")
+        if lst in (1, 3) and changed:
+            run.fail(f"list {lst} took a splice after it was retired")
+        if lst in (0, 2) and not changed:
+            run.fail(f"list {lst} took no splice while it was the only place for frees with list {2 - lst}")
+
+    # Every list retired: the store fills, frees are quarantined, and every page ends retired
+    full_markers = []
+    with open(os.path.join(args.folder, "streams.log")) as log:
+        for line in log:
+            fields = line.split()
+            if fields and fields[0] == "Z" and int(fields[4]):
+                beat = int(fields[3], 16)
+                if (beat >> 22) & F_FULL:
+                    full_markers.append(int(fields[1]))
+    early = [cycle for cycle in full_markers if cycle < second]
+    report(f"end markers with store full: {len(full_markers)}, first at cycle "
+           f"{min(full_markers) if full_markers else None}; FULL_DROPS {args.full_drops}, RETIRED {args.retired}, "
+           f"STORE_USED {args.store_used}")
+    if early:
+        run.fail(f"{len(early)} end markers carry store full before the last two lists were retired")
+    if not full_markers or args.full_drops <= 0:
+        run.fail("no store-full drop once every list was retired")
+    for name, value in (("end_retired", run.value("end_retired")), ("end_used", run.value("end_used")),
+                        ("RETIRED", args.retired), ("STORE_USED", args.store_used)):
+        if value != 4096:
+            run.fail(f"{name.replace('_', ' ')} {value}, expected 4096: with every list retired the buffer ends "
+                     "empty and every freed chain is quarantined")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--full-drops", type=int, default=-1)
+    parser.add_argument("--store-used", type=int, default=-1)
+    parser.add_argument("--retired", type=int, default=-1)
+    args = parser.parse_args()
+
+    run = Run(args.folder)
+    report(f"{len(run.upsets)} upsets, {len(run.entries)} error-log entries, {len(run.drops)} timed table writes")
+    if args.case == "top_scrub":
+        check_scrub(run, args)
+    elif args.case == "top_upsets_free":
+        check_free(run, args)
+    else:
+        run.fail(f"unknown case {args.case}")
+    if not run.upsets:
+        run.fail("no upset placed")
+    if run.errors:
+        print(f"TEST FAILED: {len(run.errors)} check failures")
+        return 1
+    report("all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
