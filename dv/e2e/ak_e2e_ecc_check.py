@@ -9,6 +9,7 @@ from collections import defaultdict
 CAUSE_CORRECTED, CAUSE_UNCORRECTABLE, CAUSE_RETIRED = 8, 9, 16
 SCRUB_INTERVAL = 8
 F_FULL = 1 << 7
+NEVER = 1 << 60
 
 # Error-log source and words per memory (scrubber pass length)
 SOURCES = {"store": 19, "desc": 18, "xlt0": 17, "xlt1": 17, "mask": 22}
@@ -208,6 +209,19 @@ def check_scrub(run, args):
                "was not reached")
 
 
+def free_start(args):
+    """Tick of crossing L + 1 after the last release edge, the first at which expiry can free a chain."""
+    release, strobes = None, []
+    with open(os.path.join(args.folder, "stim.log")) as log:
+        for line in log:
+            fields = line.split()
+            if fields[:1] == ["RST"] and fields[2] == "1":
+                release, strobes = int(fields[1]), []
+            elif fields[:1] == ["S"] and release is not None:
+                strobes.append(int(fields[1]))
+    return strobes[args.latency + 1] if len(strobes) > args.latency + 1 else NEVER
+
+
 def check_free(run, args):
     check_log_sources(run, POP_SOURCES)
     first, second = run.phases.get("first"), run.phases.get("second")
@@ -268,18 +282,27 @@ def check_free(run, args):
     if run.value("second_before_full_drops") != 0:
         run.fail(f"FULL_DROPS {run.value('second_before_full_drops')} with two lists left")
 
-    # Splices only onto the lists left
+    # Splices only onto lists not retired, judged on the original tail page, which only the first splice writes
+    first_free = free_start(args)
+    retired_at = {}
+    for upset in run.upsets:
+        found = run.ecc_entries("store", upset["index"], CAUSE_UNCORRECTABLE, POP_SOURCES)
+        if upset["flips"] == 2 and found:
+            retired_at[int(upset["tag"][4])] = found[0][0]
+    report(f"first free possible at cycle {first_free}, lists retired at cycles {dict(sorted(retired_at.items()))}")
     for lst in range(4):
         words = run.tails.get(lst, [])
         if len(words) != 2:
             run.fail(f"tail page of list {lst} not read at the start and the end")
             continue
         changed = words[0] != words[1]
-        report(f"list {lst}: tail page word 0 {'rewritten by a splice' if changed else 'unchanged'}")
-        if lst in (1, 3) and changed:
+        retired_early = retired_at.get(lst, NEVER) < first_free
+        report(f"list {lst}: tail page word 0 {'rewritten by a splice' if changed else 'unchanged'}, "
+               f"{'retired before the first free' if retired_early else 'not retired before the first free'}")
+        if retired_early and changed:
             run.fail(f"list {lst} took a splice after it was retired")
-        if lst in (0, 2) and not changed:
-            run.fail(f"list {lst} took no splice while it was the only place for frees with list {2 - lst}")
+        if not retired_early and not changed:
+            run.fail(f"list {lst} took no splice, while the lists not retired take splices in turn")
 
     # Every list retired: the store fills, frees are quarantined, and every page ends retired
     full_markers = []
@@ -310,6 +333,7 @@ def main():
     parser.add_argument("folder")
     parser.add_argument("--case", required=True)
     parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--latency", type=int, default=1000)
     parser.add_argument("--full-drops", type=int, default=-1)
     parser.add_argument("--store-used", type=int, default=-1)
     parser.add_argument("--retired", type=int, default=-1)
