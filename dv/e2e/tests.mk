@@ -69,3 +69,13 @@ top_resync_first_ARGS := $(call E2E_ARGS,top_resync_first) +seed=42 +crossings=6
 top_link_restart_ARGS := $(call E2E_ARGS,top_link_restart) +seed=43 +crossings=700
 top_clear_first_ARGS := $(call E2E_ARGS,top_clear_first) +seed=45 +crossings=600
 top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
+
+# Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build
+ECC_TESTS := top_scrub top_upsets_free
+TESTS += $(ECC_TESTS)
+$(foreach test,$(ECC_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(ECC_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
+ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
+             +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
+top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
+top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
