@@ -938,7 +938,9 @@ a source and 16 bits of detail:
   19 the store, 20 the zone reader, 21 the trigger unit, 22 the monitor, 23 the
   control unit;
 * detail is the incomplete mask for cause 5, zero for cause 17, and the memory
-  address otherwise.
+  address otherwise: ``{bank, word}`` in the store, ``{copy, index}`` in the
+  translator, the table index in the mask, and the crossing id in the
+  descriptor table.
 
 Entries that several sources send in one cycle are all kept. Each source has a
 two-entry queue in front of the log, and the queues enter the log in turn, one

@@ -133,5 +133,5 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
-| Untested paths | A netlist TMR upset. The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port (`l1_mark` checks those). A handed-over or quarantined descriptor is not marked expired in the table, so an APB read of table 4 returns it unmarked, although the interface reference says it answers every later read as expired. This has not been tested. |
+| Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port (`l1_mark` checks those). A handed-over or quarantined descriptor is not marked expired in the table, so an APB read of table 4 returns it unmarked, although the interface reference says it answers every later read as expired. This has not been tested. |
 | Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. |
