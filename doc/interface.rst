@@ -520,6 +520,28 @@ swap is pending, APB writes to the shadow copy are held with ``ak_pready_o``
 low until it is done. ``S`` must be a crossing that has not yet been ticked,
 and a second swap request while one is pending is refused with PSLVERR.
 
+Table access
+------------
+
+The translator looks up one cluster per cycle, and APB accesses to its table
+(see `Tables`_) share the lookup pipeline as follows.
+
+A write to the shadow copy is made in the cycle in which it is requested,
+beside the lookup of the active copy, and takes no lookup cycle. Shadow writes
+therefore never slow the merger, whatever their rate.
+
+A read of either copy passes through the decoder of the lookups and needs one
+cycle in which no cluster is looked up. When the read is requested in a cycle
+with a lookup and a cluster is accepted in that cycle, ``ak_mrg_ready`` is low
+for the next cycle and the read is made in the cycle after. A read thus starts
+at most two cycles after its request and costs the merger at most one cycle.
+
+The lookups, table reads and scrub reads share one decoder, and table writes
+and scrub write-backs share one encoder. The scrubber of a copy is therefore
+granted only in a cycle with no lookup, no table read and no table access to
+its copy, and a write-back also waits for a cycle with no table write. When
+both scrubbers can be granted, they take turns.
+
 Centroid
 ========
 
