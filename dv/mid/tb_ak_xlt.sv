@@ -567,6 +567,68 @@ module tb_ak_xlt;
     end
   endtask
 
+  // Lookups at one per cycle while shadow writes and then table reads go in
+  task automatic test_shadow();
+    int writes = 512;
+    int reads = 64;
+    int written[$];
+    int start_cycle;
+    int start_accepted;
+    int lost;
+    int index;
+    wait_sweep();
+
+    // Distinct entries in the active copy, so that a lookup of the wrong word is seen
+    for (int i = 0; i < AK_XLT_DEPTH; i++) table_write(i, random_entry());
+    swap_now();
+    $display("[%0d] active copy filled", cycle);
+
+    valid_percent = 100;
+    ready_percent = 100;
+    side_percent  = 0;
+    send_random(6000, 10);
+    repeat (20) @(posedge ak_clk);
+    #1;
+
+    // Write the shadow copy with the stream running
+    start_cycle = cycle;
+    start_accepted = accepted;
+    for (int i = 0; i < writes; i++) begin
+      index = $urandom % AK_XLT_DEPTH;
+      table_write(index, random_entry());
+      written.push_back(index);
+      repeat ($urandom % 3) @(posedge ak_clk);
+    end
+    #1;
+    if (send_queue.size() == 0) fail("stream ran dry during the writes");
+    lost = (cycle - start_cycle) - (accepted - start_accepted);
+    $display("[%0d] %0d shadow writes in %0d cycles, %0d lookup cycles lost", cycle, writes,
+             cycle - start_cycle, lost);
+    if (lost != 0) fail($sformatf("%0d lookup cycles lost to %0d shadow writes", lost, writes));
+
+    // Read both copies with the stream running
+    start_cycle = cycle;
+    start_accepted = accepted;
+    for (int i = 0; i < reads; i++) begin
+      table_check((i % 2) ? AK_TBL_XLT_ACTIVE : AK_TBL_XLT_SHADOW, $urandom % AK_XLT_DEPTH);
+      repeat ($urandom % 4) @(posedge ak_clk);
+    end
+    #1;
+    if (send_queue.size() == 0) fail("stream ran dry during the reads");
+    lost = (cycle - start_cycle) - (accepted - start_accepted);
+    $display("[%0d] %0d table reads in %0d cycles, %0d lookup cycles lost", cycle, reads,
+             cycle - start_cycle, lost);
+    if (lost != reads) fail($sformatf("%0d lookup cycles lost to %0d table reads", lost, reads));
+    drain();
+
+    // Read back every written entry, then look it up after a swap
+    foreach (written[i]) table_check(AK_TBL_XLT_SHADOW, written[i]);
+    swap_now();
+    foreach (written[i]) send_cluster(cn, written[i], $urandom % 256);
+    drain();
+    $display("[%0d] %0d written entries read back and looked up", cycle, written.size());
+  endtask
+
   // Zone code over every row
   task automatic test_zone();
     int bounds[9] = '{0, 1, 4, 100, 128, 255, 256, 300, 511};
@@ -720,6 +782,8 @@ module tb_ak_xlt;
   task automatic test_scrub();
     logic [71:0] clean[2][16];
     int single_count = 0;
+    int written[$];
+    int index;
     wait_sweep();
     for (int i = 0; i < 16; i++) table_write(i * 128, random_entry());
     for (int i = 0; i < 16; i++) begin
@@ -731,11 +795,16 @@ module tb_ak_xlt;
     scrub_interval = 16'd2;
     scrub_enable   = 1'b1;
 
-    // Light traffic on other words while the scrubbers pass every word
+    // Light traffic and shadow writes on other words while the scrubbers pass every word
     valid_percent  = 30;
     for (int pass = 0; pass < 16; pass++) begin
       for (int i = 0; i < 300; i++)
       send_cluster(cn - AK_CN_W'($urandom % 20), 1 + 2 * ($urandom % 1024), $urandom % 256);
+      for (int i = 0; i < 20; i++) begin
+        index = 1 + 2 * ($urandom % 1024);
+        table_write(index, random_entry());
+        written.push_back(index);
+      end
       drain();
       $display("[%0d] scrub: %0d corrected, %0d uncorrectable", cycle, corr_events, unc_events);
     end
@@ -751,6 +820,8 @@ module tb_ak_xlt;
     end
     if (corr_events < 24 || unc_events < 8) fail("scrub results not reported");
     $display("[%0d] 24 words corrected in place, 8 left uncorrectable", cycle);
+    foreach (written[i]) table_check(AK_TBL_XLT_SHADOW, written[i]);
+    $display("[%0d] %0d shadow writes beside the scrubbers read back", cycle, written.size());
   endtask
 
   // Reset in mid-traffic, several times
@@ -815,6 +886,7 @@ module tb_ak_xlt;
         case (test_case)
           "table": test_table();
           "zone":  test_zone();
+          "shadow": test_shadow();
           "swap":  test_swap();
           "ecc":   test_ecc();
           "scrub": test_scrub();

@@ -43,8 +43,13 @@ module ak_xlt_sva (
     input logic ak_xlt_ecc_unc,
     input logic ak_xlt_log_valid,
     input logic ak_xlt_idle,
+    input logic table_wait,
     input logic table_go,
     input logic table_write,
+    input logic table_copy,
+    input logic lookup_s1,
+    input logic copy_s1,
+    input logic read_slot,
     input logic sweep_write,
     input logic [1:0] ram_enable,
     input logic [1:0] ram_write,
@@ -148,7 +153,29 @@ module ak_xlt_sva (
     !ak_swap_pending && ak_swap_req |=> ak_swap_pending);
   a_one_access :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ram_enable == 2'b11 |-> sweep_write && ram_write == 2'b11);
+    ram_enable == 2'b11 |-> sweep_write && ram_write == 2'b11 || table_go && table_write);
+  a_one_encode :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    table_go && table_write |-> $onehot(ram_write));
+  a_write_apart :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    table_go && table_write && lookup_s1 |-> copy_s1 != table_copy);
+
+  // Shadow writes take no lookup slot, and a read takes exactly one
+  a_write_no_wait :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) table_wait && ak_tbl_we |-> table_go);
+  a_read_waits :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    table_wait && !ak_tbl_we |-> ##[0:2] table_go);
+  a_read_slot_used :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    read_slot |-> ##2 table_go && !ak_tbl_we);
+  a_ready_for_read :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    $past(ak_rst_n) && !ak_mrg_ready && occupancy < CAPACITY |-> $past(ak_tbl_req && !ak_tbl_we));
+  a_ready_one_drop :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    $past(ak_rst_n) && !ak_mrg_ready && occupancy < CAPACITY |=> ak_mrg_ready || occupancy == CAPACITY);
   a_sweep_alone :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) sweep_write |-> ram_enable == 2'b11);
 
@@ -253,8 +280,13 @@ bind ak_xlt ak_xlt_sva u_sva (
     .ak_xlt_ecc_unc(ak_xlt_ecc_unc),
     .ak_xlt_log_valid(ak_xlt_log_valid),
     .ak_xlt_idle(ak_xlt_idle),
+    .table_wait(table_wait),
     .table_go(table_go),
     .table_write(table_write),
+    .table_copy(table_copy),
+    .lookup_s1(lookup_s1),
+    .copy_s1(copy_s1),
+    .read_slot(read_slot),
     .sweep_write(sweep_write),
     .ram_enable(ram_enable),
     .ram_write(ram_write),

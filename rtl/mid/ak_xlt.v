@@ -238,16 +238,28 @@ module ak_xlt (
   wire table_write = ak_tbl_we && !table_active;
   wire [AK_XLT_IDX_W-1:0] table_index = ak_tbl_idx[AK_XLT_IDX_W-1:0];
   wire table_wait = ak_tbl_req && !table_busy && !sweeping && !(table_write && ak_swap_pending);
-  wire table_go = table_wait && !lookup_s1;
-  wire sweep_write = sweeping && !lookup_s1;
-  wire scrub_free = !lookup_s1 && !sweeping && !table_go;
 
-  assign scrub_go[0] = scrub_free && scrub_req[0] && (!scrub_req[1] || !scrub_turn);
-  assign scrub_go[1] = scrub_free && scrub_req[1] && (!scrub_req[0] || scrub_turn);
+  // Only a read needs the lookup slot. A write reaches the shadow copy, which no lookup reads
+  // while the write is allowed, because shadow writes are held while a swap is pending.
+  wire table_go = table_wait && (ak_tbl_we || !lookup_s1);
+  wire table_read_go = table_go && table_read;
+  wire table_write_go = table_go && table_write;
+  wire sweep_write = sweeping && !lookup_s1;
+
+  // Give each scrubber the cycles its copy, the decoder and the encoder leave free
+  wire [1:0] scrub_free;
+  wire [1:0] scrub_ask = scrub_req & scrub_free;
+
+  assign scrub_free[0] = !lookup_s1 && !sweeping && !table_read_go &&
+      !(table_write_go && (!table_copy || scrub_we[0]));
+  assign scrub_free[1] = !lookup_s1 && !sweeping && !table_read_go &&
+      !(table_write_go && (table_copy || scrub_we[1]));
+  assign scrub_go[0] = scrub_ask[0] && (!scrub_ask[1] || !scrub_turn);
+  assign scrub_go[1] = scrub_ask[1] && (!scrub_ask[0] || scrub_turn);
 
   // Encode write data
   wire [ENTRY_W-1:0] encode_data = sweeping ? {ENTRY_W{1'b0}} :
-      table_go ? ak_tbl_wdata : scrub_go[1] ? scrub_wdata[1] : scrub_wdata[0];
+      table_write_go ? ak_tbl_wdata : scrub_go[1] ? scrub_wdata[1] : scrub_wdata[0];
 
   ak_secded_enc u_enc (
       .ak_data(encode_data),
@@ -259,13 +271,14 @@ module ak_xlt (
   generate
     for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
       wire lookup_here = lookup_s1 && (copy_s1 == copy);
-      wire table_here = table_go && (table_copy == copy) && (table_read || table_write);
+      wire table_here = (table_read_go || table_write_go) && (table_copy == copy);
 
+      // Select the address without the copy of the lookup, which is a late signal
       assign ram_enable[copy] = lookup_here || sweep_write || table_here || scrub_go[copy];
       assign ram_write[copy] = sweep_write || (table_here && table_write) ||
           (scrub_go[copy] && scrub_we[copy]);
-      assign ram_address[copy] = lookup_s1 ? index_s1 : sweeping ? sweep_index :
-          table_go ? table_index : scrub_address[copy];
+      assign ram_address[copy] = table_here ? table_index : lookup_s1 ? index_s1 :
+          sweeping ? sweep_index : scrub_address[copy];
       assign memory_write[copy] = sweep_write || (table_here && table_write);
 
       ak_ram_sp #(
@@ -364,7 +377,6 @@ module ak_xlt (
 
   // Read stage
   wire lookup_read = lookup_s1;
-  wire table_read_go = table_go && table_read;
   wire [1:0] scrub_read_go = scrub_go & ~scrub_we;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -387,8 +399,8 @@ module ak_xlt (
     clu_valid_s2 <= clu_valid_s1;
     clu_s2 <= clu_s1;
     side_s2 <= side_s1;
-    read_copy_s2 <= lookup_read ? copy_s1 : table_go ? table_copy : scrub_go[1];
-    read_index_s2 <= lookup_read ? index_s1 : table_go ? table_index :
+    read_copy_s2 <= lookup_read ? copy_s1 : table_read_go ? table_copy : scrub_go[1];
+    read_index_s2 <= lookup_read ? index_s1 : table_read_go ? table_index :
         scrub_go[1] ? scrub_address[1] : scrub_address[0];
     read_cn_s2 <= lookup_read ? crossing_s1 : ak_cn;
   end
@@ -496,10 +508,14 @@ module ak_xlt (
   assign ak_xlt_tick_cn = out_data[OUT_SIDE_LSB+SIDE_TICK_CN_LSB+:AK_CN_W];
   assign ak_xlt_tick_mask = out_data[OUT_SIDE_LSB+SIDE_TICK_MASK_LSB+:AK_LINKS];
 
-  // Accept only what the FIFO can hold, and leave the slot free for a waiting table access
+  // Accept only what the FIFO can hold
   wire pop = ak_xlt_valid && ak_xlt_ready;
   wire [OCCUPANCY_W-1:0] occupancy_next = occupancy + (accept ? OCCUPANCY_ONE : {OCCUPANCY_W{1'b0}})
       - (pop ? OCCUPANCY_ONE : {OCCUPANCY_W{1'b0}});
+
+  // Drop ready for one cycle when a waiting read meets a lookup and a cluster is accepted behind
+  // it. Without a cluster accepted now the next cycle has no lookup and the read goes then.
+  wire read_slot = table_wait && table_read && lookup_s1 && accept && ak_mrg_clu_valid;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -508,7 +524,7 @@ module ak_xlt (
       hold_seen <= 1'b0;
     end else begin
       occupancy <= occupancy_next;
-      ak_mrg_ready <= (occupancy_next < OCCUPANCY_LIMIT) && !(table_wait && lookup_s1);
+      ak_mrg_ready <= (occupancy_next < OCCUPANCY_LIMIT) && !read_slot;
       hold_seen <= ak_resync_hold;
     end
   end
