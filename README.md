@@ -88,6 +88,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Centroid | bit-exact over all 1,048,575 pulse-height and hit-mask patterns, worst error 0.01533 pixel | bit-exact, at most 1/64 pixel | `make test-mid_com_exhaustive` |
 | Merger rate | 1 cluster per cycle with every input backlogged (period 64) | 1 cluster per cycle | `make test-mrg_throughput` |
 | Merger rate, mixed traffic | a cluster in every one of the 20,067 cycles in which one waited, with frame ends, ticks and error tokens from all links | 1 cluster per cycle | `make test-mrg_mixed` |
+| Translator table access at full rate | 512 shadow writes in 2,568 cycles with a lookup in every cycle, and 64 table reads that cost 64 lookup cycles | no lookup cycle per shadow write, at most one per read | `make test-mid_xlt_shadow` |
 | Parser rate | 170 words taken in 171 cycles with the output ready | 1 word per cycle | `make test-front_prs` |
 | Zone reader rate | 1.000 record per cycle, no gap between pages or crossings | 1 record per cycle | `make test-store_zrd_rate` |
 | Writer rate | 11 hits offered per 12 cycles, taken with no stall | 1 hit per cycle | `make test-wr_rate` |
