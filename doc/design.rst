@@ -219,6 +219,20 @@ crossing[11:0]}``. There is no backpressure. ``ak_csr`` keeps a two-entry
 queue per source and counts the entries it has to drop. Each link receiver
 has its own log port (``ak_lrx_log``, source = link number).
 
+A read of a SECDED memory is counted and logged once, by the unit that made
+it, because that unit knows the crossing. The store reports only its
+scrubber's results, and the zone reader, the free-list manager and the trigger
+unit report the store reads they make. The descriptor table reports the reads
+of late flags, expired marks, APB and its scrubber. The trigger unit reports
+its own descriptor reads, and ``ak_wr`` removes them from the table's report.
+
+Inside the writer, the close, the descriptor table, tokens of closed crossings
+and the free-list manager share one log port, in that priority. The free-list
+manager keeps one pending entry per list and one for a retired chain, and
+holds each until the port takes it. A list does not pop, and no chain is
+retired, while the entry before it waits, so the ECC results of several lists
+in one cycle are all logged.
+
 Where several sources feed one counter, each keeps its own input to
 ``ak_csr``, which adds them in a two-stage adder tree:
 

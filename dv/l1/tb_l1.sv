@@ -320,6 +320,12 @@ module tb_l1;
   int log_unc = 0;
   int log_corr = 0;
   int log_retired = 0;
+  int ecc_results = 0;
+  int dt_ecc_reads = 0;
+  int store_ecc_reads = 0;
+  int dt_ecc_logs = 0;
+  logic [11:0] dt_log_cn = '1;
+  logic [15:0] dt_log_detail = '1;
   bit free_valid_seen = 0;
   logic [63:0] beats[$];
   longint watchdog = 2_000_000;
@@ -581,6 +587,12 @@ module tb_l1;
       accepts_counted += cnt_accept;
       events_counted += cnt_event;
       for (int f = 0; f < 3; f++) flag_counted[f] += cnt_flag[f];
+      ecc_results += ecc_corr + ecc_unc;
+      if (dt_ack && (dt_corr || dt_unc)) dt_ecc_reads++;
+      store_ecc_reads += $countones(l1_rvalid & (l1_corr | l1_unc));
+      if (log_valid && (log_entry[16:12] == AK_FLAG_ECC_UNC || log_entry[16:12] == AK_FLAG_ECC_CORR)
+          && log_entry[11:0] == dt_log_cn && log_entry[37:22] == dt_log_detail)
+        dt_ecc_logs++;
       if (log_valid) begin
         if (log_entry[21:17] != AK_SRC_L1) fail("error-log entry with a foreign source");
         if (log_entry[16:12] == AK_FLAG_ECC_UNC) log_unc++;
@@ -979,6 +991,8 @@ module tb_l1;
     upset_record(n, 6, 2);
     upset_record(n + 1, 8, 2);
     upset_descriptor(n + 2);
+    dt_log_cn = 12'(n + 2);
+    dt_log_detail = 16'(id_of(n + 2));
     upset_record(n + 3, 2, 1);
     zdone_hold = 1 << 30;
     cmd_q.push_back(id_of(n));
@@ -992,6 +1006,20 @@ module tb_l1;
     if (log_unc < 3 || log_corr < 1 || log_retired < 2)
       fail($sformatf("error log has %0d uncorrectable, %0d corrected, %0d retired entries", log_unc,
                      log_corr, log_retired));
+
+    // Each descriptor and store read with an ECC result is counted and logged once, a
+    // descriptor read with the crossing it was made for
+    $display("[tb] %0d ECC results: %0d descriptor reads, %0d store reads, %0d log entries", ecc_results,
+             dt_ecc_reads, store_ecc_reads, log_unc + log_corr);
+    if (dt_ecc_reads == 0) fail("no descriptor read with an ECC result");
+    if (ecc_results != dt_ecc_reads + store_ecc_reads)
+      fail($sformatf("%0d ECC results counted for %0d descriptor and %0d store reads", ecc_results,
+                     dt_ecc_reads, store_ecc_reads));
+    if (log_unc + log_corr != ecc_results)
+      fail($sformatf("%0d ECC log entries for %0d ECC results", log_unc + log_corr, ecc_results));
+    if (dt_ecc_logs != dt_ecc_reads)
+      fail($sformatf("%0d log entries name descriptor %0d and crossing %0d, %0d reads of it had an ECC result",
+                     dt_ecc_logs, id_of(n + 2), n + 2, dt_ecc_reads));
   endtask
 
   // Chains that no queued accept takes are marked expired, a handed-over chain is not

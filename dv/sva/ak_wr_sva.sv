@@ -45,7 +45,16 @@ module ak_wr_sva #(
     input logic open_any,
     input logic [CN_W-1:0] close_cn,
     input logic [CN_W-1:0] expiry_cn,
-    input logic expiry_frozen
+    input logic expiry_frozen,
+    input logic ak_l1_dt_ack,
+    input logic ak_l1_dt_we,
+    input logic ak_l1_dt_corr,
+    input logic ak_l1_dt_unc,
+    input logic desc_ecc_corr,
+    input logic desc_ecc_unc,
+    input logic desc_log_valid,
+    input logic free_log_valid,
+    input logic free_log_ready
 );
 
   localparam integer ENTRIES = 1 << ENTRY_W;
@@ -178,6 +187,20 @@ module ak_wr_sva #(
       (CN_W + 1)'(CN_W'(close_cn - expiry_cn)) < (CN_W + 1)'(1 << CID_W))
   else $error("ak_wr: crossing %0d closed before the expiry engine passed it less %0d", close_cn, 1 << CID_W);
 
+  // The table reports a trigger-unit read in the cycle it answers it, which the writer drops
+  a_desc_l1_report :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_dt_ack && !ak_l1_dt_we && (ak_l1_dt_corr || ak_l1_dt_unc)
+      |-> desc_log_valid && desc_ecc_corr == ak_l1_dt_corr && desc_ecc_unc == ak_l1_dt_unc);
+
+  // Free-list log entries wait until taken, a newer entry of a lower list may be offered first
+  a_free_log_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      free_log_valid && !free_log_ready |=> free_log_valid);
+
+  c_free_log_wait :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) free_log_valid && !free_log_ready);
+
   // Frees are only taken when ready
   c_free :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_free_valid && ak_l1_free_ready);
@@ -240,5 +263,14 @@ bind ak_wr ak_wr_sva #(
     .open_any(|u_cache.open_q),
     .close_cn(u_cache.close_cn_q),
     .expiry_cn(ak_l1_expiry_cn),
-    .expiry_frozen(ak_l1_expiry_frozen)
+    .expiry_frozen(ak_l1_expiry_frozen),
+    .ak_l1_dt_ack(ak_l1_dt_ack),
+    .ak_l1_dt_we(ak_l1_dt_we),
+    .ak_l1_dt_corr(ak_l1_dt_corr),
+    .ak_l1_dt_unc(ak_l1_dt_unc),
+    .desc_ecc_corr(desc_ecc_corr),
+    .desc_ecc_unc(desc_ecc_unc),
+    .desc_log_valid(desc_log_valid),
+    .free_log_valid(free_log_valid),
+    .free_log_ready(free_log_ready)
 );

@@ -441,6 +441,9 @@ module tb_wr;
   longint n_fl_reads = 0;
   longint n_fl_corr = 0;
   longint n_fl_corr_pairs = 0;
+  longint n_ecc_results = 0;
+  longint n_ecc_logs = 0;
+  longint n_dt_ecc = 0;
   int n_closed_tok_logs = 0;
   int n_incomplete_logs = 0;
   int n_retire_logs = 0;
@@ -1114,6 +1117,14 @@ module tb_wr;
       p_ecc_unc[s] += wr_ecc_unc[s];
     end
     if (|wr_ecc_corr[AK_WR_ECC_DESC_BIT-1:0] && wr_ecc_corr[AK_WR_ECC_DESC_BIT]) p_ecc_both++;
+    n_ecc_results += $countones(wr_ecc_corr) + $countones(wr_ecc_unc);
+
+    // The trigger unit counts and logs its own descriptor reads
+    if (dt_ack && !dt_we && (dt_corr || dt_unc)) begin
+      n_dt_ecc++;
+      if (wr_ecc_corr[AK_WR_ECC_DESC_BIT] || wr_ecc_unc[AK_WR_ECC_DESC_BIT])
+        tb_fail($sformatf("the writer counted the trigger unit's read of descriptor %0d", dt_idx));
+    end
     n_fl_reads += $countones(fl_rvalid);
     n_fl_corr += $countones(fl_rvalid & fl_corr);
     if ($countones(fl_rvalid & fl_corr) > 1) n_fl_corr_pairs++;
@@ -1123,6 +1134,9 @@ module tb_wr;
         tb_fail($sformatf("hit dropped with %0d pages in use", prev_used));
       full_drop_checks++;
     end
+    if (log_valid && log_entry[21:17] == AK_SRC_WR
+        && (log_entry[16:12] == 5'(AK_FLAG_ECC_CORR) || log_entry[16:12] == 5'(AK_FLAG_ECC_UNC)))
+      n_ecc_logs++;
     if (log_valid) begin
       case (log_entry[16:12])
         5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
@@ -1181,6 +1195,8 @@ module tb_wr;
     n_incomplete_logs = 0;
     exp_tok_logs = 0;
     n_closed_tok_logs = 0;
+    n_ecc_results = 0;
+    n_ecc_logs = 0;
     for (int f = 0; f < 10; f++) begin
       n_flag[f] = 0;
       p_flag[f] = 0;
@@ -1256,6 +1272,13 @@ module tb_wr;
     if (n_incomplete_logs != exp_incomplete_logs)
       tb_fail($sformatf("%s: %0d incomplete log entries, expected %0d", label, n_incomplete_logs,
                         exp_incomplete_logs));
+
+    // Every ECC result of the writer has exactly one log entry
+    if (n_ecc_logs != n_ecc_results)
+      tb_fail($sformatf("%s: %0d ECC log entries for %0d ECC results of the writer", label, n_ecc_logs,
+                        n_ecc_results));
+    $display("[tb_wr] %s: %0d ECC results logged, %0d descriptor reads of the trigger unit with an ECC result",
+             label, n_ecc_results, n_dt_ecc);
     $display("[tb_wr] %s: %0d hits, %0d stored, %0d late, %0d dropped, %0d crossings closed, %0d ownership checks",
              label, n_sent, n_stored, n_late, n_drops, desc_k, own_checks);
   endtask
@@ -1546,6 +1569,22 @@ module tb_wr;
       tb_fail({label, ": free lists and descriptor table never reported in the same cycle"});
   endtask
 
+  // Corrected reads of several lists in one cycle are all logged, and the table leaves the
+  // trigger unit's reads to the trigger unit
+  task automatic test_ecc_log();
+    longint pairs_before;
+    longint dt_before;
+    bank_busy_p = 0.02;
+    dt_read_p = 0.2;
+    run_crossings(20);
+    pairs_before = n_fl_corr_pairs;
+    dt_before = n_dt_ecc;
+    check_ecc_together("ecc_log");
+    if (n_fl_corr_pairs == pairs_before) tb_fail("ecc_log: no cycle with two corrected free-list reads");
+    if (n_dt_ecc == dt_before) tb_fail("ecc_log: no corrected descriptor read of the trigger unit");
+    finish_checks("ecc_log");
+  endtask
+
   // Upset a list link after long traffic, so the list has taken splices next to its pops
   task automatic test_upset_traffic();
     int p;
@@ -1706,6 +1745,7 @@ module tb_wr;
       "full_busy": test_full(0.08);
       "upset": test_upset();
       "upset_traffic": test_upset_traffic();
+      "ecc_log": test_ecc_log();
       "quarantine": test_quarantine();
       "reset": test_reset();
       "resync": test_resync();

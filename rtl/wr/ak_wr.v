@@ -272,6 +272,7 @@ module ak_wr (
   wire [AK_FREE_LISTS-1:0] free_ecc_corr;
   wire [AK_FREE_LISTS-1:0] free_ecc_unc;
   wire free_log_valid;
+  wire free_log_ready;
   wire [LOG_W-1:0] free_log;
   wire desc_ready_init;
   wire desc_idle;
@@ -517,6 +518,7 @@ module ak_wr (
       .ak_ecc_unc(free_ecc_unc),
       .ak_irq_retired(ak_wr_irq_retired),
       .ak_log_valid(free_log_valid),
+      .ak_log_ready(free_log_ready),
       .ak_log(free_log)
   );
 
@@ -597,24 +599,29 @@ module ak_wr (
       .ak_log(desc_log)
   );
 
+  // Drop the table's report of a trigger-unit read
+  // The trigger unit counts and logs its own descriptor reads, with the crossing it asked for,
+  // and the table reports such a read in the cycle it answers it.
+  wire desc_l1_ecc = ak_l1_dt_ack && !ak_l1_dt_we && (ak_l1_dt_corr || ak_l1_dt_unc);
+  wire desc_report = desc_log_valid && !desc_l1_ecc;
+
   // Give each free list and the descriptor table its own result bit, so that results of one
   // cycle all count
-  assign ak_wr_ecc_corr = {desc_ecc_corr, free_ecc_corr};
-  assign ak_wr_ecc_unc = {desc_ecc_unc, free_ecc_unc};
+  assign ak_wr_ecc_corr = {desc_ecc_corr && !desc_l1_ecc, free_ecc_corr};
+  assign ak_wr_ecc_unc = {desc_ecc_unc && !desc_l1_ecc, free_ecc_unc};
   assign ak_wr_cn = cur_cn;
   assign ak_wr_idle = cache_idle && !beat_valid && !s1_valid_q && !s2_valid_q && (&qempty)
       && desc_idle && free_idle && late_idle;
 
-  // Pending log entries of the close and of tokens on closed crossings
+  // Pending log entries of the close, the table and tokens on closed crossings
   reg log_close_q;
   reg [LOG_W-1:0] log_close_data_q;
   reg log_tok_q;
   reg [LOG_W-1:0] log_tok_data_q;
-  reg log_free_q;
-  reg [LOG_W-1:0] log_free_data_q;
   reg log_desc_q;
   reg [LOG_W-1:0] log_desc_data_q;
   wire [AK_CN_W-1:0] log_close_cn = close_cn;
+  assign free_log_ready = !log_close_q && !log_desc_q && !log_tok_q;
 
   // Register the close, count, and send one log entry per cycle
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -631,8 +638,6 @@ module ak_wr (
       log_close_data_q <= {LOG_W{1'b0}};
       log_tok_q <= 1'b0;
       log_tok_data_q <= {LOG_W{1'b0}};
-      log_free_q <= 1'b0;
-      log_free_data_q <= {LOG_W{1'b0}};
       log_desc_q <= 1'b0;
       log_desc_data_q <= {LOG_W{1'b0}};
       ak_wr_log_valid <= 1'b0;
@@ -656,29 +661,24 @@ module ak_wr (
         log_tok_q <= 1'b1;
         log_tok_data_q <= tok_log;
       end
-      if (free_log_valid) begin
-        log_free_q <= 1'b1;
-        log_free_data_q <= free_log;
-      end
-      if (desc_log_valid) begin
+      if (desc_report) begin
         log_desc_q <= 1'b1;
         log_desc_data_q <= desc_log;
       end
 
-      // Send the first pending entry
-      ak_wr_log_valid <= log_close_q || log_tok_q || log_free_q || log_desc_q;
+      // Send the first pending entry, the free lists holding theirs until taken
+      ak_wr_log_valid <= log_close_q || log_desc_q || log_tok_q || free_log_valid;
       if (log_close_q) begin
         ak_wr_log <= log_close_data_q;
         if (!(close_valid && close_mask != {AK_LINKS{1'b0}})) log_close_q <= 1'b0;
+      end else if (log_desc_q) begin
+        ak_wr_log <= log_desc_data_q;
+        if (!desc_report) log_desc_q <= 1'b0;
       end else if (log_tok_q) begin
         ak_wr_log <= log_tok_data_q;
         if (!tok_closed) log_tok_q <= 1'b0;
-      end else if (log_free_q) begin
-        ak_wr_log <= log_free_data_q;
-        if (!free_log_valid) log_free_q <= 1'b0;
-      end else if (log_desc_q) begin
-        ak_wr_log <= log_desc_data_q;
-        if (!desc_log_valid) log_desc_q <= 1'b0;
+      end else if (free_log_valid) begin
+        ak_wr_log <= free_log;
       end
     end
   end

@@ -36,6 +36,7 @@ module ak_wr_free (
     ak_ecc_unc,
     ak_irq_retired,
     ak_log_valid,
+    ak_log_ready,
     ak_log
 );
 
@@ -107,6 +108,7 @@ module ak_wr_free (
   output reg [LISTS-1:0] ak_ecc_unc;
   output reg ak_irq_retired;
   output reg ak_log_valid;
+  input wire ak_log_ready;
   output reg [LOG_W-1:0] ak_log;
 
   // Lists
@@ -141,11 +143,15 @@ module ak_wr_free (
   // Counts
   reg [USED_W-1:0] free_total_q;
 
-  // Pending log entries
-  reg log_ret_q;
-  reg [LOG_W-1:0] log_ret_data_q;
-  reg log_ecc_q;
-  reg [LOG_W-1:0] log_ecc_data_q;
+  // Pending log entries, one slot per list and one for retired chains
+  reg [LISTS-1:0] log_ecc_q;
+  reg [LISTS-1:0] log_unc_q;
+  reg [LISTS-1:0] log_ret_q;
+  reg [PAGE_W-1:0] log_page_q[0:LISTS-1];
+  reg [AK_CN_W-1:0] log_cn_q[0:LISTS-1];
+  reg log_chain_q;
+  reg [PAGE_W-1:0] log_chain_page_q;
+  reg [AK_CN_W-1:0] log_chain_cn_q;
 
   genvar g;
   integer i;
@@ -237,7 +243,8 @@ module ak_wr_free (
   wire [PAGE_W-1:0] splice_page = tail_q[splice_list];
   wire [AK_BANK_W-1:0] splice_bank = splice_page[PAGE_W-1-:AK_BANK_W];
   wire splice_retire = ak_free_quarantine || !splice_live;
-  assign ak_free_ready = ak_ready && (splice_retire || !req_q[splice_bank]);
+  // Hold a retiring free until the previous retired chain has been logged
+  assign ak_free_ready = ak_ready && (splice_retire ? !log_chain_q : !req_q[splice_bank]);
   wire splice_fire = ak_free_valid && ak_free_ready && !splice_retire;
   wire retire_fire = ak_free_valid && ak_free_ready && splice_retire;
   wire [AK_COUNT_W:0] chain_pages_full = ({1'b0, ak_free_count} + 3) >> AK_SLOT_W;
@@ -245,6 +252,8 @@ module ak_wr_free (
   wire unused_pages = ^chain_pages_full[AK_COUNT_W:USED_W];
 
   // Choose one pop in turn
+  // A list does not pop while its log slot is full, so an ECC result of the next pop never meets
+  // an entry that is still waiting.
   reg [LIST_W-1:0] pop_list;
   reg pop_fire;
   reg [LISTS-1:0] pop_ok;
@@ -254,7 +263,8 @@ module ak_wr_free (
       pop_ok[i] = ak_ready && live_q[i] && !popping_q[i] && head_q[i] != tail_q[i]
           && !(&buf_valid_q[i*SLOTS_PER_LIST+:SLOTS_PER_LIST])
           && !req_q[head_bank[i]]
-          && !(splice_fire && splice_bank == head_bank[i]);
+          && !(splice_fire && splice_bank == head_bank[i])
+          && !log_ecc_q[i] && !log_ret_q[i];
     end
     pop_list = {LIST_W{1'b0}};
     pop_fire = 1'b0;
@@ -319,17 +329,9 @@ module ak_wr_free (
   wire take_fire = ak_take && ak_pick_valid;
   reg [USED_W-1:0] free_next;
   reg [USED_W-1:0] retired_next;
-  reg retire_list;
-  reg [LIST_W-1:0] retire_list_id;
-  reg ecc_list;
-  reg [LIST_W-1:0] ecc_list_id;
   always @(*) begin
     free_next = free_total_q;
     retired_next = ak_retired;
-    retire_list = 1'b0;
-    retire_list_id = {LIST_W{1'b0}};
-    ecc_list = 1'b0;
-    ecc_list_id = {LIST_W{1'b0}};
     if (take_fire) free_next = free_next - 1'b1;
     if (splice_fire) free_next = free_next + chain_pages;
     if (retire_fire) retired_next = retired_next + chain_pages;
@@ -337,12 +339,6 @@ module ak_wr_free (
       if (list_ret[j] && list_ret_unc[j]) begin
         free_next = free_next - list_count_next[j];
         retired_next = retired_next + list_count_next[j];
-        retire_list = 1'b1;
-        retire_list_id = j[LIST_W-1:0];
-      end
-      if (list_ret[j] && (list_ret_unc[j] || list_ret_corr[j])) begin
-        ecc_list = 1'b1;
-        ecc_list_id = j[LIST_W-1:0];
       end
     end
     if (rebuild_start) begin
@@ -351,7 +347,48 @@ module ak_wr_free (
     end
   end
 
-  wire [PAGE_W-1:0] ecc_page = head_q[ecc_list_id];
+  wire [LISTS-1:0] list_ecc = list_ret & (list_ret_corr | list_ret_unc);
+  wire [LISTS-1:0] list_retire = list_ret & list_ret_unc;
+
+  // Offer one pending entry, retired chains after the lists
+  reg log_sel_chain;
+  reg [LIST_W-1:0] log_sel_list;
+  reg log_sel_ecc;
+  always @(*) begin
+    ak_log_valid  = log_chain_q || (|log_ecc_q) || (|log_ret_q);
+    log_sel_chain = !((|log_ecc_q) || (|log_ret_q));
+    log_sel_list  = {LIST_W{1'b0}};
+    log_sel_ecc   = 1'b0;
+    for (j = LISTS - 1; j >= 0; j = j - 1) begin
+      if (log_ecc_q[j] || log_ret_q[j]) begin
+        log_sel_list = j[LIST_W-1:0];
+        log_sel_ecc  = log_ecc_q[j];
+      end
+    end
+    if (log_sel_chain) begin
+      ak_log = {
+        {(DETAIL_W - PAGE_W) {1'b0}}, log_chain_page_q, AK_SRC_WR, AK_CAUSE_RETIRED, log_chain_cn_q
+      };
+    end else if (log_sel_ecc) begin
+      ak_log = {
+        {(DETAIL_W - AK_BANK_W - ADDR_W) {1'b0}},
+        log_page_q[log_sel_list],
+        {AK_SLOT_W{1'b0}},
+        AK_SRC_WR,
+        log_unc_q[log_sel_list] ? CAUSE_UNC : CAUSE_CORR,
+        log_cn_q[log_sel_list]
+      };
+    end else begin
+      ak_log = {
+        {(DETAIL_W - PAGE_W) {1'b0}},
+        log_page_q[log_sel_list],
+        AK_SRC_WR,
+        AK_CAUSE_RETIRED,
+        log_cn_q[log_sel_list]
+      };
+    end
+  end
+  wire log_take = ak_log_valid && ak_log_ready;
 
   // Link of each page in the initial lists
   wire [PAGE_W-1:0] sweep_next[0:AK_BANKS-1];
@@ -417,12 +454,16 @@ module ak_wr_free (
       ak_ecc_corr <= {LISTS{1'b0}};
       ak_ecc_unc <= {LISTS{1'b0}};
       ak_irq_retired <= 1'b0;
-      log_ret_q <= 1'b0;
-      log_ret_data_q <= {LOG_W{1'b0}};
-      log_ecc_q <= 1'b0;
-      log_ecc_data_q <= {LOG_W{1'b0}};
-      ak_log_valid <= 1'b0;
-      ak_log <= {LOG_W{1'b0}};
+      log_ecc_q <= {LISTS{1'b0}};
+      log_unc_q <= {LISTS{1'b0}};
+      log_ret_q <= {LISTS{1'b0}};
+      for (j = 0; j < LISTS; j = j + 1) begin
+        log_page_q[j] <= {PAGE_W{1'b0}};
+        log_cn_q[j]   <= {AK_CN_W{1'b0}};
+      end
+      log_chain_q <= 1'b0;
+      log_chain_page_q <= {PAGE_W{1'b0}};
+      log_chain_cn_q <= {AK_CN_W{1'b0}};
     end else begin
       ak_rebuild_done <= 1'b0;
 
@@ -520,47 +561,30 @@ module ak_wr_free (
         else if (list_ret[j] || list_splice[j]) count_q[j] <= list_count_next[j];
       end
 
-      // Collect log entries
+      // Send the offered entry, then collect new ones into their free slots
+      if (log_take && log_sel_chain) log_chain_q <= 1'b0;
+      if (log_take && !log_sel_chain && log_sel_ecc) log_ecc_q[log_sel_list] <= 1'b0;
+      if (log_take && !log_sel_chain && !log_sel_ecc) log_ret_q[log_sel_list] <= 1'b0;
       if (retire_fire) begin
-        log_ret_q <= 1'b1;
-        log_ret_data_q <= {
-          {(DETAIL_W - PAGE_W) {1'b0}}, ak_free_head, AK_SRC_WR, AK_CAUSE_RETIRED, log_cn
-        };
-      end else if (retire_list) begin
-        log_ret_q <= 1'b1;
-        log_ret_data_q <= {
-          {(DETAIL_W - PAGE_W) {1'b0}}, head_q[retire_list_id], AK_SRC_WR, AK_CAUSE_RETIRED, log_cn
-        };
+        log_chain_q <= 1'b1;
+        log_chain_page_q <= ak_free_head;
+        log_chain_cn_q <= log_cn;
       end
-      if (ecc_list) begin
-        log_ecc_q <= 1'b1;
-        log_ecc_data_q <= {
-          {(DETAIL_W - AK_BANK_W - ADDR_W) {1'b0}},
-          ecc_page,
-          {AK_SLOT_W{1'b0}},
-          AK_SRC_WR,
-          list_ret_unc[ecc_list_id] ? CAUSE_UNC : CAUSE_CORR,
-          log_cn
-        };
-      end
-
-      // Send one log entry per cycle
-      ak_log_valid <= 1'b0;
-      if (log_ret_q) begin
-        ak_log_valid <= 1'b1;
-        ak_log <= log_ret_data_q;
-        if (!retire_fire && !retire_list) log_ret_q <= 1'b0;
-      end else if (log_ecc_q) begin
-        ak_log_valid <= 1'b1;
-        ak_log <= log_ecc_data_q;
-        if (!ecc_list) log_ecc_q <= 1'b0;
+      for (j = 0; j < LISTS; j = j + 1) begin
+        if (list_ecc[j]) begin
+          log_ecc_q[j]  <= 1'b1;
+          log_unc_q[j]  <= list_ret_unc[j];
+          log_ret_q[j]  <= list_retire[j];
+          log_page_q[j] <= head_q[j];
+          log_cn_q[j]   <= log_cn;
+        end
       end
 
       free_total_q <= free_next;
       ak_retired <= retired_next;
       ak_ecc_corr <= list_ret & list_ret_corr;
       ak_ecc_unc <= list_ret & list_ret_unc;
-      ak_irq_retired <= retire_fire || retire_list;
+      ak_irq_retired <= retire_fire || (|list_retire);
 
       // Track the peak of pages in use
       if (ak_peak_reset || (ALL_PAGES - free_next) > ak_peak) ak_peak <= ALL_PAGES - free_next;

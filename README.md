@@ -107,8 +107,8 @@ Each figure comes from the make target named beside it, run on this tree.
 | CI time | 29 minutes 16 seconds on 8 cores shared with other work: 239 passed, 1 failed (`e2e_recovery`, listed since), 2 known failures, 25 mutants killed, 4 waived or proved, 1 known survivor | 30 minutes on 8 cores | `.ci/run` |
 
 The synthesis figures were taken before the last changes to the writer's late
-path, the descriptor-table turns and the parser, and `make synth` was not run
-again on this tree.
+path, the descriptor-table turns, the parser and the free-list log slots, and
+`make synth` was not run again on this tree.
 
 ## Known issues
 
@@ -120,10 +120,10 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 |---|---|
 | `e2e_recovery` fails | Around crossing 1,880, 20 crossings away from any fault close with the incomplete and late flags and 65 records are lost, while every fault is still flagged and every link realigns within its bound. It fails since the descriptor table gives the scrubber only turns that no other requester wants. With the scrubber taking turns like the other requesters it passes (0 mismatches, 203,224 records), but then `e2e_p8` falls behind for good. A run with the parser as it was before its last change fails the same way. The mechanism by which the table's turn order makes these hits late has not been found. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
-| Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns and the parser. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
+| Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns, the parser and the free-list log slots. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
-| Counters | A descriptor read of the trigger unit that finds an ECC error is counted and logged twice, once by the descriptor table and once by the trigger unit, so `ECC_CORRECTED` and `ECC_UNCORRECTABLE` count that read twice. No test checks this, because `top_upsets` checks lower bounds only. When two free lists return ECC errors in one cycle, or while an earlier entry is pending, the writer keeps one error-log entry and the others are lost without being counted in `ERRLOG_STATUS.LOST`. The counters themselves add every source. |
+| Writer log port | The close, the descriptor table and tokens of closed crossings each keep one pending entry in front of the writer's log port, in that priority. A token entry that arrives while the previous one still waits behind a close or a table entry replaces it, and the replaced entry is not counted in `ERRLOG_STATUS.LOST`. Free-list entries are held instead, so a long stream of such tokens delays the next pop of a list whose entry waits. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
 | Descriptor table | The table serves one access at a time. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
