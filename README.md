@@ -118,7 +118,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_recovery` fails | Around crossing 1,880, 20 crossings away from any fault close with the incomplete and late flags and 65 records are lost, while every fault is still flagged and every link realigns within its bound. It fails since the descriptor table gives the scrubber only turns that no other requester wants. With the scrubber taking turns like the other requesters it passes (0 mismatches, 203,224 records), but then `e2e_p8` falls behind for good. A run with the parser as it was before its last change fails the same way. The mechanism by which the table's turn order makes these hits late has not been found. |
+| `e2e_recovery` fails | Crossings 5,972 to 5,982 and 16,514 to 16,527 (crossing numbers 1,876 to 1,886 and 130 to 143) lie away from any fault but close with the incomplete and late flags, and 65 records are lost. Every fault is still flagged and every link realigns within its bound. The cause is the writer's supply of free pages. At the target load its buffer holds 0 to 5 of its 8 pages, and before the first of these crossings it was empty in every cycle in which a record waited for a page. Each such stall holds the merger, which runs at 0.84 cluster per cycle, so the heads of all links wait, some for 9 crossings, and first the hot link, then several links, miss the latest close. The descriptor table does not hold the writer there. No close waits for the expiry engine, the late set never fills and no table request waits more than 16 cycles. The table's turn order only shifts the expiry engine's splices and with them the page pops, which moves these stalls. With the scrubber taking turns like the other requesters the test passes and `e2e_p8` falls behind. With that turn order and plain table reads that hold the port for one cycle, `e2e_recovery` and `e2e_p8` pass and `e2e_load` fails the same way at crossing numbers 2,757 to 2,760. |
 | `harness_full` fails | The test offers 4 to 14 hits per 8-cycle crossing on a stream that carries at most 0.9 hit per cycle, so its queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings old and carries the number of an open crossing, which stores it. No checker fails before that point. The stimulus, not the design, is the likely cause, and it has not been changed. |
 | `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, the capacity of the harness checker, behind zone stalls of 200 to 2,000 cycles. The cause of the backlog has not been analysed. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs and the coverage target. The store harness carries its four properties in the one-expression form that a proof takes, but no proof is run. |
@@ -128,7 +128,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | House style | The sixteen per-link slices in `ak_pdc` (receiver, parser, clusterizer) are still instances in a generate loop of the top level, not one link module, because the testbench's stall monitor reads the streams between them there. |
 | Counters | `ak_wr` ORs the ECC results of its free-list and descriptor memories into one pulse, so two in one cycle count once. Every other multi-source counter adds its sources. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
-| Descriptor table | The table serves one access at a time. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
+| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
 | Long backlogs | A link whose frames wait more than 255 crossings has its 8-bit time stamps read as slipped until the wait shrinks, and a link that loses more than 2,047 frames in a row stays in the slip state until a resync. Neither is tested. |
 | Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
