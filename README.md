@@ -118,7 +118,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_recovery` fails | Crossings 5,972 to 5,982 and 16,514 to 16,527 (crossing numbers 1,876 to 1,886 and 130 to 143) lie away from any fault but close with the incomplete and late flags, and 65 records are lost. Every fault is still flagged and every link realigns within its bound. The cause is the writer's supply of free pages. At the target load its buffer holds 0 to 5 of its 8 pages, and before the first of these crossings it was empty in every cycle in which a record waited for a page. Each such stall holds the merger, which runs at 0.84 cluster per cycle, so the heads of all links wait, some for 9 crossings, and first the hot link, then several links, miss the latest close. The descriptor table does not hold the writer there. No close waits for the expiry engine, the late set never fills and no table request waits more than 16 cycles. The table's turn order only shifts the expiry engine's splices and with them the page pops, which moves these stalls. With the scrubber taking turns like the other requesters the test passes and `e2e_p8` falls behind. With that turn order and plain table reads that hold the port for one cycle, `e2e_recovery` and `e2e_p8` pass and `e2e_load` fails the same way at crossing numbers 2,757 to 2,760. |
+| `e2e_recovery` fails | Crossings 5,972 to 5,982 and 16,514 to 16,527 (crossing numbers 1,876 to 1,886 and 130 to 143) lie away from any fault but close with the incomplete and late flags, and 65 records are lost. Every fault is still flagged and every link realigns within its bound. The cause is the writer's supply of free pages. At the target load its buffer holds 0 to 5 of its 8 pages, and before the first of these crossings it was empty in every cycle in which a record waited for a page. Each such stall holds the merger, which runs at 0.84 cluster per cycle, so the heads of all links wait, some for 9 crossings, and first the hot link, then several links, miss the latest close. The descriptor table does not hold the writer there. No close waits for the expiry engine, the late set never fills and no table request waits more than 16 cycles. The table's turn order only shifts the expiry engine's splices and with them the page pops, which moves these stalls. With the scrubber taking turns like the other requesters the test passes and `e2e_p8` falls behind. With that turn order and plain table reads that hold the port for one cycle, `e2e_recovery` and `e2e_p8` pass and `e2e_load` fails the same way at crossing numbers 2,757 to 2,760. Adding a buffer of 16 pages, four for each list, cuts the writer's stall cycles in a 20,000-crossing run from about 7,500 to 2,800, and `e2e_load`, `e2e_recovery`, `e2e_p8` and `e2e_w30` then pass. It is not built, because it changes the interface reference and the writer testbench's page accounting, which reads 8 buffer slots. |
 | `harness_full` fails | The test offers 4 to 14 hits per 8-cycle crossing on a stream that carries at most 0.9 hit per cycle, so its queued hits fall behind without limit. Near cycle 25,000 the oldest is 1,024 crossings old and carries the number of an open crossing, which stores it. No checker fails before that point. The stimulus, not the design, is the likely cause, and it has not been changed. |
 | `harness_stall` fails | Near cycle 11,900 more than 256 accepts are unanswered, the capacity of the harness checker, behind zone stalls of 200 to 2,000 cycles. The cause of the backlog has not been analysed. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs and the coverage target. The store harness carries its four properties in the one-expression form that a proof takes, but no proof is run. |
