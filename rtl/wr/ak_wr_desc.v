@@ -188,19 +188,20 @@ module ak_wr_desc (
   // The scrubber only takes a cycle that no other requester wants, because at
   // period 8 the expiry loop needs nearly every turn of the table.
   wire issue = (state_q == ST_IDLE) && port_free;
+  wire [PICKS-1:0] turn_req = {apb_req, exp_q, l1_req, late_q};
   wire [PICKS-1:0] grant;
   wire pick_late = issue && grant[PICK_LATE];
   wire pick_l1 = issue && grant[PICK_L1];
   wire pick_exp = issue && grant[PICK_EXPIRE];
   wire pick_apb = issue && grant[PICK_APB];
-  wire pick_scrub = issue && !late_q && !l1_req && !exp_q && !apb_req && scrub_req;
+  wire pick_scrub = issue && !(|turn_req) && scrub_req;
 
   ak_rr_arb #(
       .N(PICKS)
   ) u_arb (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_req({apb_req, exp_q, l1_req, late_q}),
+      .ak_req(turn_req),
       .ak_advance(issue),
       .ak_gnt(grant)
   );
