@@ -119,14 +119,14 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| `e2e_recovery` fails | Around crossing 1,880, 20 crossings away from any fault close with the incomplete and late flags and 65 records are lost, while every fault is still flagged and every link realigns within its bound. It fails since the descriptor table gives the scrubber only turns that no other requester wants. With the scrubber taking turns like the other requesters it passes (0 mismatches, 203,224 records), but then `e2e_p8` falls behind for good. A run with the parser as it was before its last change fails the same way. The mechanism by which the table's turn order makes these hits late has not been found. |
+| `e2e_recovery` fails | Crossings 5,972 to 5,982 and 16,514 to 16,527 (crossing numbers 1,876 to 1,886 and 130 to 143) lie away from any fault but close with the incomplete and late flags, and 65 records are lost. Every fault is still flagged and every link realigns within its bound. The cause is the writer's supply of free pages. At the target load its buffer holds 0 to 5 of its 8 pages, and before the first of these crossings it was empty in every cycle in which a record waited for a page. Each such stall holds the merger, which runs at 0.84 cluster per cycle, so the heads of all links wait, some for 9 crossings, and first the hot link, then several links, miss the latest close. The descriptor table does not hold the writer there. No close waits for the expiry engine, the late set never fills and no table request waits more than 16 cycles. The table's turn order only shifts the expiry engine's splices and with them the page pops, which moves these stalls. With the scrubber taking turns like the other requesters the test passes and `e2e_p8` falls behind. With that turn order and plain table reads that hold the port for one cycle, `e2e_recovery` and `e2e_p8` pass and `e2e_load` fails the same way at crossing numbers 2,757 to 2,760. Adding a buffer of 16 pages, four for each list, cuts the writer's stall cycles in a 20,000-crossing run from about 7,500 to 2,800, and `e2e_load`, `e2e_recovery`, `e2e_p8` and `e2e_w30` then pass. It is not built, because it changes the interface reference and the writer testbench's page accounting, which reads 8 buffer slots. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns, the parser and the free-list log slots. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
 | Writer log port | The close, the descriptor table and tokens of closed crossings each keep one pending entry in front of the writer's log port, in that priority. A token entry that arrives while the previous one still waits behind a close or a table entry replaces it, and the replaced entry is not counted in `ERRLOG_STATUS.LOST`. Free-list entries are held instead, so a long stream of such tokens delays the next pop of a list whose entry waits. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
-| Descriptor table | The table serves one access at a time. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
+| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
 | Long backlogs | A link whose frames wait more than 255 crossings has its 8-bit time stamps read as slipped until the wait shrinks, and a link that loses more than 2,047 frames in a row stays in the slip state until a resync. Neither is tested. |
 | Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
