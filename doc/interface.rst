@@ -661,13 +661,22 @@ Free pages are kept in four linked lists that run through the link field of
 word 0 of each page. Freeing a chain splices it onto the tail of one list with
 one write: the list's tail page gets the chain's tail as its link, and the
 chain's head becomes the list's tail. Because a chain's links point from tail
-to head, the chain then reads in list order. The lists take splices in turn.
+to head, the chain then reads in list order. The lists take splices in turn,
+and a retired list is passed over.
 
-The writer keeps a buffer of up to eight free pages, filled by popping the list
-heads in turn, one read of word 0 per pop. The buffer counts as the head of the
-free list. A list never gives up its last page, so a pop never meets a splice
-on one page. The writer takes pages from the buffer, preferring one whose bank
-is not being read by the zone reader or the trigger unit.
+The writer keeps a buffer of up to eight free pages, two from each list, filled
+by popping the list heads in turn, one read of word 0 per pop. The buffer
+counts as the head of the free list. A list never gives up its last page, so a
+pop never meets a splice on one page.
+
+The writer takes pages from the buffer in turn over the lists, so the lists run
+down evenly. After a page of list ``j`` it takes a page of the first list after
+``j``, counting on from list 0 after list 3, that has a page in the buffer
+whose bank's record queue has room. Of a list's two buffered pages it takes the
+one popped first. A page whose bank is being read by the zone reader or the
+trigger unit is taken only when no other page qualifies, so the list whose turn
+it is can be passed over. The turns of pops, takes and splices start at list 0
+after the initialization sweep and after every resync.
 
 The initialization sweep and every resync build list ``j`` from the pages whose
 index has ``index[1:0] = j``, in the order of increasing index and, within an

@@ -393,6 +393,101 @@ module tb_wr;
     return int'(data[11:0]);
   endfunction
 
+  // Takes and splices in turn over the lists. The model keeps the list and pop order of every page
+  // the manager pops, and judges each take against the buffer as this cycle's pick sees it.
+  int pop_list_of[PAGES];
+  longint pop_order_of[PAGES];
+  longint n_pops = 0;
+  int take_last = 3;
+  int splice_last = 3;
+  longint n_take_checks = 0;
+  longint n_takes_wrapped = 0;
+  longint n_takes_busy = 0;
+  longint n_splice_checks = 0;
+  longint takes_of_list[4] = '{0, 0, 0, 0};
+  longint splices_of_list[4] = '{0, 0, 0, 0};
+
+  // Page next in turn after list last: slots whose bank queue has room, and with prefer set only
+  // those whose bank no reader holds when there are any
+  function automatic int turn_page(int last, bit prefer);
+    bit tier[8];
+    bit any_pref;
+    int want;
+    int page;
+    int b;
+    any_pref = 1'b0;
+    for (int i = 0; i < n_slots; i++) begin
+      b = bank_of(int'(v_buf_page[i]));
+      tier[i] = v_buf_valid[i] && !dut.qfull[b];
+      if (tier[i] && !dut.busy_q[b]) any_pref = 1'b1;
+    end
+    for (int i = 0; i < n_slots; i++) begin
+      if (prefer && any_pref && dut.busy_q[bank_of(int'(v_buf_page[i]))]) tier[i] = 1'b0;
+    end
+    for (int step = 1; step <= n_lists; step++) begin
+      want = -1;
+      for (int i = 0; i < n_slots; i++) begin
+        page = int'(v_buf_page[i]);
+        if (tier[i] && pop_list_of[page] == (last + step) % n_lists
+            && (want < 0 || pop_order_of[page] < pop_order_of[want]))
+          want = page;
+      end
+      if (want >= 0) return want;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_turns();
+    int want_list;
+    int want_page;
+    int page;
+    int list;
+
+    // Start both turns again with the lists of each sweep
+    if (dut.u_free.sweep_q) begin
+      take_last = n_lists - 1;
+      splice_last = n_lists - 1;
+      return;
+    end
+
+    // Record each pop as it is issued
+    if (dut.u_free.pop_fire) begin
+      pop_list_of[dut.u_free.pop_page] = int'(dut.u_free.pop_list);
+      pop_order_of[dut.u_free.pop_page] = n_pops++;
+    end
+
+    // Judge a take: the next list in turn with a page in the best tier, its page popped first
+    if (dut.u_free.take_fire) begin
+      want_page = turn_page(take_last, 1'b1);
+      want_list = (want_page < 0) ? -1 : pop_list_of[want_page];
+      page = int'(dut.u_free.ak_pick_page);
+      list = pop_list_of[page];
+      if (page != want_page)
+        tb_fail($sformatf("took page %0d of list %0d after a page of list %0d, expected page %0d of list %0d",
+                          page, list, take_last, want_page, want_list));
+      if (list <= take_last) n_takes_wrapped++;
+      if (turn_page(take_last, 1'b0) != want_page) n_takes_busy++;
+      takes_of_list[list]++;
+      take_last = list;
+      n_take_checks++;
+    end
+
+    // Judge a splice: the next live list in turn
+    if (dut.u_free.splice_fire) begin
+      want_list = -1;
+      for (int step = 1; step <= n_lists && want_list < 0; step++) begin
+        if (v_live[(splice_last + step) % n_lists]) want_list = (splice_last + step) % n_lists;
+      end
+      list = int'(dut.u_free.splice_list);
+      if (list != want_list)
+        tb_fail($sformatf("spliced onto list %0d after list %0d, expected list %0d", list, splice_last,
+                          want_list));
+      splices_of_list[list]++;
+      splice_last = list;
+      n_splice_checks++;
+    end
+  endtask
+
   // Crossing model, indexed by the absolute crossing number of this era
 
   typedef struct {
@@ -1069,6 +1164,7 @@ module tb_wr;
 
     // Ownership, once the lists exist, before this cycle's handshakes
     if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0)) check_ownership();
+    check_turns();
 
     if (com_taken) model_beat(beats[0]);
     if (free_taken) begin
@@ -1307,6 +1403,31 @@ module tb_wr;
     bank_busy_p = 0.03;
     run_crossings(600);
     finish_checks("basic");
+  endtask
+
+  // Pages taken and chains spliced in turn over the lists, with readers on some banks
+  task automatic test_turns();
+    longint low;
+    longint high;
+    bank_busy_p = 0.05;
+    run_crossings(800);
+    $display("[tb_wr] turns: %0d takes checked, %0d wrapped to a lower list, %0d moved by a busy bank, %0d splices checked",
+             n_take_checks, n_takes_wrapped, n_takes_busy, n_splice_checks);
+    low = takes_of_list[0];
+    high = takes_of_list[0];
+    for (int j = 0; j < n_lists; j++) begin
+      $display("[tb_wr] turns: list %0d gave %0d pages, took %0d chains, holds %0d pages", j, takes_of_list[j],
+               splices_of_list[j], v_list_count[j]);
+      if (takes_of_list[j] < low) low = takes_of_list[j];
+      if (takes_of_list[j] > high) high = takes_of_list[j];
+      if (takes_of_list[j] == 0) tb_fail($sformatf("list %0d gave no page", j));
+      if (splices_of_list[j] == 0) tb_fail($sformatf("list %0d took no chain", j));
+    end
+    $display("[tb_wr] turns: pages given per list from %0d to %0d", low, high);
+    if (n_take_checks < 400) tb_fail($sformatf("only %0d takes checked", n_take_checks));
+    if (n_takes_wrapped == 0) tb_fail("no take wrapped past the last list");
+    if (n_takes_busy == 0) tb_fail("no take moved past a list whose pages were all in busy banks");
+    finish_checks("turns");
   endtask
 
   // One hit per cycle, back to back in one crossing and alternating between two
@@ -1694,6 +1815,7 @@ module tb_wr;
     case (name)
       "basic": test_basic();
       "rate": test_rate();
+      "turns": test_turns();
       "latest": test_latest();
       "late": test_late();
       "late_burst": test_late_burst();

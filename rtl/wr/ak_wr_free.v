@@ -117,10 +117,12 @@ module ak_wr_free (
   reg [USED_W-1:0] count_q[0:LISTS-1];
   reg [LIST_W-1:0] pop_turn_q;
   reg [LIST_W-1:0] splice_turn_q;
+  reg [LISTS-1:0] take_ahead_q;
 
   // Page buffer, two slots per list
   reg [SLOTS-1:0] buf_valid_q;
   reg [PAGE_W-1:0] buf_page_q[0:SLOTS-1];
+  reg [LISTS-1:0] buf_older_q;
 
   // Bank request registers
   reg [AK_BANKS-1:0] req_q;
@@ -168,43 +170,74 @@ module ak_wr_free (
   assign ak_used  = ALL_PAGES - free_total_q;
   assign ak_idle  = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
 
-  // Banks of the buffered pages and list heads
-  wire [AK_BANK_W-1:0] buf_bank [0:SLOTS-1];
+  // Banks of the list heads
   wire [AK_BANK_W-1:0] head_bank[0:LISTS-1];
   generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_buf_bank
-      assign buf_bank[g] = buf_page_q[g][PAGE_W-1-:AK_BANK_W];
-    end
     for (g = 0; g < LISTS; g = g + 1) begin : g_head_bank
       assign head_bank[g] = head_q[g][PAGE_W-1-:AK_BANK_W];
     end
   endgenerate
 
-  // Pick a buffered page, preferring a bank that no reader holds
+  // Lowest set bit of a slot mask, with a found flag on top
+  function [SLOT_W:0] first_slot;
+    input [SLOTS-1:0] mask;
+    integer n;
+    begin
+      first_slot = {1'b0, {SLOT_W{1'b0}}};
+      for (n = SLOTS - 1; n >= 0; n = n - 1) begin
+        if (mask[n]) first_slot = {1'b1, n[SLOT_W-1:0]};
+      end
+    end
+  endfunction
+
+  // Order each list's slots with the page popped first ahead
+  wire [SLOTS-1:0] ord_valid;
+  wire [SLOTS-1:0] ord_ahead;
+  wire [PAGE_W-1:0] ord_page[0:SLOTS-1];
+  wire [AK_BANK_W-1:0] ord_bank[0:SLOTS-1];
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_ord
+      localparam integer LIST_I = g / SLOTS_PER_LIST;
+      localparam integer HALF_I = g % SLOTS_PER_LIST;
+      wire [LIST_W-1:0] list = LIST_I[LIST_W-1:0];
+      wire [SLOT_W-1:0] slot = {list, buf_older_q[LIST_I] ^ HALF_I[0]};
+      assign ord_valid[g] = buf_valid_q[slot];
+      assign ord_page[g]  = buf_page_q[slot];
+      assign ord_bank[g]  = ord_page[g][PAGE_W-1-:AK_BANK_W];
+      assign ord_ahead[g] = take_ahead_q[LIST_I];
+    end
+  endgenerate
+
+  // Pick a buffered page in turn over the lists, preferring a bank that no reader holds.
+  // The turn masks come from registers, so the turn costs one select after the encoders.
   reg [SLOTS-1:0] cand;
   reg [SLOTS-1:0] pref;
+  reg [SLOT_W:0] pref_ahead_first;
+  reg [SLOT_W:0] pref_first;
+  reg [SLOT_W:0] cand_ahead_first;
+  reg [SLOT_W:0] cand_first;
+  reg [SLOT_W-1:0] pick_ord;
   reg [SLOT_W-1:0] pick_slot;
+  reg [LIST_W-1:0] pick_list;
   reg pick_found;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      cand[i] = buf_valid_q[i] && !ak_qfull[buf_bank[i]];
-      pref[i] = cand[i] && !ak_busy[buf_bank[i]];
+      cand[i] = ord_valid[i] && !ak_qfull[ord_bank[i]];
+      pref[i] = cand[i] && !ak_busy[ord_bank[i]];
     end
-    pick_slot  = {SLOT_W{1'b0}};
-    pick_found = 1'b0;
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (cand[i] && !(|pref)) begin
-        pick_slot  = i[SLOT_W-1:0];
-        pick_found = 1'b1;
-      end
-    end
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (pref[i]) begin
-        pick_slot  = i[SLOT_W-1:0];
-        pick_found = 1'b1;
-      end
-    end
-    ak_pick_page = buf_page_q[pick_slot];
+    pref_ahead_first = first_slot(pref & ord_ahead);
+    pref_first = first_slot(pref);
+    cand_ahead_first = first_slot(cand & ord_ahead);
+    cand_first = first_slot(cand);
+
+    if (pref_ahead_first[SLOT_W]) pick_ord = pref_ahead_first[SLOT_W-1:0];
+    else if (pref_first[SLOT_W]) pick_ord = pref_first[SLOT_W-1:0];
+    else if (cand_ahead_first[SLOT_W]) pick_ord = cand_ahead_first[SLOT_W-1:0];
+    else pick_ord = cand_first[SLOT_W-1:0];
+    pick_found = cand_first[SLOT_W];
+    pick_list = pick_ord[SLOT_W-1:1];
+    pick_slot = {pick_list, buf_older_q[pick_list] ^ pick_ord[0]};
+    ak_pick_page = ord_page[pick_ord];
   end
   assign ak_pick_valid = pick_found && ak_ready;
 
@@ -394,7 +427,9 @@ module ak_wr_free (
       end
       pop_turn_q <= {LIST_W{1'b0}};
       splice_turn_q <= {LIST_W{1'b0}};
+      take_ahead_q <= {LISTS{1'b1}};
       buf_valid_q <= {SLOTS{1'b0}};
+      buf_older_q <= {LISTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) buf_page_q[i] <= {PAGE_W{1'b0}};
       req_q <= {AK_BANKS{1'b0}};
       we_q  <= {AK_BANKS{1'b0}};
@@ -462,6 +497,7 @@ module ak_wr_free (
         end
         pop_turn_q <= {LIST_W{1'b0}};
         splice_turn_q <= {LIST_W{1'b0}};
+        take_ahead_q <= {LISTS{1'b1}};
       end
 
       // Start a rebuild once the port is quiet
@@ -477,7 +513,17 @@ module ak_wr_free (
       end
 
       // Take a page for a record
-      if (take_fire) buf_valid_q[pick_slot] <= 1'b0;
+      if (take_fire) begin
+        buf_valid_q[pick_slot] <= 1'b0;
+        take_ahead_q <= {LISTS{1'b1}} << pick_list << 1;
+      end
+
+      // Note which slot of a list holds the page popped first
+      for (j = 0; j < LISTS; j = j + 1) begin
+        if (list_ret[j]) begin
+          buf_older_q[j] <= !buf_valid_q[j*SLOTS_PER_LIST] && buf_valid_q[j*SLOTS_PER_LIST+1];
+        end
+      end
 
       // Splice a chain onto the tail of a list
       if (splice_fire) begin
