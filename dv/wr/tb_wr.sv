@@ -1411,8 +1411,9 @@ module tb_wr;
     longint high;
     bank_busy_p = 0.05;
     run_crossings(800);
-    $display("[tb_wr] turns: %0d takes checked, %0d wrapped to a lower list, %0d moved by a busy bank, %0d splices checked",
-             n_take_checks, n_takes_wrapped, n_takes_busy, n_splice_checks);
+    $display("[tb_wr] turns: %0d takes checked, %0d wrapped to a lower list, %0d moved by a busy bank",
+             n_take_checks, n_takes_wrapped, n_takes_busy);
+    $display("[tb_wr] turns: %0d splices checked", n_splice_checks);
     low = takes_of_list[0];
     high = takes_of_list[0];
     for (int j = 0; j < n_lists; j++) begin
