@@ -119,6 +119,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Issue | Reason or state |
 |---|---|
 | `e2e_recovery` fails | Around crossing 1,880, 20 crossings away from any fault close with the incomplete and late flags and 65 records are lost, while every fault is still flagged and every link realigns within its bound. It fails since the descriptor table gives the scrubber only turns that no other requester wants. With the scrubber taking turns like the other requesters it passes (0 mismatches, 203,224 records), but then `e2e_p8` falls behind for good. A run with the parser as it was before its last change fails the same way. The mechanism by which the table's turn order makes these hits late has not been found. |
+| `top_upsets_free` fails | The case's splice check reads the original tail pages of lists 0 and 2 as unchanged, although both lists took splices (83 and 84 of 167 in a copy of the design that prints each splice, and `RETIRED` stays at 1,989 once frees start). The sweep links the tail of list `j` to page `j`, and the first chains freed end on page 0 and page 2, so those splices write word 0 with the value it already holds. Every other check of the case passes, among them the list heads at crossing 40 (positions 10, 10, 9 and 9), `RETIRED` 1,989 after the first doubles and 4,096 at the end, and 292 store-full drops. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns and the parser. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
