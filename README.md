@@ -95,9 +95,9 @@ Each figure comes from the make target named beside it, run on this tree.
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
 | Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 160 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 2,960 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
-| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 140 cycles against 168, STORE_PEAK 2,116 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
+| End-marker latency at the target load | worst 155 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,967 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
+| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 127 cycles against 168, STORE_PEAK 2,122 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
 | Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, but 20 crossings away from any fault flagged incomplete and late, 65 records lost (known issue) | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +146.5 ps (`ak_wr` free lists), no failing path | no negative slack | `make synth` |
