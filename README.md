@@ -96,9 +96,9 @@ Each figure comes from the make target named beside it, run on this tree.
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
 | Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 160 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Peak store occupancy at the target load | STORE_PEAK 2,960 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
-| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 140 cycles against 168, STORE_PEAK 2,116 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
+| End-marker latency at the target load | worst 155 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Peak store occupancy at the target load | STORE_PEAK 2,967 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
+| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 127 cycles against 168, STORE_PEAK 2,122 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
 | Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, but 20 crossings away from any fault flagged incomplete and late, 65 records lost (known issue) | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +146.5 ps (`ak_wr` free lists), no failing path | no negative slack | `make synth` |
@@ -120,6 +120,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Issue | Reason or state |
 |---|---|
 | `e2e_recovery` fails | Crossings 5,972 to 5,982 and 16,514 to 16,527 (crossing numbers 1,876 to 1,886 and 130 to 143) lie away from any fault but close with the incomplete and late flags, and 65 records are lost. Every fault is still flagged and every link realigns within its bound. The cause is the writer's supply of free pages. At the target load its buffer holds 0 to 5 of its 8 pages, and before the first of these crossings it was empty in every cycle in which a record waited for a page. Each such stall holds the merger, which runs at 0.84 cluster per cycle, so the heads of all links wait, some for 9 crossings, and first the hot link, then several links, miss the latest close. The descriptor table does not hold the writer there. No close waits for the expiry engine, the late set never fills and no table request waits more than 16 cycles. The table's turn order only shifts the expiry engine's splices and with them the page pops, which moves these stalls. With the scrubber taking turns like the other requesters the test passes and `e2e_p8` falls behind. With that turn order and plain table reads that hold the port for one cycle, `e2e_recovery` and `e2e_p8` pass and `e2e_load` fails the same way at crossing numbers 2,757 to 2,760. Adding a buffer of 16 pages, four for each list, cuts the writer's stall cycles in a 20,000-crossing run from about 7,500 to 2,800, and `e2e_load`, `e2e_recovery`, `e2e_p8` and `e2e_w30` then pass. It is not built, because it changes the interface reference and the writer testbench's page accounting, which reads 8 buffer slots. |
+| `top_upsets_free` fails | The case's splice check reads the original tail pages of lists 0 and 2 as unchanged, although both lists took splices (83 and 84 of 167 in a copy of the design that prints each splice, and `RETIRED` stays at 1,989 once frees start). The sweep links the tail of list `j` to page `j`, and the first chains freed end on page 0 and page 2, so those splices write word 0 with the value it already holds. Every other check of the case passes, among them the list heads at crossing 40 (positions 10, 10, 9 and 9), `RETIRED` 1,989 after the first doubles and 4,096 at the end, and 292 store-full drops. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns, the parser and the free-list log slots. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
@@ -135,7 +136,6 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
 | Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
 | Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port (`l1_mark` checks those). A handed-over or quarantined descriptor is not marked expired in the table, so an APB read of table 4 returns it unmarked, although the interface reference says it answers every later read as expired. This has not been tested. |
-| `top_upsets_free` fails | The writer takes its free pages from list 0 alone until that list is down to its last page, instead of taking the lists in turn as the interface reference says (at crossing 40, 38 pages of list 0 were written and none of lists 1 to 3), and list 0 takes no splice. The double upsets on lists 1 and 3 therefore retire only after crossing 1,070, so `RETIRED`, the store-full drops and the end state miss their figures. Corrected links are handled as specified. |
 | Top-level checks | The unit checkers in `dv/sva` are not bound in the top-level builds, so their assertions run only in the unit tests. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (about 28 % of them); 8 is the testbench's own figure, not the reference's. The equality checks of `top_reset_first` and `top_resync_first` have not been shown to fail on a planted fault. The reference model keeps a receiver locked across a link disable, while the interface reference holds a disabled link in Hunt, so the two agree only when a link is enabled again between frames. |
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
