@@ -51,7 +51,8 @@ The test command for CI is `make check`, called by `.ci/run`.
 
 ## Features
 
-Every unit of the architecture is built as RTL and wired in `ak_pdc`:
+Every unit of the architecture is built as RTL and wired in `ak_pdc`, where
+each link's receiver, parser and clusterizer form one link module (`ak_link`):
 
 - `ak_lrx`: 32-offset sync search, CRC-16 frame check, relock on the next sync
   word, 64-word frame FIFO with commit and rollback at one word per cycle,
@@ -65,11 +66,11 @@ Every unit of the architecture is built as RTL and wired in `ak_pdc`:
 - `ak_mrg`: oldest-crossing-first merge at one cluster per cycle, completion
   pointers, ticks with incomplete masks, progress;
 - `ak_xlt` and `ak_com`: double-buffered SECDED translator with a hitless
-  swap at a named crossing, zone code with overlap, pipelined centroid
-  divider;
+  swap at a named crossing and shadow-copy writes beside the lookups, zone
+  code with overlap, pipelined centroid divider;
 - `ak_wr`, `ak_sto`, `ak_zrd`, `ak_l1`: window and early close, pointer cache,
   a set of late crossings that takes a late hit per cycle, four-record pages
-  from four free lists, per-bank record queues, a descriptor table shared in
+  from four free lists used in turn, per-bank record queues, a descriptor table shared in
   turn, four SECDED banks with arbitration and scrubbing, zone walk at one
   record per cycle, accept queue with expiry hand-over and framed events with
   CRC-32;
