@@ -233,6 +233,15 @@ holds each until the port takes it. A list does not pop, and no chain is
 retired, while the entry before it waits, so the ECC results of several lists
 in one cycle are all logged.
 
+The close, the table and the tokens have one pending entry each and cannot be
+held. The close entry has the first turn at the port, so it leaves in the
+cycle after the close and is never dropped. A table or token entry that arrives while
+the previous one of its kind still waits is dropped, and the older one is
+kept. A token is never held back, because that would stall the cluster stream.
+``ak_wr_log_drop[1:0]`` carries the number of entries dropped in a cycle, and
+``ak_csr`` adds it to ``ERRLOG_STATUS.LOST`` like the drops of its own queues,
+under the same saturation and clear.
+
 Where several sources feed one counter, each keeps its own input to
 ``ak_csr``, which adds them in a two-stage adder tree:
 

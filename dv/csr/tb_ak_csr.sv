@@ -58,6 +58,7 @@ module tb_ak_csr;
   logic [LINK_TOTAL-1:0] link_evt = '0;
   logic [LOG_PORTS-1:0] log_valid = '0;
   logic [LOG_PORTS*LOG_W-1:0] log_data = '0;
+  logic [AK_WR_LOG_DROP_W-1:0] log_drop = '0;
   logic [3:0] tbl_ack = '0;
   logic [4*64-1:0] tbl_rdata = '0;
   logic [3:0] tbl_corr = '0;
@@ -148,6 +149,7 @@ module tb_ak_csr;
       .ak_link_evt(link_evt),
       .ak_log_valid(log_valid),
       .ak_log(log_data),
+      .ak_log_drop(log_drop),
       .ak_tbl_req(tbl_req),
       .ak_tbl_we(tbl_we),
       .ak_tbl_sel(tbl_sel),
@@ -1030,6 +1032,68 @@ module tb_ak_csr;
       sent_entry = log_entry(9, 500);
       if (offset >= 0) expect_eq("pushed entry", 32'(entry), 32'(sent_entry));
     end
+
+    $display("[%0d] entries dropped by the writer count in LOST", cycle);
+    write_reg(AK_REG_CTRL, 32'h4);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+    begin
+      int drops[$] = '{1, 2, 3, 0, 2, 1};
+      int total = 0;
+      foreach (drops[i]) begin
+        @(negedge ak_clk);
+        log_drop = AK_WR_LOG_DROP_W'(drops[i]);
+        total += drops[i];
+      end
+      @(negedge ak_clk);
+      log_drop = '0;
+      repeat (10) @(negedge ak_clk);
+      read_reg(AK_REG_ERRLOG_STATUS, data);
+      expect_eq("fill after writer drops", 32'(data[5:0]), 32'd0);
+      expect_eq("lost after writer drops", 32'(data[31:16]), 32'(total));
+    end
+
+    $display("[%0d] writer drops in the cycle of a queue drop and of a full log", cycle);
+    write_reg(AK_REG_CTRL, 32'h4);
+    for (int i = 0; i < 32; i++) begin
+      @(negedge ak_clk);
+      log_valid[7] = 1'b1;
+      log_data[7*LOG_W+:LOG_W] = log_entry(7, i);
+      @(negedge ak_clk);
+      log_valid = '0;
+    end
+    repeat (10) @(negedge ak_clk);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd32);
+    for (int i = 0; i < 3; i++) begin
+      @(negedge ak_clk);
+      log_valid[4] = 1'b1;
+      log_data[4*LOG_W+:LOG_W] = log_entry(4, 600 + i);
+      log_drop = AK_WR_LOG_DROP_W'(2);
+    end
+    @(negedge ak_clk);
+    log_valid = '0;
+    log_drop  = '0;
+    repeat (10) @(negedge ak_clk);
+    read_reg(AK_REG_ERRLOG_STATUS, data);
+    expect_eq("fill with the log full", 32'(data[5:0]), 32'd32);
+    expect_eq("lost with queue, log and writer drops", 32'(data[31:16]), 32'd9);
+
+    $display("[%0d] writer drops saturate LOST, and ERRLOG_CLEAR clears it", cycle);
+    write_reg(AK_REG_CTRL, 32'h4);
+    @(negedge ak_clk);
+    log_drop = '1;
+    repeat (65535 / ((1 << AK_WR_LOG_DROP_W) - 1) + 2) @(negedge ak_clk);
+    log_drop = '0;
+    repeat (10) @(negedge ak_clk);
+    read_reg(AK_REG_ERRLOG_STATUS, data);
+    expect_eq("lost after saturation", 32'(data[31:16]), 32'hFFFF);
+    write_reg(AK_REG_CTRL, 32'h4);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+    @(negedge ak_clk);
+    log_drop = AK_WR_LOG_DROP_W'(1);
+    @(negedge ak_clk);
+    log_drop = '0;
+    repeat (10) @(negedge ak_clk);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'h0001_0000);
   endtask
 
   task automatic test_irq();

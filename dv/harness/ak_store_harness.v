@@ -190,6 +190,7 @@ module ak_store_harness (
   wire ak_wr_irq_retired;
   wire ak_wr_log_valid;
   wire [LOG_W-1:0] ak_wr_log;
+  wire [AK_WR_LOG_DROP_W-1:0] ak_wr_log_drop;
   wire ak_sto_ecc_corr;
   wire ak_sto_ecc_unc;
   wire ak_sto_log_valid;
@@ -304,7 +305,8 @@ module ak_store_harness (
       .ak_wr_ecc_unc(ak_wr_ecc_unc),
       .ak_wr_irq_retired(ak_wr_irq_retired),
       .ak_wr_log_valid(ak_wr_log_valid),
-      .ak_wr_log(ak_wr_log)
+      .ak_wr_log(ak_wr_log),
+      .ak_wr_log_drop(ak_wr_log_drop)
   );
 
   // Event store

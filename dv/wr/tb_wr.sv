@@ -131,6 +131,7 @@ module tb_wr;
   wire irq_retired;
   wire log_valid;
   wire [37:0] log_entry;
+  wire [AK_WR_LOG_DROP_W-1:0] log_drop;
 
   ak_sto u_sto (
       .ak_clk(ak_clk),
@@ -272,7 +273,8 @@ module tb_wr;
       .ak_wr_ecc_unc(wr_ecc_unc),
       .ak_wr_irq_retired(irq_retired),
       .ak_wr_log_valid(log_valid),
-      .ak_wr_log(log_entry)
+      .ak_wr_log(log_entry),
+      .ak_wr_log_drop(log_drop)
   );
 
   // Backdoor views of the store and of the writer's structures
@@ -449,6 +451,7 @@ module tb_wr;
   int n_retire_logs = 0;
   int exp_incomplete_logs = 0;
   int exp_tok_logs = 0;
+  int n_log_drops = 0;
   int quarantined_pages = 0;
   int max_used = 0;
   int cycle = 0;
@@ -1137,6 +1140,7 @@ module tb_wr;
     if (log_valid && log_entry[21:17] == AK_SRC_WR
         && (log_entry[16:12] == 5'(AK_FLAG_ECC_CORR) || log_entry[16:12] == 5'(AK_FLAG_ECC_UNC)))
       n_ecc_logs++;
+    n_log_drops += int'(log_drop);
     if (log_valid) begin
       case (log_entry[16:12])
         5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
@@ -1195,6 +1199,7 @@ module tb_wr;
     n_incomplete_logs = 0;
     exp_tok_logs = 0;
     n_closed_tok_logs = 0;
+    n_log_drops = 0;
     n_ecc_results = 0;
     n_ecc_logs = 0;
     for (int f = 0; f < 10; f++) begin
@@ -1279,6 +1284,18 @@ module tb_wr;
                         n_ecc_results));
     $display("[tb_wr] %s: %0d ECC results logged, %0d descriptor reads of the trigger unit with an ECC result",
              label, n_ecc_results, n_dt_ecc);
+
+    // Every entry of the close, the table and closed-crossing tokens is sent or reported dropped
+    if (n_closed_tok_logs > exp_tok_logs)
+      tb_fail($sformatf("%s: %0d token log entries for %0d tokens on closed crossings", label,
+                        n_closed_tok_logs, exp_tok_logs));
+    if (n_log_drops != (exp_tok_logs - n_closed_tok_logs) + (exp_incomplete_logs - n_incomplete_logs)
+        + int'(n_ecc_results - n_ecc_logs))
+      tb_fail($sformatf("%s: %0d token, %0d incomplete and %0d ECC log entries missing, %0d reported dropped",
+                        label, exp_tok_logs - n_closed_tok_logs, exp_incomplete_logs - n_incomplete_logs,
+                        n_ecc_results - n_ecc_logs, n_log_drops));
+    $display("[tb_wr] %s: %0d token log entries sent, %0d log entries reported dropped", label,
+             n_closed_tok_logs, n_log_drops);
     $display("[tb_wr] %s: %0d hits, %0d stored, %0d late, %0d dropped, %0d crossings closed, %0d ownership checks",
              label, n_sent, n_stored, n_late, n_drops, desc_k, own_checks);
   endtask
@@ -1454,6 +1471,44 @@ module tb_wr;
   endtask
 
   // Fill the store, drop only at the last pages, then free and recover
+  // Tokens of closed crossings in every free beat, while incomplete closes hold the log port
+  task automatic test_tok_burst();
+    int tok_before;
+    int sent_before;
+    int incomplete_before;
+    int drops_before;
+    hits_min = 2;
+    hits_max = 6;
+    lag_p = 0.5;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 20) step();
+    tok_before = exp_tok_logs;
+    sent_before = n_closed_tok_logs;
+    incomplete_before = n_incomplete_logs;
+    drops_before = n_log_drops;
+
+    // Send the burst
+    closed_tok_p = 1.0;
+    while (gen_k < 220) begin
+      step();
+      if (cycle % 1000 == 0)
+        $display("[tb_wr] tok_burst: cycle %0d, crossing %0d, %0d tokens on closed crossings, %0d logged, %0d dropped",
+                 cycle, gen_k, exp_tok_logs - tok_before, n_closed_tok_logs - sent_before,
+                 n_log_drops - drops_before);
+    end
+    closed_tok_p = 0.0;
+    $display("[tb_wr] tok_burst: %0d tokens on closed crossings, %0d logged, %0d dropped, %0d incomplete closes",
+             exp_tok_logs - tok_before, n_closed_tok_logs - sent_before, n_log_drops - drops_before,
+             n_incomplete_logs - incomplete_before);
+
+    // Check that the burst met incomplete closes
+    if (exp_tok_logs - tok_before < 1000) tb_fail("too few tokens on closed crossings in the burst");
+    if (n_incomplete_logs - incomplete_before < 50) tb_fail("too few incomplete closes in the burst");
+    drain();
+    finish_checks("tok_burst");
+  endtask
+
   task automatic test_full(real busy);
     bank_busy_p = busy;
     free_hold = 1'b1;
@@ -1741,6 +1796,7 @@ module tb_wr;
       "window30": test_window(30);
       "wrap": test_wrap();
       "tokens": test_tokens();
+      "tok_burst": test_tok_burst();
       "full": test_full(0.0);
       "full_busy": test_full(0.08);
       "upset": test_upset();

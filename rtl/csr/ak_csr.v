@@ -58,6 +58,7 @@ module ak_csr (
     ak_link_evt,
     ak_log_valid,
     ak_log,
+    ak_log_drop,
     ak_tbl_req,
     ak_tbl_we,
     ak_tbl_sel,
@@ -153,6 +154,7 @@ module ak_csr (
   input wire [LINK_TOTAL-1:0] ak_link_evt;
   input wire [LOG_PORTS-1:0] ak_log_valid;
   input wire [LOG_PORTS*LOG_W-1:0] ak_log;
+  input wire [AK_WR_LOG_DROP_W-1:0] ak_log_drop;
   output wire [TBL_OWNERS-1:0] ak_tbl_req;
   output wire ak_tbl_we;
   output wire [TBL_SEL_W-1:0] ak_tbl_sel;
@@ -455,13 +457,15 @@ module ak_csr (
   wire [LOG_W-1:0] tmr_entry = {tmr_addr_q, AK_SRC_CSR, AK_CAUSE_TMR, ak_cn};
 
   ak_csr_errlog #(
-      .PORTS(LOG_QUEUES)
+      .PORTS(LOG_QUEUES),
+      .DROP_IN_W(AK_WR_LOG_DROP_W)
   ) u_errlog (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_clear(errlog_clear),
       .ak_push_valid({tmr_evt_q, ak_log_valid}),
       .ak_push_entry({tmr_entry, ak_log}),
+      .ak_drop(ak_log_drop),
       .ak_pop(log_pop),
       .ak_head(log_head),
       .ak_fill(log_fill),

@@ -5,6 +5,7 @@ module ak_csr_errlog (
     ak_clear,
     ak_push_valid,
     ak_push_entry,
+    ak_drop,
     ak_pop,
     ak_head,
     ak_fill,
@@ -17,6 +18,8 @@ module ak_csr_errlog (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer PORTS = 25;
+  // Width of the count of entries that units dropped before their ports
+  parameter integer DROP_IN_W = 2;
 
   localparam integer ENTRY_W = 38;
   localparam integer PTR_W = 5;
@@ -31,6 +34,7 @@ module ak_csr_errlog (
   input wire ak_clear;
   input wire [PORTS-1:0] ak_push_valid;
   input wire [PORTS*ENTRY_W-1:0] ak_push_entry;
+  input wire [DROP_IN_W-1:0] ak_drop;
   input wire ak_pop;
   output wire [ENTRY_W-1:0] ak_head;
   output wire [FILL_W-1:0] ak_fill;
@@ -111,10 +115,10 @@ module ak_csr_errlog (
     end
   end
 
-  // Count the queue drops of this cycle
+  // Count the queue and unit drops of this cycle
   reg [DROP_W-1:0] drop_count;
   always @(*) begin
-    drop_count = {DROP_W{1'b0}};
+    drop_count = {{(DROP_W - DROP_IN_W) {1'b0}}, ak_drop};
     for (k = 0; k < PORTS; k = k + 1) begin
       drop_count = drop_count + {{(DROP_W - 1) {1'b0}}, queue_drop[k]};
     end

@@ -176,6 +176,9 @@ localparam integer AK_FREE_LISTS = 4;
 localparam integer AK_WR_ECC_W = AK_FREE_LISTS + 1;
 localparam integer AK_WR_ECC_DESC_BIT = AK_FREE_LISTS;
 
+// Writer log entries dropped in one cycle, by the table and by tokens
+localparam integer AK_WR_LOG_DROP_W = 2;
+
 // Crossing descriptor
 localparam integer AK_DESC_DEPTH = 1024;
 localparam integer AK_DESC_HEAD_LSB = 0;

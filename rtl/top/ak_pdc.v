@@ -295,6 +295,7 @@ module ak_pdc (
   wire ak_wr_irq_retired;
   wire ak_wr_log_valid;
   wire [LOG_W-1:0] ak_wr_log;
+  wire [AK_WR_LOG_DROP_W-1:0] ak_wr_log_drop;
 
   // Zone reader
   wire ak_zrd_done_valid;
@@ -425,6 +426,7 @@ module ak_pdc (
       .ak_link_evt(ak_link_evt),
       .ak_log_valid(ak_log_valid),
       .ak_log(ak_log),
+      .ak_log_drop(ak_wr_log_drop),
       .ak_tbl_req(ak_tbl_req),
       .ak_tbl_we(ak_tbl_we),
       .ak_tbl_sel(ak_tbl_sel),
@@ -728,7 +730,8 @@ module ak_pdc (
       .ak_wr_ecc_unc(ak_wr_ecc_unc),
       .ak_wr_irq_retired(ak_wr_irq_retired),
       .ak_wr_log_valid(ak_wr_log_valid),
-      .ak_wr_log(ak_wr_log)
+      .ak_wr_log(ak_wr_log),
+      .ak_wr_log_drop(ak_wr_log_drop)
   );
 
   // Event store

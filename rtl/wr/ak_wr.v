@@ -90,7 +90,8 @@ module ak_wr (
     ak_wr_ecc_unc,
     ak_wr_irq_retired,
     ak_wr_log_valid,
-    ak_wr_log
+    ak_wr_log,
+    ak_wr_log_drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -206,6 +207,7 @@ module ak_wr (
   output wire ak_wr_irq_retired;
   output reg ak_wr_log_valid;
   output reg [LOG_W-1:0] ak_wr_log;
+  output reg [AK_WR_LOG_DROP_W-1:0] ak_wr_log_drop;
 
   genvar g;
 
@@ -623,6 +625,17 @@ module ak_wr (
   wire [AK_CN_W-1:0] log_close_cn = close_cn;
   assign free_log_ready = !log_close_q && !log_desc_q && !log_tok_q;
 
+  // Pick the entry to send
+  wire log_close_new = close_valid && close_mask != {AK_LINKS{1'b0}};
+  wire log_desc_send = !log_close_q && log_desc_q;
+  wire log_tok_send = !log_close_q && !log_desc_q && log_tok_q;
+
+  // Drop a new entry that finds its slot still waiting
+  // The close slot always sends, so only table and token entries can be dropped. The older entry
+  // is kept, as in the queues of the error log.
+  wire log_desc_drop = desc_report && log_desc_q && !log_desc_send;
+  wire log_tok_drop = tok_closed && log_tok_q && !log_tok_send;
+
   // Register the close, count, and send one log entry per cycle
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -642,6 +655,7 @@ module ak_wr (
       log_desc_data_q <= {LOG_W{1'b0}};
       ak_wr_log_valid <= 1'b0;
       ak_wr_log <= {LOG_W{1'b0}};
+      ak_wr_log_drop <= {AK_WR_LOG_DROP_W{1'b0}};
     end else begin
       if (free_ready && desc_ready_init) ak_wr_ready <= 1'b1;
       ak_wr_closed_valid <= close_valid;
@@ -652,34 +666,41 @@ module ak_wr (
       ak_wr_cnt_full <= s2_drop && s2_done;
       ak_wr_cnt_flags <= close_valid ? close_desc[AK_DESC_FLAGS_LSB+:FLAGS_W] : {FLAGS_W{1'b0}};
 
-      // Collect entries
-      if (close_valid && close_mask != {AK_LINKS{1'b0}}) begin
+      // Fill or empty the slots
+      if (log_close_new) begin
         log_close_q <= 1'b1;
         log_close_data_q <= {close_mask, AK_SRC_WR, CAUSE_INCOMPLETE, log_close_cn};
+      end else if (log_close_q) begin
+        log_close_q <= 1'b0;
       end
-      if (tok_closed) begin
-        log_tok_q <= 1'b1;
-        log_tok_data_q <= tok_log;
-      end
-      if (desc_report) begin
+      if (desc_report && !log_desc_drop) begin
         log_desc_q <= 1'b1;
         log_desc_data_q <= desc_log;
+      end else if (log_desc_send) begin
+        log_desc_q <= 1'b0;
+      end
+      if (tok_closed && !log_tok_drop) begin
+        log_tok_q <= 1'b1;
+        log_tok_data_q <= tok_log;
+      end else if (log_tok_send) begin
+        log_tok_q <= 1'b0;
       end
 
       // Send the first pending entry, the free lists holding theirs until taken
       ak_wr_log_valid <= log_close_q || log_desc_q || log_tok_q || free_log_valid;
       if (log_close_q) begin
         ak_wr_log <= log_close_data_q;
-        if (!(close_valid && close_mask != {AK_LINKS{1'b0}})) log_close_q <= 1'b0;
       end else if (log_desc_q) begin
         ak_wr_log <= log_desc_data_q;
-        if (!desc_report) log_desc_q <= 1'b0;
       end else if (log_tok_q) begin
         ak_wr_log <= log_tok_data_q;
-        if (!tok_closed) log_tok_q <= 1'b0;
       end else if (free_log_valid) begin
         ak_wr_log <= free_log;
       end
+
+      // Report the drops to the error log
+      ak_wr_log_drop <= {{(AK_WR_LOG_DROP_W - 1) {1'b0}}, log_desc_drop}
+          + {{(AK_WR_LOG_DROP_W - 1) {1'b0}}, log_tok_drop};
     end
   end
 
