@@ -201,10 +201,10 @@ Test                   Stimulus                                       Cover poin
 ``top_upsets_free``    Scrubber off, four links at 9/16 cluster per   corrected pop, pop of an uncorrectable link,   every link logged once with its cause,
                        crossing, L = 1,000, single upsets in the      retired list skipped by pops and splices,      comparison passes with no store-full flag
                        links of all four free lists and doubles on    store full with every list retired, frees      before the last lists retire, ``RETIRED`` equal
-                       lists 1 and 3 a few pops ahead of the heads,   quarantined                                    to the rest of lists 1 and 3, tail pages of
-                       doubles on lists 0 and 2 after frees have                                                     retired lists never spliced, store-full drops
-                       been spliced onto them, then a quiet tail                                                     afterwards, ``RETIRED`` and ``STORE_USED`` 4,096
-                                                                                                                     at the end
+                       lists 1 and 3 a few pops ahead of the heads,   quarantined                                    to the rest of lists 1 and 3, no splice onto
+                       doubles on lists 0 and 2 after frees have                                                     lists 1 and 3, splices in turn onto lists 0
+                       been spliced onto them, then a quiet tail                                                     and 2, store-full drops afterwards, ``RETIRED``
+                                                                                                                     and ``STORE_USED`` 4,096 at the end
 ====================== ============================================== ============================================== ==================================================
 
 Resets and clears

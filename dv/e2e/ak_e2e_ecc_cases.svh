@@ -426,6 +426,50 @@
     end
   endtask
 
+  typedef struct {
+    int        crossing;
+    int        head;
+    int        tail;
+    int        count;
+    bit [71:0] word;
+  } ecc_chain_t;
+
+  ecc_chain_t ecc_chains[$];
+
+  task automatic ecc_peek_link(input int page, output bit [71:0] word);
+    ecc_peek(ecc_bank_path(ecc_store_path, page / 1024), 4 * (page % 1024), word);
+  endtask
+
+  // Every closed chain and the first word of its head page, taken before any chain is freed. A splice
+  // onto a chain's head rewrites that word, and later closes overwrite the descriptors.
+  task automatic ecc_free_snapshot();
+    bit [71:0] entry;
+    ecc_chains.delete();
+    for (int index = 0; index < 1024; index++) begin
+      ecc_chain_t chain;
+      ecc_peek(trig_path(ecc_desc_path, "[X]", 0), index, entry);
+      if (!entry[63] || entry[49:36] == 0) continue;
+      chain.crossing = int'({entry[62:61], 10'(index)});
+      chain.head = int'(entry[11:0]);
+      chain.tail = int'(entry[23:12]);
+      chain.count = int'(entry[49:36]);
+      ecc_peek_link(chain.head, chain.word);
+      ecc_chains.push_back(chain);
+    end
+    ecc_note($sformatf("V snapshot_chains %0d", ecc_chains.size()));
+    $display("[tb] %0d closed chains noted before the first free", ecc_chains.size());
+  endtask
+
+  // Head words of the noted chains as they read now
+  task automatic ecc_note_chains();
+    bit [71:0] word;
+    foreach (ecc_chains[i]) begin
+      ecc_peek_link(ecc_chains[i].head, word);
+      ecc_note($sformatf("C %0d %0d %0d %0d %018x %018x", ecc_chains[i].crossing, ecc_chains[i].head,
+                         ecc_chains[i].tail, ecc_chains[i].count, ecc_chains[i].word, word));
+    end
+  endtask
+
   task automatic ecc_free_states(string tag);
     logic [31:0] value;
     ecc_note_register({tag, "_used"}, AK_REG_STORE_USED);
@@ -445,6 +489,7 @@
       ecc_free_first();
     end
     if (crossing == ecc_start + 200) ecc_free_states("first");
+    if (crossing == latency - 10) ecc_free_snapshot();
     if (crossing == latency + 150) begin
       ecc_free_states("second_before");
       ecc_note($sformatf("P %0d second", now()));
@@ -468,6 +513,7 @@
                  word);
         ecc_note($sformatf("T %0d %0d %018x", list, ecc_list_page(list, 1023), word));
       end
+      ecc_note_chains();
       ecc_note($sformatf("P %0d end", now()));
     end
   endtask

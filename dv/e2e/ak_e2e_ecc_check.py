@@ -4,7 +4,7 @@
 import argparse
 import os
 import sys
-from collections import defaultdict
+from collections import Counter, defaultdict
 
 CAUSE_CORRECTED, CAUSE_UNCORRECTABLE, CAUSE_RETIRED = 8, 9, 16
 SCRUB_INTERVAL = 8
@@ -36,6 +36,7 @@ def report(text):
 class Run:
     def __init__(self, folder):
         self.upsets, self.entries, self.words, self.drops, self.tails = [], [], defaultdict(list), [], {}
+        self.chains = []
         self.values, self.phases, self.heads = {}, {}, defaultdict(dict)
         self.retire_expected = None
         self.errors = []
@@ -70,6 +71,10 @@ class Run:
                     self.phases[fields[2]] = int(fields[1])
                 elif kind == "H":
                     self.heads[fields[1]][int(fields[2])] = int(fields[3])
+                elif kind == "C":
+                    self.chains.append({"crossing": int(fields[1]), "head": int(fields[2]), "tail": int(fields[3]),
+                                        "count": int(fields[4]), "before": int(fields[5], 16),
+                                        "after": int(fields[6], 16)})
                 elif kind == "R":
                     self.retire_expected = int(fields[1])
                 else:
@@ -222,6 +227,66 @@ def free_start(args):
     return strobes[args.latency + 1] if len(strobes) > args.latency + 1 else NEVER
 
 
+def follow_splices(run):
+    """Chains spliced onto each list, in splice order, or None when the chains were not noted.
+
+    A head page whose first word changed after the snapshot was a list tail that took a splice, and its link
+    names the next chain. The first splice onto a list writes its original tail page, whose sweep link can
+    equal the chain's tail, so that page counts as spliced only if no rewritten head names the same chain.
+    """
+    if not run.chains:
+        run.fail("no chain noted before the first free")
+        return None
+    by_tail = {}
+    for chain in run.chains:
+        if chain["tail"] in by_tail:
+            run.fail(f"page {chain['tail']} is the tail of crossings {by_tail[chain['tail']]['crossing']} and "
+                     f"{chain['crossing']} before the first free")
+        by_tail[chain["tail"]] = chain
+
+    # Splices onto chain heads
+    following = {}
+    for chain in run.chains:
+        if chain["after"] == chain["before"]:
+            continue
+        link = chain["after"] & 0xFFF
+        if link not in by_tail:
+            run.fail(f"head page {chain['head']} of crossing {chain['crossing']} rewritten with link {link}, "
+                     "the tail of no chain")
+            continue
+        following[chain["crossing"]] = by_tail[link]
+    named = Counter(chain["crossing"] for chain in following.values())
+    for crossing, times in sorted(named.items()):
+        if times > 1:
+            run.fail(f"chain of crossing {crossing} named by {times} rewritten head pages")
+
+    # Each list from its original tail page
+    spliced = {lst: [] for lst in range(4)}
+    seen = set()
+    for lst in range(4):
+        words = run.tails.get(lst, [])
+        if len(words) != 2:
+            run.fail(f"tail page of list {lst} not read at the start and the end")
+            continue
+        chain = by_tail.get(words[1] & 0xFFF)
+        if chain is None or chain["crossing"] in named:
+            if words[0] != words[1]:
+                run.fail(f"tail page of list {lst} rewritten with link {words[1] & 0xFFF}, which names no chain "
+                         "that another splice did not take")
+            continue
+        while chain is not None:
+            if chain["crossing"] in seen:
+                run.fail(f"chain of crossing {chain['crossing']} reached twice, the second time from list {lst}")
+                break
+            seen.add(chain["crossing"])
+            spliced[lst].append(chain)
+            chain = following.get(chain["crossing"])
+    stranded = sorted(chain["crossing"] for chain in following.values() if chain["crossing"] not in seen)
+    if stranded:
+        run.fail(f"{len(stranded)} chains spliced onto head pages that no list reaches, crossings {stranded[:8]}")
+    return spliced
+
+
 def check_free(run, args):
     check_log_sources(run, POP_SOURCES)
     first, second = run.phases.get("first"), run.phases.get("second")
@@ -282,7 +347,7 @@ def check_free(run, args):
     if run.value("second_before_full_drops") != 0:
         run.fail(f"FULL_DROPS {run.value('second_before_full_drops')} with two lists left")
 
-    # Splices only onto lists not retired, judged on the original tail page, which only the first splice writes
+    # Splices only onto lists not retired, followed from each original tail page
     first_free = free_start(args)
     retired_at = {}
     for upset in run.upsets:
@@ -290,19 +355,31 @@ def check_free(run, args):
         if upset["flips"] == 2 and found:
             retired_at[int(upset["tag"][4])] = found[0][0]
     report(f"first free possible at cycle {first_free}, lists retired at cycles {dict(sorted(retired_at.items()))}")
-    for lst in range(4):
-        words = run.tails.get(lst, [])
-        if len(words) != 2:
-            run.fail(f"tail page of list {lst} not read at the start and the end")
-            continue
-        changed = words[0] != words[1]
-        retired_early = retired_at.get(lst, NEVER) < first_free
-        report(f"list {lst}: tail page word 0 {'rewritten by a splice' if changed else 'unchanged'}, "
-               f"{'retired before the first free' if retired_early else 'not retired before the first free'}")
-        if retired_early and changed:
-            run.fail(f"list {lst} took a splice after it was retired")
-        if not retired_early and not changed:
-            run.fail(f"list {lst} took no splice, while the lists not retired take splices in turn")
+    spliced = follow_splices(run)
+    if spliced is not None:
+        for lst in range(4):
+            chains = spliced[lst]
+            retired_early = retired_at.get(lst, NEVER) < first_free
+            report(f"list {lst}: {len(chains)} splices"
+                   + (f", crossings {chains[0]['crossing']} to {chains[-1]['crossing']}" if chains else "")
+                   + f", {'retired before the first free' if retired_early else 'not retired before the first free'}")
+            if retired_early and chains:
+                run.fail(f"list {lst} took {len(chains)} splices after it was retired, the first the chain of "
+                         f"crossing {chains[0]['crossing']}")
+            if not retired_early and not chains:
+                run.fail(f"list {lst} took no splice, while the lists not retired take splices in turn")
+
+        # Turns: a list takes two splices in a row only once the other lists take no more
+        order = sorted((chain["crossing"], lst) for lst in range(4) for chain in spliced[lst])
+        last = {lst: spliced[lst][-1]["crossing"] for lst in range(4) if spliced[lst]}
+        repeats = [after for before, after in zip(order, order[1:]) if before[1] == after[1]]
+        report(f"{len(order)} splices in all, {len(repeats)} onto the same list as the splice before, at "
+               f"crossings {[crossing for crossing, _ in repeats][:8]}")
+        for crossing, lst in repeats:
+            skipped = [other for other in last if other != lst and last[other] > crossing]
+            if skipped:
+                run.fail(f"chain of crossing {crossing} spliced onto list {lst} twice in a row, while list "
+                         f"{skipped[0]} took a later splice")
 
     # Every list retired: the store fills, frees are quarantined, and every page ends retired
     full_markers = []

@@ -120,7 +120,6 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Issue | Reason or state |
 |---|---|
 | `e2e_recovery` fails | Crossings 5,972 to 5,982 and 16,514 to 16,527 (crossing numbers 1,876 to 1,886 and 130 to 143) lie away from any fault but close with the incomplete and late flags, and 65 records are lost. Every fault is still flagged and every link realigns within its bound. The cause is the writer's supply of free pages. At the target load its buffer holds 0 to 5 of its 8 pages, and before the first of these crossings it was empty in every cycle in which a record waited for a page. Each such stall holds the merger, which runs at 0.84 cluster per cycle, so the heads of all links wait, some for 9 crossings, and first the hot link, then several links, miss the latest close. The descriptor table does not hold the writer there. No close waits for the expiry engine, the late set never fills and no table request waits more than 16 cycles. The table's turn order only shifts the expiry engine's splices and with them the page pops, which moves these stalls. With the scrubber taking turns like the other requesters the test passes and `e2e_p8` falls behind. With that turn order and plain table reads that hold the port for one cycle, `e2e_recovery` and `e2e_p8` pass and `e2e_load` fails the same way at crossing numbers 2,757 to 2,760. Adding a buffer of 16 pages, four for each list, cuts the writer's stall cycles in a 20,000-crossing run from about 7,500 to 2,800, and `e2e_load`, `e2e_recovery`, `e2e_p8` and `e2e_w30` then pass. It is not built, because it changes the interface reference and the writer testbench's page accounting, which reads 8 buffer slots. |
-| `top_upsets_free` fails | The case's splice check reads the original tail pages of lists 0 and 2 as unchanged, although both lists took splices (83 and 84 of 167 in a copy of the design that prints each splice, and `RETIRED` stays at 1,989 once frees start). The sweep links the tail of list `j` to page `j`, and the first chains freed end on page 0 and page 2, so those splices write word 0 with the value it already holds. Every other check of the case passes, among them the list heads at crossing 40 (positions 10, 10, 9 and 9), `RETIRED` 1,989 after the first doubles and 4,096 at the end, and 292 store-full drops. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` was run before the last changes to the writer's late path, the descriptor-table turns, the parser and the free-list log slots. It times the netlist with ideal clocks and no wires. The voted crossing counter drives 209 pins unbuffered and starts most of the worst paths, and the free-list count in `ak_wr` has 41 cells of logic, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 198,296 of the 629,523 cells. `make synth` takes about an hour on a loaded machine. |
