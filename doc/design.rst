@@ -159,7 +159,10 @@ Store ports
 
 ``ak_sto`` has four requester ports, ``zrd``, ``wrq`` (the writer's record
 queues), ``fl`` (the free-list manager and sweep) and ``l1``, in that priority,
-and its own scrubber below them. Each port has, per bank ``b``:
+and its own scrubber below them. The writer lets a pop go ahead of its own
+record writes by holding back the ``wrq`` request of that bank (interface
+reference, Bank arbitration), so the store's order stays fixed. Each port has,
+per bank ``b``:
 
 ========================= ====== =============================================
 Signal                    Width  Meaning

@@ -725,6 +725,12 @@ one requester complete in order, and a read returns the data of every write
 granted before it. A read returns corrected data at most 4 cycles after its
 grant.
 
+While the writer's buffer held fewer than four free pages in the previous
+cycle, a pop read goes ahead of the record writes of its bank. The writer then
+raises no new record-queue request in a bank in which a pop waits, so the pop
+is granted unless the zone reader holds the bank. A record write that the bank
+has already refused keeps its request until it is granted.
+
 The writer keeps a short queue of records per bank, so a bank that a reader
 holds delays only that bank's writes. A crossing is closed only after every
 one of its writes has been granted.

@@ -18,6 +18,7 @@ module ak_wr_sva #(
     input logic [4*PAGE_W-1:0] ak_wrq_addr,
     input logic [4*64-1:0] ak_wrq_wdata,
     input logic [3:0] ak_fl_req,
+    input logic [3:0] ak_fl_we,
     input logic [3:0] ak_fl_gnt,
     input logic [4*PAGE_W-1:0] ak_fl_addr,
     input logic ak_take,
@@ -40,6 +41,7 @@ module ak_wr_sva #(
     input logic restart,
     input logic [3:0] head_valid,
     input logic [4*ENTRY_W-1:0] head_entry,
+    input logic [7:0] buf_valid,
     input logic ak_wr_idle,
     input logic resync,
     input logic open_any,
@@ -88,6 +90,32 @@ module ak_wr_sva #(
         ak_fl_addr[b*PAGE_W+:PAGE_W]
     ))
     else $error("ak_wr: free-list access on bank %0d dropped or changed", b);
+  end
+
+  // Buffer below four pages in the previous cycle
+  logic buf_low_q;
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) buf_low_q <= 1'b1;
+    else buf_low_q <= $countones(buf_valid) < 4;
+  end
+
+  // Pops go ahead of new record writes of their bank while the buffer is low
+  for (genvar b = 0; b < 4; b++) begin : g_pop_first
+    wire pop_first = buf_low_q && ak_fl_req[b] && !ak_fl_we[b];
+
+    a_pop_first :
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+        pop_first && !$past(ak_wrq_req[b] && !ak_wrq_gnt[b]) |-> !ak_wrq_req[b])
+    else $error("ak_wr: record write raised on bank %0d ahead of a waiting pop", b);
+
+    a_wrq_raised :
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+        head_valid[b] && !pop_first |-> ak_wrq_req[b])
+    else $error("ak_wr: record write on bank %0d held back with no pop waiting", b);
+
+    c_pop_first :
+    cover property (@(posedge ak_clk) disable iff (!ak_rst_n)
+        pop_first && head_valid[b] && ak_fl_gnt[b]);
   end
 
   // Owner of each page taken from the buffer, and the checker's own count per entry
@@ -226,6 +254,7 @@ bind ak_wr ak_wr_sva #(
     .ak_wrq_addr(ak_wrq_addr),
     .ak_wrq_wdata(ak_wrq_wdata),
     .ak_fl_req(ak_fl_req),
+    .ak_fl_we(ak_fl_we),
     .ak_fl_gnt(ak_fl_gnt),
     .ak_fl_addr(ak_fl_addr),
     .ak_take(s2_valid_q && s2_need_page && pick_valid),
@@ -258,6 +287,7 @@ bind ak_wr ak_wr_sva #(
       g_queue[1].u_queue.entry_q[g_queue[1].u_queue.rd_ptr_q],
       g_queue[0].u_queue.entry_q[g_queue[0].u_queue.rd_ptr_q]
     }),
+    .buf_valid(u_free.buf_valid_q),
     .ak_wr_idle(ak_wr_idle),
     .resync(u_cache.resync_q),
     .open_any(|u_cache.open_q),

@@ -1356,6 +1356,9 @@ module tb_wr;
   endtask
 
   task automatic check_counts(string label);
+    // Let the last descriptor and log entry out before counting, because a close pulses CLOSED
+    // and an ECC result pulses its counter a cycle or more before either leaves the writer.
+    for (int n = 0; n < 16 && (p_closed != desc_k || n_ecc_logs != n_ecc_results); n++) step();
     if (p_clusters != n_stored)
       tb_fail($sformatf("%s: CLUSTERS pulses %0d, stored %0d", label, p_clusters, n_stored));
     if (p_closed != desc_k) tb_fail($sformatf("%s: CLOSED pulses %0d, closes %0d", label, p_closed, desc_k));

@@ -266,4 +266,5 @@ localparam integer AK_DESC_WAIT_MAX = 12;
 localparam integer AK_DESC_READ_MAX = 15;
 localparam integer AK_ZONE_FIFO_DEPTH = 16;
 localparam integer AK_FREE_BUFFER_DEPTH = 8;
+localparam integer AK_FREE_LOW = 4;
 localparam integer AK_ERRLOG_DEPTH = 32;

@@ -286,6 +286,9 @@ module ak_wr (
   wire [AK_BANKS-1:0] qfull;
   wire [AK_BANKS-1:0] qempty;
   wire [AK_BANKS-1:0] qmatch;
+  wire [AK_BANKS-1:0] queue_req;
+  wire [AK_BANKS-1:0] pop_first;
+  reg [AK_BANKS-1:0] wrq_held_q;
   reg [AK_BANKS-1:0] busy_q;
 
 
@@ -462,7 +465,7 @@ module ak_wr (
           .ak_push_entry(s2_entry),
           .ak_full(qfull[g]),
           .ak_empty(qempty[g]),
-          .ak_req(ak_wrq_req[g]),
+          .ak_req(queue_req[g]),
           .ak_addr(ak_wrq_addr[g*ADDR_W+:ADDR_W]),
           .ak_wdata(ak_wrq_wdata[g*AK_REC_W+:AK_REC_W]),
           .ak_gnt(ak_wrq_gnt[g]),
@@ -472,7 +475,14 @@ module ak_wr (
     end
   endgenerate
 
-  assign ak_wrq_we = {AK_BANKS{1'b1}};
+  // Hold back a record write behind a waiting pop, unless the store has already seen it
+  assign ak_wrq_req = queue_req & (wrq_held_q | ~pop_first);
+  assign ak_wrq_we  = {AK_BANKS{1'b1}};
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) wrq_held_q <= {AK_BANKS{1'b0}};
+    else wrq_held_q <= ak_wrq_req & ~ak_wrq_gnt;
+  end
   wire unused_wrq = ^{ak_wrq_rvalid, ak_wrq_rdata, ak_wrq_corr, ak_wrq_unc};
 
   // Free-list manager
@@ -510,6 +520,7 @@ module ak_wr (
       .ak_free_tail(ak_l1_free_tail),
       .ak_free_quarantine(ak_l1_free_quarantine),
       .ak_free_count(ak_l1_free_count),
+      .ak_pop_first(pop_first),
       .ak_peak_reset(ak_store_peak_reset),
       .ak_used(ak_store_used),
       .ak_peak(ak_store_peak),

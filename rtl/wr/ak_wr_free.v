@@ -28,6 +28,7 @@ module ak_wr_free (
     ak_free_tail,
     ak_free_quarantine,
     ak_free_count,
+    ak_pop_first,
     ak_peak_reset,
     ak_used,
     ak_peak,
@@ -59,6 +60,7 @@ module ak_wr_free (
   localparam integer SLOTS_PER_LIST = AK_FREE_BUFFER_DEPTH / LISTS;
   localparam integer SLOTS = AK_FREE_BUFFER_DEPTH;
   localparam integer SLOT_W = $clog2(SLOTS);
+  localparam [SLOT_W:0] FREE_LOW = AK_FREE_LOW[SLOT_W:0];
   localparam integer DETAIL_W = 16;
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
   localparam integer READ_DELAY = 3;
@@ -100,6 +102,7 @@ module ak_wr_free (
   input wire [PAGE_W-1:0] ak_free_tail;
   input wire ak_free_quarantine;
   input wire [AK_COUNT_W-1:0] ak_free_count;
+  output wire [AK_BANKS-1:0] ak_pop_first;
   input wire ak_peak_reset;
   output wire [USED_W-1:0] ak_used;
   output reg [USED_W-1:0] ak_peak;
@@ -125,6 +128,7 @@ module ak_wr_free (
   reg [SLOTS-1:0] buf_valid_q;
   reg [PAGE_W-1:0] buf_page_q[0:SLOTS-1];
   reg [LISTS-1:0] buf_older_q;
+  reg buf_low_q;
 
   // Bank request registers
   reg [AK_BANKS-1:0] req_q;
@@ -173,8 +177,18 @@ module ak_wr_free (
   wire [AK_CN_W-1:0] log_cn = ak_cn;
 
   assign ak_ready = !sweep_q && !rebuild_pend_q;
-  assign ak_used  = ALL_PAGES - free_total_q;
-  assign ak_idle  = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
+  assign ak_used = ALL_PAGES - free_total_q;
+  assign ak_idle = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
+
+  // Pops that go ahead of the record writes of their bank
+  assign ak_pop_first = req_q & ~we_q & {AK_BANKS{buf_low_q}};
+
+  // Count the buffered pages
+  reg [SLOT_W:0] buf_count;
+  always @(*) begin
+    buf_count = {(SLOT_W + 1) {1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) buf_count = buf_count + buf_valid_q[i];
+  end
 
   // Banks of the list heads
   wire [AK_BANK_W-1:0] head_bank[0:LISTS-1];
@@ -467,6 +481,7 @@ module ak_wr_free (
       take_ahead_q <= {LISTS{1'b1}};
       buf_valid_q <= {SLOTS{1'b0}};
       buf_older_q <= {LISTS{1'b0}};
+      buf_low_q <= 1'b1;
       for (i = 0; i < SLOTS; i = i + 1) buf_page_q[i] <= {PAGE_W{1'b0}};
       req_q <= {AK_BANKS{1'b0}};
       we_q  <= {AK_BANKS{1'b0}};
@@ -626,6 +641,7 @@ module ak_wr_free (
         end
       end
 
+      buf_low_q <= buf_count < FREE_LOW;
       free_total_q <= free_next;
       ak_retired <= retired_next;
       ak_ecc_corr <= list_ret & list_ret_corr;
