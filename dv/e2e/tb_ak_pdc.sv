@@ -13,8 +13,11 @@ module tb_ak_pdc;
 `endif
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
+
+  // Assert reset with an edge at time 0, so asynchronous resets act before the first clock
+  initial rst_n = 1'b0;
 
   // Ports of the block
   logic [511:0] link_data;
