@@ -85,7 +85,7 @@ that cover the case, and says where a covering test still fails.
      - One lost frame left its link's completion pointer behind for good, so every later crossing was flagged incomplete.
      - high
      - A range token moves the pointer to the end of its range, and pointers are reloaded at link enable and resync.
-     - ``mrg_range``, ``front_prs``, ``chain_crc``. ``e2e_recovery``.
+     - ``mrg_range``, ``front_prs``, ``chain_crc``, ``e2e_recovery``.
    * - R14
      - A lasting time-stamp slip was flagged once and then stored every hit one crossing late with no flag.
      - high
