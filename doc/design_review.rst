@@ -8,8 +8,14 @@ the faults they could show. A second reading of the plan added cases R13 to
 R16. The pipelined mask lookup and the interleaved hit map changed the
 architecture, and one reviewer with only the requirements and the changed
 sections worked cases through both plans before their RTL was written (R17 to
-R21). Every case below held for the plan, and the plan and the interface
-reference were changed as stated, except where the fix column says otherwise. The last column names the tests and runs
+R21). Three later changes (shadow-copy writes beside the translator's lookups,
+free pages taken in turn over the lists, and pops ahead of record writes while
+the page buffer is low) were reviewed after their RTL had been written, by a
+reviewer with only the requirements and the changed sections (R22 to R29).
+Those cases are not yet answered in the interface reference, and the fix column
+says what the design does today, from a reading of its RTL. Every earlier case
+held for the plan, and the plan and the interface reference were changed as
+stated, except where the fix column says otherwise. The last column names the tests and runs
 that cover the case, and says where a covering test still fails.
 
 .. list-table::
@@ -126,3 +132,43 @@ that cover the case, and says where a covering test still fails.
      - low
      - The interface reference states that a period holds the clusters that pass the merger output between two swaps.
      - ``csr_hmap_swap``, the hit-map comparison of ``e2e_load``.
+   * - R22
+     - A shadow write made after ``CTRL.SWAP`` is held with PREADY low until crossing S - 1 closes. With S far ahead, a stopped strobe or a resync that needs APB, the bus hangs and only a reset recovers.
+     - high
+     - Open. The reference holds the write, as the design does. Refusing it with PSLVERR while a swap is pending is the proposed change.
+     - Not tested.
+   * - R23
+     - A pop granted ahead of record writes could overtake the splice onto a list's last page and read its old link, so a page in use would be handed out twice.
+     - high
+     - Held for the design. The free-list manager keeps one access per bank in flight and issues no pop of a list head whose bank has its request pending, so the pop waits for the splice's grant. The reference's words on a pop meeting a splice still need that rule.
+     - ``wr_turns``, ``wr_full``, the page-owner checker of the store harness.
+   * - R24
+     - A scrub write-back of a translator word could land after an APB write to that word and undo it.
+     - high
+     - Held for the design. The scrubber drops a write-back when its word was written after the scrub read (Scrubber section), and the translator passes its writes to both copies' scrubbers.
+     - ``mid_xlt_scrub`` runs shadow writes beside the scrubbers. The exact race is reached at the top level only in the mask (``top_scrub``).
+   * - R25
+     - A cluster of a crossing below S that arrives after the swap is done has no specified copy.
+     - medium
+     - Open in the reference. The design looks it up in the new active copy.
+     - Not tested.
+   * - R26
+     - A table read costs the merger one cycle, and nothing bounds the read rate, so a continuous readback of both copies at the target load leaves the merger 0.80 cluster per cycle. The translator scrubbers get no cycle while lookups run back to back.
+     - medium
+     - Open. Each APB read takes several bus cycles, which is the only bound today.
+     - ``mid_xlt_shadow`` measures the cost of 64 reads. No top-level run reads the table at the target load.
+   * - R27
+     - The take rule can be read two ways when a list's oldest page is in a bank whose queue is full or that a reader holds.
+     - medium
+     - Open in the reference. The design takes from the first list after the last one that has a usable page, the one popped first within that list.
+     - ``wr_turns`` checks the design's reading.
+   * - R28
+     - After the sweep every list head is in bank 0, so taking the lists in turn puts four consecutive pages, 16 records, into one bank until the buffer refills from later pages. The text also does not say that pops in flight return before the rebuild after a resync.
+     - medium
+     - Open for the bank spread. The design waits for every pop and splice in flight before it rebuilds the lists.
+     - The target-load runs meet their latency bounds with this order. No test measures the bank spread of record writes.
+   * - R29
+     - Several requesters can be starved on one bank at once, and only one takes the next grant, so the others wait past ``STARVE_LIMIT``. A checker written from the words on the boosted pop would fire when a starved requester takes the grant.
+     - medium
+     - Open in the reference. Among starved requesters the design grants the one refused longest.
+     - ``store_sto_arb`` and the store checker bound the waits that the unit tests provoke. No test places five starved requesters on one bank.
