@@ -227,7 +227,7 @@ it, because that unit knows the crossing. The store reports only its
 scrubber's results, and the zone reader, the free-list manager and the trigger
 unit report the store reads they make. The descriptor table reports the reads
 of late flags, expired marks, APB and its scrubber. The trigger unit reports
-its own descriptor reads, and ``ak_wr`` removes them from the table's report.
+its own descriptor reads, which the table leaves out of its report.
 
 Inside the writer, the close, the descriptor table, tokens of closed crossings
 and the free-list manager share one log port, in that priority. The free-list

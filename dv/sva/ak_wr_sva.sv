@@ -220,11 +220,11 @@ module ak_wr_sva #(
       (CN_W + 1)'(CN_W'(close_cn - expiry_cn)) < (CN_W + 1)'(1 << CID_W))
   else $error("ak_wr: crossing %0d closed before the expiry engine passed it less %0d", close_cn, 1 << CID_W);
 
-  // The table reports a trigger-unit read in the cycle it answers it, which the writer drops
+  // The table leaves a trigger-unit read to the trigger unit
   a_desc_l1_report :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       ak_l1_dt_ack && !ak_l1_dt_we && (ak_l1_dt_corr || ak_l1_dt_unc)
-      |-> desc_log_valid && desc_ecc_corr == ak_l1_dt_corr && desc_ecc_unc == ak_l1_dt_unc);
+      |-> !desc_log_valid && !desc_ecc_corr && !desc_ecc_unc);
 
   // Free-list log entries wait until taken, a newer entry of a lower list may be offered first
   a_free_log_hold :

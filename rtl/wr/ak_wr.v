@@ -612,16 +612,10 @@ module ak_wr (
       .ak_log(desc_log)
   );
 
-  // Drop the table's report of a trigger-unit read
-  // The trigger unit counts and logs its own descriptor reads, with the crossing it asked for,
-  // and the table reports such a read in the cycle it answers it.
-  wire desc_l1_ecc = ak_l1_dt_ack && !ak_l1_dt_we && (ak_l1_dt_corr || ak_l1_dt_unc);
-  wire desc_report = desc_log_valid && !desc_l1_ecc;
-
   // Give each free list and the descriptor table its own result bit, so that results of one
   // cycle all count
-  assign ak_wr_ecc_corr = {desc_ecc_corr && !desc_l1_ecc, free_ecc_corr};
-  assign ak_wr_ecc_unc = {desc_ecc_unc && !desc_l1_ecc, free_ecc_unc};
+  assign ak_wr_ecc_corr = {desc_ecc_corr, free_ecc_corr};
+  assign ak_wr_ecc_unc = {desc_ecc_unc, free_ecc_unc};
   assign ak_wr_cn = cur_cn;
   assign ak_wr_idle = cache_idle && !beat_valid && !s1_valid_q && !s2_valid_q && (&qempty)
       && desc_idle && free_idle && late_idle;
@@ -644,7 +638,7 @@ module ak_wr (
   // Drop a new entry that finds its slot still waiting
   // The close slot always sends, so only table and token entries can be dropped. The older entry
   // is kept, as in the queues of the error log.
-  wire log_desc_drop = desc_report && log_desc_q && !log_desc_send;
+  wire log_desc_drop = desc_log_valid && log_desc_q && !log_desc_send;
   wire log_tok_drop = tok_closed && log_tok_q && !log_tok_send;
 
   // Register the close, count, and send one log entry per cycle
@@ -684,7 +678,7 @@ module ak_wr (
       end else if (log_close_q) begin
         log_close_q <= 1'b0;
       end
-      if (desc_report && !log_desc_drop) begin
+      if (desc_log_valid && !log_desc_drop) begin
         log_desc_q <= 1'b1;
         log_desc_data_q <= desc_log;
       end else if (log_desc_send) begin

@@ -397,7 +397,8 @@ module ak_wr_desc (
 
         ST_DATA: begin
           state_q <= ST_IDLE;
-          if (kind_q != KIND_SCRUB && (corr_q || unc_q)) begin
+          // Leave trigger-unit reads to the trigger unit, which reports them with their crossing
+          if (kind_q != KIND_SCRUB && kind_q != KIND_L1 && (corr_q || unc_q)) begin
             ak_ecc_corr <= corr_q;
             ak_ecc_unc <= unc_q;
             ak_log_valid <= 1'b1;
