@@ -107,7 +107,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Size | 848,890 cells and 46 fakeram macros | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
-| CI time | 27 minutes 52 seconds on 8 cores (157 minutes of user time), with `make synth` running on the same machine: 257 passed, 0 failed, no known failure, 25 mutants killed, 2 waived, 3 proved equivalent again | 30 minutes on 8 cores | `.ci/run` |
+| CI time | 27 minutes 23 seconds on 8 cores (155 minutes of user time): 257 passed, 0 failed, no known failure, 25 mutants killed, 2 waived, 3 proved equivalent again | 30 minutes on 8 cores | `.ci/run` |
 
 The synthesis figures were taken on this tree's RTL, while the CI run shared
 the machine, in 56 minutes.
