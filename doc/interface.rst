@@ -669,12 +669,52 @@ crossing    ``62:61`` crossing bits ``[11:10]``
 valid       ``63``    written since the last reset or resync
 =========== ========= ====================================================
 
-A close writes its entry at once. Every other access to the table reads one
-entry and may write it back: reads of the trigger unit and of APB, expired
-marks, late flags and the scrubber. The first four take turns, one access at a
-time, so a request is started after at most 12 cycles in which no close writes
-the table. The scrubber takes the table only when none of them requests. A read of the trigger unit is answered at most 15 such cycles
-after its request.
+The table has one port, and its accesses form a pipeline. Every access is
+granted in a port cycle. A read returns its corrected word 3 cycles after its
+grant (``AK_DT_READ_LATENCY``), whatever is granted behind it. A read that
+modifies the entry (an expired mark, a late flag or a corrected scrub word)
+writes it back in a later port cycle, and the reads granted in between go on.
+The port grants, in each cycle, the first of:
+
+1. a write-back whose read has returned,
+2. a close, which writes its entry without a read,
+3. a new read of the trigger unit, of APB, of a late flag or of an expiry
+   mark, which take turns in that order after the last one granted,
+4. a scrub read, when its interval has passed.
+
+Accesses in flight on one entry forward to each other, so the table behaves
+as if each access were done alone in grant order. A read returns the newest
+value of its entry, including a write-back that has not reached the port yet,
+and a modification is applied to that value. Back-to-back late flags of one
+crossing, a late flag beside its expiry mark, and a write beside a scrub of
+one entry are therefore all kept. A scrub write-back is dropped when its entry
+was written by anything else after the scrub read was granted.
+
+A scrub read that has waited 16 cycles (``AK_DT_SCRUB_WAIT``) takes the next
+port cycle that no write-back or close takes, ahead of the four turns.
+
+Each read that modifies costs two port cycles and every other access one. Per
+crossing the table then needs:
+
+====================== ================== ================== ================
+Access                 Port cycles        Period 12          Period 8
+====================== ================== ================== ================
+close                  1 per crossing     1                  1
+expiry mark            2 per crossing     2                  2
+late flags             2 per crossing     up to 4            up to 2
+                       with late hits
+event reads            1 per accept       0.03 at 1 in 40    0.03
+APB reads              1 per read         as issued          as issued
+scrub reads            1 per interval     0.75 at 16         0.5 at 16
+====================== ================== ================== ================
+
+The turns of the third rule guarantee each of those four requesters a grant
+within 4 new-access cycles, and closes and write-backs take at most 2 of every
+3 port cycles while a read waits, so a request of the trigger unit, of APB, of
+a late flag or of an expiry mark is granted at most 12 cycles after it is made
+(``AK_DT_WAIT_MAX``), and its word returns 3 cycles later. A scrub read is
+granted at most 16 + 3 cycles after its interval has passed, so the scrubber
+visits every entry within ``1024 * (SCRUB.INTERVAL + 19)`` cycles.
 
 Free lists
 ----------
@@ -692,20 +732,27 @@ counts as the head of the free list. A list never gives up its last page, so a
 pop never meets a splice on one page.
 
 The writer takes pages from the buffer in turn over the lists, so the lists run
-down evenly. After a page of list ``j`` it takes a page of the first list after
-``j``, counting on from list 0 after list 3, that has a page in the buffer
-whose bank's record queue has room. Of a list's two buffered pages it takes the
-one popped first. A page whose bank is being read by the zone reader or the
-trigger unit is taken only when no other page qualifies, so the list whose turn
-it is can be passed over. The turns of pops, takes and splices start at list 0
-after the initialization sweep and after every resync.
+down evenly. Its next page is chosen one cycle ahead, from the state that the
+buffer, the record queues and the readers had at the end of the previous
+cycle, and is held in a pick register. Of each list only the buffered page
+popped first is a candidate. The pick is the candidate of the first list,
+counting from the list after the last take and on from list 0 after list 3,
+whose bank's record queue had at least two free entries and whose bank neither
+the zone reader nor the trigger unit was reading. When no candidate
+qualifies, the reader condition is dropped. When still none qualifies, the
+pick register stays empty and a record that needs a new page waits. A
+candidate whose bank's record queue is full is therefore passed over, together
+with the list's second page, and so is the list whose turn it is when its
+candidate's bank is being read and another candidate is not.
+
+The turns of pops, takes and splices start at list 0 after the initialization
+sweep and after every resync.
 
 The initialization sweep and every resync build list ``j`` from the pages whose
 index has ``index[1:0] = j``, in the order of increasing index and, within an
-index, increasing bank, so consecutive pages of a list are in different banks.
-
-Store full
-----------
+index, of the banks ``j``, ``j + 1``, ``j + 2`` and ``j + 3`` modulo 4. The
+heads of the four lists then lie in four different banks, and consecutive
+pages of a list are in different banks.
 
 When the buffer is empty the writer stalls while pops are in flight. Only when
 every list is down to its last page and the buffer is empty is a hit dropped,

@@ -36,3 +36,9 @@ export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement for make pnr, set per unit in syn/pnr.sh
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
