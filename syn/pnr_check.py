@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Check the layout report of one unit."""
+import re
+import sys
+
+SECTIONS = {
+    "Cells": ["cells", "macros", "area_um2"],
+    "Slack": ["parasitics", "setup_WC", "hold_WC", "setup_BC", "hold_BC"],
+    "Routing": ["nets", "unrouted"],
+}
+
+
+def main(report_path, route_log_path):
+    errors = []
+    values = {}
+    section = None
+    seen = set()
+
+    # Read the report section by section
+    with open(report_path) as report:
+        for raw in report:
+            line = raw.strip()
+            if not line:
+                continue
+            heading = re.fullmatch(r"== (\w+)", line)
+            if heading:
+                section = heading.group(1)
+                seen.add(section)
+                continue
+            if section is None or section == "End":
+                continue
+            fields = line.split()
+            if section not in SECTIONS or len(fields) != 2 or fields[0] not in SECTIONS[section]:
+                errors.append(f"unparsed line in {section}: {line}")
+                continue
+            values[fields[0]] = fields[1]
+
+    # Require every section and field
+    for name, keys in SECTIONS.items():
+        if name not in seen:
+            errors.append(f"missing section {name}")
+        for key in keys:
+            if key not in values:
+                errors.append(f"missing field {key}")
+    if "End" not in seen:
+        errors.append("report ends early")
+
+    # Take the last violation count of the detailed router
+    drc = None
+    with open(route_log_path) as log:
+        for line in log:
+            match = re.search(r"Number of violations = (\d+)", line)
+            if match:
+                drc = int(match.group(1))
+    if drc is None:
+        errors.append("no violation count in the detailed route log")
+    values["drc"] = drc
+
+    # Judge the figures
+    for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
+        try:
+            if float(values.get(key, "nan")) < 0:
+                errors.append(f"negative slack {key} {values[key]} ps")
+        except ValueError:
+            errors.append(f"unparsed slack {key} {values[key]}")
+    if values.get("unrouted") not in (None, "0"):
+        errors.append(f"{values['unrouted']} unrouted nets")
+    if drc:
+        errors.append(f"{drc} DRC violations")
+
+    print(" ".join(f"{key}={value}" for key, value in values.items()))
+    for error in errors:
+        print(f"FAIL: {error}")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1], sys.argv[2]))

@@ -1,0 +1,64 @@
+# Layout report of one unit
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Take parasitics from extraction where the flow ran it
+if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set parasitics extracted
+} else {
+  estimate_parasitics -global_routing
+  set parasitics global_routing
+}
+
+# Count cells, macros and area
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+}
+set dbu [$block getDbUnitsPerMicron]
+puts "== Cells"
+puts "cells $cells"
+puts "macros $macros"
+puts [format "area_um2 %.1f" [expr {$area / $dbu / $dbu}]]
+
+# Report worst slack per corner
+puts "== Slack"
+puts "parasitics $parasitics"
+foreach corner {WC BC} {
+  puts [format "setup_%s %.1f" $corner [sta::worst_slack -max -corner $corner]]
+  puts [format "hold_%s %.1f" $corner [sta::worst_slack -min -corner $corner]]
+}
+
+# Count signal nets and those with no routed wire
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "== Routing"
+puts "nets $nets"
+puts "unrouted $unrouted"
+puts "== End"
