@@ -7,6 +7,8 @@ rtl/common/ak_fifo.v
 rtl/common/ak_rr_arb.v
 rtl/common/ak_ram_sp.v
 rtl/common/ak_ram_sp_fakeram.v
+rtl/common/ak_ram_tp.v
+rtl/common/ak_ram_tp_regfile.v
 rtl/common/ak_secded_enc.v
 rtl/common/ak_secded_dec.v
 rtl/common/ak_crc16.v

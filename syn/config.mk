@@ -25,8 +25,8 @@ export ADDER_MAP_FILE     =
 # cells and paths can be counted per unit
 export SYNTH_HIERARCHICAL = 1
 
-# Fakeram macros used by ak_ram_sp_fakeram
-AK_MACROS = fakeram7_2048x39 fakeram7_256x256
+# Macros used by ak_ram_sp_fakeram and ak_ram_tp_regfile
+AK_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(AK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 

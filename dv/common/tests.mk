@@ -15,6 +15,13 @@ common_ram_FILES := -f rtl/common.f dv/common/tb_ak_ram_sp.sv
 common_ram_asap7_TOP   := tb_ak_ram_sp
 common_ram_asap7_FILES := +define+AK_ASAP7 -f rtl/ak_ram_sp_fakeram.f dv/common/tb_ak_ram_sp.sv
 
+# Two-port RAM, behavioural and on the dv/models fakeregfile model
+TESTS += common_ram_tp common_ram_tp_asap7
+common_ram_tp_TOP   := tb_ak_ram_tp
+common_ram_tp_FILES := -f rtl/common.f dv/common/tb_ak_ram_tp.sv
+common_ram_tp_asap7_TOP   := tb_ak_ram_tp
+common_ram_tp_asap7_FILES := +define+AK_ASAP7 -f rtl/ak_ram_tp_regfile.f dv/common/tb_ak_ram_tp.sv
+
 common_rst_sync_TOP   := tb_ak_rst_sync
 common_rst_sync_FILES := -f rtl/common.f dv/common/tb_ak_rst_sync.sv
 

@@ -20,12 +20,17 @@ module ak_lrx_sva (
     write_token,
     token_want,
     cause_token,
+    load,
+    write_addr,
     ak_idle
 );
   `include "ak_pdc_defs.vh"
 
+  parameter int DEPTH = 64;
+
   localparam int CAUSE_W = AK_RXERR_LONG + 1;
-  localparam int DEPTH = 64;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int FILL_W = PTR_W + 1;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -34,19 +39,21 @@ module ak_lrx_sva (
   input wire ak_rx_valid;
   input wire ak_rx_ready;
   input wire [AK_RXW_W-1:0] ak_rx_word;
-  input wire [6:0] ak_rx_fill;
-  input wire [6:0] fill_q;
-  input wire [6:0] committed_q;
+  input wire [FILL_W-1:0] ak_rx_fill;
+  input wire [FILL_W-1:0] fill_q;
+  input wire [FILL_W-1:0] committed_q;
   input wire out_valid_q;
-  input wire [5:0] wr_ptr_q;
-  input wire [5:0] commit_ptr_q;
-  input wire [5:0] rd_ptr_q;
+  input wire [PTR_W-1:0] wr_ptr_q;
+  input wire [PTR_W-1:0] commit_ptr_q;
+  input wire [PTR_W-1:0] rd_ptr_q;
   input wire pending_q;
   input wire [CAUSE_W-1:0] pending_cause_q;
   input wire write_word;
   input wire write_token;
   input wire token_want;
   input wire [CAUSE_W-1:0] cause_token;
+  input wire load;
+  input wire [PTR_W-1:0] write_addr;
   input wire ak_idle;
 
   int tokens_held;
@@ -99,9 +106,14 @@ module ak_lrx_sva (
 
   a_pointers :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      6'(wr_ptr_q - rd_ptr_q) == 6'(fill_q - 7'(out_valid_q)) &&
-      6'(commit_ptr_q - rd_ptr_q) == 6'(committed_q - 7'(out_valid_q)))
+      PTR_W'(wr_ptr_q - rd_ptr_q) == PTR_W'(fill_q - FILL_W'(out_valid_q)) &&
+      PTR_W'(commit_ptr_q - rd_ptr_q) == PTR_W'(committed_q - FILL_W'(out_valid_q)))
   else $error("ak_lrx: FIFO pointers disagree with the counts");
+
+  a_no_read_of_write :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      !(load && (write_word || write_token) && write_addr == rd_ptr_q))
+  else $error("ak_lrx: entry %0d read and written in one cycle", rd_ptr_q);
 
   a_one_write :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !(write_word && write_token))
@@ -126,7 +138,7 @@ module ak_lrx_sva (
   // The read side moves a committed word every cycle that the parser takes one
   a_read_rate :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      ak_enable && committed_q > 7'(ak_rx_valid && ak_rx_ready) ##1 ak_enable |-> ak_rx_valid)
+      ak_enable && committed_q > FILL_W'(ak_rx_valid && ak_rx_ready) ##1 ak_enable |-> ak_rx_valid)
   else $error("ak_lrx: committed words wait behind an empty output");
 
   // Idle exactly when a held receiver has nothing left
@@ -142,7 +154,9 @@ module ak_lrx_sva (
 
 endmodule
 
-bind ak_lrx_fifo ak_lrx_sva u_ak_lrx_sva (
+bind ak_lrx_fifo ak_lrx_sva #(
+    .DEPTH(DEPTH)
+) u_ak_lrx_sva (
     .ak_clk         (ak_clk),
     .ak_rst_n       (ak_rst_n),
     .ak_enable      (ak_enable),
@@ -163,5 +177,7 @@ bind ak_lrx_fifo ak_lrx_sva u_ak_lrx_sva (
     .write_token    (write_token),
     .token_want     (token_want),
     .cause_token    (cause_token),
+    .load           (load),
+    .write_addr     (write_addr),
     .ak_idle        (ak_idle)
 );

@@ -22,10 +22,12 @@ module ak_lrx_fifo (
   `include "ak_pdc_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  // Keep the depth a power of two, so that the pointers wrap by themselves
+  parameter integer DEPTH = 64;
+
   localparam integer CAUSE_W = AK_RXERR_LONG + 1;
-  localparam integer DEPTH = 64;
-  localparam integer PTR_W = 6;
-  localparam integer FILL_W = 7;
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer FILL_W = PTR_W + 1;
   localparam [31:0] DEPTH_FULL = DEPTH;
   localparam [31:0] DEPTH_WORDS = DEPTH - 1;
   localparam [FILL_W-1:0] FILL_FULL = DEPTH_FULL[FILL_W-1:0];
@@ -45,12 +47,11 @@ module ak_lrx_fifo (
   input wire [AK_WORD_W-1:0] ak_word_s5;
   output wire ak_rx_valid;
   input wire ak_rx_ready;
-  output reg [AK_RXW_W-1:0] ak_rx_word;
+  output wire [AK_RXW_W-1:0] ak_rx_word;
   output wire [FILL_W-1:0] ak_rx_fill;
   output reg ak_overflow_evt;
   output wire ak_idle;
 
-  reg [AK_RXW_W-1:0] mem[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] commit_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
@@ -202,10 +203,20 @@ module ak_lrx_fifo (
     end
   end
 
-  // Store entries and load the output register
-  always @(posedge ak_clk) begin
-    if (write_token || write_word) mem[write_addr] <= write_data;
-    if (load) ak_rx_word <= mem[rd_ptr_q];
-  end
+  // Store entries and load the output word
+  // A load never reads the entry written in the same cycle, because writes go
+  // to free entries and loads to committed ones.
+  ak_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(AK_RXW_W)
+  ) u_ram (
+      .ak_clk(ak_clk),
+      .ak_we(write_token || write_word),
+      .ak_waddr(write_addr),
+      .ak_wdata(write_data),
+      .ak_re(load),
+      .ak_raddr(rd_ptr_q),
+      .ak_rdata(ak_rx_word)
+  );
 
 endmodule

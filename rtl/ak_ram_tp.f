@@ -1,0 +1,1 @@
+-f rtl/common.f

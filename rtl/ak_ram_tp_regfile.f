@@ -1,0 +1,2 @@
+-f rtl/common.f
+dv/models/fakeregfile_64x64.v
