@@ -1198,8 +1198,11 @@ cluster of a late link can fall into the period after the one its crossing
 ended in.
 
 Each buffer is interleaved over eight RAMs by ``col[2:0] ^ dev[2:0]``, and each
-RAM has its own queue of six words, where updates of one word are merged. At
-the target load (see `Budgets`_) no update is dropped. The hit map never stalls
+RAM has its own queue of six entries. An entry holds the updates of one quarter
+of a word, and a cluster belongs to the quarter of its first row (rows ``64q``
+to ``64q + 63``, with ``q`` = ``row[7:6]``). An update is merged into a queued
+entry of its word and quarter, and otherwise takes a new entry. At the target
+load (see `Budgets`_) no update is dropped. The hit map never stalls
 the data path, and an update that finds its queue full is dropped and counted
 (``HMAP_DROPS``). Updates of the period just finished are written within 15
 cycles of the swap, and a table 3 read waits for them. Because a period of one

@@ -40,6 +40,9 @@ module ak_mon_hmap (
   localparam integer TBL_IDX_W = 24;
   localparam integer TBL_DATA_W = 64;
   localparam integer CHUNK_W = 2;
+  localparam integer QUARTER_W = 2;
+  localparam integer OFFSET_W = AK_ROW_W - QUARTER_W;
+  localparam integer SPAN_W = (ROWS >> QUARTER_W) + AK_NPH;
   localparam integer LOG_W = 38;
   localparam integer DETAIL_W = 16;
   localparam [15:0] PERIOD_ONE = 16'd1;
@@ -86,7 +89,8 @@ module ak_mon_hmap (
   reg [BANK_ADDR_W-1:0] upd_addr_s1;
   reg [WORD_IDX_W-1:0] upd_word_s1;
   reg [AK_CN_W-1:0] upd_cn_s1;
-  reg [ROWS-1:0] upd_bits_s1;
+  reg [QUARTER_W-1:0] upd_quarter_s1;
+  reg [SPAN_W-1:0] upd_bits_s1;
 
   reg [1:0] tbl_state_q;
   reg [BANK_W-1:0] tbl_bank_q;
@@ -128,10 +132,10 @@ module ak_mon_hmap (
   wire [AK_COL_W-1:0] clu_col = ak_mrg_clu[AK_CLU_COL_LSB+:AK_COL_W];
   wire [AK_ROW_W-1:0] clu_row = ak_mrg_clu[AK_CLU_ROW_LSB+:AK_ROW_W];
   wire [AK_NPH-1:0] clu_mask = ak_mrg_clu[AK_CLU_HMASK_LSB+:AK_NPH];
-  wire [ROWS-1:0] row_first = {{(ROWS - 1) {1'b0}}, 1'b1} << clu_row;
-  wire [ROWS-1:0] clu_bits = (row_first & {ROWS{clu_mask[0]}}) |
-      ((row_first << 1) & {ROWS{clu_mask[1]}}) | ((row_first << 2) & {ROWS{clu_mask[2]}}) |
-      ((row_first << 3) & {ROWS{clu_mask[3]}});
+
+  // Place the hit mask in the quarter of the word that holds its first row
+  wire [QUARTER_W-1:0] clu_quarter = clu_row[AK_ROW_W-1-:QUARTER_W];
+  wire [SPAN_W-1:0] clu_bits = {{(SPAN_W - AK_NPH) {1'b0}}, clu_mask} << clu_row[OFFSET_W-1:0];
 
   // Spread the columns of a chip, and the same column of neighbouring chips, over the banks
   wire [BANK_W-1:0] clu_bank = clu_col[BANK_W-1:0] ^ clu_dev[BANK_W-1:0];
@@ -152,6 +156,7 @@ module ak_mon_hmap (
       upd_addr_s1 <= clu_addr;
       upd_word_s1 <= {clu_dev, clu_col};
       upd_cn_s1   <= ak_mrg_clu[AK_CLU_CN_LSB+:AK_CN_W];
+      upd_quarter_s1 <= clu_quarter;
       upd_bits_s1 <= clu_bits;
     end
   end
@@ -241,6 +246,7 @@ module ak_mon_hmap (
           .ak_upd_valid(upd_valid_s1 && (upd_bank_s1 == k)),
           .ak_upd_buf(upd_buf_s1),
           .ak_upd_addr(upd_addr_s1),
+          .ak_upd_quarter(upd_quarter_s1),
           .ak_upd_bits(upd_bits_s1),
           .ak_tbl_read(tbl_issue && (tbl_bank == k)),
           .ak_tbl_addr(tbl_addr),

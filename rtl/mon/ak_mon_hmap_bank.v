@@ -7,6 +7,7 @@ module ak_mon_hmap_bank (
     ak_upd_valid,
     ak_upd_buf,
     ak_upd_addr,
+    ak_upd_quarter,
     ak_upd_bits,
     ak_tbl_read,
     ak_tbl_addr,
@@ -28,6 +29,9 @@ module ak_mon_hmap_bank (
   localparam integer ROWS = AK_HMAP_WORD_W;
   localparam integer CHUNK_W = 2;
   localparam integer CHUNK_BITS = 64;
+  localparam integer QUARTER_W = 2;
+  localparam integer OFFSET_W = $clog2(ROWS) - QUARTER_W;
+  localparam integer SPAN_W = (ROWS >> QUARTER_W) + AK_NPH;
   localparam integer QUEUE_PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
   localparam integer QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam [QUEUE_CNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_CNT_W-1:0];
@@ -42,7 +46,8 @@ module ak_mon_hmap_bank (
   input wire ak_upd_valid;
   input wire ak_upd_buf;
   input wire [ADDR_W-1:0] ak_upd_addr;
-  input wire [ROWS-1:0] ak_upd_bits;
+  input wire [QUARTER_W-1:0] ak_upd_quarter;
+  input wire [SPAN_W-1:0] ak_upd_bits;
   input wire ak_tbl_read;
   input wire [ADDR_W-1:0] ak_tbl_addr;
   input wire [CHUNK_W-1:0] ak_tbl_chunk;
@@ -57,7 +62,8 @@ module ak_mon_hmap_bank (
   reg [QUEUE_DEPTH-1:0] q_valid;
   reg [QUEUE_DEPTH-1:0] q_buf;
   reg [ADDR_W-1:0] q_addr[0:QUEUE_DEPTH-1];
-  reg [ROWS-1:0] q_bits[0:QUEUE_DEPTH-1];
+  reg [QUARTER_W-1:0] q_quarter[0:QUEUE_DEPTH-1];
+  reg [SPAN_W-1:0] q_bits[0:QUEUE_DEPTH-1];
   reg [QUEUE_PTR_W-1:0] head_q;
   reg [QUEUE_PTR_W-1:0] tail_q;
   reg [QUEUE_CNT_W-1:0] count_q;
@@ -65,7 +71,8 @@ module ak_mon_hmap_bank (
   reg eng_write_q;
   reg eng_buf_q;
   reg [ADDR_W-1:0] eng_addr_q;
-  reg [ROWS-1:0] eng_bits_q;
+  reg [QUARTER_W-1:0] eng_quarter_q;
+  reg [SPAN_W-1:0] eng_bits_q;
 
   reg tbl_buf_q;
   reg [CHUNK_W-1:0] tbl_chunk_q;
@@ -86,7 +93,13 @@ module ak_mon_hmap_bank (
   wire eng_we = rmw_write || head_direct;
   wire eng_buf = eng_write_q ? eng_buf_q : head_buf;
   wire [ADDR_W-1:0] eng_addr = eng_write_q ? eng_addr_q : head_addr;
-  wire [ROWS-1:0] eng_wdata = eng_write_q ? (ram_rdata[eng_buf_q] | eng_bits_q) : q_bits[head_q];
+
+  // Widen the queued rows to the word, rows beyond the last fall off
+  wire [QUARTER_W-1:0] eng_quarter = eng_write_q ? eng_quarter_q : q_quarter[head_q];
+  wire [SPAN_W-1:0] eng_span = eng_write_q ? eng_bits_q : q_bits[head_q];
+  wire [ROWS-1:0] eng_rows = {{(ROWS - SPAN_W) {1'b0}}, eng_span} << {eng_quarter, {OFFSET_W{1'b0}}};
+  wire [ROWS-1:0] eng_wdata = eng_write_q ? (ram_rdata[eng_buf_q] | eng_rows[ROWS-1:0]) :
+      eng_rows[ROWS-1:0];
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -100,6 +113,7 @@ module ak_mon_hmap_bank (
     if (head_read) begin
       eng_buf_q  <= head_buf;
       eng_addr_q <= head_addr;
+      eng_quarter_q <= q_quarter[head_q];
       eng_bits_q <= q_bits[head_q];
     end
   end
@@ -117,14 +131,14 @@ module ak_mon_hmap_bank (
     end
   end
 
-  // Merge the update into a queued word, else queue it, else drop it
+  // Merge the update into a queued quarter, else queue it, else drop it
   wire upd_live = ak_upd_valid && !(ak_swap && (ak_upd_buf == ak_idle));
   reg [QUEUE_DEPTH-1:0] match;
   integer e;
   always @(*) begin
     for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin
       match[e] = q_valid[e] && (q_buf[e] == ak_upd_buf) && (q_addr[e] == ak_upd_addr) &&
-          !(pop && (head_q == e[QUEUE_PTR_W-1:0]));
+          (q_quarter[e] == ak_upd_quarter) && !(pop && (head_q == e[QUEUE_PTR_W-1:0]));
     end
   end
 
@@ -164,6 +178,7 @@ module ak_mon_hmap_bank (
     if (alloc) begin
       q_buf[tail_q]  <= ak_upd_buf;
       q_addr[tail_q] <= ak_upd_addr;
+      q_quarter[tail_q] <= ak_upd_quarter;
       q_bits[tail_q] <= ak_upd_bits;
     end
   end
