@@ -30,7 +30,8 @@ From, to         Signals                    Payload
 ================ ========================== ===================================================
 ak_lrx, ak_prs   ``ak_rx_valid``,           ``ak_rx_word[32:0]``: ``{token, word}``. Committed body
                  ``ak_rx_ready``            words and markers, and error tokens with the causes
-                                            of the receiver in ``word[3:0]``
+                                            of the receiver in ``word[3:0]``. ``ak_rx_cn[11:0]``:
+                                            the crossing in which the word was written
 ak_prs, ak_clu   inside ``ak_link``         pixel hits and tokens
 ak_clu, ak_mrg   ``ak_lb_valid[16]``,       ``ak_lb_data[16x60]``: link beats (``AK_LBEAT_*``)
                  ``ak_lb_ready[16]``

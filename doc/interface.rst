@@ -292,8 +292,12 @@ link's format and hit mode.
 Time-stamp extension
 --------------------
 
-An 8-bit time stamp is extended to the latest crossing, not after the current
-one, whose low 8 bits match it. Its age is therefore 0 to 255.
+The receiver stores with every word the crossing in which it wrote the word
+into its frame FIFO. An 8-bit time stamp is extended to the latest crossing,
+not after that one, whose low 8 bits match it, so a word keeps its crossing
+however long it waits in the FIFO. The age of a crossing ``c`` is the current
+crossing minus ``c``, taken modulo 4,096. It is 0 to 255 for a word that has
+not waited, and larger for a link whose frames wait.
 
 Expected crossing
 -----------------
@@ -313,6 +317,8 @@ adopt mode, other age                time-stamp error counted, no crossing flagg
 ``m = e``                            frame end ``m``, ``e = m + 1``, clear pending
 pending, ``m - e`` in 1 to 2,047     range token ``[e, m - 1]`` with the pending causes, then frame
                                      end ``m``, ``e = m + 1``, clear pending
+pending, age of ``e`` 2,048 or more  range token ``[m - 32, m - 1]`` with the pending causes, then
+and above the age of ``m``           frame end ``m``, ``e = m + 1``, clear pending
 any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
                                      32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
 ==================================== ===============================================================
@@ -325,6 +331,17 @@ such a link in the last row, and the tokens of every frame would slow it
 further, so it could never catch up. The ``m - e`` bound of the range row is
 half the crossing range for the same reason, so that a link that has lost a
 long run of frames while it was behind resumes at its next good marker.
+
+The second range row takes a link that has lost more than 2,047 frames in a
+row. Its ``e`` is then more than half the crossing range old, where ``m - e``
+no longer tells a loss from a slip backward and the units after the parser
+could not tell a range that long from a backward one. The range therefore
+covers only the 32 crossings before ``m``. Every older crossing has already
+closed with the link's incomplete flag, because the link's completion pointer
+had not reached it. A slip backward leaves ``e`` younger than ``m`` and still
+falls to the last row. Losses are seen modulo 4,096 frames, so a loss of 4,096
+frames or more takes the row that its remainder selects. Neither range row
+counts a time-stamp error.
 
 The last row is a link whose time stamps have slipped. Because ``e`` advances
 by one per frame and is reloaded only in adopt mode or by a range, a lasting
@@ -347,9 +364,10 @@ pending state, a hit is out of range when ``e - h``, taken modulo 4,096 as a
 signed number, is below 0 or above 31. In adopt mode, where the frame's own
 crossing is not known yet, a hit is out of range when the age of ``h`` is 0 or
 above 32. In the pending state the frame's crossing is ``e`` or later, so a hit
-is out of range when the age of ``h`` is 0 or ``e - h``, taken as above, is
-above 31. An out-of-range hit is dropped and raises an error token with cause
-time stamp on ``e`` (on no crossing in adopt mode).
+is out of range when the age of ``h`` is 0 or, while the age of ``e`` is below
+2,048, ``e - h``, taken as above, is above 31. An out-of-range hit is dropped
+and raises an error token with cause time stamp on ``e`` (on no crossing in
+adopt mode).
 
 Malformed sequences
 -------------------

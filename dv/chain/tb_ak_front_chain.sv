@@ -72,6 +72,7 @@ module tb_ak_front_chain;
   logic        link_valid = 1'b0;
   logic        rx_valid, rx_ready;
   logic [AK_RXW_W-1:0] rx_word;
+  logic [AK_CN_W-1:0] rx_cn;
   logic [6:0]  rx_fill;
   logic        rx_locked;
   logic        lrx_overflow_evt, lrx_long_evt;
@@ -109,7 +110,7 @@ module tb_ak_front_chain;
   ak_lrx u_lrx (
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_link_data(link_data), .ak_link_valid(link_valid),
     .ak_cfg_enable(1'b1), .ak_ready(sweep_ready), .ak_resync_hold(1'b0),
-    .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word), .ak_rx_fill(rx_fill),
+    .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word), .ak_rx_cn(rx_cn), .ak_rx_fill(rx_fill),
     .ak_rx_locked(rx_locked), .ak_lrx_word_evt(), .ak_lrx_frame_evt(), .ak_lrx_crc_evt(),
     .ak_lrx_align_evt(), .ak_lrx_overflow_evt(lrx_overflow_evt), .ak_lrx_long_evt(lrx_long_evt),
     .ak_lrx_discard_evt(), .ak_cn(cn), .ak_lrx_log_valid(), .ak_lrx_log(), .ak_lrx_idle());
@@ -118,7 +119,7 @@ module tb_ak_front_chain;
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_cn(cn), .ak_cfg_enable(1'b1),
     .ak_cfg_format(context_format), .ak_cfg_group(group_mode), .ak_resync_restart(1'b0),
     .ak_resync_hold(1'b0), .ak_rx_valid(rx_valid), .ak_rx_ready(rx_ready), .ak_rx_word(rx_word),
-    .ak_prs_valid(prs_valid), .ak_prs_ready(prs_ready), .ak_prs_data(prs_data),
+    .ak_rx_cn(rx_cn), .ak_prs_valid(prs_valid), .ak_prs_ready(prs_ready), .ak_prs_data(prs_data),
     .ak_prs_malformed_evt(prs_malformed_evt), .ak_prs_ts_evt(prs_ts_evt), .ak_prs_idle());
 
   ak_clu #(.LINK(LINK)) u_clu (

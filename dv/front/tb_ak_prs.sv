@@ -20,6 +20,7 @@ module tb_ak_prs;
   logic rx_valid = 1'b0;
   logic rx_ready;
   logic [32:0] rx_word = '0;
+  logic [11:0] rx_cn = '0;
   logic prs_valid;
   logic prs_ready = 1'b0;
   logic [AK_PITEM_W-1:0] prs_data;
@@ -38,6 +39,7 @@ module tb_ak_prs;
       .ak_rx_valid(rx_valid),
       .ak_rx_ready(rx_ready),
       .ak_rx_word(rx_word),
+      .ak_rx_cn(rx_cn),
       .ak_prs_valid(prs_valid),
       .ak_prs_ready(prs_ready),
       .ak_prs_data(prs_data),
@@ -47,7 +49,7 @@ module tb_ak_prs;
   );
 
   // Stimulus and expected items
-  logic [32:0] inq[$];
+  logic [44:0] inq[$];
   logic [AK_PITEM_W-1:0] expq[$];
   int exp_malformed, exp_ts, got_malformed, got_ts;
   int items_checked, tokens_checked, ranges_checked, errors_checked, hits_checked;
@@ -74,10 +76,12 @@ module tb_ak_prs;
       if (!rx_valid || rx_ready) begin
         if (inq.size() > (rx_valid && rx_ready ? 0 : 0) && ($urandom % 100) < valid_pct) begin
           rx_valid <= 1'b1;
-          rx_word  <= inq[0];
+          rx_word  <= inq[0][32:0];
+          rx_cn    <= inq[0][44:33];
         end else begin
           rx_valid <= 1'b0;
           rx_word  <= 33'($urandom);
+          rx_cn    <= 12'($urandom);
         end
       end
       prs_ready <= ($urandom % 100) < ready_pct;
@@ -129,9 +133,16 @@ module tb_ak_prs;
   logic [11:0] f_td_cn;
   logic [5:0] f_td_dev;
 
+  // Crossings that the pushed words waited in the frame FIFO
+  int wait_crossings = 0;
+
+  function automatic logic [11:0] arrival();
+    return cn - 12'(wait_crossings);
+  endfunction
+
   function automatic logic [11:0] extend(input logic [7:0] ts);
     for (int a = 0; a < 256; a++) begin
-      logic [11:0] c = cn - 12'(a);
+      logic [11:0] c = arrival() - 12'(a);
       if (c[7:0] == ts) return c;
     end
     return 'x;
@@ -165,7 +176,7 @@ module tb_ak_prs;
     logic [AK_PITEM_W-1:0] it = '0;
     int lag = int'(12'(m_e - h));
     bit ok = m_adopt ? (age(h) >= 1 && age(h) <= 32) :
-        m_pend ? (age(h) >= 1 && (lag <= 31 || lag >= 2048)) : (lag <= 31);
+        m_pend ? (age(h) >= 1 && (lag <= 31 || lag >= 2048 || age(m_e) >= 2048)) : (lag <= 31);
     if (!ok) begin
       exp_ts++;
       model_error(AK_FLAG_TIMESTAMP);
@@ -197,6 +208,7 @@ module tb_ak_prs;
     int am = age(m);
     bit age_ok = am >= 1 && am <= 32;
     int ahead = int'(12'(m - m_e));
+    int ae = age(m_e);
     if (w[27:24] != 0 || f_td == 1) model_malformed();
     f_ctx = 0; f_drop = 0; f_td = 0;
     if (m_adopt) begin
@@ -211,6 +223,10 @@ module tb_ak_prs;
       m_e = m + 1; m_pend = 0; m_cause = 0;
     end else if (m_pend && am >= 1 && ahead >= 1 && ahead <= 2047) begin
       expq.push_back(tok(AK_LBEAT_RANGE, m_e, m - 1, m_cause));
+      expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
+      m_e = m + 1; m_pend = 0; m_cause = 0;
+    end else if (m_pend && am >= 1 && ae >= 2048 && am < ae) begin
+      expq.push_back(tok(AK_LBEAT_RANGE, m - 12'd32, m - 1, m_cause));
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
       m_e = m + 1; m_pend = 0; m_cause = 0;
     end else begin
@@ -295,7 +311,7 @@ module tb_ak_prs;
   endfunction
 
   task automatic push(input logic [32:0] x);
-    inq.push_back(x);
+    inq.push_back({arrival(), x});
     model_word(x);
   endtask
 
@@ -627,6 +643,82 @@ module tb_ak_prs;
     push({1'b0, w_marker(m)});
   endtask
 
+  // Frames that wait 300 to 350 crossings in the FIFO keep the link in step
+  task automatic long_wait_case();
+    int errors_before;
+    int ranges_before;
+    int hits_before;
+    int ends_before;
+    int ts_before;
+    set_mode(1'b0, 1'b0);
+    valid_pct = 100;
+    ready_pct = 100;
+    cn = 12'd3000;
+    frame(cn - 12'd1, 0, 0);
+    strobe(1);
+    if (m_adopt) fail("long wait case did not adopt");
+
+    // Fall 300 crossings behind, then two crossings more per frame
+    strobe(300);
+    errors_before = errors_checked;
+    ranges_before = ranges_checked;
+    hits_before = hits_checked;
+    ends_before = tokens_checked;
+    ts_before = exp_ts;
+    for (int i = 0; i < 50; i++) begin
+      wait_crossings = age(m_e) - 1;
+      backlog_frame(m_e);
+      strobe(2);
+    end
+    wait_crossings = 0;
+    check_counts("long wait");
+    $display("[prs] long wait: %0d errors, %0d ranges, %0d frame ends, %0d hits, lag %0d at the end",
+             errors_checked - errors_before, ranges_checked - ranges_before, tokens_checked - ends_before,
+             hits_checked - hits_before, age(m_e));
+    if (age(m_e) < 256) fail("the link did not wait more than 255 crossings");
+    if (errors_checked != errors_before || ranges_checked != ranges_before || exp_ts != ts_before)
+      fail("a link waiting more than 255 crossings was flagged");
+    if (hits_checked - hits_before != 150 || tokens_checked - ends_before != 50)
+      fail("a link waiting more than 255 crossings lost hits or frame ends");
+  endtask
+
+  // Losses of 2,500 and 4,200 frames in a row, each followed by frames on time
+  task automatic long_loss_case();
+    int lost[2] = '{2500, 4200};
+    set_mode(1'b0, 1'b0);
+    valid_pct = 100;
+    ready_pct = 100;
+    cn = 12'd3000;
+    frame(cn - 12'd1, 0, 0);
+    strobe(1);
+    if (m_adopt) fail("long loss case did not adopt");
+    foreach (lost[k]) begin
+      int errors_before = errors_checked;
+      int ranges_before = ranges_checked;
+      int hits_before = hits_checked;
+      int ends_before = tokens_checked;
+      int ts_before = exp_ts;
+      logic [11:0] first;
+      token(4'b0100);
+      strobe(lost[k]);
+      first = cn - 12'd1;
+      for (int i = 0; i < 10; i++) begin
+        backlog_frame(i == 0 ? first : m_e);
+        strobe(1);
+      end
+      check_counts($sformatf("loss of %0d frames", lost[k]));
+      $display("[prs] loss of %0d: %0d errors, %0d ranges, %0d frame ends, %0d hits, e %0d", lost[k],
+               errors_checked - errors_before, ranges_checked - ranges_before, tokens_checked - ends_before,
+               hits_checked - hits_before, m_e);
+      if (m_e != cn - 12'd1) fail("the link is not in step after the loss");
+      if (exp_ts != ts_before) fail("frames after the loss counted time-stamp errors");
+      if (ranges_checked - ranges_before != 1 || errors_checked - errors_before != 1)
+        fail("the loss was not flagged by one error and one range");
+      if (hits_checked - hits_before != 30 || tokens_checked - ends_before != 10)
+        fail("hits or frame ends lost after the loss");
+    end
+  endtask
+
   // Idle only in the hold and with nothing held
   task automatic directed_idle();
     strobe(2);
@@ -688,6 +780,18 @@ module tb_ak_prs;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+    if ($test$plusargs("long_wait")) begin
+      $display("[prs] frames that wait more than 255 crossings");
+      long_wait_case();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("long_loss")) begin
+      $display("[prs] losses of more than 2,047 frames in a row");
+      long_loss_case();
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("backlog")) begin
       $display("[prs] link far behind with a long loss");
       backlog_case();

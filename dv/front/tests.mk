@@ -10,6 +10,15 @@ front_prs_backlog_TOP   := tb_ak_prs
 front_prs_backlog_FILES := $(front_prs_FILES)
 front_prs_backlog_ARGS  := +backlog
 
+# Frames that wait more than 255 crossings, and losses of more than 2,047 frames
+TESTS += front_prs_long_wait front_prs_long_loss
+front_prs_long_wait_TOP   := tb_ak_prs
+front_prs_long_wait_FILES := $(front_prs_FILES)
+front_prs_long_wait_ARGS  := +long_wait
+front_prs_long_loss_TOP   := tb_ak_prs
+front_prs_long_loss_FILES := $(front_prs_FILES)
+front_prs_long_loss_ARGS  := +long_loss
+
 front_clu_TOP   := tb_ak_clu
 front_clu_FILES := -f rtl/ak_clu.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv dv/front/tb_ak_clu.sv
 

@@ -89,6 +89,7 @@ module ak_link (
   wire ak_rx_valid;
   wire ak_rx_ready;
   wire [AK_RXW_W-1:0] ak_rx_word;
+  wire [AK_CN_W-1:0] ak_rx_cn;
   wire ak_lrx_word_evt;
   wire ak_lrx_frame_evt;
   wire ak_lrx_crc_evt;
@@ -120,6 +121,7 @@ module ak_link (
       .ak_rx_valid(ak_rx_valid),
       .ak_rx_ready(ak_rx_ready),
       .ak_rx_word(ak_rx_word),
+      .ak_rx_cn(ak_rx_cn),
       .ak_rx_fill(ak_rx_fill),
       .ak_rx_locked(ak_rx_locked),
       .ak_lrx_word_evt(ak_lrx_word_evt),
@@ -148,6 +150,7 @@ module ak_link (
       .ak_rx_valid(ak_rx_valid),
       .ak_rx_ready(ak_rx_ready),
       .ak_rx_word(ak_rx_word),
+      .ak_rx_cn(ak_rx_cn),
       .ak_prs_valid(ak_prs_valid),
       .ak_prs_ready(ak_prs_ready),
       .ak_prs_data(ak_prs_data),

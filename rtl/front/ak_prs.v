@@ -11,6 +11,7 @@ module ak_prs (
     ak_rx_valid,
     ak_rx_ready,
     ak_rx_word,
+    ak_rx_cn,
     ak_prs_valid,
     ak_prs_ready,
     ak_prs_data,
@@ -46,6 +47,7 @@ module ak_prs (
   localparam [AK_FLAGS_W-1:0] CAUSE_TIMESTAMP = NO_CAUSE | (16'd1 << AK_FLAG_TIMESTAMP);
   localparam [AK_CN_W-1:0] AGE_VALID_MAX = AK_AGE_MAX[AK_CN_W-1:0];
   localparam [AK_CN_W-1:0] AGE_WINDOW = AGE_VALID_MAX;
+  localparam integer RX_W = AK_CN_W + AK_RXW_W;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -58,6 +60,7 @@ module ak_prs (
   input wire ak_rx_valid;
   output wire ak_rx_ready;
   input wire [AK_RXW_W-1:0] ak_rx_word;
+  input wire [AK_CN_W-1:0] ak_rx_cn;
   output wire ak_prs_valid;
   input wire ak_prs_ready;
   output wire [AK_PITEM_W-1:0] ak_prs_data;
@@ -82,6 +85,7 @@ module ak_prs (
 
   wire rx_valid_s1;
   wire [AK_RXW_W-1:0] rx_word_s1;
+  wire [AK_CN_W-1:0] rx_cn_s1;
   wire rx_take_s1;
 
   wire out_free;
@@ -105,19 +109,20 @@ module ak_prs (
   reg [AK_CN_W-1:0] mq_marker_q;
   reg [AK_FLAGS_W-1:0] mq_cause_q;
   reg mq_slip_q;
+  reg mq_restart_q;
 
   // Register the receiver stream
   ak_pipe_reg #(
-      .WIDTH(AK_RXW_W)
+      .WIDTH(RX_W)
   ) u_in (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_in_valid(ak_rx_valid),
       .ak_in_ready(ak_rx_ready),
-      .ak_in_data(ak_rx_word),
+      .ak_in_data({ak_rx_cn, ak_rx_word}),
       .ak_out_valid(rx_valid_s1),
       .ak_out_ready(rx_take_s1),
-      .ak_out_data(rx_word_s1)
+      .ak_out_data({rx_cn_s1, rx_word_s1})
   );
 
   // Decode the word
@@ -136,11 +141,17 @@ module ak_prs (
   wire chit_zero_bad_s1 = (word_s1[AK_CHIT_PH_LSB-1:0] != 11'd0);
   wire cgrp_zero_bad_s1 = word_s1[AK_CGRP_GRP_LSB-1];
 
-  // Extend the time stamp to the latest crossing not after the current one
+  // Extend the time stamp to the latest crossing not after the word's arrival
   wire [AK_TS_W-1:0] ts_s1 = fixed_hit_s1 ? word_s1[AK_FHIT_TS_LSB+:AK_TS_W] :
       is_marker_s1 ? word_s1[AK_MARK_TS_LSB+:AK_TS_W] : word_s1[AK_CTX_TS_LSB+:AK_TS_W];
-  wire ts_wrap_s1 = (ts_s1 > ak_cn[AK_TS_W-1:0]);
-  wire [AK_CN_W-1:0] ts_cn_s1 = {ak_cn[AK_CN_W-1:AK_TS_W] - {3'd0, ts_wrap_s1}, ts_s1};
+  wire ts_wrap_s1 = (ts_s1 > rx_cn_s1[AK_TS_W-1:0]);
+  wire [AK_CN_W-1:0] ts_cn_s1 = {
+    rx_cn_s1[AK_CN_W-1:AK_TS_W] - {{(AK_CN_W - AK_TS_W - 1) {1'b0}}, ts_wrap_s1}, ts_s1
+  };
+
+  // Mark e stale once it lies half the crossing range behind
+  wire [AK_CN_W-1:0] expect_age = ak_cn - expect_q;
+  wire expect_stale = expect_age[AK_CN_W-1];
 
   // Assemble the pixel hit or group
   reg [AK_CN_W-1:0] hit_cn_s1;
@@ -180,7 +191,7 @@ module ak_prs (
   wire [AK_CN_W-1:0] hit_lag_s1 = expect_q - hit_cn_s1;
   wire hit_past_s1 = (hit_age_s1 != {AK_CN_W{1'b0}});
   wire hit_in_range_s1 = adopt_q ? (hit_past_s1 && (hit_age_s1 <= AGE_VALID_MAX)) :
-      pending_q ? (hit_past_s1 && ((hit_lag_s1 < AGE_WINDOW) || hit_lag_s1[AK_CN_W-1])) :
+      pending_q ? (hit_past_s1 && ((hit_lag_s1 < AGE_WINDOW) || hit_lag_s1[AK_CN_W-1] || expect_stale)) :
       (hit_lag_s1 < AGE_WINDOW);
 
   // Check the word against the frame format
@@ -246,12 +257,16 @@ module ak_prs (
   wire marker_expected_s1 = !adopt_q && (marker_cn_s1 == expect_q) && marker_past_s1;
   wire marker_range_s1 = !adopt_q && !marker_expected_s1 && pending_q && marker_past_s1 &&
       (marker_ahead_s1 != {AK_CN_W{1'b0}}) && !marker_ahead_s1[AK_CN_W-1];
-  wire marker_slip_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1;
+
+  // Resume after a loss too long for a range from e, flagging only crossings that can be open
+  wire marker_restart_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1 && pending_q &&
+      marker_past_s1 && expect_stale && (marker_age_s1 < expect_age);
+  wire marker_slip_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1 && !marker_restart_s1;
 
   wire [SLOTS-1:0] marker_slots_s1;
   assign marker_slots_s1[0] = word_malformed_s1 && !adopt_q;
   assign marker_slots_s1[1] = marker_slip_s1 && marker_age_ok_s1;
-  assign marker_slots_s1[2] = marker_range_s1 || marker_slip_s1;
+  assign marker_slots_s1[2] = marker_range_s1 || marker_restart_s1 || marker_slip_s1;
   assign marker_slots_s1[3] = !adopt_q || marker_adopt_s1;
 
   // Pick the next marker item, from the queue while it holds items
@@ -262,6 +277,8 @@ module ak_prs (
   wire [AK_CN_W-1:0] marker_src = busy ? mq_marker_q : marker_cn_s1;
   wire [AK_FLAGS_W-1:0] cause_src = busy ? mq_cause_q : pending_cause_q;
   wire slip_src = busy ? mq_slip_q : marker_slip_s1;
+  wire restart_src = busy ? mq_restart_q : marker_restart_s1;
+  wire [AK_CN_W-1:0] range_first_src = restart_src ? marker_src - AGE_WINDOW : expect_src;
 
   reg [AK_PITEM_W-1:0] marker_item;
 
@@ -274,7 +291,7 @@ module ak_prs (
         if (slip_src) begin
           marker_item = token_item(AK_LBEAT_ERROR, expect_src, expect_src, CAUSE_TIMESTAMP);
         end else begin
-          marker_item = token_item(AK_LBEAT_RANGE, expect_src, marker_src - CN_ONE, cause_src);
+          marker_item = token_item(AK_LBEAT_RANGE, range_first_src, marker_src - CN_ONE, cause_src);
         end
       end
       SLOT_END: begin
@@ -351,7 +368,7 @@ module ak_prs (
         pending_cause_q <= pending_cause_q | rx_cause_s1;
       end
       if (take_marker_s1) begin
-        if (marker_adopt_s1 || marker_expected_s1 || marker_range_s1) begin
+        if (marker_adopt_s1 || marker_expected_s1 || marker_range_s1 || marker_restart_s1) begin
           expect_q <= marker_cn_s1 + CN_ONE;
           adopt_q  <= 1'b0;
         end else if (marker_slip_s1) begin
@@ -412,6 +429,7 @@ module ak_prs (
       mq_marker_q <= {AK_CN_W{1'b0}};
       mq_cause_q  <= NO_CAUSE;
       mq_slip_q   <= 1'b0;
+      mq_restart_q <= 1'b0;
     end else if (busy) begin
       if (out_free) begin
         mq_valid_q <= mq_valid_q & ~slot_first;
@@ -422,6 +440,7 @@ module ak_prs (
       mq_marker_q <= marker_cn_s1;
       mq_cause_q  <= pending_cause_q;
       mq_slip_q   <= marker_slip_s1;
+      mq_restart_q <= marker_restart_s1;
     end
   end
 
@@ -433,7 +452,7 @@ module ak_prs (
     end else begin
       ak_prs_malformed_evt <= rx_take_s1 && !token_s1 && word_malformed_s1;
       ak_prs_ts_evt <= rx_take_s1 && !token_s1 &&
-          ((is_marker_s1 && !marker_adopt_s1 && !marker_expected_s1 && !marker_range_s1) ||
+          ((is_marker_s1 && marker_slip_s1) || (is_marker_s1 && adopt_q && !marker_adopt_s1) ||
            (!is_marker_s1 && hit_range_err_s1));
     end
   end

@@ -10,6 +10,7 @@ module ak_lrx (
     ak_rx_valid,
     ak_rx_ready,
     ak_rx_word,
+    ak_rx_cn,
     ak_rx_fill,
     ak_rx_locked,
     ak_lrx_word_evt,
@@ -48,6 +49,7 @@ module ak_lrx (
   output wire ak_rx_valid;
   input wire ak_rx_ready;
   output wire [AK_RXW_W-1:0] ak_rx_word;
+  output wire [AK_CN_W-1:0] ak_rx_cn;
   output wire [FILL_W-1:0] ak_rx_fill;
   output wire ak_rx_locked;
   output reg ak_lrx_word_evt;
@@ -129,6 +131,7 @@ module ak_lrx (
       .ak_rst_n       (ak_rst_n),
       .ak_enable      (ak_cfg_enable),
       .ak_resync_hold (ak_resync_hold),
+      .ak_cn          (ak_cn),
       .ak_write_s5    (write_s5),
       .ak_commit_s5   (commit_s5),
       .ak_drop_s5     (drop_s5),
@@ -138,6 +141,7 @@ module ak_lrx (
       .ak_rx_valid    (ak_rx_valid),
       .ak_rx_ready    (ak_rx_ready),
       .ak_rx_word     (ak_rx_word),
+      .ak_rx_cn       (ak_rx_cn),
       .ak_rx_fill     (ak_rx_fill),
       .ak_overflow_evt(ak_lrx_overflow_evt),
       .ak_idle        (ak_lrx_idle)

@@ -4,6 +4,7 @@ module ak_lrx_fifo (
     ak_rst_n,
     ak_enable,
     ak_resync_hold,
+    ak_cn,
     ak_write_s5,
     ak_commit_s5,
     ak_drop_s5,
@@ -13,6 +14,7 @@ module ak_lrx_fifo (
     ak_rx_valid,
     ak_rx_ready,
     ak_rx_word,
+    ak_rx_cn,
     ak_rx_fill,
     ak_overflow_evt,
     ak_idle
@@ -26,6 +28,7 @@ module ak_lrx_fifo (
   parameter integer DEPTH = 64;
 
   localparam integer CAUSE_W = AK_RXERR_LONG + 1;
+  localparam integer ENTRY_W = AK_CN_W + AK_RXW_W;
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer FILL_W = PTR_W + 1;
   localparam [31:0] DEPTH_FULL = DEPTH;
@@ -39,6 +42,7 @@ module ak_lrx_fifo (
   input wire ak_rst_n;
   input wire ak_enable;
   input wire ak_resync_hold;
+  input wire [AK_CN_W-1:0] ak_cn;
   input wire ak_write_s5;
   input wire ak_commit_s5;
   input wire ak_drop_s5;
@@ -48,6 +52,7 @@ module ak_lrx_fifo (
   output wire ak_rx_valid;
   input wire ak_rx_ready;
   output wire [AK_RXW_W-1:0] ak_rx_word;
+  output wire [AK_CN_W-1:0] ak_rx_cn;
   output wire [FILL_W-1:0] ak_rx_fill;
   output reg ak_overflow_evt;
   output wire ak_idle;
@@ -203,20 +208,22 @@ module ak_lrx_fifo (
     end
   end
 
-  // Store entries and load the output word
-  // A load never reads the entry written in the same cycle, because writes go
-  // to free entries and loads to committed ones.
+  // Store entries with the crossing of their write, and load the output word
+  // The parser extends time stamps against that crossing, so a word may wait
+  // here longer than the 8-bit stamp spans. A load never reads the entry
+  // written in the same cycle, because writes go to free entries and loads to
+  // committed ones.
   ak_ram_tp #(
       .DEPTH(DEPTH),
-      .WIDTH(AK_RXW_W)
+      .WIDTH(ENTRY_W)
   ) u_ram (
       .ak_clk(ak_clk),
       .ak_we(write_token || write_word),
       .ak_waddr(write_addr),
-      .ak_wdata(write_data),
+      .ak_wdata({ak_cn, write_data}),
       .ak_re(load),
       .ak_raddr(rd_ptr_q),
-      .ak_rdata(ak_rx_word)
+      .ak_rdata({ak_rx_cn, ak_rx_word})
   );
 
 endmodule
