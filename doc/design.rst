@@ -155,7 +155,53 @@ Signal                    Width  Meaning
 ``ak_tbl_unc``            1      uncorrectable error in the read
 ========================= ====== =============================================
 
-Store ports
+Macros
+------
+
+RAMs are instantiated through two wrappers in ``rtl/common``, which keep a
+behavioural array for simulation and map to the ASAP7 macros when
+``AK_ASAP7`` is defined (as ``make synth`` does). ``ak_ram_sp`` (one port)
+uses ``fakeram7_2048x39`` or ``fakeram7_256x256`` tiles for arrays of more
+than 4,096 bits. ``ak_ram_tp`` (one write port and one read port, read data
+registered and held until the next read) uses ``fakeregfile_64x64`` tiles when
+their bits are at least half used. The macro's output is valid only in the
+cycle after a read, so ``ak_ram_tp_regfile`` holds it in a register. A read of
+the word written in the same cycle is undefined in the macro, and users must
+never make one. The simulation models of the macros are in ``dv/models``,
+because the platform's own models have the wrong write behaviour or pins.
+
+The frame FIFO of each receiver is a 64-word ``ak_ram_tp`` of 45 bits (the
+33-bit word and the crossing of its write), so it takes one
+``fakeregfile_64x64``. Its pointers, counts and output timing are unchanged,
+so the receiver still writes one word per cycle with commit and rollback and
+the parser still reads one word per cycle.
+
+The hit map's update queues stay in flip-flops, because every entry is
+compared and merged in the cycle of an update. Their entries hold one quarter
+of a word (64 rows, plus the three rows that a cluster can reach beyond it)
+instead of the whole 256-bit word. At the target load a queue held at most
+four of its six entries in ``csr_hmap_rate``, and that run merged only 15 of
+its 162,804 updates with whole-word entries and 2 with quarter entries. The
+depth of six is kept, and the run still drops no update.
+
+Unit synthesis (``make synth SYNTH_TOP=<unit>``) gave these cell counts:
+
+=========== ============================== =================== ===================
+Unit        Change                         Before              After
+=========== ============================== =================== ===================
+``ak_lrx``  frame FIFO in the macro        14,411 cells        2,487 cells, 1 macro
+            (33-bit entries)
+``ak_link`` frame FIFO in the macro        24,125 cells        12,458 cells,
+            (45-bit entries), parser                           1 macro
+``ak_mon``  quarter-word queue entries     179,872 cells,      112,392 cells,
+            in the hit map                 24 macros           24 macros
+``u_hmap``  the hit map alone              164,775 cells,      97,542 cells,
+                                           16 macros           16 macros
+=========== ============================== =================== ===================
+
+Sixteen links and the hit map therefore save about 254,000 cells of the block,
+and add sixteen macros. The block itself has not been synthesized again.
+
 -----------
 
 ``ak_sto`` has four requester ports, ``zrd``, ``wrq`` (the writer's record
