@@ -1039,10 +1039,25 @@ a source and 16 bits of detail:
 * source 0 to 15 is a link, 16 the merger, 17 the translator, 18 the writer,
   19 the store, 20 the zone reader, 21 the trigger unit, 22 the monitor, 23 the
   control unit;
-* detail is the incomplete mask for cause 5, zero for cause 17, and the memory
-  address otherwise: ``{bank, word}`` in the store, ``{copy, index}`` in the
-  translator, the table index in the mask, and the crossing id in the
-  descriptor table.
+* detail is the incomplete mask for cause 5, zero for cause 17 and for every
+  entry of a link (source 0 to 15), and the memory address otherwise:
+  ``{bank, word}`` in the store, ``{copy, index}`` in the translator, the
+  table index in the mask, and the crossing id in the descriptor table.
+
+The receivers and parsers report the errors of a link as tokens (see
+`Tokens`_), and the writer logs every token alike, whether its causes come
+from the receiver (CRC error, lost alignment, overflow) or from the parser
+(malformed sequence, time stamp). A token whose first crossing has already
+closed is logged once, with the link as source, the lowest cause bit of the
+token as cause, that crossing and zero detail. While the writer still holds
+the entry of an earlier such token, a new one is dropped and counted in
+``ERRLOG_STATUS.LOST``. A token whose first crossing is open sets its flags
+on the crossings it names and leaves no log entry, so the errors of a link on
+open crossings are seen in the crossing flags and the per-link counters only.
+Logging them too would add an entry for every frame of a link that keeps
+failing, while the flags already name each crossing. The receiver itself logs
+only a frame too long (cause 17), on the crossing current when the frame is
+cut.
 
 Entries that several sources send in one cycle are all kept. Each source has a
 two-entry queue in front of the log, and the queues enter the log in turn, one

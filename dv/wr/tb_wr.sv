@@ -546,6 +546,10 @@ module tb_wr;
   int n_retire_logs = 0;
   int exp_incomplete_logs = 0;
   int exp_tok_logs = 0;
+  bit tok_cause_check = 1'b0;
+  logic [37:0] exp_tok_entries[$];
+  int open_tok_causes[16];
+  int closed_tok_causes[16];
   int n_log_drops = 0;
   int quarantined_pages = 0;
   int max_used = 0;
@@ -644,6 +648,19 @@ module tb_wr;
         end
       end
       if (!any_open) exp_tok_logs++;
+
+      // Expect one entry per token on closed crossings, with the link and the lowest cause
+      if (tok_cause_check) begin
+        int cause;
+        cause = 0;
+        for (int i = 15; i >= 0; i--) if (b.tok[AK_TOK_CAUSE_LSB+i]) cause = i;
+        if (any_open) open_tok_causes[cause]++;
+        else begin
+          closed_tok_causes[cause]++;
+          exp_tok_entries.push_back({16'd0, 1'b0, b.tok[AK_TOK_LINK_LSB+:4], 5'(cause),
+                                     12'(cn_of(b.tok_first))});
+        end
+      end
     end
     if (b.prog_valid) begin
       prog_k = b.prog_k;
@@ -692,6 +709,13 @@ module tb_wr;
   int hold_until[int];
   int pend_k[$];
   int max_k = -1;
+
+  // Pick a token cause, only receiver and time-stamp causes in tok_causes
+  function automatic logic [15:0] token_cause();
+    int picks[3] = '{AK_FLAG_CRC, AK_FLAG_ALIGN, AK_FLAG_TIMESTAMP};
+    if (tok_cause_check) return 16'(1 << picks[$urandom_range(0, 2)]);
+    return 16'(1 << $urandom_range(0, 4));
+  endfunction
 
   function automatic bit chance(real p);
     return ($urandom_range(0, 999_999) < int'(p * 1_000_000.0));
@@ -751,7 +775,7 @@ module tb_wr;
         b.tok_last = last;
         b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
         b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(last));
-        b.tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << $urandom_range(0, 4));
+        b.tok[AK_TOK_CAUSE_LSB+:16] = token_cause();
         b.tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
       end
     end else if (chance(closed_tok_p) && close_k - 3 > 0) begin
@@ -763,7 +787,7 @@ module tb_wr;
         b.tok_last = first;
         b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
         b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(first));
-        b.tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << $urandom_range(0, 4));
+        b.tok[AK_TOK_CAUSE_LSB+:16] = token_cause();
         b.tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
       end
     end
@@ -1242,7 +1266,16 @@ module tb_wr;
         5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
         AK_CAUSE_RETIRED: n_retire_logs++;
         default: begin
-          if (log_entry[21:17] < 5'd16) n_closed_tok_logs++;
+          if (log_entry[21:17] < 5'd16) begin
+            n_closed_tok_logs++;
+            if (tok_cause_check) begin
+              int found[$];
+              found = exp_tok_entries.find_first_index(e) with (e == log_entry);
+              if (found.size() == 0)
+                tb_fail($sformatf("token log entry %h matches no token on a closed crossing", log_entry));
+              else exp_tok_entries.delete(found[0]);
+            end
+          end
         end
       endcase
     end
@@ -1595,6 +1628,27 @@ module tb_wr;
     finish_checks("tokens");
   endtask
 
+  // Receiver causes and time-stamp errors of the links, on open and closed crossings
+  task automatic test_tok_causes();
+    int causes[3] = '{AK_FLAG_CRC, AK_FLAG_ALIGN, AK_FLAG_TIMESTAMP};
+    tok_cause_check = 1'b1;
+    tok_p = 0.05;
+    closed_tok_p = 0.02;
+    lag_p = 0.2;
+    run_crossings(300);
+    if (n_closed_tok_logs != exp_tok_logs)
+      tb_fail($sformatf("%0d token log entries, expected %0d", n_closed_tok_logs, exp_tok_logs));
+    if (exp_tok_entries.size() != 0)
+      tb_fail($sformatf("%0d tokens on closed crossings not logged", exp_tok_entries.size()));
+    foreach (causes[i]) begin
+      $display("[tb_wr] cause %0d: %0d tokens on open crossings, %0d on closed ones", causes[i],
+               open_tok_causes[causes[i]], closed_tok_causes[causes[i]]);
+      if (open_tok_causes[causes[i]] == 0 || closed_tok_causes[causes[i]] == 0)
+        tb_fail($sformatf("cause %0d not sent on both open and closed crossings", causes[i]));
+    end
+    finish_checks("tok_causes");
+  endtask
+
   // Fill the store, drop only at the last pages, then free and recover
   // Tokens of closed crossings in every free beat, while incomplete closes hold the log port
   task automatic test_tok_burst();
@@ -1923,6 +1977,7 @@ module tb_wr;
       "wrap": test_wrap();
       "tokens": test_tokens();
       "tok_burst": test_tok_burst();
+      "tok_causes": test_tok_causes();
       "full": test_full(0.0);
       "full_busy": test_full(0.08);
       "upset": test_upset();
