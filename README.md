@@ -55,7 +55,8 @@ Every unit of the architecture is built as RTL and wired in `ak_pdc`, where
 each link's receiver, parser and clusterizer form one link module (`ak_link`):
 
 - `ak_lrx`: 32-offset sync search, CRC-16 frame check, relock on the next sync
-  word, 64-word frame FIFO with commit and rollback at one word per cycle,
+  word, 64-word frame FIFO in a register-file macro with commit and rollback at
+  one word per cycle, the crossing of each write kept for the parser,
   per-link counters and error-log entries;
 - `ak_prs`: fixed and context formats, time-stamp extension, expected crossing
   per link with adopt mode, range and error tokens, malformed-sequence
@@ -78,7 +79,7 @@ each link's receiver, parser and clusterizer form one link module (`ak_link`):
   configuration, counters that add simultaneous events, an error log fed by
   every unit and every receiver, interrupt, a resync sequencer that waits on
   each unit's own idle state, table access; a hit map interleaved over eight
-  RAMs per buffer with merging update queues.
+  RAMs per buffer with update queues that merge within a quarter word.
 
 ## Measured results
 
@@ -104,7 +105,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 354 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +70.9 ps (`ak_wr` free-list peak register, 43 levels), no failing path | no negative slack | `make synth` |
-| Size | 848,890 cells and 46 fakeram macros | printed | `make synth` |
+| Size | 848,890 cells and 46 fakeram macros, before the frame FIFOs moved into register-file macros and the hit map's queue entries shrank to a quarter word (see the unit plan, Macros) | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | CI time | 27 minutes 23 seconds on 8 cores (155 minutes of user time): 257 passed, 0 failed, no known failure, 25 mutants killed, 2 waived, 3 proved equivalent again | 30 minutes on 8 cores | `.ci/run` |
@@ -123,13 +124,13 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Page waits | Records still wait for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, although pops go ahead of record writes while the buffer holds fewer than four pages. At the target load, 55 of the 128 find pages in the buffer whose banks' record queues are all full, and the rest find the buffer empty with pops in flight or refused by the zone reader or the trigger unit. The end-marker bounds are met with these waits. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The worst path (+70.9 ps) runs 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter start most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers, so a layout will eat into the margin. |
-| Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 200,079 of the 848,890 cells, and the hit map's update queues and interleaving take 163,952. `make synth` takes about an hour. |
+| Size | `make synth` of the block has not been run since the frame FIFOs moved into `fakeregfile_64x64` macros and the hit map's queue entries shrank to a quarter word. Unit synthesis of `ak_link` and `ak_mon` puts the saving at about 254,000 cells for 16 more macros. `make synth` takes about an hour. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
 | Writer log port | The close, the descriptor table and tokens of closed crossings each keep one pending entry in front of the writer's log port, in that priority. A table or token entry that arrives while the previous one of its kind still waits is dropped and counted in `ERRLOG_STATUS.LOST`. In `wr_tok_burst`, 192 of 2,192 tokens of closed crossings are dropped behind 193 incomplete closes. No test makes the table drop an entry. Free-list entries are held instead, so a long stream of such tokens delays the next pop of a list whose entry waits. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. `ERRLOG_STATUS.LOST` takes drops one cycle late, so a drop in the cycle before `ERRLOG_CLEAR` is lost with the clear, and no test places one there. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
 | Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
-| Long backlogs | A link whose frames wait more than 255 crossings has its 8-bit time stamps read as slipped until the wait shrinks, and a link that loses more than 2,047 frames in a row stays in the slip state until a resync. Neither is tested. |
+| Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames are tested in the parser only (`front_prs_long_wait`, `front_prs_long_loss`), not at the top level. A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker still ends in the slip state (the last row of the marker table). |
 | Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
@@ -140,4 +141,4 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
 | Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). Open: a shadow write held while a swap is pending can hang APB until crossing S - 1 closes (R22, high); table reads have no rate bound (R26); after the sweep the list heads all lie in bank 0, so the first takes put 16 records in a row into one bank (R28); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the copy of a late cluster after a swap, the take rule at a full or read bank and the order of starved requesters open (R25, R27, R29). None of these is tested. |
-| Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
+| Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. |
