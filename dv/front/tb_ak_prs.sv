@@ -81,7 +81,6 @@ module tb_ak_prs;
         end else begin
           rx_valid <= 1'b0;
           rx_word  <= 33'($urandom);
-          rx_cn    <= 12'($urandom);
         end
       end
       prs_ready <= ($urandom % 100) < ready_pct;
