@@ -135,8 +135,8 @@ that cover the case, and says where a covering test still fails.
    * - R22
      - A shadow write made after ``CTRL.SWAP`` is held with PREADY low until crossing S - 1 closes. With S far ahead, a stopped strobe or a resync that needs APB, the bus hangs and only a reset recovers.
      - high
-     - Open. The reference holds the write, as the design does. Refusing it with PSLVERR while a swap is pending is the proposed change.
-     - Not tested.
+     - A write of table 0 while a swap is pending is refused with PSLVERR and no wait state, and the translator answers a shadow write in that state at once without making it (Table swap).
+     - ``mid_xlt_pending`` (S 2,000 crossings ahead, strobe stopped, then a resync hold and a counter restart), ``mid_xlt_swap``, ``csr_swap``, the checker rule ``a_no_crossing_wait``.
    * - R23
      - A pop granted ahead of record writes could overtake the splice onto a list's last page and read its old link, so a page in use would be handed out twice.
      - high

@@ -515,10 +515,20 @@ after reset. APB writes go to the shadow copy. Writing ``XLT_SWAP_CN`` with the 
 ``CTRL.SWAP`` starts a swap. From then on each cluster selects its copy by its
 own crossing: the current active copy below ``S`` (by age), the new copy from
 ``S`` on. When crossing ``S - 1`` has closed at the writer, the swap is done,
-the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. While a
-swap is pending, APB writes to the shadow copy are held with ``ak_pready_o``
-low until it is done. ``S`` must be a crossing that has not yet been ticked,
-and a second swap request while one is pending is refused with PSLVERR.
+the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. ``S`` must
+be a crossing that has not yet been ticked, and a second swap request while one
+is pending is refused with PSLVERR.
+
+A write of ``TBL_WDATA_HI`` with table 0 selected is refused with PSLVERR and
+no wait state when its setup phase falls in a cycle in which
+``STATUS.SWAP_PENDING`` reads 1, which is from the first transfer after the
+write of ``CTRL.SWAP`` until the swap is done. It changes neither copy,
+and ``TBL_ADDR`` does not advance. Reads of both copies go ahead as usual. No
+table access waits for a crossing, so a swap whose ``S`` is far ahead, a
+stopped strobe or a resync cannot hold the bus. Wait for ``SWAP_PENDING`` to
+clear, or for the ``SWAP_DONE`` interrupt, before you write the shadow copy
+again. A resync does not cancel a pending swap. The swap is done when crossing
+``S - 1`` closes, during the resync or after the restart.
 
 Table access
 ------------
@@ -1080,7 +1090,8 @@ The APB4 slave has a 16-bit byte address and 32-bit data. A register access
 completes with no wait state. A table access is held with ``ak_pready_o`` low
 until it is done (see `Tables`_). PSLVERR is raised, and a write has no effect,
 for an unmapped address, a write to a read-only register, a write with
-``ak_pstrb_i`` other than ``0xF``, and a value outside a register's range.
+``ak_pstrb_i`` other than ``0xF``, a value outside a register's range, and a
+write of table 0 while a translator swap is pending (see `Table swap`_).
 Reads of write-only fields return zero. Configuration registers are
 triplicated and majority voted every cycle.
 
@@ -1215,7 +1226,7 @@ APB write and hardware update of one counter     the clear wins, the increment i
 APB clear and hardware set of an IRQ bit         the bit stays set
 error-log push and pop in one cycle              both take place
 swap request and a cluster lookup                the cluster's own crossing selects the copy
-APB table write and a swap in progress           the write waits until the swap is done
+APB write of table 0 while a swap is pending     refused with PSLVERR and no wait state
 APB table access and the sweep                   the access waits until the sweep ends
 APB mask table write and lookups of the word      a hit committed by its receiver after the
                                                  write has completed sees the new word, and

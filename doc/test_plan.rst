@@ -165,7 +165,8 @@ Test                   Stimulus                                       Cover poin
                        is being read at period 64, marked strobe      accepts empty with the resync flag             event numbers restart at 0
                        45,000 cycles later
 ``top_table_swap``     Translator swap under target load with links   clusters of one crossing on both sides of      every record of a crossing below ``S`` from the
-                       of delays 1 to 6 crossings                     the swap, shadow write held while pending      old table and from ``S`` on from the new one
+                       of delays 1 to 6 crossings                     the swap, shadow write refused while pending   old table and from ``S`` on from the new one,
+                                                                                                                     PSLVERR and no wait state for the refused write
 ``top_table_first``    Table write in the first cycle after the       write held until the sweep ends                the written entry reads back after the sweep
                        release edge
 ``top_desc_table``     Every descriptor read over APB (table 4) at    table reads during closes, expiry and scrub    valid, crossing bits, count and flags as the

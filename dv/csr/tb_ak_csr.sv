@@ -1535,13 +1535,62 @@ module tb_ak_csr;
       @(negedge ak_clk);
       if (swap_req) fail("refused swap sent");
     end
+
+    $display("[%0d] shadow writes refused with no wait state while the swap is pending", cycle);
+    fork
+      begin
+        for (int i = 0; i < 8; i++) begin
+          write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'(40 + i)});
+          table_write(AK_TBL_XLT_SHADOW, 40 + i, {$urandom, $urandom}, 1'b1);
+          if (last_waits != 0) fail($sformatf("refused write took %0d wait states", last_waits));
+          check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'(40 + i)});
+          if (tables_written[AK_TBL_XLT_SHADOW].exists(40 + i)) fail("refused write reached the translator");
+        end
+      end
+      begin
+        forever begin
+          @(negedge ak_clk);
+          if (tbl_req != 0) fail("table request for a refused write");
+        end
+      end
+    join_any
+    disable fork;
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'd40});
+    table_read(AK_TBL_XLT_SHADOW, 40, 1'b0);
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_ACTIVE), 4'd0, 24'd40});
+    table_read(AK_TBL_XLT_ACTIVE, 40, 1'b0);
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_MASK), 4'd0, 24'd40});
+    table_write(AK_TBL_MASK, 40, 64'h55, 1'b0);
+    if (tables[AK_TBL_MASK][40] != 64'h55) fail("mask write during the swap not made");
+
     pulse_source(AK_IRQ_SWAP_DONE, 0);
     @(negedge ak_clk);
     check_reg(AK_REG_STATUS, 32'h01);
     check_reg(AK_REG_IRQ_STATUS, 32'h10);
     if (!irq) fail("SWAP_DONE interrupt not raised");
+
+    $display("[%0d] shadow write made once the swap is done", cycle);
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'd41});
+    table_write(AK_TBL_XLT_SHADOW, 41, 64'h1234_5678, 1'b0);
+    if (tables[AK_TBL_XLT_SHADOW][41] != 64'h1234_5678) fail("shadow write after the swap not made");
+    check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'd42});
+
     write_reg(AK_REG_CTRL, 32'h2);
     check_reg(AK_REG_STATUS, 32'h05);
+
+    $display("[%0d] a write in the first transfer after CTRL.SWAP is refused", cycle);
+    pulse_source(AK_IRQ_SWAP_DONE, 0);
+    repeat (2) @(negedge ak_clk);
+    write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'd50});
+    write_reg(AK_REG_TBL_WDATA_LO, 32'h0);
+    write_reg(AK_REG_CTRL, 32'h2);
+    begin
+      logic [31:0] rdata;
+      bit err;
+      apb(1'b1, AK_REG_TBL_WDATA_HI, 32'h1, 4'hF, rdata, err);
+      if (!err || last_waits != 0) fail("write right after CTRL.SWAP not refused at once");
+    end
+    if (tables_written[AK_TBL_XLT_SHADOW].exists(50)) fail("refused write reached the translator");
   endtask
 
   initial begin

@@ -209,7 +209,7 @@
     front_splits++;
   endtask
 
-  // Translator swap under traffic, with a held shadow write and a refused second request
+  // Translator swap under traffic, with a refused shadow write and a refused second request
   task automatic table_swap();
     logic [31:0] value;
     logic [63:0] entry;
@@ -234,17 +234,23 @@
     apb.write(AK_REG_CTRL, 32'h1 << AK_CTRL_SWAP, error);
     if (!error) problem("a second swap request while one is pending was not refused");
 
-    // Shadow write while the swap is pending, held until it is done
+    // Shadow write while the swap is pending, refused with no wait state
     write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd2047});
     entry = translator_entry(2047);
     write_register(AK_REG_TBL_WDATA_LO, entry[31:0]);
     held = apb.waits;
-    write_register(AK_REG_TBL_WDATA_HI, entry[63:32]);
+    apb.write(AK_REG_TBL_WDATA_HI, entry[63:32], error);
     held = apb.waits - held;
-    read_register(AK_REG_STATUS, value);
-    $display("[tb] shadow write during the swap held %0d cycles", held);
-    if (held == 0) problem("shadow write during a pending swap completed without a wait");
-    if (value[AK_STATUS_SWAP_PENDING]) problem("STATUS.SWAP_PENDING set after the held shadow write completed");
+    $display("[tb] shadow write during the swap: PSLVERR %0d after %0d wait cycles", error, held);
+    if (!error) problem("shadow write during a pending swap not refused");
+    if (held != 0) problem("refused shadow write took wait states");
+    read_register(AK_REG_TBL_ADDR, value);
+    if (value[23:0] != 24'd2047) problem("TBL_ADDR advanced on a refused shadow write");
+
+    // Write it again once the swap is done
+    do read_register(AK_REG_STATUS, value); while (value[AK_STATUS_SWAP_PENDING]);
+    write_register(AK_REG_TBL_WDATA_HI, entry[63:32]);
+    $display("[tb] shadow write made at cycle %0d, after the swap", now());
   endtask
 
   // Table write in the first cycle after the release edge, held until the sweep ends

@@ -7,6 +7,7 @@ module tb_ak_xlt;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int SWEEP_LIMIT = 2048 + 4;
   localparam int TABLE_LIMIT = 200;
+  localparam int WRITE_LIMIT = 3;
 
   typedef struct packed {
     logic clu_valid;
@@ -315,9 +316,11 @@ module tb_ak_xlt;
   task automatic table_access(input bit write, input logic [2:0] sel, input int index,
                               input logic [63:0] data, output logic [63:0] rdata, output bit corr,
                               output bit unc, output int latency);
+    bit refused;
     latency = 0;
     @(posedge ak_clk);
     #1;
+    refused = write && model_pending;
     tbl_req = 1'b1;
     tbl_we = write;
     tbl_sel = sel;
@@ -331,7 +334,9 @@ module tb_ak_xlt;
     rdata = tbl_rdata;
     corr  = tbl_corr;
     unc   = tbl_unc;
-    if (write && sel == AK_TBL_XLT_SHADOW) shadow_table[index] = data;
+    if (write && sweep_done && latency > WRITE_LIMIT)
+      fail($sformatf("write to index %0d answered after %0d cycles", index, latency));
+    if (write && sel == AK_TBL_XLT_SHADOW && !refused) shadow_table[index] = data;
     #1;
     tbl_req   = 1'b0;
     tbl_wdata = 64'({$urandom, $urandom});
@@ -695,17 +700,15 @@ module tb_ak_xlt;
         table_check(AK_TBL_XLT_ACTIVE, 9);
       end
       if (step == 4) begin
-        // Shadow write waits for the swap
-        fork
-          table_access(1'b1, AK_TBL_XLT_SHADOW, held_index, held_data, rdata, corr, unc, latency);
-        join_none
+        // Shadow write during the pending swap is answered at once and changes nothing
+        table_access(1'b1, AK_TBL_XLT_SHADOW, held_index, held_data, rdata, corr, unc, latency);
+        table_check(AK_TBL_XLT_SHADOW, held_index);
       end
       drain();
       strobe();
     end
     $display("[%0d] %0d old and %0d new clusters while pending", cycle, old_seen, new_seen);
     if (old_seen == 0 || new_seen == 0) fail("clusters not on both sides of S");
-    if (!tbl_req || tbl_ack) fail("held write finished while the swap is pending");
     if (done_pulses != 1) fail("swap finished early");
 
     // Close S - 2, then only new clusters around the close of S - 1
@@ -717,14 +720,93 @@ module tb_ak_xlt;
     for (int i = 0; i < 40; i++) send_cluster(first + AK_CN_W'($urandom % 3), $urandom % 64, 9);
     drain();
     if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1");
-    wait (!tbl_req);
-    $display("[%0d] swap done, held write acknowledged", cycle);
+    $display("[%0d] swap done", cycle);
 
-    // After the swap every crossing uses the new copy, and the held write reached the new shadow
+    // After the swap every crossing uses the new copy, and the refused write left no trace
     send_random(200, 30);
     drain();
     table_check(AK_TBL_XLT_SHADOW, held_index);
-    if (shadow_table[held_index] !== held_data) fail("held write lost");
+    table_check(AK_TBL_XLT_ACTIVE, held_index);
+    if (active_table[held_index] === held_data || shadow_table[held_index] === held_data)
+      fail("refused write reached a copy");
+    table_write(held_index, held_data);
+    table_check(AK_TBL_XLT_SHADOW, held_index);
+  endtask
+
+  // Shadow writes while a swap far ahead is pending, with the strobe stopped and under a resync
+  task automatic test_pending();
+    logic [71:0] kept[2][64];
+    logic [AK_CN_W-1:0] first;
+    logic [63:0] rdata;
+    bit corr;
+    bit unc;
+    int latency;
+    int refused = 0;
+    wait_sweep();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry());
+    swap_now();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry());
+    for (int i = 0; i < 64; i++) begin
+      kept[0][i] = u_dut.g_copy[0].u_ram.mem[i];
+      kept[1][i] = u_dut.g_copy[1].u_ram.mem[i];
+    end
+    first = cn + 12'd2000;
+    request_swap(first);
+    if (!swap_pending) fail("swap not pending");
+    $display("[%0d] swap requested at crossing %0d, current %0d, strobe stopped", cycle, first, cn);
+
+    // Strobe stopped: every write is answered at once, and reads go ahead beside lookups
+    send_random(600, 10);
+    for (int i = 0; i < 200; i++) begin
+      table_access(1'b1, AK_TBL_XLT_SHADOW, $urandom % 64, random_entry(), rdata, corr, unc,
+                   latency);
+      refused++;
+      if (i % 4 == 0) table_check((i % 8 == 0) ? AK_TBL_XLT_SHADOW : AK_TBL_XLT_ACTIVE, $urandom % 64);
+    end
+    drain();
+    $display("[%0d] %0d writes answered with the strobe stopped", cycle, refused);
+
+    // Resync: the hold drains the stream, writes are still answered, then the counter restarts
+    send_random(300, 10);
+    repeat (20) @(posedge ak_clk);
+    #1 resync_hold = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      table_access(1'b1, AK_TBL_XLT_SHADOW, $urandom % 64, random_entry(), rdata, corr, unc,
+                   latency);
+      refused++;
+      table_check(AK_TBL_XLT_ACTIVE, $urandom % 64);
+    end
+    drain();
+    repeat (4) @(posedge ak_clk);
+    if (!xlt_idle) fail("not idle under the hold");
+    if (!swap_pending) fail("resync ended the swap");
+    #1 resync_hold = 1'b0;
+    cn = '0;
+    $display("[%0d] %0d writes answered in all, counter restarted, swap still pending", cycle,
+             refused);
+
+    for (int i = 0; i < 64; i++) begin
+      if (u_dut.g_copy[0].u_ram.mem[i] !== kept[0][i] || u_dut.g_copy[1].u_ram.mem[i] !== kept[1][i])
+        fail($sformatf("word %0d changed while the swap was pending", i));
+    end
+
+    // Run on to S and close S - 1
+    while (cn != first) begin
+      strobe();
+      if (cn % 500 == 0) send_random(20, 3);
+    end
+    drain();
+    close(first - 1'b1);
+    repeat (2) @(posedge ak_clk);
+    if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1");
+    for (int i = 0; i < 64; i++) begin
+      table_check(AK_TBL_XLT_ACTIVE, i);
+      send_cluster(cn, i, $urandom % 256);
+    end
+    drain();
+    table_write(5, random_entry());
+    table_check(AK_TBL_XLT_SHADOW, 5);
+    $display("[%0d] swap done with the copy written before the request", cycle);
   endtask
 
   // Single and double upsets through lookups and table reads
@@ -888,6 +970,7 @@ module tb_ak_xlt;
           "zone":  test_zone();
           "shadow": test_shadow();
           "swap":  test_swap();
+          "pending": test_pending();
           "ecc":   test_ecc();
           "scrub": test_scrub();
           "reset": test_reset();

@@ -141,8 +141,11 @@ module ak_xlt_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) table_go |-> ak_xlt_sweep_done);
   a_sweep_stays :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_xlt_sweep_done |=> ak_xlt_sweep_done);
-  a_write_held :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) table_go && table_write |-> !ak_swap_pending);
+  a_write_refused :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_swap_pending |-> !table_write);
+  a_no_crossing_wait :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    ak_tbl_req && !$past(ak_tbl_req) && ak_xlt_sweep_done |-> ##[1:5] ak_tbl_ack);
   a_swap_done :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     ak_swap_done |-> !ak_swap_pending && $past(

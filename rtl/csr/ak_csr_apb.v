@@ -193,7 +193,8 @@ module ak_csr_apb (
   end
 
   wire tbl_index_ok = (tbl_index_q < tbl_limit);
-  wire tbl_writable = (tbl_table_q == AK_TBL_XLT_SHADOW) || (tbl_table_q == AK_TBL_MASK);
+  wire tbl_writable = (tbl_table_q == AK_TBL_MASK) ||
+      ((tbl_table_q == AK_TBL_XLT_SHADOW) && !ak_swap_pending);
 
   reg [TBL_OWNERS-1:0] tbl_owner;
   always @(*) begin

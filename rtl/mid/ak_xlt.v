@@ -235,12 +235,15 @@ module ak_xlt (
   wire table_active = (ak_tbl_sel == AK_TBL_XLT_ACTIVE);
   wire table_copy = active_copy ^ !table_active;
   wire table_read = !ak_tbl_we;
-  wire table_write = ak_tbl_we && !table_active;
   wire [AK_XLT_IDX_W-1:0] table_index = ak_tbl_idx[AK_XLT_IDX_W-1:0];
-  wire table_wait = ak_tbl_req && !table_busy && !sweeping && !(table_write && ak_swap_pending);
+  wire table_wait = ak_tbl_req && !table_busy && !sweeping;
+
+  // Acknowledge a shadow write during a pending swap without making it. The control unit refuses
+  // it first, and the new copy must stay as it was when the swap was requested.
+  wire table_write = ak_tbl_we && !table_active && !ak_swap_pending;
 
   // Only a read needs the lookup slot. A write reaches the shadow copy, which no lookup reads
-  // while the write is allowed, because shadow writes are held while a swap is pending.
+  // while no swap is pending.
   wire table_go = table_wait && (ak_tbl_we || !lookup_s1);
   wire table_read_go = table_go && table_read;
   wire table_write_go = table_go && table_write;
