@@ -150,13 +150,13 @@ that cover the case, and says where a covering test still fails.
    * - R25
      - A cluster of a crossing below S that arrives after the swap is done has no specified copy.
      - medium
-     - Open in the reference. The design looks it up in the new active copy.
-     - Not tested.
+     - Every cluster looked up after the swap is done uses the new active copy. Such a cluster is late at the writer, which closes crossings in order, so the copy shows only in its ECC result (Table swap).
+     - ``mid_xlt_swap`` sends clusters of the eight crossings below ``S`` after the swap is done.
    * - R26
      - A table read costs the merger one cycle, and nothing bounds the read rate, so a continuous readback of both copies at the target load leaves the merger 0.80 cluster per cycle. The translator scrubbers get no cycle while lookups run back to back.
      - medium
-     - Open. Each APB read takes several bus cycles, which is the only bound today.
-     - ``mid_xlt_shadow`` measures the cost of 64 reads. No top-level run reads the table at the target load.
+     - A read takes a cycle from the merger at most once in 16 cycles and otherwise waits for a cycle without a lookup, so it starts within 18 cycles of its request and any read rate leaves the merger 15 of 16 cycles (Table access). The scrubbers still get no cycle while lookups run back to back.
+     - ``mid_xlt_shadow`` (64 spaced and 256 back-to-back reads beside a full stream, cycles lost at most one in 16), the checker rules ``a_read_gap`` and ``a_read_waits``. No top-level run reads the table at the target load.
    * - R27
      - The take rule can be read two ways when a list's oldest page is in a bank whose queue is full or that a reader holds.
      - medium

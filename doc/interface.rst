@@ -519,6 +519,12 @@ the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. ``S`` must
 be a crossing that has not yet been ticked, and a second swap request while one
 is pending is refused with PSLVERR.
 
+Once the swap is done, every cluster uses the new active copy, whatever its
+crossing. A cluster of a crossing below ``S`` that leaves the merger after that
+belongs to a closed crossing, because the writer closes crossings in order, so
+the writer drops it as late. Its copy shows only in its ECC result, which is
+counted and logged with the new active copy in ``{copy, index}``.
+
 A write of ``TBL_WDATA_HI`` with table 0 selected is refused with PSLVERR and
 no wait state when its setup phase falls in a cycle in which
 ``STATUS.SWAP_PENDING`` reads 1, which is from the first transfer after the
@@ -543,8 +549,13 @@ therefore never slow the merger, whatever their rate.
 A read of either copy passes through the decoder of the lookups and needs one
 cycle in which no cluster is looked up. When the read is requested in a cycle
 with a lookup and a cluster is accepted in that cycle, ``ak_mrg_ready`` is low
-for the next cycle and the read is made in the cycle after. A read thus starts
-at most two cycles after its request and costs the merger at most one cycle.
+for the next cycle and the read is made in the cycle after. Such a cycle is
+taken from the merger at most once in 16 cycles. Within 16 cycles of the last
+one, a read waits for a cycle without a lookup, and takes one from the merger
+when the 16 cycles have passed. A read thus starts at most 18 cycles after its
+request and costs the merger at most one cycle. Table reads of any rate,
+including a continuous readback of both copies, leave the merger at least 15 of
+every 16 cycles, or 0.94 cluster per cycle against the 0.84 of the target load.
 
 The lookups, table reads and scrub reads share one decoder, and table writes
 and scrub write-backs share one encoder. The scrubber of a copy is therefore

@@ -8,6 +8,8 @@ module tb_ak_xlt;
   localparam int SWEEP_LIMIT = 2048 + 4;
   localparam int TABLE_LIMIT = 200;
   localparam int WRITE_LIMIT = 3;
+  localparam int READ_LIMIT = 21;
+  localparam int READ_GAP = 16;
 
   typedef struct packed {
     logic clu_valid;
@@ -336,6 +338,8 @@ module tb_ak_xlt;
     unc   = tbl_unc;
     if (write && sweep_done && latency > WRITE_LIMIT)
       fail($sformatf("write to index %0d answered after %0d cycles", index, latency));
+    if (!write && sweep_done && latency > READ_LIMIT)
+      fail($sformatf("read of index %0d answered after %0d cycles", index, latency));
     if (write && sel == AK_TBL_XLT_SHADOW && !refused) shadow_table[index] = data;
     #1;
     tbl_req   = 1'b0;
@@ -591,7 +595,7 @@ module tb_ak_xlt;
     valid_percent = 100;
     ready_percent = 100;
     side_percent  = 0;
-    send_random(6000, 10);
+    send_random(12000, 10);
     repeat (20) @(posedge ak_clk);
     #1;
 
@@ -623,7 +627,22 @@ module tb_ak_xlt;
     lost = (cycle - start_cycle) - (accepted - start_accepted);
     $display("[%0d] %0d table reads in %0d cycles, %0d lookup cycles lost", cycle, reads,
              cycle - start_cycle, lost);
-    if (lost != reads) fail($sformatf("%0d lookup cycles lost to %0d table reads", lost, reads));
+    if (lost == 0 || lost > reads || lost > (cycle - start_cycle) / READ_GAP + 1)
+      fail($sformatf("%0d lookup cycles lost to %0d table reads in %0d cycles", lost, reads,
+                     cycle - start_cycle));
+
+    // Read back to back for a while, each read costing at most one cycle in READ_GAP
+    start_cycle = cycle;
+    start_accepted = accepted;
+    for (int i = 0; i < 4 * reads; i++)
+      table_check((i % 2) ? AK_TBL_XLT_ACTIVE : AK_TBL_XLT_SHADOW, $urandom % AK_XLT_DEPTH);
+    #1;
+    if (send_queue.size() == 0) fail("stream ran dry during the back-to-back reads");
+    lost = (cycle - start_cycle) - (accepted - start_accepted);
+    $display("[%0d] %0d back-to-back table reads in %0d cycles, %0d lookup cycles lost", cycle,
+             4 * reads, cycle - start_cycle, lost);
+    if (lost == 0 || lost > (cycle - start_cycle) / READ_GAP + 1)
+      fail($sformatf("%0d lookup cycles lost in %0d cycles of reads", lost, cycle - start_cycle));
     drain();
 
     // Read back every written entry, then look it up after a swap
@@ -722,9 +741,13 @@ module tb_ak_xlt;
     if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1");
     $display("[%0d] swap done", cycle);
 
-    // After the swap every crossing uses the new copy, and the refused write left no trace
+    // After the swap every crossing uses the new copy, those below S included
+    for (int i = 0; i < 40; i++)
+      send_cluster(first - 1'b1 - AK_CN_W'($urandom % 8), $urandom % 64, $urandom % 256);
     send_random(200, 30);
     drain();
+
+    // The refused write left no trace
     table_check(AK_TBL_XLT_SHADOW, held_index);
     table_check(AK_TBL_XLT_ACTIVE, held_index);
     if (active_table[held_index] === held_data || shadow_table[held_index] === held_data)

@@ -145,7 +145,7 @@ module ak_xlt_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_swap_pending |-> !table_write);
   a_no_crossing_wait :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ak_tbl_req && !$past(ak_tbl_req) && ak_xlt_sweep_done |-> ##[1:5] ak_tbl_ack);
+    ak_tbl_req && !$past(ak_tbl_req) && ak_xlt_sweep_done |-> ##[1:21] ak_tbl_ack);
   a_swap_done :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     ak_swap_done |-> !ak_swap_pending && $past(
@@ -169,7 +169,9 @@ module ak_xlt_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) table_wait && ak_tbl_we |-> table_go);
   a_read_waits :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    table_wait && !ak_tbl_we |-> ##[0:2] table_go);
+    table_wait && !ak_tbl_we |-> ##[0:18] table_go);
+  a_read_gap :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) read_slot |=> !read_slot [* 15]);
   a_read_slot_used :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     read_slot |-> ##2 table_go && !ak_tbl_we);

@@ -88,6 +88,12 @@ module ak_xlt (
   localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
   localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
 
+  // Table reads take a cycle from the merger at most once in this many cycles
+  localparam integer READ_GAP = 16;
+  localparam integer GAP_W = 4;
+  localparam integer GAP_LAST = READ_GAP - 1;
+  localparam [GAP_W-1:0] GAP_LOAD = GAP_LAST[GAP_W-1:0];
+
   input wire ak_clk;
   input wire ak_rst_n;
   input wire [AK_CN_W-1:0] ak_cn;
@@ -152,6 +158,7 @@ module ak_xlt (
   reg table_busy;
   reg scrub_turn;
   reg hold_seen;
+  reg [GAP_W-1:0] read_gap;
 
   // Stage registers
   reg valid_s1;
@@ -517,18 +524,23 @@ module ak_xlt (
       - (pop ? OCCUPANCY_ONE : {OCCUPANCY_W{1'b0}});
 
   // Drop ready for one cycle when a waiting read meets a lookup and a cluster is accepted behind
-  // it. Without a cluster accepted now the next cycle has no lookup and the read goes then.
-  wire read_slot = table_wait && table_read && lookup_s1 && accept && ak_mrg_clu_valid;
+  // it. Without a cluster accepted now the next cycle has no lookup and the read goes then. Within
+  // READ_GAP cycles of the last dropped cycle the read waits for a free cycle instead.
+  wire read_slot = table_wait && table_read && lookup_s1 && accept && ak_mrg_clu_valid &&
+      (read_gap == {GAP_W{1'b0}});
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       occupancy <= {OCCUPANCY_W{1'b0}};
       ak_mrg_ready <= 1'b0;
       hold_seen <= 1'b0;
+      read_gap <= {GAP_W{1'b0}};
     end else begin
       occupancy <= occupancy_next;
       ak_mrg_ready <= (occupancy_next < OCCUPANCY_LIMIT) && !read_slot;
       hold_seen <= ak_resync_hold;
+      if (read_slot) read_gap <= GAP_LOAD;
+      else if (read_gap != {GAP_W{1'b0}}) read_gap <= read_gap - 1'b1;
     end
   end
 
