@@ -230,20 +230,20 @@ of late flags, expired marks, APB and its scrubber. The trigger unit reports
 its own descriptor reads, which the table leaves out of its report.
 
 Inside the writer, the close, the descriptor table, tokens of closed crossings
-and the free-list manager share one log port, in that priority. The free-list
-manager keeps one pending entry per list and one for a retired chain, and
-holds each until the port takes it. A list does not pop, and no chain is
-retired, while the entry before it waits, so the ECC results of several lists
-in one cycle are all logged.
+and the free-list manager share one log port, which ``ak_wr_log`` drives from a
+16-entry queue. The close, the table and the tokens cannot be held, so each
+entry of theirs enters the queue in the cycle it is raised, in that order
+within a cycle, and the queue sends its oldest entry in every cycle. A token is
+never held back, because that would stall the cluster stream.
 
-The close, the table and the tokens have one pending entry each and cannot be
-held. The close entry has the first turn at the port, so it leaves in the
-cycle after the close and is never dropped. A table or token entry that arrives while
-the previous one of its kind still waits is dropped, and the older one is
-kept. A token is never held back, because that would stall the cluster stream.
-``ak_wr_log_drop[1:0]`` carries the number of entries dropped in a cycle, and
-``ak_csr`` adds it to ``ERRLOG_STATUS.LOST`` like the drops of its own queues,
-under the same saturation and clear.
+The free-list manager keeps one pending entry per list and one for a retired
+chain, and holds each until the queue takes it, which happens only while the
+queue holds at most two entries. A list does not pop, and no chain is retired,
+while the entry before it waits, so the ECC results of several lists in one
+cycle are all logged. An entry that finds the queue full is dropped, and
+``ak_wr_log_drop[1:0]`` carries the number dropped in a cycle. ``ak_csr`` adds
+it to ``ERRLOG_STATUS.LOST`` like the drops of its own queues, under the same
+saturation and clear.
 
 Where several sources feed one counter, each keeps its own input to
 ``ak_csr``, which adds them in a two-stage adder tree:

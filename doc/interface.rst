@@ -1053,6 +1053,19 @@ entry per cycle. An entry that finds its source's queue full, or the log full,
 is dropped and counted in ``ERRLOG_STATUS.LOST``. A push and a pop in the same
 cycle both take place.
 
+The writer is one source with entries of several causes: incomplete closes,
+descriptor-table results, tokens of closed crossings and free-list results. It
+keeps them in a 16-entry queue of its own, in arrival order, and passes the
+oldest one to its queue of the log in every cycle. Tokens of closed crossings
+and incomplete closes together come at most one per beat that the writer
+accepts, because a tick beat carries no token and a tick closes at most one
+crossing late, so a run of them keeps at most two entries waiting. A table
+result comes at most once per descriptor read. A free-list entry waits in its
+list until the queue holds at most two entries. The queue therefore holds a run
+of tokens of closed crossings at one per cycle, an incomplete close at every
+tick and at least 11 table results. An entry that finds the queue full is
+dropped and counted in ``LOST``.
+
 ``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
 their status bit, and a write of 1 clears it. A set and a clear of one bit in
 the same cycle leave it set.

@@ -22,6 +22,7 @@ rtl/wr/ak_wr_free.v
 rtl/wr/ak_wr_late.v
 rtl/wr/ak_wr_desc.v
 rtl/wr/ak_wr_cache.v
+rtl/wr/ak_wr_log.v
 rtl/wr/ak_wr.v
 rtl/store/ak_sto_arb.v
 rtl/store/ak_sto.v

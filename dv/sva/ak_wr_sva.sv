@@ -57,8 +57,6 @@ module ak_wr_sva #(
     input logic desc_log_valid,
     input logic free_log_valid,
     input logic free_log_ready,
-    input logic close_log,
-    input logic [37:0] close_log_entry,
     input logic ak_wr_log_valid,
     input logic [37:0] ak_wr_log,
     input logic [1:0] ak_wr_log_drop
@@ -234,14 +232,6 @@ module ak_wr_sva #(
   c_free_log_wait :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) free_log_valid && !free_log_ready);
 
-  // Incomplete closes are logged two cycles later, never dropped
-  a_close_log_sent :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      close_log |-> ##2 ak_wr_log_valid && ak_wr_log == $past(
-      close_log_entry, 2
-  ))
-  else $error("ak_wr: incomplete-close log entry not sent");
-
   c_log_drop :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_wr_log_drop != 2'd0);
 
@@ -319,8 +309,6 @@ bind ak_wr ak_wr_sva #(
     .desc_log_valid(desc_log_valid),
     .free_log_valid(free_log_valid),
     .free_log_ready(free_log_ready),
-    .close_log(log_close_new),
-    .close_log_entry({close_mask, AK_SRC_WR, CAUSE_INCOMPLETE, log_close_cn}),
     .ak_wr_log_valid(ak_wr_log_valid),
     .ak_wr_log(ak_wr_log),
     .ak_wr_log_drop(ak_wr_log_drop)

@@ -547,6 +547,7 @@ module tb_wr;
   int exp_incomplete_logs = 0;
   int exp_tok_logs = 0;
   int n_log_drops = 0;
+  int log_fill_max = 0;
   int quarantined_pages = 0;
   int max_used = 0;
   int cycle = 0;
@@ -1237,6 +1238,7 @@ module tb_wr;
         && (log_entry[16:12] == 5'(AK_FLAG_ECC_CORR) || log_entry[16:12] == 5'(AK_FLAG_ECC_UNC)))
       n_ecc_logs++;
     n_log_drops += int'(log_drop);
+    if (int'(dut.u_log.fill_q) > log_fill_max) log_fill_max = int'(dut.u_log.fill_q);
     if (log_valid) begin
       case (log_entry[16:12])
         5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
@@ -1393,8 +1395,8 @@ module tb_wr;
       tb_fail($sformatf("%s: %0d token, %0d incomplete and %0d ECC log entries missing, %0d reported dropped",
                         label, exp_tok_logs - n_closed_tok_logs, exp_incomplete_logs - n_incomplete_logs,
                         n_ecc_results - n_ecc_logs, n_log_drops));
-    $display("[tb_wr] %s: %0d token log entries sent, %0d log entries reported dropped", label,
-             n_closed_tok_logs, n_log_drops);
+    $display("[tb_wr] %s: %0d token log entries sent, %0d log entries reported dropped, log queue peak %0d",
+             label, n_closed_tok_logs, n_log_drops, log_fill_max);
     $display("[tb_wr] %s: %0d hits, %0d stored, %0d late, %0d dropped, %0d crossings closed, %0d ownership checks",
              label, n_sent, n_stored, n_late, n_drops, desc_k, own_checks);
   endtask
@@ -1632,6 +1634,10 @@ module tb_wr;
     if (n_incomplete_logs - incomplete_before < 50) tb_fail("too few incomplete closes in the burst");
     drain();
     finish_checks("tok_burst");
+    if (n_log_drops != 0) tb_fail($sformatf("tok_burst: %0d log entries dropped", n_log_drops));
+    if (n_closed_tok_logs != exp_tok_logs)
+      tb_fail($sformatf("tok_burst: %0d token log entries for %0d tokens on closed crossings",
+                        n_closed_tok_logs, exp_tok_logs));
   endtask
 
   task automatic test_full(real busy);

@@ -114,7 +114,6 @@ module ak_wr (
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
   localparam integer BEAT_W = 1 + AK_HIT_W + 1 + AK_CN_W + AK_LINKS + 1 + AK_CN_W + 1 + AK_TOK_W;
   localparam integer QUEUE_DEPTH = 4;
-  localparam [AK_CAUSE_W-1:0] CAUSE_INCOMPLETE = AK_FLAG_INCOMPLETE[AK_CAUSE_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -205,9 +204,9 @@ module ak_wr (
   output wire [AK_WR_ECC_W-1:0] ak_wr_ecc_corr;
   output wire [AK_WR_ECC_W-1:0] ak_wr_ecc_unc;
   output wire ak_wr_irq_retired;
-  output reg ak_wr_log_valid;
-  output reg [LOG_W-1:0] ak_wr_log;
-  output reg [AK_WR_LOG_DROP_W-1:0] ak_wr_log_drop;
+  output wire ak_wr_log_valid;
+  output wire [LOG_W-1:0] ak_wr_log;
+  output wire [AK_WR_LOG_DROP_W-1:0] ak_wr_log_drop;
 
   genvar g;
 
@@ -620,28 +619,26 @@ module ak_wr (
   assign ak_wr_idle = cache_idle && !beat_valid && !s1_valid_q && !s2_valid_q && (&qempty)
       && desc_idle && free_idle && late_idle;
 
-  // Pending log entries of the close, the table and tokens on closed crossings
-  reg log_close_q;
-  reg [LOG_W-1:0] log_close_data_q;
-  reg log_tok_q;
-  reg [LOG_W-1:0] log_tok_data_q;
-  reg log_desc_q;
-  reg [LOG_W-1:0] log_desc_data_q;
-  wire [AK_CN_W-1:0] log_close_cn = close_cn;
-  assign free_log_ready = !log_close_q && !log_desc_q && !log_tok_q;
+  // Log port
+  ak_wr_log u_log (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_close_valid(close_valid),
+      .ak_close_cn(close_cn),
+      .ak_close_mask(close_mask),
+      .ak_desc_valid(desc_log_valid),
+      .ak_desc_log(desc_log),
+      .ak_tok_valid(tok_closed),
+      .ak_tok_log(tok_log),
+      .ak_free_valid(free_log_valid),
+      .ak_free_ready(free_log_ready),
+      .ak_free_log(free_log),
+      .ak_log_valid(ak_wr_log_valid),
+      .ak_log(ak_wr_log),
+      .ak_log_drop(ak_wr_log_drop)
+  );
 
-  // Pick the entry to send
-  wire log_close_new = close_valid && close_mask != {AK_LINKS{1'b0}};
-  wire log_desc_send = !log_close_q && log_desc_q;
-  wire log_tok_send = !log_close_q && !log_desc_q && log_tok_q;
-
-  // Drop a new entry that finds its slot still waiting
-  // The close slot always sends, so only table and token entries can be dropped. The older entry
-  // is kept, as in the queues of the error log.
-  wire log_desc_drop = desc_log_valid && log_desc_q && !log_desc_send;
-  wire log_tok_drop = tok_closed && log_tok_q && !log_tok_send;
-
-  // Register the close, count, and send one log entry per cycle
+  // Register the close and count
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_wr_ready <= 1'b0;
@@ -652,15 +649,6 @@ module ak_wr (
       ak_wr_cnt_late <= 1'b0;
       ak_wr_cnt_full <= 1'b0;
       ak_wr_cnt_flags <= {FLAGS_W{1'b0}};
-      log_close_q <= 1'b0;
-      log_close_data_q <= {LOG_W{1'b0}};
-      log_tok_q <= 1'b0;
-      log_tok_data_q <= {LOG_W{1'b0}};
-      log_desc_q <= 1'b0;
-      log_desc_data_q <= {LOG_W{1'b0}};
-      ak_wr_log_valid <= 1'b0;
-      ak_wr_log <= {LOG_W{1'b0}};
-      ak_wr_log_drop <= {AK_WR_LOG_DROP_W{1'b0}};
     end else begin
       if (free_ready && desc_ready_init) ak_wr_ready <= 1'b1;
       ak_wr_closed_valid <= close_valid;
@@ -670,42 +658,6 @@ module ak_wr (
       ak_wr_cnt_late <= s1_late && s1_move;
       ak_wr_cnt_full <= s2_drop && s2_done;
       ak_wr_cnt_flags <= close_valid ? close_desc[AK_DESC_FLAGS_LSB+:FLAGS_W] : {FLAGS_W{1'b0}};
-
-      // Fill or empty the slots
-      if (log_close_new) begin
-        log_close_q <= 1'b1;
-        log_close_data_q <= {close_mask, AK_SRC_WR, CAUSE_INCOMPLETE, log_close_cn};
-      end else if (log_close_q) begin
-        log_close_q <= 1'b0;
-      end
-      if (desc_log_valid && !log_desc_drop) begin
-        log_desc_q <= 1'b1;
-        log_desc_data_q <= desc_log;
-      end else if (log_desc_send) begin
-        log_desc_q <= 1'b0;
-      end
-      if (tok_closed && !log_tok_drop) begin
-        log_tok_q <= 1'b1;
-        log_tok_data_q <= tok_log;
-      end else if (log_tok_send) begin
-        log_tok_q <= 1'b0;
-      end
-
-      // Send the first pending entry, the free lists holding theirs until taken
-      ak_wr_log_valid <= log_close_q || log_desc_q || log_tok_q || free_log_valid;
-      if (log_close_q) begin
-        ak_wr_log <= log_close_data_q;
-      end else if (log_desc_q) begin
-        ak_wr_log <= log_desc_data_q;
-      end else if (log_tok_q) begin
-        ak_wr_log <= log_tok_data_q;
-      end else if (free_log_valid) begin
-        ak_wr_log <= free_log;
-      end
-
-      // Report the drops to the error log
-      ak_wr_log_drop <= {{(AK_WR_LOG_DROP_W - 1) {1'b0}}, log_desc_drop}
-          + {{(AK_WR_LOG_DROP_W - 1) {1'b0}}, log_tok_drop};
     end
   end
 
