@@ -1066,6 +1066,13 @@ of tokens of closed crossings at one per cycle, an incomplete close at every
 tick and at least 11 table results. An entry that finds the queue full is
 dropped and counted in ``LOST``.
 
+``CTRL.ERRLOG_CLEAR`` empties the log and every source queue and clears
+``LOST`` at the end of the cycle in which its write completes (the cycle with
+``ak_pready_o`` high). Entries raised and drops made before that cycle go with
+the clear. Entries raised in that cycle enter the emptied queues, and drops in
+that cycle count in ``LOST`` after the clear. A drop shows in ``LOST`` from the
+second cycle after it.
+
 ``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
 their status bit, and a write of 1 clears it. A set and a clear of one bit in
 the same cycle leave it set.

@@ -1094,6 +1094,50 @@ module tb_ak_csr;
     log_drop = '0;
     repeat (10) @(negedge ak_clk);
     check_reg(AK_REG_ERRLOG_STATUS, 32'h0001_0000);
+
+    $display("[%0d] entries and drops in the cycle of ERRLOG_CLEAR count after it", cycle);
+    begin
+      logic [LOG_W-1:0] entry;
+      bit valid;
+      int seen[int];
+
+      // Setup phase, with an entry and two drops in the cycle before the clear
+      @(negedge ak_clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b1;
+      paddr = AK_REG_CTRL;
+      pwdata = 32'h4;
+      pstrb = 4'hF;
+      log_valid[5] = 1'b1;
+      log_data[5*LOG_W+:LOG_W] = log_entry(5, 700);
+      log_drop = AK_WR_LOG_DROP_W'(2);
+
+      // Access phase, completing the clear, with two entries and one drop in its cycle
+      @(negedge ak_clk);
+      if (!pready || pslverr) fail("ERRLOG_CLEAR not completed at once");
+      penable = 1'b1;
+      log_valid[5] = 1'b1;
+      log_data[5*LOG_W+:LOG_W] = log_entry(5, 701);
+      log_valid[6] = 1'b1;
+      log_data[6*LOG_W+:LOG_W] = log_entry(6, 702);
+      log_drop = AK_WR_LOG_DROP_W'(1);
+      @(posedge ak_clk);
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
+      log_valid = '0;
+      log_drop = '0;
+      repeat (10) @(negedge ak_clk);
+      check_reg(AK_REG_ERRLOG_STATUS, 32'h0001_0002);
+      for (int i = 0; i < 2; i++) begin
+        read_log(entry, valid);
+        if (!valid) fail("entry of the clear cycle missing");
+        seen[int'(entry[11:0])] = 1;
+      end
+      if (!seen.exists(701) || !seen.exists(702)) fail("log after the clear holds other entries");
+      check_reg(AK_REG_ERRLOG_STATUS, 32'h0001_0000);
+    end
   endtask
 
   task automatic test_irq();

@@ -62,9 +62,10 @@ module ak_csr_errlog (
       reg [ENTRY_W-1:0] slot0_q;
       reg [ENTRY_W-1:0] slot1_q;
 
+      // Empty the queue on a clear before the push of the same cycle
       wire pop = grant[p];
-      wire push = ak_push_valid[p] && ((count_q != 2'd2) || pop);
-      wire [1:0] count_left = count_q - {1'b0, pop};
+      wire push = ak_push_valid[p] && (ak_clear || (count_q != 2'd2) || pop);
+      wire [1:0] count_left = ak_clear ? 2'd0 : count_q - {1'b0, pop};
 
       assign queue_nonempty[p] = (count_q != 2'd0);
       assign queue_drop[p] = ak_push_valid[p] && !push;
@@ -72,8 +73,6 @@ module ak_csr_errlog (
 
       always @(posedge ak_clk or negedge ak_rst_n) begin
         if (!ak_rst_n) begin
-          count_q <= 2'd0;
-        end else if (ak_clear) begin
           count_q <= 2'd0;
         end else begin
           count_q <= count_left + {1'b0, push};
@@ -124,16 +123,14 @@ module ak_csr_errlog (
     end
   end
 
-  // Register the granted entry
+  // Register the granted entry and the drops
+  // Drops of the clear cycle are kept, because they belong to the log after the clear.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       stage_valid_q <= 1'b0;
       drops_q <= {DROP_W{1'b0}};
-    end else if (ak_clear) begin
-      stage_valid_q <= 1'b0;
-      drops_q <= {DROP_W{1'b0}};
     end else begin
-      stage_valid_q <= (queue_nonempty != {PORTS{1'b0}});
+      stage_valid_q <= (queue_nonempty != {PORTS{1'b0}}) && !ak_clear;
       drops_q <= drop_count;
     end
   end

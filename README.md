@@ -125,7 +125,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The worst path (+70.9 ps) runs 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter start most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 200,079 of the 848,890 cells, and the hit map's update queues and interleaving take 163,952. `make synth` takes about an hour. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
-| Writer log port | The writer keeps the entries of its closes, descriptor table, tokens of closed crossings and free lists in a 16-entry queue in front of its log port (`ak_wr_log`), and a free-list entry waits in its list until the queue holds at most two. In `wr_tok_burst`, every one of about 2,180 tokens of closed crossings and about 200 incomplete closes is logged with at most two entries waiting. No test fills the queue, and no test makes the descriptor table send a burst of results. The writer's two-entry queue in the error log is served in turn with the other sources, so with several sources logging at once its entries can still be dropped there, before the log is full. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. `ERRLOG_STATUS.LOST` takes drops one cycle late, so a drop in the cycle before `ERRLOG_CLEAR` is lost with the clear, and no test places one there. |
+| Writer log port | The writer keeps the entries of its closes, descriptor table, tokens of closed crossings and free lists in a 16-entry queue in front of its log port (`ak_wr_log`), and a free-list entry waits in its list until the queue holds at most two. In `wr_tok_burst`, every one of about 2,180 tokens of closed crossings and about 200 incomplete closes is logged with at most two entries waiting. No test fills the queue, and no test makes the descriptor table send a burst of results. The writer's two-entry queue in the error log is served in turn with the other sources, so with several sources logging at once its entries can still be dropped there, before the log is full. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
 | Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
