@@ -21,7 +21,6 @@ module ak_wr_log_sva #(
     input logic close_in,
     input logic desc_in,
     input logic tok_in,
-    input logic [FILL_W-1:0] room_tok,
     input logic [FILL_W-1:0] fill_q
 );
 
@@ -50,17 +49,21 @@ module ak_wr_log_sva #(
   end
 
   // Drop only with the queue full, and count every drop
+  int admitted;
+  int room;
   always_comb begin
     dropped = int'(close_new && !close_in) + int'(ak_desc_valid && !desc_in)
         + int'(ak_tok_valid && !tok_in);
+    admitted = int'(close_in) + int'(desc_in) + int'(tok_in);
+    room = DEPTH - int'(fill_q) + int'(fill_q != 0);
   end
 
   a_drop_full :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) dropped != 0 |-> room_tok == 0);
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) dropped != 0 |-> admitted == room);
   a_drop_counted :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ##1 ak_log_drop == 2'($past(dropped)));
   a_free_room :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_free_ready |-> room_tok >= DEPTH - 2);
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_free_ready |-> fill_q <= 2);
   a_fill_bound :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) fill_q <= DEPTH);
   a_send_when_held :
@@ -96,6 +99,5 @@ bind ak_wr_log ak_wr_log_sva #(
     .close_in(close_in),
     .desc_in(desc_in),
     .tok_in(tok_in),
-    .room_tok(room_tok),
     .fill_q(fill_q)
 );

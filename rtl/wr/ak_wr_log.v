@@ -31,10 +31,9 @@ module ak_wr_log (
   localparam [FILL_W-1:0] FILL_MAX = DEPTH[FILL_W-1:0];
   localparam [FILL_W-1:0] FILL_ONE = 1;
 
-  // Take a free-list entry only into a queue of at most three, so that free-list entries, which
-  // can wait in their lists, never take the room of the entries that cannot
-  localparam integer FREE_ROOM_MIN = DEPTH - 2;
-  localparam [FILL_W-1:0] FREE_ROOM = FREE_ROOM_MIN[FILL_W-1:0];
+  // Take a free-list entry only while the queue holds at most two, so that free-list entries,
+  // which can wait in their lists, never take the room of the entries that cannot
+  localparam [FILL_W-1:0] FREE_FILL_MAX = 2;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -69,8 +68,7 @@ module ak_wr_log (
   wire desc_in = ak_desc_valid && (room_close >= FILL_ONE);
   wire [FILL_W-1:0] room_desc = room_close - {{(FILL_W - 1) {1'b0}}, desc_in};
   wire tok_in = ak_tok_valid && (room_desc >= FILL_ONE);
-  wire [FILL_W-1:0] room_tok = room_desc - {{(FILL_W - 1) {1'b0}}, tok_in};
-  assign ak_free_ready = (room_tok >= FREE_ROOM);
+  assign ak_free_ready = (fill_q <= FREE_FILL_MAX);
   wire free_in = ak_free_valid && ak_free_ready;
 
   wire [1:0] drops = {1'b0, close_new && !close_in} + {1'b0, ak_desc_valid && !desc_in}
