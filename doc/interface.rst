@@ -1070,8 +1070,9 @@ dropped and counted in ``LOST``.
 ``LOST`` at the end of the cycle in which its write completes (the cycle with
 ``ak_pready_o`` high). Entries raised and drops made before that cycle go with
 the clear. Entries raised in that cycle enter the emptied queues, and drops in
-that cycle count in ``LOST`` after the clear. A drop shows in ``LOST`` from the
-second cycle after it.
+that cycle count in ``LOST`` after the clear. The writer's own queue is not
+emptied, so its waiting entries enter the log after the clear. A drop shows in
+``LOST`` from the second cycle after it.
 
 ``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
 their status bit, and a write of 1 clears it. A set and a clear of one bit in

@@ -71,6 +71,7 @@ module ak_wr_log (
   assign ak_free_ready = (fill_q <= FREE_FILL_MAX);
   wire free_in = ak_free_valid && ak_free_ready;
 
+  // Count drops and pushes
   wire [1:0] drops = {1'b0, close_new && !close_in} + {1'b0, ak_desc_valid && !desc_in}
       + {1'b0, ak_tok_valid && !tok_in};
   wire [2:0] pushes = {2'b00, close_in} + {2'b00, desc_in} + {2'b00, tok_in} + {2'b00, free_in};
