@@ -198,6 +198,13 @@ def configure(stim, options, notes):
         expected = int(refused)
         if address == REG_CTRL and not refused and data & 2 and swap_requests:
             expected = None
+
+        # A translator write is refused while a swap is pending, which ends with a close that only
+        # the writer's timing decides, so follow the logged PSLVERR once a swap has been requested
+        if address == REG_TBL_HI and not refused and table_address >> 28 == 0:
+            release = max((r for r in releases if r <= cycle), default=-NEVER)
+            if any(when >= release for when, _ in swap_requests):
+                expected = None
         if expected is not None and expected != slverr:
             apb.append(f"APB write 0x{address:03x} = 0x{data:08x} at cycle {cycle}: "
                        f"PSLVERR {slverr}, expected {expected}")
