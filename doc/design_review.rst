@@ -12,8 +12,9 @@ R21). Three later changes (shadow-copy writes beside the translator's lookups,
 free pages taken in turn over the lists, and pops ahead of record writes while
 the page buffer is low) were reviewed after their RTL had been written, by a
 reviewer with only the requirements and the changed sections (R22 to R29).
-Those cases are not yet answered in the interface reference, and the fix column
-says what the design does today, from a reading of its RTL. Every earlier case
+The interface reference answers R22, R25 and R26. The other cases of that
+review are not yet answered there, and their fix column says what the design
+does today, from a reading of its RTL. Every earlier case
 held for the plan, and the plan and the interface reference were changed as
 stated, except where the fix column says otherwise. The last column names the tests and runs
 that cover the case, and says where a covering test still fails.
