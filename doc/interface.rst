@@ -533,10 +533,26 @@ after reset. APB writes go to the shadow copy. Writing ``XLT_SWAP_CN`` with the 
 ``CTRL.SWAP`` starts a swap. From then on each cluster selects its copy by its
 own crossing: the current active copy below ``S`` (by age), the new copy from
 ``S`` on. When crossing ``S - 1`` has closed at the writer, the swap is done,
-the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. While a
-swap is pending, APB writes to the shadow copy are held with ``ak_pready_o``
-low until it is done. ``S`` must be a crossing that has not yet been ticked,
-and a second swap request while one is pending is refused with PSLVERR.
+the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. ``S`` must
+be a crossing that has not yet been ticked, and a second swap request while one
+is pending is refused with PSLVERR.
+
+Once the swap is done, every cluster uses the new active copy, whatever its
+crossing. A cluster of a crossing below ``S`` that leaves the merger after that
+belongs to a closed crossing, because the writer closes crossings in order, so
+the writer drops it as late. Its copy shows only in its ECC result, which is
+counted and logged with the new active copy in ``{copy, index}``.
+
+A write of ``TBL_WDATA_HI`` with table 0 selected is refused with PSLVERR and
+no wait state when its setup phase falls in a cycle in which
+``STATUS.SWAP_PENDING`` reads 1, which is from the first transfer after the
+write of ``CTRL.SWAP`` until the swap is done. It changes neither copy,
+and ``TBL_ADDR`` does not advance. Reads of both copies go ahead as usual. No
+table access waits for a crossing, so a swap whose ``S`` is far ahead, a
+stopped strobe or a resync cannot hold the bus. Wait for ``SWAP_PENDING`` to
+clear, or for the ``SWAP_DONE`` interrupt, before you write the shadow copy
+again. A resync does not cancel a pending swap. The swap is done when crossing
+``S - 1`` closes, during the resync or after the restart.
 
 Table access
 ------------
@@ -551,8 +567,13 @@ therefore never slow the merger, whatever their rate.
 A read of either copy passes through the decoder of the lookups and needs one
 cycle in which no cluster is looked up. When the read is requested in a cycle
 with a lookup and a cluster is accepted in that cycle, ``ak_mrg_ready`` is low
-for the next cycle and the read is made in the cycle after. A read thus starts
-at most two cycles after its request and costs the merger at most one cycle.
+for the next cycle and the read is made in the cycle after. Such a cycle is
+taken from the merger at most once in 16 cycles. Within 16 cycles of the last
+one, a read waits for a cycle without a lookup, and takes one from the merger
+when the 16 cycles have passed. A read thus starts at most 18 cycles after its
+request and costs the merger at most one cycle. Table reads of any rate,
+including a continuous readback of both copies, leave the merger at least 15 of
+every 16 cycles, or 0.94 cluster per cycle against the 0.84 of the target load.
 
 The lookups, table reads and scrub reads share one decoder, and table writes
 and scrub write-backs share one encoder. The scrubber of a copy is therefore
@@ -1065,6 +1086,27 @@ entry per cycle. An entry that finds its source's queue full, or the log full,
 is dropped and counted in ``ERRLOG_STATUS.LOST``. A push and a pop in the same
 cycle both take place.
 
+The writer is one source with entries of several causes: incomplete closes,
+descriptor-table results, tokens of closed crossings and free-list results. It
+keeps them in a 16-entry queue of its own, in arrival order, and passes the
+oldest one to its queue of the log in every cycle. Tokens of closed crossings
+and incomplete closes together come at most one per beat that the writer
+accepts, because a tick beat carries no token and a tick closes at most one
+crossing late, so a run of them keeps at most two entries waiting. A table
+result comes at most once per descriptor read. A free-list entry waits in its
+list until the queue holds at most two entries. The queue therefore holds a run
+of tokens of closed crossings at one per cycle, an incomplete close at every
+tick and at least 11 table results. An entry that finds the queue full is
+dropped and counted in ``LOST``.
+
+``CTRL.ERRLOG_CLEAR`` empties the log and every source queue and clears
+``LOST`` at the end of the cycle in which its write completes (the cycle with
+``ak_pready_o`` high). Entries raised and drops made before that cycle go with
+the clear. Entries raised in that cycle enter the emptied queues, and drops in
+that cycle count in ``LOST`` after the clear. The writer's own queue is not
+emptied, so its waiting entries enter the log after the clear. A drop shows in
+``LOST`` from the second cycle after it.
+
 ``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
 their status bit, and a write of 1 clears it. A set and a clear of one bit in
 the same cycle leave it set.
@@ -1113,7 +1155,8 @@ The APB4 slave has a 16-bit byte address and 32-bit data. A register access
 completes with no wait state. A table access is held with ``ak_pready_o`` low
 until it is done (see `Tables`_). PSLVERR is raised, and a write has no effect,
 for an unmapped address, a write to a read-only register, a write with
-``ak_pstrb_i`` other than ``0xF``, and a value outside a register's range.
+``ak_pstrb_i`` other than ``0xF``, a value outside a register's range, and a
+write of table 0 while a translator swap is pending (see `Table swap`_).
 Reads of write-only fields return zero. Configuration registers are
 triplicated and majority voted every cycle.
 
@@ -1251,7 +1294,7 @@ APB write and hardware update of one counter     the clear wins, the increment i
 APB clear and hardware set of an IRQ bit         the bit stays set
 error-log push and pop in one cycle              both take place
 swap request and a cluster lookup                the cluster's own crossing selects the copy
-APB table write and a swap in progress           the write waits until the swap is done
+APB write of table 0 while a swap is pending     refused with PSLVERR and no wait state
 APB table access and the sweep                   the access waits until the sweep ends
 APB mask table write and lookups of the word      a hit committed by its receiver after the
                                                  write has completed sees the new word, and
