@@ -22,10 +22,11 @@ module ak_lrx_fifo (
   `include "ak_pdc_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  parameter integer DEPTH = 64;
+
   localparam integer CAUSE_W = AK_RXERR_LONG + 1;
-  localparam integer DEPTH = 64;
-  localparam integer PTR_W = 6;
-  localparam integer FILL_W = 7;
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer FILL_W = PTR_W + 1;
   localparam [31:0] DEPTH_FULL = DEPTH;
   localparam [31:0] DEPTH_WORDS = DEPTH - 1;
   localparam [FILL_W-1:0] FILL_FULL = DEPTH_FULL[FILL_W-1:0];

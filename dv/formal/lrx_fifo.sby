@@ -1,0 +1,16 @@
+[options]
+mode prove
+timeout 400
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL -I. ak_lrx_fifo.v ak_lrx_fifo_sva.sv ak_lrx_fifo_formal.sv --top ak_lrx_fifo_formal
+prep -top ak_lrx_fifo_formal
+
+[files]
+../../rtl/include/ak_pdc_defs.vh
+../../rtl/lrx/ak_lrx_fifo.v
+../sva/ak_lrx_fifo_sva.sv
+ak_lrx_fifo_formal.sv
