@@ -21,17 +21,24 @@ marker and event against its own record of the hits that it sent.
 Sizes
 =====
 
-The harness runs at the smallest sizes that the RTL elaborates:
+The harness runs at these sizes, and each parameter can be set lower for a
+proof:
 
 =================== ======= ==================================================================
 Parameter           Value   Limit
 =================== ======= ==================================================================
 ``PAGES``           8       two pages per bank. At 4 the page index of a bank has no bits.
-``CN_W``            10      ``ak_l1_expiry`` widens the 10-bit ``LATENCY`` into a crossing
-                            number, so 16 crossing numbers (``CN_W`` of 4) do not elaborate.
-``CID_W``           8       ``ak_wr`` stores two crossing-number bits above the id in every
-                            descriptor, so ``CID_W`` is ``CN_W - 2`` (256 descriptors).
+``CN_W``            10      4 or more. ``ak_wr`` stores two crossing-number bits above the id in
+                            every descriptor, so ``CN_W`` must be ``CID_W + 2``.
+``CID_W``           8       2 or more. The descriptor table has ``2^CID_W`` entries.
+``LATENCY_W``       10      width of ``ak_cfg_latency``. ``L`` must be below ``2^CID_W``.
 =================== ======= ==================================================================
+
+For example, ``CN_W`` of 6, ``CID_W`` of 4 and ``LATENCY_W`` of 3 give 64
+crossing numbers, 16 descriptors and ``L`` up to 7, and ``CN_W`` of 4 with
+``CID_W`` and ``LATENCY_W`` of 2 gives 16 crossing numbers and 4 descriptors.
+The checker and the testbench have their own ``CN_W`` and ``CID_W`` and are
+built at 10 and 8.
 
 At 8 pages only two of the four free lists are built, because the sweep rule
 takes list ``j`` from the pages of index ``j`` and a bank has two indexes. Each

@@ -43,6 +43,7 @@ module ak_store_harness (
   parameter integer PAGES = AK_PAGES;
   parameter integer CN_W = AK_CN_W;
   parameter integer CID_W = AK_CID_W;
+  parameter integer LATENCY_W = AK_LATENCY_W;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer ADDR_W = PAGE_W;
@@ -54,7 +55,7 @@ module ak_store_harness (
   input wire ak_rst_n;
   input wire ak_bx_strobe;
   input wire [AK_WINDOW_W-1:0] ak_cfg_window;
-  input wire [AK_LATENCY_W-1:0] ak_cfg_latency;
+  input wire [LATENCY_W-1:0] ak_cfg_latency;
   input wire [7:0] ak_cfg_starve;
   input wire [5:0] ak_cfg_l1_busy;
   input wire ak_cfg_scrub_enable;
@@ -402,8 +403,9 @@ module ak_store_harness (
   // Trigger unit
   ak_l1 #(
       .PAGES(PAGES),
-      .CN_W (CN_W),
-      .CID_W(CID_W)
+      .CN_W(CN_W),
+      .CID_W(CID_W),
+      .LATENCY_W(LATENCY_W)
   ) u_l1 (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),

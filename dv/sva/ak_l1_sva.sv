@@ -2,6 +2,7 @@
 module ak_l1_sva #(
     parameter integer DEPTH = 32,
     parameter integer CN_W = 12,
+    parameter integer CID_W = 10,
     parameter integer FILL_W = 6,
     parameter integer NUM_W = 8
 ) (
@@ -30,7 +31,7 @@ module ak_l1_sva #(
     input logic [1:0] q_stat[DEPTH],
     input logic ak_l1_dt_req,
     input logic ak_l1_dt_ack,
-    input logic [9:0] ak_l1_dt_idx,
+    input logic [CID_W-1:0] ak_l1_dt_idx,
     input logic [3:0] ak_l1_req,
     input logic ak_resync_hold,
     input logic reader_busy,
@@ -169,6 +170,7 @@ endmodule
 bind ak_l1 ak_l1_sva #(
     .DEPTH(QUEUE_DEPTH),
     .CN_W(CN_W),
+    .CID_W(CID_W),
     .FILL_W(FILL_W),
     .NUM_W(NUM_W)
 ) u_ak_l1_sva (

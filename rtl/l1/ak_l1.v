@@ -66,12 +66,14 @@ module ak_l1 (
   parameter integer PAGES = AK_PAGES;
   parameter integer CN_W = AK_CN_W;
   parameter integer CID_W = AK_CID_W;
+  parameter integer LATENCY_W = AK_LATENCY_W;
   parameter integer OUT_DEPTH = 16;
   parameter integer OVF_W = 10;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer ADDR_W = PAGE_W;
   localparam integer CNHI_W = CN_W - CID_W;
+  localparam integer AGE_W = CID_W > LATENCY_W ? CID_W : LATENCY_W;
   localparam integer FILL_W = $clog2(QUEUE_DEPTH + 1);
   localparam [FILL_W-1:0] HELD_FULL = QUEUE_DEPTH[FILL_W-1:0];
   localparam integer NUM_W = AK_EVT_NUM_W;
@@ -94,7 +96,7 @@ module ak_l1 (
   input wire [CN_W-1:0] ak_cn;
   input wire ak_strobe;
   input wire ak_ready;
-  input wire [AK_LATENCY_W-1:0] ak_cfg_latency;
+  input wire [LATENCY_W-1:0] ak_cfg_latency;
   input wire [BUSY_W-1:0] ak_cfg_l1_busy;
   input wire ak_resync_hold;
   input wire ak_resync_restart;
@@ -175,7 +177,8 @@ module ak_l1 (
   // Extend the id to the latest crossing not after the current one
   wire [CID_W-1:0] cn_low = ak_cn[CID_W-1:0];
   wire acc_wrap = acc_id_s1 > cn_low;
-  wire [CNHI_W-1:0] acc_hi = ak_cn[CN_W-1:CID_W] - {{(CNHI_W - 1) {1'b0}}, acc_wrap};
+  wire [CNHI_W:0] acc_wrap_pad = {{CNHI_W{1'b0}}, acc_wrap};
+  wire [CNHI_W-1:0] acc_hi = ak_cn[CN_W-1:CID_W] - acc_wrap_pad[CNHI_W-1:0];
   wire [CID_W-1:0] acc_age = cn_low - acc_id_s1;
 
   // Number every accept
@@ -269,8 +272,10 @@ module ak_l1 (
   // Decide liveness in the expiry engine's stage, seeing this cycle's expiry
   wire [CN_W-1:0] acc_span = acc_cn_s2 - expiry_cn;
   wire acc_passed = acc_span[CN_W-1] || (commit_valid && acc_cn_s2 == commit_cn);
-  wire [AK_LATENCY_W-1:0] acc_age_wide = acc_age_s2;
-  wire acc_live = acc_age_wide <= ak_cfg_latency && !acc_passed;
+  wire [AGE_W+CID_W-1:0] acc_age_pad = {{AGE_W{1'b0}}, acc_age_s2};
+  wire [AGE_W+LATENCY_W-1:0] latency_pad = {{AGE_W{1'b0}}, ak_cfg_latency};
+  wire unused_pad = ^{acc_wrap_pad[CNHI_W], acc_age_pad[AGE_W+:CID_W], latency_pad[AGE_W+:LATENCY_W]};
+  wire acc_live = acc_age_pad[AGE_W-1:0] <= latency_pad[AGE_W-1:0] && !acc_passed;
   wire [1:0] acc_kind = acc_resync_s2 ? KIND_RESYNC : (acc_live ? KIND_LIVE : KIND_EXPIRED);
   wire push = acc_valid_s2 && !full;
   wire ovf_inc = acc_valid_s2 && full;
@@ -321,8 +326,9 @@ module ak_l1 (
 
   ak_l1_expiry #(
       .PAGES(PAGES),
-      .CN_W (CN_W),
-      .CID_W(CID_W)
+      .CN_W(CN_W),
+      .CID_W(CID_W),
+      .LATENCY_W(LATENCY_W)
   ) u_expiry (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),

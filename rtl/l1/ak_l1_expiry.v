@@ -41,10 +41,12 @@ module ak_l1_expiry (
   parameter integer PAGES = AK_PAGES;
   parameter integer CN_W = AK_CN_W;
   parameter integer CID_W = AK_CID_W;
+  parameter integer LATENCY_W = AK_LATENCY_W;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer IDS = 1 << CID_W;
   localparam integer CNHI_W = CN_W - CID_W;
+  localparam integer AGE_W = CN_W > LATENCY_W ? CN_W : LATENCY_W;
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer CORR_BIT = AK_FLAG_ECC_CORR;
 
@@ -58,7 +60,7 @@ module ak_l1_expiry (
   input wire ak_clk;
   input wire ak_rst_n;
   input wire [CN_W-1:0] ak_cn;
-  input wire [AK_LATENCY_W-1:0] ak_cfg_latency;
+  input wire [LATENCY_W-1:0] ak_cfg_latency;
   input wire ak_resync;
   input wire ak_restart;
   input wire ak_zrd_done_valid;
@@ -97,10 +99,14 @@ module ak_l1_expiry (
   reg [IDS-1:0] bad_q;
 
   // Due when its age passes L and the zone reader has finished it, also for the next crossing
-  wire [CN_W-1:0] latency = {{(CN_W - AK_LATENCY_W) {1'b0}}, ak_cfg_latency};
   wire [CN_W-1:0] expiry_next = expiry_q + 1'b1;
-  wire [CN_W-1:0] age = ak_cn - expiry_q;
-  wire [CN_W-1:0] age_next = ak_cn - expiry_next;
+  wire [AGE_W+LATENCY_W-1:0] latency_pad = {{AGE_W{1'b0}}, ak_cfg_latency};
+  wire [AGE_W+CN_W-1:0] age_pad = {{AGE_W{1'b0}}, ak_cn - expiry_q};
+  wire [AGE_W+CN_W-1:0] age_next_pad = {{AGE_W{1'b0}}, ak_cn - expiry_next};
+  wire [AGE_W-1:0] latency = latency_pad[AGE_W-1:0];
+  wire [AGE_W-1:0] age = age_pad[AGE_W-1:0];
+  wire [AGE_W-1:0] age_next = age_next_pad[AGE_W-1:0];
+  wire unused_pad = ^{latency_pad[AGE_W+:LATENCY_W], age_pad[AGE_W+:CN_W], age_next_pad[AGE_W+:CN_W]};
   wire [CN_W-1:0] done_span = done_q - expiry_q;
   wire [CN_W-1:0] done_span_next = done_q - expiry_next;
   wire due = age > latency && !done_span[CN_W-1] && !ak_resync;
