@@ -206,7 +206,7 @@ Signal                    Width  From, to             Meaning
 ``ak_l1_free_expire``     1      ak_l1, ak_wr         also mark the descriptor of ``ak_l1_free_cn``
                                                       expired
 ``ak_l1_free_cn``         12     ak_l1, ak_wr
-``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain
+``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain, 0 to mark the descriptor only
 ``ak_l1_expiry_cn``       12     ak_l1, ak_wr         next crossing of the expiry engine, which gates
                                                       the close of that crossing plus 1,024
 ``ak_l1_expiry_frozen``   1      ak_l1, ak_wr         the expiry engine is frozen by a resync

@@ -664,7 +664,7 @@ tail        ``23:12`` tail page
 before tail ``35:24`` page before the tail, or the tail if there is one page
 count       ``49:36`` records stored
 flags       ``59:50`` crossing flags 0 to 9
-expired     ``60``    chain freed by the expiry engine, clear for a crossing with no records
+expired     ``60``    passed by the expiry engine with records, clear for a crossing with none
 crossing    ``62:61`` crossing bits ``[11:10]``
 valid       ``63``    written since the last reset or resync
 =========== ========= ====================================================
@@ -946,8 +946,8 @@ The expiry engine takes crossings in order as their age reaches ``L + 1`` and
 the zone reader has finished them. If no live accept for the crossing is queued
 or being read, it splices the chain onto a free list and marks the descriptor
 expired. Otherwise it copies the descriptor into every live queue entry that names
-the crossing and holds no copy yet, and the newest of them frees the chain
-once its own event has been sent. Entries with a copy never read the
+the crossing and holds no copy yet and marks the descriptor expired at once, and
+the newest of those entries frees the chain once its own event has been sent. Entries with a copy never read the
 descriptor table again and never wait for an open crossing, so a readout
 stalled for a whole wrap of the crossing number still sends the right
 records. Events

@@ -83,9 +83,10 @@ descriptor to the zone reader       walking from the tail through the links reac
                                     right, the tail holds ``((count - 1) mod 4) + 1`` records and
                                     every other page 4. The pages become closed chain pages of
                                     the crossing.
-free command taken by the writer    the count is not zero and the walk from the tail reaches
-                                    the head through closed pages of ``ak_l1_free_cn``. The pages
-                                    wait for their splice, or are retired on a quarantine.
+free command taken by the writer    the walk from the tail reaches the head through closed pages
+                                    of ``ak_l1_free_cn``. The pages wait for their splice, or are
+                                    retired on a quarantine. A command of count zero only marks
+                                    the descriptor of a handed-over chain and moves no page.
 free-list write after the first     the link names the tail of a waiting chain, the page written
 pop (splice)                        is the tail of a list, and the chain's head becomes that
                                     list's tail. Chains may be spliced in any order.

@@ -294,10 +294,10 @@ module ak_store_harness_sva #(
       end
     end
 
-    // Free: a closed chain of the named crossing, spliced later or retired now
-    if (ak_l1_free_valid && ak_l1_free_ready) begin
+    // Free: a closed chain of the named crossing, spliced later or retired now. A
+    // command of count zero only marks a descriptor expired and moves no page.
+    if (ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_count != 0) begin
       count = ak_l1_free_count;
-      if (count == 0) err_free = 1'b1;
       pages = (int'(count) + SLOTS - 1) / SLOTS;
       q = ak_l1_free_tail;
       for (int k = 0; k < PAGES; k++) begin

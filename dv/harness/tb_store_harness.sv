@@ -713,7 +713,7 @@ module tb_store_harness;
       if (ro_stall > 0) n_ro_blocked++;
       if (com_valid && !com_ready && dut.ak_desc_valid && !dut.ak_desc_ready) n_close_blocked++;
       if (int'(store_used) >= PAGES_USABLE) n_full_cycles++;
-      if (dut.ak_l1_free_valid && dut.ak_l1_free_ready) n_frees++;
+      if (dut.ak_l1_free_valid && dut.ak_l1_free_ready && dut.ak_l1_free_count != 0) n_frees++;
     end
   end
 

@@ -294,6 +294,7 @@ module tb_l1;
   int fixed_count[int];
   int expect_expire[int];
   int marks_checked = 0;
+  int marks_taken = 0;
   bit free_valid_prev = 0;
   bit hold_prev = 0;
 
@@ -482,10 +483,46 @@ module tb_l1;
     events_seen++;
   endtask
 
+  // Take an expired mark of a handed-over chain: the chain is still owned, and the table
+  // entry is marked if it still names the crossing
+  task automatic take_mark();
+    int key = key_of_cn[free_cn];
+    chain_c c;
+    logic [63:0] d;
+    bit corr;
+    bit unc;
+    if (key < 0 || !chains.exists(key)) fail($sformatf("expired mark of crossing %03h that has no chain", free_cn));
+    c = chains[key];
+    if (!free_expire) fail($sformatf("command of count 0 for crossing %03h without the expired mark", free_cn));
+    if (c.freed || c.count == 0)
+      fail($sformatf("expired mark of crossing %03h, whose chain is freed or empty", free_cn));
+    if (cn_total - c.n <= cfg_latency)
+      fail($sformatf("crossing %0d marked expired at crossing %0d, before age %0d", c.n, cn_total, cfg_latency + 1));
+    tb_decode(dt_code[free_cn%IDS], d, corr, unc);
+    if (dt_key[free_cn%IDS] == key && !unc) begin
+      d[AK_DESC_EXPIRED_BIT] = 1'b1;
+      dt_code[free_cn%IDS] = tb_encode(d);
+    end
+    marks_taken++;
+  endtask
+
+  // A read of the table entry of crossing n that answers expired
+  function automatic bit desc_expired(input int n);
+    logic [63:0] d;
+    bit corr;
+    bit unc;
+    tb_decode(dt_code[n%IDS], d, corr, unc);
+    return !unc && d[AK_DESC_VALID_BIT] && d[AK_DESC_EXPIRED_BIT];
+  endfunction
+
   // Take a free command: check ownership, then splice or retire the pages
   task automatic take_free();
     int key;
     chain_c c;
+    if (free_count == 0) begin
+      take_mark();
+      return;
+    end
     key = key_of_cn[free_cn];
     if (key < 0 || !chains.exists(key)) fail($sformatf("free of crossing %03h that has no chain", free_cn));
     c = chains[key];
@@ -1066,6 +1103,48 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // A handed-over chain is marked expired in the table as the expiry engine passes it,
+  // long before the entry that owns it frees it
+  task automatic test_handover();
+    int n;
+    int seen;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    n = close_next + 2;
+    fixed_count[n] = 14;
+    fixed_count[n+1] = 8;
+    while (close_next < n + 2) @(negedge ak_clk);
+
+    $display("[tb] readout stalled, event of crossing %0d fills the FIFO, crossing %0d queued behind it", n, n + 1);
+    ready_pct = 0;
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(n));
+    cmd_q.push_back(id_of(n + 1));
+    seen = events_seen;
+    wait_crossing(n + 1 + cfg_latency + 6);
+    if (events_seen != seen) fail("an event left with the readout stalled");
+    if (u_dut.u_queue.fill_q != 1 || !u_dut.u_queue.duty_q[0])
+      fail($sformatf("queue holds %0d entries, head duty %0d, expected one entry that owns the chain",
+                     u_dut.u_queue.fill_q, u_dut.u_queue.duty_q[0]));
+    if (chains[epoch*65536+n+1].freed) fail($sformatf("handed-over chain of crossing %0d freed", n + 1));
+    if (!chains[epoch*65536+n].freed) fail($sformatf("chain of crossing %0d not spliced", n));
+
+    $display("[tb] expiry passed crossing %0d: read its table entry, %0d expired marks taken", n + 1, marks_taken);
+    if (!desc_expired(n)) fail($sformatf("table entry of spliced crossing %0d does not answer expired", n));
+    if (!desc_expired(n + 1))
+      fail($sformatf("table entry of handed-over crossing %0d does not answer expired", n + 1));
+
+    $display("[tb] readout released");
+    ready_pct = 90;
+    drain(20000);
+    repeat (20) @(negedge ak_clk);
+    if (!chains[epoch*65536+n+1].freed) fail($sformatf("chain of crossing %0d never freed", n + 1));
+    if (!desc_expired(n + 1))
+      fail($sformatf("table entry of crossing %0d does not answer expired after its free", n + 1));
+    if (marks_taken != 1) fail($sformatf("%0d expired marks of count 0 taken, expected 1", marks_taken));
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1155,6 +1234,7 @@ module tb_l1;
       "held": test_held();
       "ecc": test_ecc();
       "mark": test_mark();
+      "handover": test_handover();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));

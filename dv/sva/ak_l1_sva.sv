@@ -24,6 +24,8 @@ module ak_l1_sva #(
     input logic ak_l1_free_valid,
     input logic ak_l1_free_ready,
     input logic [CN_W-1:0] ak_l1_free_cn,
+    input logic [13:0] ak_l1_free_count,
+    input logic ak_l1_free_expire,
     input logic [DEPTH-1:0] q_valid,
     input logic [1:0] q_kind[DEPTH],
     input logic [CN_W-1:0] q_cn[DEPTH],
@@ -156,9 +158,15 @@ module ak_l1_sva #(
 
   a_free_owner :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      ak_l1_free_valid && ak_l1_free_ready |-> needs == '0)
+      ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_count != '0 |-> needs == '0)
   else $error("ak_l1: chain of crossing %03h freed while queue entries %b still need it", ak_l1_free_cn,
               needs);
+
+  // Check that a command of count zero, an expired mark only, carries the mark
+  a_mark_only :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_free_valid && ak_l1_free_count == '0 |-> ak_l1_free_expire)
+  else $error("ak_l1: free command of count zero for crossing %03h without the expired mark", ak_l1_free_cn);
 
   a_free_hold :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
@@ -192,6 +200,8 @@ bind ak_l1 ak_l1_sva #(
     .ak_l1_free_valid(ak_l1_free_valid),
     .ak_l1_free_ready(ak_l1_free_ready),
     .ak_l1_free_cn(ak_l1_free_cn),
+    .ak_l1_free_count(ak_l1_free_count),
+    .ak_l1_free_expire(ak_l1_free_expire),
     .q_valid(u_queue.valid_q),
     .q_kind(u_queue.kind_q),
     .q_cn(u_queue.cn_q),

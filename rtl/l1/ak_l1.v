@@ -242,6 +242,7 @@ module ak_l1 (
   wire commit_ok;
   wire cmd_valid;
   wire cmd_quar;
+  wire mark_valid;
   wire [CN_W-1:0] expiry_cn;
   wire expiry_idle;
 
@@ -360,6 +361,7 @@ module ak_l1 (
       .ak_commit_quar(commit_quar),
       .ak_cmd_valid(cmd_valid),
       .ak_cmd_quar(cmd_quar),
+      .ak_mark_valid(mark_valid),
       .ak_expiry_cn(expiry_cn),
       .ak_idle(expiry_idle)
   );
@@ -463,7 +465,8 @@ module ak_l1 (
     end
   end
 
-  // Free a chain for the expiry engine or for the retiring head
+  // Free a chain for the expiry engine or for the retiring head, or only mark a handed-over
+  // descriptor expired with a count of zero
   reg qlog_valid_q;
   reg [LOG_W-1:0] qlog_q;
   wire free_busy = ak_l1_free_valid || qlog_valid_q;
@@ -488,6 +491,14 @@ module ak_l1 (
       ak_l1_free_expire <= 1'b1;
       ak_l1_free_cn <= commit_cn;
       ak_l1_free_count <= commit_count;
+    end else if (mark_valid) begin
+      ak_l1_free_valid <= 1'b1;
+      ak_l1_free_head <= commit_head;
+      ak_l1_free_tail <= commit_tail;
+      ak_l1_free_quarantine <= 1'b0;
+      ak_l1_free_expire <= 1'b1;
+      ak_l1_free_cn <= commit_cn;
+      ak_l1_free_count <= {AK_COUNT_W{1'b0}};
     end else if (duty_free) begin
       ak_l1_free_valid <= 1'b1;
       ak_l1_free_head <= head_page;

@@ -30,6 +30,7 @@ module ak_l1_expiry (
     ak_commit_quar,
     ak_cmd_valid,
     ak_cmd_quar,
+    ak_mark_valid,
     ak_expiry_cn,
     ak_idle
 );
@@ -87,6 +88,7 @@ module ak_l1_expiry (
   output wire ak_commit_quar;
   output wire ak_cmd_valid;
   output wire ak_cmd_quar;
+  output wire ak_mark_valid;
   output wire [CN_W-1:0] ak_expiry_cn;
   output wire ak_idle;
 
@@ -135,6 +137,9 @@ module ak_l1_expiry (
   wire chain = stat == STAT_OK && count != {AK_COUNT_W{1'b0}};
   assign ak_cmd_valid = ak_commit_valid && (stat == STAT_UNC || (chain && !ak_commit_found));
   assign ak_cmd_quar = stat == STAT_UNC || ak_commit_quar;
+
+  // Mark the descriptor of a handed-over chain at once, since its free waits for the readout
+  assign ak_mark_valid = ak_commit_valid && chain && ak_commit_found;
 
   assign ak_dt_req = state_q == ST_READ;
   assign ak_dt_idx = expiry_id;

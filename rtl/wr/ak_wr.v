@@ -487,7 +487,8 @@ module ak_wr (
   end
   wire unused_wrq = ^{ak_wrq_rvalid, ak_wrq_rdata, ak_wrq_corr, ak_wrq_unc};
 
-  // Free-list manager
+  // Free-list manager. A command of count zero only marks its descriptor expired
+  wire free_mark = ak_l1_free_count == {AK_COUNT_W{1'b0}};
   wire free_fire_ok = !ak_l1_free_expire || exp_ready;
 
   ak_wr_free #(
@@ -516,7 +517,7 @@ module ak_wr (
       .ak_pick_page(pick_page),
       .ak_take(s2_valid_q && s2_need_page && pick_valid),
       .ak_store_full(store_full),
-      .ak_free_valid(ak_l1_free_valid && free_fire_ok),
+      .ak_free_valid(ak_l1_free_valid && free_fire_ok && !free_mark),
       .ak_free_ready(free_port_ready),
       .ak_free_head(ak_l1_free_head),
       .ak_free_tail(ak_l1_free_tail),
@@ -535,7 +536,7 @@ module ak_wr (
       .ak_log(free_log)
   );
 
-  assign ak_l1_free_ready = free_port_ready && free_fire_ok;
+  assign ak_l1_free_ready = free_mark ? exp_ready : free_port_ready && free_fire_ok;
 
   // Late crossings on their way to the descriptor table
   wire late_idle;
@@ -586,7 +587,7 @@ module ak_wr (
       .ak_late_valid(late_out_valid),
       .ak_late_ready(late_out_ready),
       .ak_late_cn(late_out_cn),
-      .ak_exp_valid(ak_l1_free_valid && ak_l1_free_expire && free_port_ready),
+      .ak_exp_valid(ak_l1_free_valid && ak_l1_free_expire && (free_mark || free_port_ready)),
       .ak_exp_ready(exp_ready),
       .ak_exp_cn(ak_l1_free_cn),
       .ak_l1_dt_req(ak_l1_dt_req),

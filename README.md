@@ -135,7 +135,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
 | Harness sizes | The store harness runs at 1,024 crossing numbers and 256 descriptors. Its units elaborate down to 16 crossing numbers (`CN_W` 4, `CID_W` 2, `LATENCY_W` 2), but `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. The checker and testbench are not yet built at a reduced size. |
-| Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port (`l1_mark` checks those). A handed-over or quarantined descriptor is not marked expired in the table, so an APB read of table 4 returns it unmarked, although the interface reference says it answers every later read as expired. This has not been tested. |
+| Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port, a command of count 0 for a handed-over chain (`l1_mark` and `l1_handover` check those against a table model). No test reads a handed-over descriptor from the real table, through APB or in the store harness. |
 | Top-level checks | The unit checkers in `dv/sva` are not bound in the top-level builds, so their assertions run only in the unit tests. One run of `e2e_load` with every unit checker but the FIFO and register-slice ones bound into the block passed, on the tree before the free-list turn, log and pop-order changes; it is not in CI because its build took 28 minutes on the loaded machine. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (about 28 % of them); 8 is the testbench's own figure, not the reference's. The equality checks of `top_reset_first` and `top_resync_first` have not been shown to fail on a planted fault. The splice check of `top_upsets_free` assumes that a splice onto a chain's head page changes its word 0 and that no spliced page is popped again before the run ends, which holds in that run. The reference model keeps a receiver locked across a link disable, while the interface reference holds a disabled link in Hunt, so the two agree only when a link is enabled again between frames. |
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
