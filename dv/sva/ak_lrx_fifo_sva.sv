@@ -15,7 +15,10 @@ module ak_lrx_fifo_sva #(
     input logic write_token,
     input logic commit,
     input logic rollback,
-    input logic [WIDTH-1:0] write_data
+    input logic [WIDTH-1:0] write_data,
+    input logic [$clog2(DEPTH)-1:0] write_addr,
+    input logic load,
+    input logic [$clog2(DEPTH)-1:0] rd_ptr_q
 );
 
   localparam integer FILL_W = $clog2(DEPTH) + 1;
@@ -99,6 +102,12 @@ module ak_lrx_fifo_sva #(
   else $error("ak_lrx_fifo: popped %h where the followed entry %h (%s) was due", ak_rx_word, value_q,
               done_q ? "committed" : "never committed");
 
+  // The RAM macro leaves a read of the entry written in the same cycle undefined
+  a_fifo_ram_collision :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      !(load && (write_word || write_token) && write_addr == rd_ptr_q))
+  else $error("ak_lrx_fifo: load reads entry %0d while it is written", rd_ptr_q);
+
 endmodule
 
 bind ak_lrx_fifo ak_lrx_fifo_sva #(
@@ -117,5 +126,8 @@ bind ak_lrx_fifo ak_lrx_fifo_sva #(
     .write_token(write_token),
     .commit(commit),
     .rollback(rollback),
-    .write_data(write_data)
+    .write_data(write_data),
+    .write_addr(write_addr),
+    .load(load),
+    .rd_ptr_q(rd_ptr_q)
 );
