@@ -211,6 +211,24 @@ The test requires all usable pages to be in use in at least half of the
 traffic cycles and at least 5 crossings to be flagged full. Chains are freed by
 expiry once the zone reader has sent them.
 
+Expect about a third of the hits of ``harness_full`` to be late and the stream
+to stall in about 9 % of the traffic cycles. Both are allowed by the interface
+reference and come from the full store. Every page that expiry returns is
+spliced onto a list and must be popped before a record can use it, and because
+the writer takes pages as fast as they come back, its buffer is empty when the
+next hit needs a page. The writer then holds the stream while the pop is in
+flight, as the reference states for an empty buffer. With seed 1 the writer
+waits about 4,000 times, mostly for 5 or 6 cycles (the pop is issued, granted,
+and its word returns 3 cycles after the grant), and no wait has another cause.
+The stream then carries at most 0.9 hit in each cycle that it moves, because
+the testbench offers a hit in 90 % of its beats, so about 0.82 hit per cycle
+against the 0.75 offered. The hits queue up in the testbench, and those that
+reach the writer after the tick ``n + W + 1`` of their crossing, 16 to 24 cycles
+after they were queued at period 8, are late. The checker and the testbench
+judge them late by the same stream rule, so the test still compares every
+record. At 2 to 8 hits per crossing about 12 % of the hits are late, and at 2 to
+6 about 5 %, most of them the stray late hits of the stimulus.
+
 ``+hits_min=N``, ``+hits_max=N``, ``+period=N``, ``+zone_stall_p=R``,
 ``+stall_zones=N`` and ``+ro_stall_p=R`` change the stimulus of a test.
 

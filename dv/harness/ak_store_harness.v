@@ -44,6 +44,7 @@ module ak_store_harness (
   parameter integer CN_W = AK_CN_W;
   parameter integer CID_W = AK_CID_W;
   parameter integer LATENCY_W = AK_LATENCY_W;
+  parameter integer L1_QUEUE_DEPTH = AK_L1_QUEUE_DEPTH;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer ADDR_W = PAGE_W;
@@ -402,6 +403,7 @@ module ak_store_harness (
 
   // Trigger unit
   ak_l1 #(
+      .QUEUE_DEPTH(L1_QUEUE_DEPTH),
       .PAGES(PAGES),
       .CN_W(CN_W),
       .CID_W(CID_W),

@@ -370,6 +370,9 @@ module ak_store_harness_sva #(
         lhead_q[j] <= lhead_d[j];
         ltail_q[j] <= ltail_d[j];
       end
+      // Hold the live lists explicitly. Yosys with read_slang loses a register that only its
+      // reset branch writes, and the proofs would then see no live list.
+      llive_q <= llive_q;
       spl_valid_q <= spl_valid_d;
       if (spl_push) begin
         spl_mask_q[spl_slot] <= spl_mask_d;
@@ -679,6 +682,7 @@ module ak_store_harness_sva #(
 
   // Sequence forms for simulation
 
+`ifndef FORMAL
   for (genvar b = 0; b < BANKS; b++) begin : g_pop_seq
     a_pop_return :
     assert property (@(posedge ak_clk) disable iff (!ak_rst_n) pop_fire[b] |-> ##3 ak_fl_rvalid[b])
@@ -705,6 +709,7 @@ module ak_store_harness_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       ak_wr_closed_valid |-> !closed_q[ak_wr_closed_cn])
   else $error("harness: crossing %0d closed twice", ak_wr_closed_cn);
+`endif
 
 endmodule
 
@@ -712,7 +717,7 @@ bind ak_store_harness ak_store_harness_sva #(
     .PAGES(PAGES),
     .CN_W (CN_W),
     .CID_W(CID_W),
-    .QUEUE_DEPTH(AK_L1_QUEUE_DEPTH)
+    .QUEUE_DEPTH(L1_QUEUE_DEPTH)
 ) u_ak_store_harness_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
