@@ -145,6 +145,20 @@ module ak_store_harness_sva #(
     sweep_tail = (page >> IDX_W) == BANKS - 1 && (page % PER_BANK) + LISTS >= PER_BANK;
   endfunction
 
+  // The same rules on a page number in bit fields, which a proof unrolls without dividers
+  function automatic logic [PAGE_W-1:0] sweep_link_of(input logic [PAGE_W-1:0] page);
+    logic [IDX_W+2:0] index;
+    index = (IDX_W + 3)'(page[IDX_W-1:0]);
+    if (page[PAGE_W-1-:2] != 2'(BANKS - 1)) sweep_link_of = {page[PAGE_W-1-:2] + 2'd1, page[IDX_W-1:0]};
+    else if (index + (IDX_W + 3)'(LISTS) < (IDX_W + 3)'(PER_BANK)) sweep_link_of = {2'd0, IDX_W'(index + (IDX_W + 3)'(LISTS))};
+    else sweep_link_of = page;
+  endfunction
+
+  function automatic logic sweep_tail_of(input logic [PAGE_W-1:0] page);
+    sweep_tail_of = page[PAGE_W-1-:2] == 2'(BANKS - 1)
+        && (IDX_W + 3)'(page[IDX_W-1:0]) + (IDX_W + 3)'(LISTS) >= (IDX_W + 3)'(PER_BANK);
+  endfunction
+
   function automatic logic [PAGE_W-1:0] list_tail(input integer list);
     integer index;
     index = list;
@@ -198,8 +212,7 @@ module ak_store_harness_sva #(
         p = PAGE_W'((b << IDX_W) | (ak_fl_addr[b*ADDR_W+:ADDR_W] >> 2));
         slot = ak_fl_addr[b*ADDR_W+:2];
         if (!popped_q) begin
-          if (slot == 2'd0 && !sweep_tail(int'(p))
-              && ak_fl_wdata[b*64+:PAGE_W] != sweep_link(int'(p)))
+          if (slot == 2'd0 && !sweep_tail_of(p) && ak_fl_wdata[b*64+:PAGE_W] != sweep_link_of(p))
             err_sweep = 1'b1;
         end else begin
           // Frees may be spliced out of order, so match the chain by its tail
@@ -270,7 +283,7 @@ module ak_store_harness_sva #(
     if (ak_desc_valid && ak_desc_ready) begin
       count = ak_desc[36+:14];
       if (count != 0) begin
-        pages = (int'(count) + SLOTS - 1) / SLOTS;
+        pages = int'((15'(count) + 15'd3) >> 2);
         q = ak_desc[12+:PAGE_W];
         if (pages > PAGES) err_close = 1'b1;
         if (ak_desc[24+:PAGE_W] != ((pages > 1) ? link_d[q] : q)) err_close = 1'b1;
@@ -278,7 +291,7 @@ module ak_store_harness_sva #(
           if (k < pages) begin
             if (pst_d[q] != PG_OPEN) err_close = 1'b1;
             if (k == 0) begin
-              if (slot_d[q] != 4'((1 << (((int'(count) - 1) % SLOTS) + 1)) - 1)) err_close = 1'b1;
+              if (slot_d[q] != 4'((5'd2 << 2'(count - 14'd1)) - 5'd1)) err_close = 1'b1;
             end else if (slot_d[q] != 4'b1111) begin
               err_close = 1'b1;
             end
@@ -298,7 +311,7 @@ module ak_store_harness_sva #(
     // command of count zero only marks a descriptor expired and moves no page.
     if (ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_count != 0) begin
       count = ak_l1_free_count;
-      pages = (int'(count) + SLOTS - 1) / SLOTS;
+      pages = int'((15'(count) + 15'd3) >> 2);
       q = ak_l1_free_tail;
       for (int k = 0; k < PAGES; k++) begin
         if (k < pages) begin
@@ -555,7 +568,7 @@ module ak_store_harness_sva #(
         ent_ovf_q[ent_wr_q] <= '0;
         ready_a[ent_wr_q] = closed_q[acc_cn_a_q] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_a_q);
         ready_b[ent_wr_q] = closed_q[acc_cn_b_q] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_b_q);
-        ent_wr_q <= ENT_W'((int'(ent_wr_q) + 1) % QUEUE_DEPTH);
+        ent_wr_q <= ent_wr_q + ENT_W'(1);
       end
       ent_ready_a_q <= ready_a;
       ent_ready_b_q <= ready_b;
@@ -568,7 +581,7 @@ module ak_store_harness_sva #(
       if (trl_fire && answer_ovf_q && ovf_due_q != 0) ovf_due_q <= ovf_due_q - OVF_W'(1);
       if (entry_leaves) begin
         ovf_due_q <= ent_ovf_q[ent_rd_q];
-        ent_rd_q <= ENT_W'((int'(ent_rd_q) + 1) % QUEUE_DEPTH);
+        ent_rd_q <= ent_rd_q + ENT_W'(1);
       end
       held_q <= held_q + (ENT_W + 1)'(acc_valid_q && !acc_overflow) - (ENT_W + 1)'(entry_leaves);
       if (ro_fire) in_event_q <= !ak_ro_tlast;
