@@ -891,12 +891,23 @@ entries held.
   uncorrectable ECC and not expired, because the entry's contents are unknown.
   This also applies when the uncorrectable read was the expiry engine's, made
   while the accept was queued.
-* An accept that finds all 32 entries held, live or not, is counted on the newest queued entry
-  and answered, after that entry's event, by an empty event flagged trigger
-  overflow. Its crossing id field is ``0x3FF``, because the accept is not
-  stored.
+* An accept that finds all 32 entries held, live or not, takes no entry. It is
+  answered in its turn by an empty event flagged trigger overflow, with the
+  crossing id field ``0x3FF`` because the accept is not stored.
+* An accept that arrives while the writer lag is at its limit (see `Writer
+  lag`_) is treated in the same way, live or not, even with entries free.
+  Between two accepts that take an entry, at most 1,023 accepts that take
+  none are answered, and any further ones get no event.
 * During the initialization sweep and a resync, accepts get empty events
   flagged resync.
+
+An accept is sampled at a rising edge ``e`` of ``ak_clk``. It finds the 32
+entries held if 32 entries are still held after edge ``e + 1``. An entry whose
+trailer is transferred at edge ``e + 1`` or earlier is therefore free for it,
+and one whose trailer moves at edge ``e + 2`` or later is not. Every accept
+sampled before edge ``e`` has already taken its entry or been counted as
+overflowed by then. The writer lag is compared with its limit as it stands
+after edge ``e + 1`` as well.
 
 Events
 ------
@@ -937,7 +948,73 @@ The CRC is CRC-32/BZIP2 (polynomial ``0x04C11DB7``, initial value
 record beats, most significant bit first.
 
 ``STATUS.L1_BUSY`` is set while the queue holds more than ``L1_BUSY_THRESH``
-entries (default 24).
+entries (default 24), and while the writer lag is at its busy level.
+
+Readout latency
+---------------
+
+While ``ak_ro_tready`` is high, the trailer of an event is transferred within
+
+``96 + (STARVE_LIMIT + 1) * N``
+
+cycles of its start, where ``N`` is the number of records that the event
+carries (0 for an empty event). Cycles with ``ak_ro_tready`` low are not
+counted. The start is the latest of:
+
+* the edge at which the accept is sampled,
+* the transfer of the trailer of the event before it, and
+* for a live accept whose crossing was still open, the close of that
+  crossing.
+
+The close of a crossing comes before its end marker on every zone output, so
+a testbench can start from the first of those end markers instead. A live
+accept for an open crossing therefore waits for the close and then for at most
+the figure above. At the default ``STARVE_LIMIT`` of 16, an event of 32
+records ends within 640 ready cycles of its start.
+
+The figure is made of 3 cycles to the head of the queue, a descriptor read of
+up to 32 cycles (one read of the expiry engine ahead of its own, each granted
+within ``AK_DT_WAIT_MAX`` and returned 3 cycles later), at most
+``STARVE_LIMIT + 2`` cycles for the free port when the event frees a chain,
+and the beat pipeline. It holds after the initialization sweep, outside a
+resync, while no ECC error is reported, and while every store read of the
+trigger unit is granted within ``STARVE_LIMIT + 1`` cycles of its request,
+which the bank arbitration gives unless two starved requesters meet in one
+bank.
+
+Writer lag
+----------
+
+The writer lag is the current crossing minus the crossing of the newest tick
+that the writer has taken. It grows by one at a strobe and shrinks by one at
+every tick that the writer takes, and it is counted without wrapping up to
+65,535 crossings. A resync starts the count again from the two crossing
+numbers. While the stream flows the lag stays at 0 or 1. It grows while
+the writer holds the stream, for example when a stalled zone output keeps it
+from passing descriptors to the zone reader, and nothing in the block limits
+how far it can grow. The trigger unit acts at two levels of it:
+
+============ ========= =================================================
+Level        Lag       Effect
+============ ========= =================================================
+busy         992       ``STATUS.L1_BUSY`` and so ``ak_busy_o`` are set
+limit        1,984     accepts take no entry (see `Accepts`_)
+============ ========= =================================================
+
+``STATUS.L1_BUSY`` follows the busy level 2 cycles later, and accepts are
+compared with the limit as stated in `Accepts`_. Below the limit every accept
+is judged as described there, so a live accept is never answered as expired
+because the writer is behind. It waits at the head of the queue until its
+crossing closes.
+
+The limit keeps the expiry engine fewer than 3,072 crossings
+(``4096 - 1024``) behind the counter when an accept is judged, because the
+engine is behind by at most the lag plus ``W + 2`` plus the 1,024 entries of
+the descriptor table.
+Entries already queued when the lag reaches the limit are still answered
+correctly however far the writer falls behind afterwards. The expiry engine
+then pauses for ``L + 1`` crossings each time it falls a further 4,096
+crossings behind, so chains return later, but none is freed early.
 
 Expiry
 ------
@@ -946,20 +1023,34 @@ The expiry engine takes crossings in order as their age reaches ``L + 1`` and
 the zone reader has finished them. If no live accept for the crossing is queued
 or being read, it splices the chain onto a free list and marks the descriptor
 expired. Otherwise it copies the descriptor into every live queue entry that names
-the crossing and holds no copy yet and marks the descriptor expired at once, and
-the newest of those entries frees the chain once its own event has been sent. Entries with a copy never read the
-descriptor table again and never wait for an open crossing, so a readout
-stalled for a whole wrap of the crossing number still sends the right
-records. Events
-leave in queue order, so the newest matching entry is the last to read the
-chain. The copy and an entry's retirement happen in one stage, so a chain is
+the crossing and holds no copy yet and marks the descriptor expired at once,
+and the newest of those entries frees the chain once its own event has been
+sent. Entries with a copy never read the descriptor table again and never
+wait for an open crossing, so a readout stalled for a whole wrap of the
+crossing number still sends the right records. Events leave in queue order,
+so the newest matching entry is the last to read the chain. The copy and an entry's retirement happen in one stage, so a chain is
 never without an owner.
+
+A crossing is due at the first edge at which its age is at least ``L + 1``,
+the zone reader has finished it (its end marker is in every zone FIFO), the
+expiry engine has passed the crossing before it, the initialization sweep has
+ended and no resync is in progress. The engine passes a due crossing within
+``40 + 2 * STARVE_LIMIT`` cycles (72 at the default). A chain that no queued
+accept takes is then returned to a free list. The writer takes its free
+command within ``STARVE_LIMIT + 2`` cycles and grants its splice write within
+``STARVE_LIMIT + 1`` cycles after that, so the chain is in a free list within
+``44 + 4 * STARVE_LIMIT`` cycles (108 at the default) of the due edge. A
+handed-over chain is in a free list within ``2 * STARVE_LIMIT + 3`` cycles of
+the transfer of the trailer of its newest entry's event. These figures
+hold while no ECC error is reported and no chain is quarantined, because a
+quarantine waits for the writer's log port.
 
 Ownership also follows these rules:
 
 * The writer closes crossing ``n``, which writes descriptor entry
   ``n mod 1024``, only after the expiry engine has passed crossing ``n - 1024``.
-* A descriptor that is expired, spliced, handed over or quarantined answers
+* A descriptor with records that the expiry engine has passed, whether its
+  chain was spliced, handed over or quarantined, is marked expired and answers
   every later read as expired, unless the entry itself is uncorrectable (see
   `Accepts`_).
 * An uncorrectable link found by the trigger unit's walk goes to the entry

@@ -107,13 +107,16 @@ Events
 
 The checker models the trigger unit's queue of 32 entries. An accept that
 finds all 32 entries held is counted on the newest entry instead of taking one,
-and an entry stays held until the trailer of its own event has been sent. The
-interface reference does not fix the cycle in which an accept finds the
-entries held. The checker counts it in the cycle after the accept arrives, in
-which the entry of a trailer sent in that cycle is already free, and the
-trigger unit behaves in the same way. The number of accepts counted on one
-entry is not limited by the interface reference, and the checker counts up to
-65,535 (``a_accept_capacity``).
+and an entry stays held until the trailer of its own event has been sent. As
+the interface reference states, the checker counts an accept in the cycle
+after it arrives, in which the entry of a trailer sent in that cycle is
+already free. An accept that arrives while the writer lags by ``LAG_MAX``
+crossings or more in that cycle takes no entry either. It is counted on the
+newest held entry, or answered next when none is held. ``LAG_MAX`` is 448 at
+``CN_W`` of 10 and follows the trigger unit's default at other sizes. The
+checker follows the lag from the steps of the crossing counter and of the
+writer's crossing. The checker counts up to 65,535 accepts on one entry
+(``a_accept_capacity``), above the trigger unit's 1,023.
 
 Events answer accepts in arrival order, so ``a_event_order`` expects the event
 number to be the count of answered accepts modulo 256. After the event of an
@@ -124,13 +127,11 @@ carry the id of the oldest held entry and no trigger-overflow flag.
 ``a_event_bound`` counts the cycles in which ``ak_ro_tready`` is high while
 the oldest unanswered accept can be answered: it overflowed, or its crossing
 has closed (an accept in the cycle of a strobe must see both readings closed),
-and the event before it has ended. The count must stay at or below 770 cycles.
-The interface reference gives no readout latency, so the bound is built from its arbitration
-figures: for each of at most 32 records (4 records in each of 8 pages) 16
-refused cycles (``STARVE_LIMIT``), the grant and 4 cycles of read latency,
-plus one beat per record, the header and the trailer. A further 64 cycles
-cover the descriptor read and the free of the event before, which have no
-figure of their own.
+and the event before it has ended. The count must stay at or below 770 cycles,
+a bound built from the arbitration figures before the interface reference gave
+its readout latency. At 32 records (4 records in each of 8 pages) that latency
+is 640 cycles, and ``ak_l1_sva``, which is bound in the harness as well,
+checks it per event with the record count of each.
 
 Late hits
 ---------

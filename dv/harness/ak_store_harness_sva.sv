@@ -4,12 +4,14 @@ module ak_store_harness_sva #(
     parameter integer CN_W = 10,
     parameter integer CID_W = 8,
     parameter integer QUEUE_DEPTH = 32,
-    parameter integer STARVE_MAX = 16
+    parameter integer STARVE_MAX = 16,
+    parameter integer LAG_MAX = CN_W > 7 ? (1 << (CN_W - 1)) - 64 : 1 << (CN_W - 2)
 ) (
     input logic ak_clk,
     input logic ak_rst_n,
     input logic ak_strobe,
     input logic [CN_W-1:0] ak_cn,
+    input logic [CN_W-1:0] ak_wr_cn,
     input logic [4:0] ak_cfg_window,
     input logic ak_com_valid,
     input logic ak_com_ready,
@@ -476,14 +478,39 @@ module ak_store_harness_sva #(
   wire [ENT_W-1:0] ent_newest = ent_wr_q - ENT_W'(1);
 
   // Count an accept against the entries held in the cycle after it arrives, when an entry whose
-  // trailer is sent in that cycle is already free. The interface reference does not fix this
-  // cycle, and this is the one that the trigger unit keeps to.
+  // trailer is sent in that cycle is already free, as the interface reference states
   logic acc_valid_q;
   logic [CID_W-1:0] acc_id_q;
   logic [CN_W-1:0] acc_cn_a_q;
   logic [CN_W-1:0] acc_cn_b_q;
   wire entry_leaves = trl_fire && !answer_ovf_q && held_q != 0;
-  wire acc_overflow = acc_valid_q && held_q - (ENT_W + 1)'(entry_leaves) == (ENT_W + 1)'(QUEUE_DEPTH);
+  wire [ENT_W:0] held_after = held_q - (ENT_W + 1)'(entry_leaves);
+  wire acc_overflow = acc_valid_q && held_after == (ENT_W + 1)'(QUEUE_DEPTH);
+
+  // An accept also takes no entry while the writer lags by LAG_MAX crossings or more in the
+  // cycle after it arrives. It is counted on the newest held entry, or with none held it is
+  // answered next. The lag is followed from the steps of both counters, without wrapping.
+  logic [CN_W-1:0] lag_cn_prev_q;
+  logic [CN_W-1:0] lag_wr_prev_q;
+  integer lag_q;
+  wire [CN_W-1:0] lag_cn_step = ak_cn - lag_cn_prev_q;
+  wire [CN_W-1:0] lag_wr_step = ak_wr_cn - lag_wr_prev_q;
+  wire integer lag_now = lag_q + int'(lag_cn_step) - int'(lag_wr_step);
+  wire acc_refused = acc_valid_q && !acc_overflow && lag_now >= LAG_MAX;
+  wire acc_counted = acc_overflow || (acc_refused && held_after != 0);
+  wire acc_orphan = acc_refused && held_after == 0;
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      lag_cn_prev_q <= '0;
+      lag_wr_prev_q <= '0;
+      lag_q <= 0;
+    end else begin
+      lag_cn_prev_q <= ak_cn;
+      lag_wr_prev_q <= ak_wr_cn;
+      lag_q <= lag_now;
+    end
+  end
   wire answer_due = ovf_due_q != 0 || held_q != 0;
   wire head_armed = ovf_due_q != 0 || (held_q != 0 && ent_ready_a_q[ent_rd_q] && ent_ready_b_q[ent_rd_q]);
 
@@ -500,7 +527,8 @@ module ak_store_harness_sva #(
       else if (ovf_due_q == 0 && (hdr_cid != ent_id_q[ent_rd_q] || hdr_ovf_flag))
         err_order = 1'b1;
     end
-    err_capacity = acc_overflow && ent_ovf_q[ent_newest] == {OVF_W{1'b1}};
+    err_capacity = (acc_counted && ent_ovf_q[ent_newest] == {OVF_W{1'b1}})
+        || (acc_orphan && ovf_due_q == {OVF_W{1'b1}});
     err_bound = bound_q > EVENT_BOUND;
   end
 
@@ -543,9 +571,9 @@ module ak_store_harness_sva #(
       acc_id_q <= ak_l1a_crossing;
       acc_cn_a_q <= acc_cn_a;
       acc_cn_b_q <= acc_cn_b;
-      if (acc_overflow) begin
+      if (acc_counted) begin
         ent_ovf_q[ent_newest] <= ent_ovf_q[ent_newest] + OVF_W'(1);
-      end else if (acc_valid_q) begin
+      end else if (acc_valid_q && !acc_orphan) begin
         ent_id_q[ent_wr_q] <= acc_id_q;
         ent_cn_a_q[ent_wr_q] <= acc_cn_a_q;
         ent_cn_b_q[ent_wr_q] <= acc_cn_b_q;
@@ -562,12 +590,15 @@ module ak_store_harness_sva #(
         answer_num_q <= answer_num_q + 8'd1;
         answer_ovf_q <= ovf_due_q != 0;
       end
-      if (trl_fire && answer_ovf_q && ovf_due_q != 0) ovf_due_q <= ovf_due_q - OVF_W'(1);
       if (entry_leaves) begin
-        ovf_due_q <= ent_ovf_q[ent_rd_q];
+        ovf_due_q <= ent_ovf_q[ent_rd_q] + OVF_W'(acc_orphan);
         ent_rd_q <= ENT_W'((int'(ent_rd_q) + 1) % QUEUE_DEPTH);
+      end else if (trl_fire && answer_ovf_q && ovf_due_q != 0) begin
+        ovf_due_q <= ovf_due_q - OVF_W'(1) + OVF_W'(acc_orphan);
+      end else if (acc_orphan) begin
+        ovf_due_q <= ovf_due_q + OVF_W'(1);
       end
-      held_q <= held_q + (ENT_W + 1)'(acc_valid_q && !acc_overflow) - (ENT_W + 1)'(entry_leaves);
+      held_q <= held_q + (ENT_W + 1)'(acc_valid_q && !acc_counted && !acc_orphan) - (ENT_W + 1)'(entry_leaves);
       if (ro_fire) in_event_q <= !ak_ro_tlast;
 
       // Count ready cycles of the sink while the oldest accept can be answered
@@ -718,6 +749,7 @@ bind ak_store_harness ak_store_harness_sva #(
     .ak_rst_n(ak_rst_n),
     .ak_strobe(ak_strobe),
     .ak_cn(ak_cn),
+    .ak_wr_cn(ak_wr_cn),
     .ak_cfg_window(ak_cfg_window),
     .ak_com_valid(ak_com_valid),
     .ak_com_ready(ak_com_ready),

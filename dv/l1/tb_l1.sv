@@ -163,7 +163,7 @@ module tb_l1;
       .ak_cfg_l1_busy(cfg_busy),
       .ak_resync_hold(hold),
       .ak_resync_restart(restart),
-      .ak_wr_cn(cn),
+      .ak_wr_cn(wr_cn),
       .ak_wr_closed_valid(closed_valid),
       .ak_wr_closed_cn(closed_cn),
       .ak_zrd_done_valid(zdone_valid),
@@ -295,6 +295,11 @@ module tb_l1;
   int expect_expire[int];
   int marks_checked = 0;
   int marks_taken = 0;
+  bit wr_hold_en = 0;
+  int wr_hold = 0;
+  logic [11:0] wr_cn = '0;
+  bit close_gate = 0;
+  localparam int LAG_MAX = 2048 - 64;
   bit free_valid_prev = 0;
   bit hold_prev = 0;
 
@@ -419,7 +424,9 @@ module tb_l1;
     if (e.kind == EV_EXPIRED) flags[AK_FLAG_EXPIRED] = 1'b1;
     if (e.kind == EV_RESYNC) flags[AK_FLAG_RESYNC] = 1'b1;
     if (e.kind == EV_LIVE) begin
-      if (!chains.exists(e.key)) fail($sformatf("event for crossing key %0d that never closed", e.key));
+      if (!chains.exists(e.key))
+        fail($sformatf("live accept of crossing %0d answered before it closed, header %016h", e.key % 65536,
+                       beats[0]));
       c = chains[e.key];
       if (c.desc_bad) begin
         flags[AK_FLAG_ECC_UNC] = 1'b1;
@@ -593,7 +600,10 @@ module tb_l1;
     if (!ready_now || resync_now) e.kind = EV_RESYNC;
     else if (age <= cfg_latency && age <= total) e.kind = EV_LIVE;
     else e.kind = EV_EXPIRED;
-    if (expect_overflow_model) begin
+    if (wr_hold_en && total - wr_hold >= LAG_MAX) begin
+      e.kind = EV_OVERFLOW;
+      e.cid = 10'h3FF;
+    end else if (expect_overflow_model) begin
       if (model_fill >= DEPTH) begin
         e.kind = EV_OVERFLOW;
         e.cid = 10'h3FF;
@@ -662,6 +672,10 @@ module tb_l1;
       end
     end
 
+    // Writer's crossing: follows the counter one step per cycle unless it is held
+    if (!ak_rst_n) wr_cn <= '0;
+    else if (!wr_hold_en && wr_cn != cn) wr_cn <= wr_cn + 1'b1;
+
     // Crossing counter: the count changes in the cycle after the strobe
     restart <= 1'b0;
     strobe <= 1'b0;
@@ -692,7 +706,8 @@ module tb_l1;
     closed_valid <= 1'b0;
     zdone_valid <= 1'b0;
     zbad_valid <= 1'b0;
-    if (ak_rst_n && close_next < cn_total && close_next < close_hold && $urandom_range(1, 0) == 0) begin
+    if (ak_rst_n && close_next < cn_total && close_next < close_hold && $urandom_range(1, 0) == 0
+        && (!close_gate || 12'(12'(close_next) - expiry_cn) < 12'(IDS))) begin
       close_crossing(close_next);
       closed_valid <= 1'b1;
       closed_cn <= 12'(close_next);
@@ -1145,6 +1160,71 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // The writer falls far behind the crossing counter with the zone reader stalled. Live
+  // accepts wait for their crossings, and at the lag limit accepts take no entry.
+  task automatic test_lag();
+    int z;
+    int seen;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    close_gate = 1;
+
+    $display("[tb] zone reader stalled at crossing %0d, the writer closes up to the table limit", zdone_next);
+    z = zdone_next;
+    zdone_hold = z;
+    close_hold = z + 1000;
+    while (cn_total < close_hold + 1 || wr_cn != cn) @(negedge ak_clk);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    $display("[tb] writer stalled at crossing %0d", wr_hold);
+
+    wait_crossing(z + 2100);
+    $display("[tb] crossing %0d: writer %0d and expiry engine %0d crossings behind, live and expired accepts",
+             cn_total, cn_total - wr_hold, cn_total - z);
+    seen = events_seen;
+    cmd_q.push_back(id_of(cn_total - 5));
+    cmd_q.push_back(id_of(cn_total - 1));
+    cmd_q.push_back(id_of(cn_total - 60));
+    repeat (300) @(negedge ak_clk);
+    if (expq.size() != 3 || expq[0].kind != EV_LIVE || expq[1].kind != EV_LIVE || expq[2].kind != EV_EXPIRED)
+      fail("model did not judge the accepts of age 5, 1 and 60 live, live and expired");
+    if (events_seen != seen) fail("an accept was answered while its crossing was open");
+    if (!l1_busy) fail($sformatf("not busy with the writer %0d crossings behind", cn_total - wr_hold));
+
+    wait_crossing(wr_hold + LAG_MAX + 4);
+    $display("[tb] crossing %0d: writer %0d crossings behind, at the lag limit, accepts take no entry",
+             cn_total, cn_total - wr_hold);
+    for (int i = 0; i < 4; i++) cmd_q.push_back(id_of(cn_total - 2 - 7 * i));
+    repeat (300) @(negedge ak_clk);
+    if (u_dut.u_queue.fill_q != 3) fail($sformatf("queue holds %0d entries, expected the 3 from before the limit",
+                                                  u_dut.u_queue.fill_q));
+    if (events_seen != seen) fail("an event left while the head crossing was open");
+
+    $display("[tb] writer and zone reader released, the writer's crossing catches up one step per cycle");
+    wr_hold_en = 0;
+    close_hold = 1 << 30;
+    zdone_hold = 1 << 30;
+    drain(400000);
+    while (12'(cn - expiry_cn) > 12'(cfg_latency + 8)) @(negedge ak_clk);
+    $display("[tb] crossing %0d: the expiry engine has caught up", cn_total);
+    repeat (20) @(negedge ak_clk);
+    if (l1_busy) fail("busy after the writer caught up");
+
+    $display("[tb] writer held again, lag limit with an empty queue");
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    wait_crossing(wr_hold + LAG_MAX + 4);
+    for (int i = 0; i < 3; i++) cmd_q.push_back(id_of(cn_total - 3 - i));
+    drain(20000);
+    if (u_dut.u_queue.fill_q != 0) fail("an accept took an entry at the lag limit");
+    wr_hold_en = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1188,6 +1268,7 @@ module tb_l1;
     restart <= 1'b1;
     epoch++;
     cn <= '0;
+    wr_cn <= '0;
     cn_total = 0;
     strobe_count = 0;
     close_next = 0;
@@ -1235,6 +1316,7 @@ module tb_l1;
       "ecc": test_ecc();
       "mark": test_mark();
       "handover": test_handover();
+      "lag": test_lag();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));

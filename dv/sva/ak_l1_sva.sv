@@ -4,7 +4,13 @@ module ak_l1_sva #(
     parameter integer CN_W = 12,
     parameter integer CID_W = 10,
     parameter integer FILL_W = 6,
-    parameter integer NUM_W = 8
+    parameter integer NUM_W = 8,
+    parameter integer LAG_MAX = 1984,
+    parameter integer STARVE = 16,
+    parameter integer EVENT_FIXED = 96,
+    parameter integer PASS_MAX = 40 + 2 * STARVE,
+    parameter integer TAKE_MAX = STARVE + 2,
+    parameter integer DT_READ_MAX = 12 + 3
 ) (
     input logic ak_clk,
     input logic ak_rst_n,
@@ -12,7 +18,12 @@ module ak_l1_sva #(
     input logic ak_ro_tready,
     input logic [63:0] ak_ro_tdata,
     input logic ak_ro_tlast,
+    input logic ak_l1a_valid,
+    input logic [CN_W-1:0] ak_cn,
+    input logic [CN_W-1:0] ak_wr_cn,
     input logic acc_valid_s1,
+    input logic acc_valid_s2,
+    input logic ovf_add,
     input logic [NUM_W-1:0] acc_num,
     input logic [FILL_W-1:0] fill,
     input logic push,
@@ -26,6 +37,7 @@ module ak_l1_sva #(
     input logic [CN_W-1:0] ak_l1_free_cn,
     input logic [13:0] ak_l1_free_count,
     input logic ak_l1_free_expire,
+    input logic ak_l1_free_quarantine,
     input logic [DEPTH-1:0] q_valid,
     input logic [1:0] q_kind[DEPTH],
     input logic [CN_W-1:0] q_cn[DEPTH],
@@ -37,7 +49,21 @@ module ak_l1_sva #(
     input logic [3:0] ak_l1_req,
     input logic ak_resync_hold,
     input logic reader_busy,
-    input logic ak_l1_idle
+    input logic ak_l1_idle,
+    input logic resync,
+    input logic resync_restart,
+    input logic ak_ready,
+    input logic head_valid,
+    input logic [1:0] head_kind,
+    input logic head_copied,
+    input logic head_closed,
+    input logic [2:0] reader_state,
+    input logic reader_res_valid,
+    input logic [9:0] reader_ovf_left,
+    input logic [4:0] reader_used,
+    input logic [1:0] expiry_state,
+    input logic expiry_due,
+    input logic commit_valid
 );
 
   localparam logic [1:0] KIND_LIVE = 2'd0;
@@ -104,8 +130,52 @@ module ak_l1_sva #(
   else $error("ak_l1: held count %0d, %0d entries pushed and not yet sent", held, held_ref);
 
   a_overflow_full :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ovf_inc |-> held_ref == DEPTH && fill != '0)
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ovf_inc |-> (held_ref == DEPTH || lag_limit_q) && fill != '0)
   else $error("ak_l1: accept overflowed with %0d entries held and %0d queued", held_ref, fill);
+
+  // An accept at the port in cycle e overflows exactly when the 32 entries are still held
+  // after edge e + 1, or when the writer's lag in cycle e + 1 is at its limit. The lag is
+  // followed as a plain integer from the steps of both counters.
+  logic lag_limit_q;
+  logic restart_prev;
+  logic [CN_W-1:0] cn_prev;
+  logic [CN_W-1:0] wr_prev;
+  int lag_true;
+  wire lag_fresh = resync || resync_restart || restart_prev;
+  wire [CN_W-1:0] cn_step = ak_cn - cn_prev;
+  wire [CN_W-1:0] wr_step = ak_wr_cn - wr_prev;
+  wire integer lag_now = lag_fresh ? int'(CN_W'(ak_cn - ak_wr_cn)) : lag_true + int'(cn_step) - int'(wr_step);
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      lag_limit_q <= 1'b0;
+      restart_prev <= 1'b0;
+      cn_prev <= '0;
+      wr_prev <= '0;
+      lag_true <= 0;
+    end else begin
+      restart_prev <= resync_restart;
+      cn_prev <= ak_cn;
+      wr_prev <= ak_wr_cn;
+      lag_true <= lag_now;
+      lag_limit_q <= lag_now >= LAG_MAX;
+    end
+  end
+
+  a_lag_step :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      !lag_fresh |-> cn_step <= CN_W'(1) && wr_step <= CN_W'(1))
+  else $error("ak_l1: crossing counter or writer crossing moved by more than one");
+
+  a_overflow_rule :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      acc_valid_s2 |-> (ovf_inc || ovf_add) == (held_ref == DEPTH || lag_limit_q))
+  else $error("ak_l1: accept overflow %0d with %0d entries held and lag limit %0d", ovf_inc || ovf_add,
+              held_ref, lag_limit_q);
+
+  a_refused_takes_no_entry :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) acc_valid_s2 && lag_limit_q |-> !push)
+  else $error("ak_l1: accept queued with the writer at its lag limit");
 
   a_fifo_room :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) p_valid |-> fifo_in_ready)
@@ -148,6 +218,119 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) accepts - headers <= NUMS)
   else $error("ak_l1: checker window too small for %0d open accepts", accepts - headers);
 
+  // Event bound: cycles with the readout ready, from the later of the accept, the previous
+  // trailer and the close of a crossing that a live head waits for, up to the trailer
+  localparam logic [2:0] RD_IDLE = 3'd0;
+  localparam logic [2:0] RD_OTRAIL = 3'd4;
+  int unsigned port_accepts;
+  int unsigned trailers;
+  int unsigned event_wait;
+  int unsigned event_records;
+  int unsigned event_wait_max;
+  int event_margin_min;
+  int unsigned pass_wait;
+  int unsigned pass_wait_max;
+  wire trailer = beat && ak_ro_tlast;
+  wire record_beat = beat && in_event && !ak_ro_tlast;
+  wire overflow_next = reader_ovf_left != '0 || reader_state == RD_OTRAIL;
+  wire wait_open = !overflow_next && reader_used == '0 && !p_valid && head_valid && head_kind == KIND_LIVE
+      && !head_copied && !head_closed && reader_state == RD_IDLE && !reader_res_valid;
+  wire event_pending = port_accepts > trailers || ak_l1a_valid;
+  wire [31:0] event_bound = EVENT_FIXED + (STARVE + 1) * event_records;
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      port_accepts <= 0;
+      trailers <= 0;
+      event_wait <= 0;
+      event_records <= 0;
+      event_wait_max <= 0;
+      event_margin_min <= EVENT_FIXED;
+    end else begin
+      port_accepts <= port_accepts + int'(ak_l1a_valid);
+      trailers <= trailers + int'(trailer);
+      if (trailer) begin
+        event_wait <= 0;
+        event_records <= 0;
+        if (event_wait > event_wait_max) event_wait_max <= event_wait;
+        if (int'(event_bound) - int'(event_wait) < event_margin_min)
+          event_margin_min <= int'(event_bound) - int'(event_wait);
+      end else begin
+        if (record_beat) event_records <= event_records + 1;
+        if (wait_open || resync) event_wait <= 0;
+        else if (event_pending && ak_ro_tready) event_wait <= event_wait + 1;
+      end
+    end
+  end
+
+  a_event_bound :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) trailer |-> event_wait <= event_bound)
+  else $error("ak_l1: event of %0d records ended %0d ready cycles after its start, bound %0d", event_records,
+              event_wait, event_bound);
+
+  // Descriptor reads: granted within AK_DT_WAIT_MAX cycles of the request and returned 3
+  // cycles later, which both bounds above are built on
+  int unsigned dt_wait;
+  int unsigned dt_wait_max;
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      dt_wait <= 0;
+      dt_wait_max <= 0;
+    end else if (!ak_l1_dt_req || ak_l1_dt_ack || !ak_ready) begin
+      dt_wait <= 0;
+      if (ak_l1_dt_ack && dt_wait + 1 > dt_wait_max) dt_wait_max <= dt_wait + 1;
+    end else begin
+      dt_wait <= dt_wait + 1;
+    end
+  end
+
+  a_dt_read_bound :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) dt_wait < DT_READ_MAX)
+  else $error("ak_l1: descriptor read of entry %03h not returned %0d cycles after its request", ak_l1_dt_idx,
+              dt_wait);
+
+  // Expiry bound: after the sweep, a due crossing is passed within PASS_MAX cycles of the
+  // later of its due cycle and the passing of the crossing before it
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      pass_wait <= 0;
+      pass_wait_max <= 0;
+    end else if (commit_valid || resync || !ak_ready || (expiry_state == 2'd0 && !expiry_due)) begin
+      pass_wait <= 0;
+      if (commit_valid && pass_wait + 1 > pass_wait_max) pass_wait_max <= pass_wait + 1;
+    end else begin
+      pass_wait <= pass_wait + 1;
+    end
+  end
+
+  a_expiry_bound :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) pass_wait < PASS_MAX)
+  else $error("ak_l1: expiry engine has not passed a due crossing after %0d cycles", pass_wait);
+
+  // The writer's share of a chain's return: it takes a free command within TAKE_MAX cycles,
+  // except a quarantine, which waits for its log port
+  int unsigned take_wait;
+  int unsigned take_wait_max;
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      take_wait <= 0;
+      take_wait_max <= 0;
+    end else if (!ak_l1_free_valid || ak_l1_free_ready || ak_l1_free_quarantine || !ak_ready) begin
+      take_wait <= 0;
+      if (ak_l1_free_valid && ak_l1_free_ready && take_wait + 1 > take_wait_max) take_wait_max <= take_wait + 1;
+    end else begin
+      take_wait <= take_wait + 1;
+    end
+  end
+
+  a_free_taken :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) take_wait < TAKE_MAX)
+  else $error("ak_l1: free command of crossing %03h waited %0d cycles for the writer", ak_l1_free_cn, take_wait);
+
+  final
+    $display("[ak_l1_sva] longest event %0d ready cycles, smallest margin to its bound %0d, longest expiry pass %0d cycles, longest free take %0d cycles, longest descriptor read %0d cycles",
+             event_wait_max, event_margin_min, pass_wait_max, take_wait_max, dt_wait_max);
+
   // No free while a queued entry still owns the crossing
   logic [DEPTH-1:0] needs;
   always_comb begin
@@ -180,7 +363,8 @@ bind ak_l1 ak_l1_sva #(
     .CN_W(CN_W),
     .CID_W(CID_W),
     .FILL_W(FILL_W),
-    .NUM_W(NUM_W)
+    .NUM_W(NUM_W),
+    .LAG_MAX(LAG_MAX)
 ) u_ak_l1_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
@@ -188,7 +372,12 @@ bind ak_l1 ak_l1_sva #(
     .ak_ro_tready(ak_ro_tready),
     .ak_ro_tdata(ak_ro_tdata),
     .ak_ro_tlast(ak_ro_tlast),
+    .ak_l1a_valid(ak_l1a_valid),
+    .ak_cn(ak_cn),
+    .ak_wr_cn(ak_wr_cn),
     .acc_valid_s1(acc_valid_s1),
+    .acc_valid_s2(acc_valid_s2),
+    .ovf_add(ovf_add),
     .acc_num(acc_num),
     .fill(u_queue.fill_q),
     .push(push),
@@ -202,6 +391,7 @@ bind ak_l1 ak_l1_sva #(
     .ak_l1_free_cn(ak_l1_free_cn),
     .ak_l1_free_count(ak_l1_free_count),
     .ak_l1_free_expire(ak_l1_free_expire),
+    .ak_l1_free_quarantine(ak_l1_free_quarantine),
     .q_valid(u_queue.valid_q),
     .q_kind(u_queue.kind_q),
     .q_cn(u_queue.cn_q),
@@ -213,5 +403,19 @@ bind ak_l1 ak_l1_sva #(
     .ak_l1_req(ak_l1_req),
     .ak_resync_hold(ak_resync_hold),
     .reader_busy(reader_busy),
-    .ak_l1_idle(ak_l1_idle)
+    .ak_l1_idle(ak_l1_idle),
+    .resync(resync),
+    .resync_restart(ak_resync_restart),
+    .ak_ready(ak_ready),
+    .head_valid(head_valid),
+    .head_kind(head_kind),
+    .head_copied(head_copied),
+    .head_closed(head_closed),
+    .reader_state(u_reader.state_q),
+    .reader_res_valid(u_reader.res_valid_q),
+    .reader_ovf_left(u_reader.ovf_left_q),
+    .reader_used(u_reader.used_q),
+    .expiry_state(u_expiry.state_q),
+    .expiry_due(u_expiry.due),
+    .commit_valid(commit_valid)
 );

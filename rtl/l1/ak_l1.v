@@ -69,11 +69,14 @@ module ak_l1 (
   parameter integer LATENCY_W = AK_LATENCY_W;
   parameter integer OUT_DEPTH = 16;
   parameter integer OVF_W = 10;
+  parameter integer LAG_MAX = CN_W > 7 ? (1 << (CN_W - 1)) - 64 : 1 << (CN_W - 2);
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer ADDR_W = PAGE_W;
   localparam integer CNHI_W = CN_W - CID_W;
   localparam integer AGE_W = CID_W > LATENCY_W ? CID_W : LATENCY_W;
+  localparam [CN_W-1:0] LAG_LIMIT = LAG_MAX[CN_W-1:0];
+  localparam [CN_W-1:0] LAG_BUSY = LAG_LIMIT >> 1;
   localparam integer FILL_W = $clog2(QUEUE_DEPTH + 1);
   localparam [FILL_W-1:0] HELD_FULL = QUEUE_DEPTH[FILL_W-1:0];
   localparam integer NUM_W = AK_EVT_NUM_W;
@@ -146,7 +149,7 @@ module ak_l1 (
   output reg ak_l1_log_valid;
   output reg [LOG_W-1:0] ak_l1_log;
 
-  wire unused_inputs = ^{ak_strobe, ak_wr_cn};
+  wire unused_inputs = ak_strobe;
 
   // Resync from the hold until the restart
   reg  resync_q;
@@ -157,6 +160,37 @@ module ak_l1 (
       resync_q <= 1'b0;
     end else begin
       resync_q <= (resync_q || ak_resync_hold) && !ak_resync_restart;
+    end
+  end
+
+  // Compare the writer's lag behind the crossing counter with its limits. The lag moves by
+  // at most one per cycle, so a step between all ones and zero is a wrap, and the wraps are
+  // counted to keep a lag of a whole counter range or more at the limit. Both counters are
+  // set anew around a resync restart, so the count starts again after it.
+  wire [CN_W-1:0] lag = ak_cn - ak_wr_cn;
+  reg restart_q;
+  reg [CN_W-1:0] lag_q;
+  reg [3:0] lag_wraps_q;
+  reg lag_block_q;
+  reg lag_busy_q;
+  wire lag_wrap_up = &lag_q && lag == {CN_W{1'b0}};
+  wire lag_wrap_down = lag_q == {CN_W{1'b0}} && &lag;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      lag_q <= {CN_W{1'b0}};
+      restart_q <= 1'b0;
+      lag_wraps_q <= 4'd0;
+      lag_block_q <= 1'b0;
+      lag_busy_q <= 1'b0;
+    end else begin
+      lag_q <= lag;
+      restart_q <= ak_resync_restart;
+      if (resync || restart_q) lag_wraps_q <= 4'd0;
+      else if (lag_wrap_up && lag_wraps_q != 4'hF) lag_wraps_q <= lag_wraps_q + 1'b1;
+      else if (lag_wrap_down && lag_wraps_q != 4'd0) lag_wraps_q <= lag_wraps_q - 1'b1;
+      lag_block_q <= lag >= LAG_LIMIT || lag_wraps_q != 4'd0;
+      lag_busy_q <= lag >= LAG_BUSY || lag_wraps_q != 4'd0;
     end
   end
 
@@ -270,16 +304,24 @@ module ak_l1 (
   wire [CN_W-1:0] ecc_cn;
   wire [DETAIL_W-1:0] ecc_detail;
 
-  // Decide liveness in the expiry engine's stage, seeing this cycle's expiry
+  // Decide liveness in the expiry engine's stage, seeing this cycle's expiry. An accept is
+  // at most 2^CID_W - 1 crossings old, so a span in the top 2^CID_W numbers is negative.
+  // This holds while the engine is fewer than 2^CN_W - 2^CID_W crossings behind, which the
+  // lag limit keeps for every accept that is queued.
   wire [CN_W-1:0] acc_span = acc_cn_s2 - expiry_cn;
-  wire acc_passed = acc_span[CN_W-1] || (commit_valid && acc_cn_s2 == commit_cn);
+  wire acc_passed = (&acc_span[CN_W-1:CID_W]) || (commit_valid && acc_cn_s2 == commit_cn);
   wire [AGE_W+CID_W-1:0] acc_age_pad = {{AGE_W{1'b0}}, acc_age_s2};
   wire [AGE_W+LATENCY_W-1:0] latency_pad = {{AGE_W{1'b0}}, ak_cfg_latency};
   wire unused_pad = ^{acc_wrap_pad[CNHI_W], acc_age_pad[AGE_W+:CID_W], latency_pad[AGE_W+:LATENCY_W]};
   wire acc_live = acc_age_pad[AGE_W-1:0] <= latency_pad[AGE_W-1:0] && !acc_passed;
   wire [1:0] acc_kind = acc_resync_s2 ? KIND_RESYNC : (acc_live ? KIND_LIVE : KIND_EXPIRED);
-  wire push = acc_valid_s2 && !full;
-  wire ovf_inc = acc_valid_s2 && full;
+  // Take no entry while the writer lags at its limit: count the accept on the newest
+  // queued entry, or with none left in the queue, on the reader's pending overflow events
+  wire [FILL_W-1:0] fill;
+  wire queued = fill > 1 || (fill == 1 && !pop);
+  wire push = acc_valid_s2 && !full && !lag_block_q;
+  wire ovf_inc = acc_valid_s2 && (full || (lag_block_q && queued));
+  wire ovf_add = acc_valid_s2 && !full && lag_block_q && !queued;
 
   ak_l1_queue #(
       .DEPTH(QUEUE_DEPTH),
@@ -309,6 +351,7 @@ module ak_l1 (
       .ak_commit_found(commit_found),
       .ak_bad_valid(bad_valid),
       .ak_bad_cn(bad_cn),
+      .ak_fill(fill),
       .ak_head_valid(head_valid),
       .ak_head_kind(head_kind),
       .ak_head_cn(head_cn),
@@ -369,10 +412,12 @@ module ak_l1 (
   assign ak_l1_expiry_cn = expiry_cn;
   assign ak_l1_expiry_frozen = resync;
 
-  // Crossings close in order
+  // Crossings close in order. A live head without a copy has not been passed, so the writer
+  // has closed at most 2^CID_W - 1 crossings after it, and any larger span means open.
   reg [CN_W-1:0] closed_q;
   wire [CN_W-1:0] closed_span = closed_q - head_cn;
-  wire head_closed = !closed_span[CN_W-1];
+  wire head_closed = closed_span[CN_W-1:CID_W] == {CNHI_W{1'b0}};
+  wire unused_span = ^{acc_span[CID_W-1:0], closed_span[CID_W-1:0]};
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -398,6 +443,8 @@ module ak_l1 (
       .ak_head_cn(head_cn),
       .ak_head_num(head_num),
       .ak_head_ovf(head_ovf),
+      .ak_ovf_add(ovf_add),
+      .ak_ovf_add_num(acc_num_s2),
       .ak_head_copied(head_copied),
       .ak_head_stat(head_stat),
       .ak_head_tail(head_tail),
@@ -580,7 +627,7 @@ module ak_l1 (
     end
   end
 
-  // Busy above the threshold, idle once nothing owns a read or a free
+  // Busy above the threshold or from half the lag limit, idle once nothing owns a read or a free
   localparam integer CMP_W = FILL_W > BUSY_W ? FILL_W : BUSY_W;
   wire [CMP_W-1:0] held_wide = held_q;
   wire [CMP_W-1:0] busy_wide = ak_cfg_l1_busy;
@@ -588,7 +635,7 @@ module ak_l1 (
     if (!ak_rst_n) begin
       ak_l1_busy <= 1'b0;
     end else begin
-      ak_l1_busy <= held_wide > busy_wide;
+      ak_l1_busy <= held_wide > busy_wide || lag_busy_q;
     end
   end
 

@@ -22,6 +22,7 @@ module ak_l1_queue (
     ak_commit_found,
     ak_bad_valid,
     ak_bad_cn,
+    ak_fill,
     ak_head_valid,
     ak_head_kind,
     ak_head_cn,
@@ -79,6 +80,7 @@ module ak_l1_queue (
   output wire ak_commit_found;
   input wire ak_bad_valid;
   input wire [CN_W-1:0] ak_bad_cn;
+  output wire [FILL_W-1:0] ak_fill;
   output wire ak_head_valid;
   output wire [1:0] ak_head_kind;
   output wire [CN_W-1:0] ak_head_cn;
@@ -252,6 +254,7 @@ module ak_l1_queue (
     end
   end
 
+  assign ak_fill = fill_q;
   assign ak_head_valid = valid_q[0];
   assign ak_head_kind = kind_q[0];
   assign ak_head_cn = cn_q[0];

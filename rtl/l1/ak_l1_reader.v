@@ -7,6 +7,8 @@ module ak_l1_reader (
     ak_head_cn,
     ak_head_num,
     ak_head_ovf,
+    ak_ovf_add,
+    ak_ovf_add_num,
     ak_head_copied,
     ak_head_stat,
     ak_head_tail,
@@ -107,6 +109,8 @@ module ak_l1_reader (
   input wire [CN_W-1:0] ak_head_cn;
   input wire [NUM_W-1:0] ak_head_num;
   input wire [OVF_W-1:0] ak_head_ovf;
+  input wire ak_ovf_add;
+  input wire [NUM_W-1:0] ak_ovf_add_num;
   input wire ak_head_copied;
   input wire [1:0] ak_head_stat;
   input wire [PAGE_W-1:0] ak_head_tail;
@@ -257,6 +261,15 @@ module ak_l1_reader (
     plan_walk = plan_count != {AK_COUNT_W{1'b0}};
   end
 
+  // Add an accept that took no entry to the overflow events still to send
+  function [OVF_W-1:0] ovf_after;
+    input [OVF_W-1:0] left;
+    input add;
+    begin
+      ovf_after = (add && left != {OVF_W{1'b1}}) ? left + 1'b1 : left;
+    end
+  endfunction
+
   // Start events when the FIFO has room for a header and a trailer
   wire room_two = used_q <= USED_TWO;
   wire room_one = used_q <= USED_ONE;
@@ -350,16 +363,20 @@ module ak_l1_reader (
         ST_TRAIL: begin
           if (trail_go) begin
             state_q <= ST_IDLE;
-            ovf_left_q <= ak_head_ovf;
+            ovf_left_q <= ovf_after(ak_head_ovf, ak_ovf_add);
             ovf_num_q <= ak_head_num + 1'b1;
           end
         end
         default: begin
           state_q <= ST_IDLE;
-          ovf_left_q <= ovf_left_q - 1'b1;
+          ovf_left_q <= ovf_after(ovf_left_q - 1'b1, ak_ovf_add);
           ovf_num_q <= ovf_num_q + 1'b1;
         end
       endcase
+      if (ak_ovf_add && !trail_go && !otrail_go) begin
+        ovf_left_q <= ovf_after(ovf_left_q, 1'b1);
+        if (ovf_left_q == {OVF_W{1'b0}}) ovf_num_q <= ak_ovf_add_num;
+      end
     end
   end
 

@@ -127,7 +127,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
 | Writer log port | The close, the descriptor table and tokens of closed crossings each keep one pending entry in front of the writer's log port, in that priority. A table or token entry that arrives while the previous one of its kind still waits is dropped and counted in `ERRLOG_STATUS.LOST`. In `wr_tok_burst`, 192 of 2,192 tokens of closed crossings are dropped behind 193 incomplete closes. No test makes the table drop an entry. Free-list entries are held instead, so a long stream of such tokens delays the next pop of a list whose entry waits. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. `ERRLOG_STATUS.LOST` takes drops one cycle late, so a drop in the cycle before `ERRLOG_CLEAR` is lost with the clear, and no test places one there. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
-| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
+| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. It does not meet the read figure of the interface reference (granted within `AK_DT_WAIT_MAX`, returned 3 cycles later): in `harness_stall` a read of the trigger unit is first returned more than 15 cycles after its request at cycle 7,760, which `a_dt_read_bound` of `ak_l1_sva` reports, so `harness_stall` fails and is listed in `dv/known_failures.txt`. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
 | Long backlogs | A link whose frames wait more than 255 crossings has its 8-bit time stamps read as slipped until the wait shrinks, and a link that loses more than 2,047 frames in a row stays in the slip state until a resync. Neither is tested. |
 | Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
@@ -135,9 +135,10 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
 | Harness sizes | The store harness runs at 1,024 crossing numbers and 256 descriptors. Its units elaborate down to 16 crossing numbers (`CN_W` 4, `CID_W` 2, `LATENCY_W` 2), but `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. The checker and testbench are not yet built at a reduced size. |
+| Trigger bounds | The readout latency and the expiry figures of the interface reference are checked by `ak_l1_sva` in the `l1_*` and `harness_*` tests only, where the descriptor table and the store are lightly loaded, so their worst cases (a 12-cycle table wait behind the expiry engine's read, a read starved for `STARVE_LIMIT` cycles per record) are not reached. They assume no ECC error and no two starved requesters in one bank. The writer lag is counted without wrapping up to 15 wraps of the crossing counter, and the limit has only been run in `l1_lag`, whose writer model jumps no crossing; how `ak_wr_cn` moves around a resync restart in the block has not been checked, so the wrap count is cleared there. |
 | Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port, a command of count 0 for a handed-over chain (`l1_mark` and `l1_handover` check those against a table model). No test reads a handed-over descriptor from the real table, through APB or in the store harness. |
 | Top-level checks | The unit checkers in `dv/sva` are not bound in the top-level builds, so their assertions run only in the unit tests. One run of `e2e_load` with every unit checker but the FIFO and register-slice ones bound into the block passed, on the tree before the free-list turn, log and pop-order changes; it is not in CI because its build took 28 minutes on the loaded machine. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (about 28 % of them); 8 is the testbench's own figure, not the reference's. The equality checks of `top_reset_first` and `top_resync_first` have not been shown to fail on a planted fault. The splice check of `top_upsets_free` assumes that a splice onto a chain's head page changes its word 0 and that no spliced page is popped again before the run ends, which holds in that run. The reference model keeps a receiver locked across a link disable, while the interface reference holds a disabled link in Hunt, so the two agree only when a link is enabled again between frames. |
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
-| Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
+| Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. |
 | Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). Open: a shadow write held while a swap is pending can hang APB until crossing S - 1 closes (R22, high); table reads have no rate bound (R26); after the sweep the list heads all lie in bank 0, so the first takes put 16 records in a row into one bank (R28); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the copy of a late cluster after a swap, the take rule at a full or read bank and the order of starved requesters open (R25, R27, R29). None of these is tested. |
-| Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
+| Open points of the interface reference | The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
