@@ -51,12 +51,12 @@ Checkers
 
 Every property is written as a clocked assertion over one boolean expression
 of current-cycle signals and the checker's own registers, the form that a
-SymbiYosys proof takes. A few sequence assertions are added for simulation.
-The open-source Yosys front end (``read_verilog -sv``) does not parse the
-``disable iff`` form, so a proof needs the Verific front end. The checker body
-without its assertions elaborates in Yosys. Its per-crossing tables have
-1,024 entries, which a proof will want to shrink. The accept model has the 32
-entries of the trigger unit's queue.
+SymbiYosys proof takes. A few sequence assertions are added for simulation and
+are left out when ``FORMAL`` is defined. The proofs read the checker with the
+slang front end of Yosys (``read_slang``), which takes the ``disable iff``
+form. The per-crossing tables have ``2^CN_W`` entries, and the accept model has
+as many entries as the trigger unit's queue (``L1_QUEUE_DEPTH`` of the harness,
+32 by default).
 
 Page ownership
 --------------
@@ -171,6 +171,63 @@ dropped any hit fails at the end. A run whose ticks fall 256 crossings behind
 the crossing counter fails at once. Either failure means that the offered load
 or the stalls were more than the stream could carry. The summary prints the
 age of the oldest queued hit and how far the ticks fell behind.
+
+Proofs
+======
+
+Three SymbiYosys proofs in ``dv/formal`` run the harness with its checker
+inside the wrapper ``ak_store_formal``. ``store_own`` proves the page-ownership
+properties, ``store_event`` proves ``a_event_order`` and
+``a_accept_capacity``, and ``store_late`` proves ``a_no_late_store``. They run
+at these sizes:
+
+=================== ======= ==========================================
+Parameter           Value   Effect
+=================== ======= ==========================================
+``PAGES``           8       6 usable pages in two free lists
+``CN_W``            4       16 crossing numbers
+``CID_W``           2       4 descriptors
+``LATENCY_W``       2       ``L`` up to 3
+``L1_QUEUE_DEPTH``  4       an accept overflows when 4 entries are held
+=================== ======= ==========================================
+
+The wrapper starts in reset and drives the inputs within these rules:
+
+=================== ==============================================================
+Input               Rule
+=================== ==============================================================
+configuration       held from reset, ``W`` of 1 or 2, ``L`` from ``W + 1`` to 3,
+                    ``STARVE_LIMIT`` 16, scrub interval of at least 8
+strobes             none before the sweep ends, then at least 8 cycles apart
+stream beats        none before the sweep ends, and a refused beat is held
+ticks               in crossing order, each after its strobe has moved the
+                    counter, with at most two owed
+hits                for a crossing up to 3 behind the last tick and newer than the
+                    last progress, with every record bit other than the crossing
+                    and the zone code at zero
+progress            the crossing before the last tick
+tokens, tick mask   none
+accepts, sinks      free in every cycle
+=================== ==============================================================
+
+A hit for a crossing that progress has already claimed is left out because
+the merger never sends one, and for such a hit the checker and the writer
+disagree about the cycles between the progress and the close. Registers
+without a reset and the memories start at zero. The sweep writes every store
+word before a page is popped, so this only fixes the contents of entries that
+are not valid.
+
+The proofs are bounded, at the depths listed in the test plan. The sweep ends
+about 12 cycles after the release edge, so they cover the sweep and the first
+3 to 10 cycles of traffic: strobes, ticks, accepts, the first pops and record
+writes, and in ``store_late`` the first early close, which can come 21 cycles
+after reset. A page's whole life at these sizes (pop, records,
+close at tick ``n + W + 1``, expiry at age ``L + 1``, splice) takes at least
+three strobe periods after its crossing starts, more than 40 cycles after the
+sweep, so these depths do not cover it, and deeper runs did not finish in the
+time that ``make formal`` allows. The harness tests cover the rest of the
+lifecycle in simulation. The event bound (``a_event_bound``) is not part of
+the proofs, because no event can reach it within these depths.
 
 Tests
 =====

@@ -296,6 +296,72 @@ Test                Stimulus                                       Cover points 
                                                                                                                   model predicts, every disturbance present
 =================== ============================================== ============================================== ==================================================
 
+Formal proofs
+=============
+
+The SymbiYosys proofs in ``dv/formal`` check the properties that simulation
+misses most easily. Each proof reads the RTL with the slang front end of Yosys
+through a small wrapper that starts the unit in reset, constrains its inputs
+and binds the same checker that the unit tests bind. You run them all with::
+
+   make formal
+
+The target runs at most four proofs at a time (``FORMAL_JOBS``), prints a line
+as each starts and ends, and finishes with ``formal: N proved, N failed``. A
+proof counts as proved only when SymbiYosys reports PASS. A failed or
+undecided proof, a time-out (``FORMAL_TIMEOUT``, 420 s by default), a missing
+tool or a crash counts as failed, and the target then exits non-zero. ``make
+formal-<name>`` runs one proof, and its log is ``build/formal/<name>.log``.
+
+The frame FIFO proof runs ``ak_lrx_fifo`` at a depth of 4 behind the
+behavioural model of its two-port RAM, under the rules of the frame stage (a
+marker is written with its commit, and a drop writes nothing). The merger
+proofs run ``ak_mrg`` at its full size, with the crossing counter stepping by
+at most one per cycle. The flow checker follows one cluster that the solver
+picks and compares its crossing and four more of its bits, which is enough to
+tell two clusters apart because the merger never reads the others. The
+oldest-first property holds for ages up to ``LEVELS`` (31), above which all
+heads share the top class and the slower tree orders them. The store proofs
+and their input rules are described in the store harness guide.
+
+A bounded proof checks every input sequence of up to its depth in cycles from
+reset and nothing beyond it. An induction proof holds for every reachable
+state.
+
+======================== ======================== =============== ========== ===== ======== ================
+Property                 Checker                  Proof           Kind       Depth Time (s) Simulation tests
+======================== ======================== =============== ========== ===== ======== ================
+``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     161      ``lrx_*``
+``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     161      ``lrx_*``
+``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     161      ``lrx_*``
+``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    bounded    10    294      ``mrg_*``
+``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    bounded    10    294      ``mrg_*``
+``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     271      ``mrg_*``
+``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
+``a_event_order``        ``ak_store_harness_sva`` ``store_event`` bounded    15    268      ``harness_*``
+``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    15    268      ``harness_*``
+``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
+``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    231      ``harness_*``
+======================== ======================== =============== ========== ===== ======== ================
+
+The times are wall-clock seconds of one ``make formal`` run on the shared
+8-core machine at a load average of about 26, which took 9 min 10 s in all
+(7 min 13 s of processor time). ``a_event_bound`` fails only after 770 ready
+cycles of one event, far beyond the depths of the store proofs, so it is left
+out of them rather than passed without being tested.
+
+Every property also runs as a concurrent assertion in simulation, in the tests
+named in the last column.
+
 Component self-tests
 ====================
 

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 12
+depth 10
 timeout 400
 
 [engines]

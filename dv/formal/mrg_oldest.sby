@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 2
+depth 3
 timeout 400
 
 [engines]
@@ -9,7 +9,7 @@ smtbmc yices
 [script]
 read_slang -DFORMAL -I. ak_rr_arb.v ak_fifo.v ak_pipe_reg.v ak_mrg_oldest.v ak_mrg_link.v ak_mrg.v ak_mrg_flow_sva.sv ak_mrg_formal.sv --top ak_mrg_formal
 prep -top ak_mrg_formal
-chformal -assert -remove */*.a_mrg_flow_*
+chformal -assert -remove */*.a_mrg_flow_* */a_helper
 setundef -undriven -anyseq
 
 [files]
