@@ -21,17 +21,24 @@ marker and event against its own record of the hits that it sent.
 Sizes
 =====
 
-The harness runs at the smallest sizes that the RTL elaborates:
+The harness runs at these sizes, and each parameter can be set lower for a
+proof:
 
 =================== ======= ==================================================================
 Parameter           Value   Limit
 =================== ======= ==================================================================
 ``PAGES``           8       two pages per bank. At 4 the page index of a bank has no bits.
-``CN_W``            10      ``ak_l1_expiry`` widens the 10-bit ``LATENCY`` into a crossing
-                            number, so 16 crossing numbers (``CN_W`` of 4) do not elaborate.
-``CID_W``           8       ``ak_wr`` stores two crossing-number bits above the id in every
-                            descriptor, so ``CID_W`` is ``CN_W - 2`` (256 descriptors).
+``CN_W``            10      4 or more. ``ak_wr`` stores two crossing-number bits above the id in
+                            every descriptor, so ``CN_W`` must be ``CID_W + 2``.
+``CID_W``           8       2 or more. The descriptor table has ``2^CID_W`` entries.
+``LATENCY_W``       10      width of ``ak_cfg_latency``. ``L`` must be below ``2^CID_W``.
 =================== ======= ==================================================================
+
+For example, ``CN_W`` of 6, ``CID_W`` of 4 and ``LATENCY_W`` of 3 give 64
+crossing numbers, 16 descriptors and ``L`` up to 7, and ``CN_W`` of 4 with
+``CID_W`` and ``LATENCY_W`` of 2 gives 16 crossing numbers and 4 descriptors.
+The checker and the testbench have their own ``CN_W`` and ``CID_W`` and are
+built at 10 and 8.
 
 At 8 pages only two of the four free lists are built, because the sweep rule
 takes list ``j`` from the pages of index ``j`` and a bank has two indexes. Each
@@ -44,12 +51,12 @@ Checkers
 
 Every property is written as a clocked assertion over one boolean expression
 of current-cycle signals and the checker's own registers, the form that a
-SymbiYosys proof takes. A few sequence assertions are added for simulation.
-The open-source Yosys front end (``read_verilog -sv``) does not parse the
-``disable iff`` form, so a proof needs the Verific front end. The checker body
-without its assertions elaborates in Yosys. Its per-crossing tables have
-1,024 entries, which a proof will want to shrink. The accept model has the 32
-entries of the trigger unit's queue.
+SymbiYosys proof takes. A few sequence assertions are added for simulation and
+are left out when ``FORMAL`` is defined. The proofs read the checker with the
+slang front end of Yosys (``read_slang``), which takes the ``disable iff``
+form. The per-crossing tables have ``2^CN_W`` entries, and the accept model has
+as many entries as the trigger unit's queue (``L1_QUEUE_DEPTH`` of the harness,
+32 by default).
 
 Page ownership
 --------------
@@ -76,9 +83,10 @@ descriptor to the zone reader       walking from the tail through the links reac
                                     right, the tail holds ``((count - 1) mod 4) + 1`` records and
                                     every other page 4. The pages become closed chain pages of
                                     the crossing.
-free command taken by the writer    the count is not zero and the walk from the tail reaches
-                                    the head through closed pages of ``ak_l1_free_cn``. The pages
-                                    wait for their splice, or are retired on a quarantine.
+free command taken by the writer    the walk from the tail reaches the head through closed pages
+                                    of ``ak_l1_free_cn``. The pages wait for their splice, or are
+                                    retired on a quarantine. A command of count zero only marks
+                                    the descriptor of a handed-over chain and moves no page.
 free-list write after the first     the link names the tail of a waiting chain, the page written
 pop (splice)                        is the tail of a list, and the chain's head becomes that
                                     list's tail. Chains may be spliced in any order.
@@ -99,13 +107,16 @@ Events
 
 The checker models the trigger unit's queue of 32 entries. An accept that
 finds all 32 entries held is counted on the newest entry instead of taking one,
-and an entry stays held until the trailer of its own event has been sent. The
-interface reference does not fix the cycle in which an accept finds the
-entries held. The checker counts it in the cycle after the accept arrives, in
-which the entry of a trailer sent in that cycle is already free, and the
-trigger unit behaves in the same way. The number of accepts counted on one
-entry is not limited by the interface reference, and the checker counts up to
-65,535 (``a_accept_capacity``).
+and an entry stays held until the trailer of its own event has been sent. As
+the interface reference states, the checker counts an accept in the cycle
+after it arrives, in which the entry of a trailer sent in that cycle is
+already free. An accept that arrives while the writer lags by ``LAG_MAX``
+crossings or more in that cycle takes no entry either. It is counted on the
+newest held entry, or answered next when none is held. ``LAG_MAX`` is 448 at
+``CN_W`` of 10 and follows the trigger unit's default at other sizes. The
+checker follows the lag from the steps of the crossing counter and of the
+writer's crossing. The checker counts up to 65,535 accepts on one entry
+(``a_accept_capacity``), above the trigger unit's 1,023.
 
 Events answer accepts in arrival order, so ``a_event_order`` expects the event
 number to be the count of answered accepts modulo 256. After the event of an
@@ -116,13 +127,11 @@ carry the id of the oldest held entry and no trigger-overflow flag.
 ``a_event_bound`` counts the cycles in which ``ak_ro_tready`` is high while
 the oldest unanswered accept can be answered: it overflowed, or its crossing
 has closed (an accept in the cycle of a strobe must see both readings closed),
-and the event before it has ended. The count must stay at or below 770 cycles.
-The interface reference gives no readout latency, so the bound is built from its arbitration
-figures: for each of at most 32 records (4 records in each of 8 pages) 16
-refused cycles (``STARVE_LIMIT``), the grant and 4 cycles of read latency,
-plus one beat per record, the header and the trailer. A further 64 cycles
-cover the descriptor read and the free of the event before, which have no
-figure of their own.
+and the event before it has ended. The count must stay at or below 770 cycles,
+a bound built from the arbitration figures before the interface reference gave
+its readout latency. At 32 records (4 records in each of 8 pages) that latency
+is 640 cycles, and ``ak_l1_sva``, which is bound in the harness as well,
+checks it per event with the record count of each.
 
 Late hits
 ---------
@@ -163,6 +172,63 @@ the crossing counter fails at once. Either failure means that the offered load
 or the stalls were more than the stream could carry. The summary prints the
 age of the oldest queued hit and how far the ticks fell behind.
 
+Proofs
+======
+
+Three SymbiYosys proofs in ``dv/formal`` run the harness with its checker
+inside the wrapper ``ak_store_formal``. ``store_own`` proves the page-ownership
+properties, ``store_event`` proves ``a_event_order`` and
+``a_accept_capacity``, and ``store_late`` proves ``a_no_late_store``. They run
+at these sizes:
+
+=================== ======= ==========================================
+Parameter           Value   Effect
+=================== ======= ==========================================
+``PAGES``           8       6 usable pages in two free lists
+``CN_W``            4       16 crossing numbers
+``CID_W``           2       4 descriptors
+``LATENCY_W``       2       ``L`` up to 3
+``L1_QUEUE_DEPTH``  4       an accept overflows when 4 entries are held
+=================== ======= ==========================================
+
+The wrapper starts in reset and drives the inputs within these rules:
+
+=================== ==============================================================
+Input               Rule
+=================== ==============================================================
+configuration       held from reset, ``W`` of 1 or 2, ``L`` from ``W + 1`` to 3,
+                    ``STARVE_LIMIT`` 16, scrub interval of at least 8
+strobes             none before the sweep ends, then at least 8 cycles apart
+stream beats        none before the sweep ends, and a refused beat is held
+ticks               in crossing order, each after its strobe has moved the
+                    counter, with at most two owed
+hits                for a crossing up to 3 behind the last tick and newer than the
+                    last progress, with every record bit other than the crossing
+                    and the zone code at zero
+progress            the crossing before the last tick
+tokens, tick mask   none
+accepts, sinks      free in every cycle
+=================== ==============================================================
+
+A hit for a crossing that progress has already claimed is left out because
+the merger never sends one, and for such a hit the checker and the writer
+disagree about the cycles between the progress and the close. Registers
+without a reset and the memories start at zero. The sweep writes every store
+word before a page is popped, so this only fixes the contents of entries that
+are not valid.
+
+The proofs are bounded, at the depths listed in the test plan. The sweep ends
+about 12 cycles after the release edge, so they cover the sweep and the first
+3 to 10 cycles of traffic: strobes, ticks, accepts, the first pops and record
+writes, and in ``store_late`` the first early close, which can come 21 cycles
+after reset. A page's whole life at these sizes (pop, records,
+close at tick ``n + W + 1``, expiry at age ``L + 1``, splice) takes at least
+three strobe periods after its crossing starts, more than 40 cycles after the
+sweep, so these depths do not cover it, and deeper runs did not finish in the
+time that ``make formal`` allows. The harness tests cover the rest of the
+lifecycle in simulation. The event bound (``a_event_bound``) is not part of
+the proofs, because no event can reach it within these depths.
+
 Tests
 =====
 
@@ -202,6 +268,24 @@ A crossing of 6 hits takes 2 pages and keeps them until it expires, about
 The test requires all usable pages to be in use in at least half of the
 traffic cycles and at least 5 crossings to be flagged full. Chains are freed by
 expiry once the zone reader has sent them.
+
+Expect about a third of the hits of ``harness_full`` to be late and the stream
+to stall in about 9 % of the traffic cycles. Both are allowed by the interface
+reference and come from the full store. Every page that expiry returns is
+spliced onto a list and must be popped before a record can use it, and because
+the writer takes pages as fast as they come back, its buffer is empty when the
+next hit needs a page. The writer then holds the stream while the pop is in
+flight, as the reference states for an empty buffer. With seed 1 the writer
+waits about 4,000 times, mostly for 5 or 6 cycles (the pop is issued, granted,
+and its word returns 3 cycles after the grant), and no wait has another cause.
+The stream then carries at most 0.9 hit in each cycle that it moves, because
+the testbench offers a hit in 90 % of its beats, so about 0.82 hit per cycle
+against the 0.75 offered. The hits queue up in the testbench, and those that
+reach the writer after the tick ``n + W + 1`` of their crossing, 16 to 24 cycles
+after they were queued at period 8, are late. The checker and the testbench
+judge them late by the same stream rule, so the test still compares every
+record. At 2 to 8 hits per crossing about 12 % of the hits are late, and at 2 to
+6 about 5 %, most of them the stray late hits of the stimulus.
 
 ``+hits_min=N``, ``+hits_max=N``, ``+period=N``, ``+zone_stall_p=R``,
 ``+stall_zones=N`` and ``+ro_stall_p=R`` change the stimulus of a test.

@@ -4,12 +4,14 @@ module ak_store_harness_sva #(
     parameter integer CN_W = 10,
     parameter integer CID_W = 8,
     parameter integer QUEUE_DEPTH = 32,
-    parameter integer STARVE_MAX = 16
+    parameter integer STARVE_MAX = 16,
+    parameter integer LAG_MAX = CN_W > 7 ? (1 << (CN_W - 1)) - 64 : 1 << (CN_W - 2)
 ) (
     input logic ak_clk,
     input logic ak_rst_n,
     input logic ak_strobe,
     input logic [CN_W-1:0] ak_cn,
+    input logic [CN_W-1:0] ak_wr_cn,
     input logic [4:0] ak_cfg_window,
     input logic ak_com_valid,
     input logic ak_com_ready,
@@ -145,6 +147,20 @@ module ak_store_harness_sva #(
     sweep_tail = (page >> IDX_W) == BANKS - 1 && (page % PER_BANK) + LISTS >= PER_BANK;
   endfunction
 
+  // The same rules on a page number in bit fields, which a proof unrolls without dividers
+  function automatic logic [PAGE_W-1:0] sweep_link_of(input logic [PAGE_W-1:0] page);
+    logic [IDX_W+2:0] index;
+    index = (IDX_W + 3)'(page[IDX_W-1:0]);
+    if (page[PAGE_W-1-:2] != 2'(BANKS - 1)) sweep_link_of = {page[PAGE_W-1-:2] + 2'd1, page[IDX_W-1:0]};
+    else if (index + (IDX_W + 3)'(LISTS) < (IDX_W + 3)'(PER_BANK)) sweep_link_of = {2'd0, IDX_W'(index + (IDX_W + 3)'(LISTS))};
+    else sweep_link_of = page;
+  endfunction
+
+  function automatic logic sweep_tail_of(input logic [PAGE_W-1:0] page);
+    sweep_tail_of = page[PAGE_W-1-:2] == 2'(BANKS - 1)
+        && (IDX_W + 3)'(page[IDX_W-1:0]) + (IDX_W + 3)'(LISTS) >= (IDX_W + 3)'(PER_BANK);
+  endfunction
+
   function automatic logic [PAGE_W-1:0] list_tail(input integer list);
     integer index;
     index = list;
@@ -198,8 +214,7 @@ module ak_store_harness_sva #(
         p = PAGE_W'((b << IDX_W) | (ak_fl_addr[b*ADDR_W+:ADDR_W] >> 2));
         slot = ak_fl_addr[b*ADDR_W+:2];
         if (!popped_q) begin
-          if (slot == 2'd0 && !sweep_tail(int'(p))
-              && ak_fl_wdata[b*64+:PAGE_W] != sweep_link(int'(p)))
+          if (slot == 2'd0 && !sweep_tail_of(p) && ak_fl_wdata[b*64+:PAGE_W] != sweep_link_of(p))
             err_sweep = 1'b1;
         end else begin
           // Frees may be spliced out of order, so match the chain by its tail
@@ -270,7 +285,7 @@ module ak_store_harness_sva #(
     if (ak_desc_valid && ak_desc_ready) begin
       count = ak_desc[36+:14];
       if (count != 0) begin
-        pages = (int'(count) + SLOTS - 1) / SLOTS;
+        pages = int'((15'(count) + 15'd3) >> 2);
         q = ak_desc[12+:PAGE_W];
         if (pages > PAGES) err_close = 1'b1;
         if (ak_desc[24+:PAGE_W] != ((pages > 1) ? link_d[q] : q)) err_close = 1'b1;
@@ -278,7 +293,7 @@ module ak_store_harness_sva #(
           if (k < pages) begin
             if (pst_d[q] != PG_OPEN) err_close = 1'b1;
             if (k == 0) begin
-              if (slot_d[q] != 4'((1 << (((int'(count) - 1) % SLOTS) + 1)) - 1)) err_close = 1'b1;
+              if (slot_d[q] != 4'((5'd2 << 2'(count - 14'd1)) - 5'd1)) err_close = 1'b1;
             end else if (slot_d[q] != 4'b1111) begin
               err_close = 1'b1;
             end
@@ -294,11 +309,11 @@ module ak_store_harness_sva #(
       end
     end
 
-    // Free: a closed chain of the named crossing, spliced later or retired now
-    if (ak_l1_free_valid && ak_l1_free_ready) begin
+    // Free: a closed chain of the named crossing, spliced later or retired now. A
+    // command of count zero only marks a descriptor expired and moves no page.
+    if (ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_count != 0) begin
       count = ak_l1_free_count;
-      if (count == 0) err_free = 1'b1;
-      pages = (int'(count) + SLOTS - 1) / SLOTS;
+      pages = int'((15'(count) + 15'd3) >> 2);
       q = ak_l1_free_tail;
       for (int k = 0; k < PAGES; k++) begin
         if (k < pages) begin
@@ -370,6 +385,9 @@ module ak_store_harness_sva #(
         lhead_q[j] <= lhead_d[j];
         ltail_q[j] <= ltail_d[j];
       end
+      // Hold the live lists explicitly. Yosys with read_slang loses a register that only its
+      // reset branch writes, and the proofs would then see no live list.
+      llive_q <= llive_q;
       spl_valid_q <= spl_valid_d;
       if (spl_push) begin
         spl_mask_q[spl_slot] <= spl_mask_d;
@@ -476,14 +494,39 @@ module ak_store_harness_sva #(
   wire [ENT_W-1:0] ent_newest = ent_wr_q - ENT_W'(1);
 
   // Count an accept against the entries held in the cycle after it arrives, when an entry whose
-  // trailer is sent in that cycle is already free. The interface reference does not fix this
-  // cycle, and this is the one that the trigger unit keeps to.
+  // trailer is sent in that cycle is already free, as the interface reference states
   logic acc_valid_q;
   logic [CID_W-1:0] acc_id_q;
   logic [CN_W-1:0] acc_cn_a_q;
   logic [CN_W-1:0] acc_cn_b_q;
   wire entry_leaves = trl_fire && !answer_ovf_q && held_q != 0;
-  wire acc_overflow = acc_valid_q && held_q - (ENT_W + 1)'(entry_leaves) == (ENT_W + 1)'(QUEUE_DEPTH);
+  wire [ENT_W:0] held_after = held_q - (ENT_W + 1)'(entry_leaves);
+  wire acc_overflow = acc_valid_q && held_after == (ENT_W + 1)'(QUEUE_DEPTH);
+
+  // An accept also takes no entry while the writer lags by LAG_MAX crossings or more in the
+  // cycle after it arrives. It is counted on the newest held entry, or with none held it is
+  // answered next. The lag is followed from the steps of both counters, without wrapping.
+  logic [CN_W-1:0] lag_cn_prev_q;
+  logic [CN_W-1:0] lag_wr_prev_q;
+  integer lag_q;
+  wire [CN_W-1:0] lag_cn_step = ak_cn - lag_cn_prev_q;
+  wire [CN_W-1:0] lag_wr_step = ak_wr_cn - lag_wr_prev_q;
+  wire integer lag_now = lag_q + int'(lag_cn_step) - int'(lag_wr_step);
+  wire acc_refused = acc_valid_q && !acc_overflow && lag_now >= LAG_MAX;
+  wire acc_counted = acc_overflow || (acc_refused && held_after != 0);
+  wire acc_orphan = acc_refused && held_after == 0;
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      lag_cn_prev_q <= '0;
+      lag_wr_prev_q <= '0;
+      lag_q <= 0;
+    end else begin
+      lag_cn_prev_q <= ak_cn;
+      lag_wr_prev_q <= ak_wr_cn;
+      lag_q <= lag_now;
+    end
+  end
   wire answer_due = ovf_due_q != 0 || held_q != 0;
   wire head_armed = ovf_due_q != 0 || (held_q != 0 && ent_ready_a_q[ent_rd_q] && ent_ready_b_q[ent_rd_q]);
 
@@ -500,7 +543,8 @@ module ak_store_harness_sva #(
       else if (ovf_due_q == 0 && (hdr_cid != ent_id_q[ent_rd_q] || hdr_ovf_flag))
         err_order = 1'b1;
     end
-    err_capacity = acc_overflow && ent_ovf_q[ent_newest] == {OVF_W{1'b1}};
+    err_capacity = (acc_counted && ent_ovf_q[ent_newest] == {OVF_W{1'b1}})
+        || (acc_orphan && ovf_due_q == {OVF_W{1'b1}});
     err_bound = bound_q > EVENT_BOUND;
   end
 
@@ -543,16 +587,16 @@ module ak_store_harness_sva #(
       acc_id_q <= ak_l1a_crossing;
       acc_cn_a_q <= acc_cn_a;
       acc_cn_b_q <= acc_cn_b;
-      if (acc_overflow) begin
+      if (acc_counted) begin
         ent_ovf_q[ent_newest] <= ent_ovf_q[ent_newest] + OVF_W'(1);
-      end else if (acc_valid_q) begin
+      end else if (acc_valid_q && !acc_orphan) begin
         ent_id_q[ent_wr_q] <= acc_id_q;
         ent_cn_a_q[ent_wr_q] <= acc_cn_a_q;
         ent_cn_b_q[ent_wr_q] <= acc_cn_b_q;
         ent_ovf_q[ent_wr_q] <= '0;
         ready_a[ent_wr_q] = closed_q[acc_cn_a_q] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_a_q);
         ready_b[ent_wr_q] = closed_q[acc_cn_b_q] || (ak_wr_closed_valid && ak_wr_closed_cn == acc_cn_b_q);
-        ent_wr_q <= ENT_W'((int'(ent_wr_q) + 1) % QUEUE_DEPTH);
+        ent_wr_q <= ent_wr_q + ENT_W'(1);
       end
       ent_ready_a_q <= ready_a;
       ent_ready_b_q <= ready_b;
@@ -562,12 +606,15 @@ module ak_store_harness_sva #(
         answer_num_q <= answer_num_q + 8'd1;
         answer_ovf_q <= ovf_due_q != 0;
       end
-      if (trl_fire && answer_ovf_q && ovf_due_q != 0) ovf_due_q <= ovf_due_q - OVF_W'(1);
       if (entry_leaves) begin
-        ovf_due_q <= ent_ovf_q[ent_rd_q];
-        ent_rd_q <= ENT_W'((int'(ent_rd_q) + 1) % QUEUE_DEPTH);
+        ovf_due_q <= ent_ovf_q[ent_rd_q] + OVF_W'(acc_orphan);
+        ent_rd_q <= ent_rd_q + ENT_W'(1);
+      end else if (trl_fire && answer_ovf_q && ovf_due_q != 0) begin
+        ovf_due_q <= ovf_due_q - OVF_W'(1) + OVF_W'(acc_orphan);
+      end else if (acc_orphan) begin
+        ovf_due_q <= ovf_due_q + OVF_W'(1);
       end
-      held_q <= held_q + (ENT_W + 1)'(acc_valid_q && !acc_overflow) - (ENT_W + 1)'(entry_leaves);
+      held_q <= held_q + (ENT_W + 1)'(acc_valid_q && !acc_counted && !acc_orphan) - (ENT_W + 1)'(entry_leaves);
       if (ro_fire) in_event_q <= !ak_ro_tlast;
 
       // Count ready cycles of the sink while the oldest accept can be answered
@@ -679,6 +726,7 @@ module ak_store_harness_sva #(
 
   // Sequence forms for simulation
 
+`ifndef FORMAL
   for (genvar b = 0; b < BANKS; b++) begin : g_pop_seq
     a_pop_return :
     assert property (@(posedge ak_clk) disable iff (!ak_rst_n) pop_fire[b] |-> ##3 ak_fl_rvalid[b])
@@ -705,6 +753,7 @@ module ak_store_harness_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       ak_wr_closed_valid |-> !closed_q[ak_wr_closed_cn])
   else $error("harness: crossing %0d closed twice", ak_wr_closed_cn);
+`endif
 
 endmodule
 
@@ -712,12 +761,13 @@ bind ak_store_harness ak_store_harness_sva #(
     .PAGES(PAGES),
     .CN_W (CN_W),
     .CID_W(CID_W),
-    .QUEUE_DEPTH(AK_L1_QUEUE_DEPTH)
+    .QUEUE_DEPTH(L1_QUEUE_DEPTH)
 ) u_ak_store_harness_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
     .ak_strobe(ak_strobe),
     .ak_cn(ak_cn),
+    .ak_wr_cn(ak_wr_cn),
     .ak_cfg_window(ak_cfg_window),
     .ak_com_valid(ak_com_valid),
     .ak_com_ready(ak_com_ready),

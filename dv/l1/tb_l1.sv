@@ -163,7 +163,7 @@ module tb_l1;
       .ak_cfg_l1_busy(cfg_busy),
       .ak_resync_hold(hold),
       .ak_resync_restart(restart),
-      .ak_wr_cn(cn),
+      .ak_wr_cn(wr_cn),
       .ak_wr_closed_valid(closed_valid),
       .ak_wr_closed_cn(closed_cn),
       .ak_zrd_done_valid(zdone_valid),
@@ -294,6 +294,12 @@ module tb_l1;
   int fixed_count[int];
   int expect_expire[int];
   int marks_checked = 0;
+  int marks_taken = 0;
+  bit wr_hold_en = 0;
+  int wr_hold = 0;
+  logic [11:0] wr_cn = '0;
+  bit close_gate = 0;
+  localparam int LAG_MAX = 2048 - 64;
   bit free_valid_prev = 0;
   bit hold_prev = 0;
 
@@ -418,7 +424,9 @@ module tb_l1;
     if (e.kind == EV_EXPIRED) flags[AK_FLAG_EXPIRED] = 1'b1;
     if (e.kind == EV_RESYNC) flags[AK_FLAG_RESYNC] = 1'b1;
     if (e.kind == EV_LIVE) begin
-      if (!chains.exists(e.key)) fail($sformatf("event for crossing key %0d that never closed", e.key));
+      if (!chains.exists(e.key))
+        fail($sformatf("live accept of crossing %0d answered before it closed, header %016h", e.key % 65536,
+                       beats[0]));
       c = chains[e.key];
       if (c.desc_bad) begin
         flags[AK_FLAG_ECC_UNC] = 1'b1;
@@ -482,10 +490,46 @@ module tb_l1;
     events_seen++;
   endtask
 
+  // Take an expired mark of a handed-over chain: the chain is still owned, and the table
+  // entry is marked if it still names the crossing
+  task automatic take_mark();
+    int key = key_of_cn[free_cn];
+    chain_c c;
+    logic [63:0] d;
+    bit corr;
+    bit unc;
+    if (key < 0 || !chains.exists(key)) fail($sformatf("expired mark of crossing %03h that has no chain", free_cn));
+    c = chains[key];
+    if (!free_expire) fail($sformatf("command of count 0 for crossing %03h without the expired mark", free_cn));
+    if (c.freed || c.count == 0)
+      fail($sformatf("expired mark of crossing %03h, whose chain is freed or empty", free_cn));
+    if (cn_total - c.n <= cfg_latency)
+      fail($sformatf("crossing %0d marked expired at crossing %0d, before age %0d", c.n, cn_total, cfg_latency + 1));
+    tb_decode(dt_code[free_cn%IDS], d, corr, unc);
+    if (dt_key[free_cn%IDS] == key && !unc) begin
+      d[AK_DESC_EXPIRED_BIT] = 1'b1;
+      dt_code[free_cn%IDS] = tb_encode(d);
+    end
+    marks_taken++;
+  endtask
+
+  // A read of the table entry of crossing n that answers expired
+  function automatic bit desc_expired(input int n);
+    logic [63:0] d;
+    bit corr;
+    bit unc;
+    tb_decode(dt_code[n%IDS], d, corr, unc);
+    return !unc && d[AK_DESC_VALID_BIT] && d[AK_DESC_EXPIRED_BIT];
+  endfunction
+
   // Take a free command: check ownership, then splice or retire the pages
   task automatic take_free();
     int key;
     chain_c c;
+    if (free_count == 0) begin
+      take_mark();
+      return;
+    end
     key = key_of_cn[free_cn];
     if (key < 0 || !chains.exists(key)) fail($sformatf("free of crossing %03h that has no chain", free_cn));
     c = chains[key];
@@ -556,7 +600,10 @@ module tb_l1;
     if (!ready_now || resync_now) e.kind = EV_RESYNC;
     else if (age <= cfg_latency && age <= total) e.kind = EV_LIVE;
     else e.kind = EV_EXPIRED;
-    if (expect_overflow_model) begin
+    if (wr_hold_en && total - wr_hold >= LAG_MAX) begin
+      e.kind = EV_OVERFLOW;
+      e.cid = 10'h3FF;
+    end else if (expect_overflow_model) begin
       if (model_fill >= DEPTH) begin
         e.kind = EV_OVERFLOW;
         e.cid = 10'h3FF;
@@ -625,6 +672,10 @@ module tb_l1;
       end
     end
 
+    // Writer's crossing: follows the counter one step per cycle unless it is held
+    if (!ak_rst_n) wr_cn <= '0;
+    else if (!wr_hold_en && wr_cn != cn) wr_cn <= wr_cn + 1'b1;
+
     // Crossing counter: the count changes in the cycle after the strobe
     restart <= 1'b0;
     strobe <= 1'b0;
@@ -655,7 +706,8 @@ module tb_l1;
     closed_valid <= 1'b0;
     zdone_valid <= 1'b0;
     zbad_valid <= 1'b0;
-    if (ak_rst_n && close_next < cn_total && close_next < close_hold && $urandom_range(1, 0) == 0) begin
+    if (ak_rst_n && close_next < cn_total && close_next < close_hold && $urandom_range(1, 0) == 0
+        && (!close_gate || 12'(12'(close_next) - expiry_cn) < 12'(IDS))) begin
       close_crossing(close_next);
       closed_valid <= 1'b1;
       closed_cn <= 12'(close_next);
@@ -1066,6 +1118,113 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // A handed-over chain is marked expired in the table as the expiry engine passes it,
+  // long before the entry that owns it frees it
+  task automatic test_handover();
+    int n;
+    int seen;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    n = close_next + 2;
+    fixed_count[n] = 14;
+    fixed_count[n+1] = 8;
+    while (close_next < n + 2) @(negedge ak_clk);
+
+    $display("[tb] readout stalled, event of crossing %0d fills the FIFO, crossing %0d queued behind it", n, n + 1);
+    ready_pct = 0;
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(n));
+    cmd_q.push_back(id_of(n + 1));
+    seen = events_seen;
+    wait_crossing(n + 1 + cfg_latency + 6);
+    if (events_seen != seen) fail("an event left with the readout stalled");
+    if (u_dut.u_queue.fill_q != 1 || !u_dut.u_queue.duty_q[0])
+      fail($sformatf("queue holds %0d entries, head duty %0d, expected one entry that owns the chain",
+                     u_dut.u_queue.fill_q, u_dut.u_queue.duty_q[0]));
+    if (chains[epoch*65536+n+1].freed) fail($sformatf("handed-over chain of crossing %0d freed", n + 1));
+    if (!chains[epoch*65536+n].freed) fail($sformatf("chain of crossing %0d not spliced", n));
+
+    $display("[tb] expiry passed crossing %0d: read its table entry, %0d expired marks taken", n + 1, marks_taken);
+    if (!desc_expired(n)) fail($sformatf("table entry of spliced crossing %0d does not answer expired", n));
+    if (!desc_expired(n + 1))
+      fail($sformatf("table entry of handed-over crossing %0d does not answer expired", n + 1));
+
+    $display("[tb] readout released");
+    ready_pct = 90;
+    drain(20000);
+    repeat (20) @(negedge ak_clk);
+    if (!chains[epoch*65536+n+1].freed) fail($sformatf("chain of crossing %0d never freed", n + 1));
+    if (!desc_expired(n + 1))
+      fail($sformatf("table entry of crossing %0d does not answer expired after its free", n + 1));
+    if (marks_taken != 1) fail($sformatf("%0d expired marks of count 0 taken, expected 1", marks_taken));
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  // The writer falls far behind the crossing counter with the zone reader stalled. Live
+  // accepts wait for their crossings, and at the lag limit accepts take no entry.
+  task automatic test_lag();
+    int z;
+    int seen;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    close_gate = 1;
+
+    $display("[tb] zone reader stalled at crossing %0d, the writer closes up to the table limit", zdone_next);
+    z = zdone_next;
+    zdone_hold = z;
+    close_hold = z + 1000;
+    while (cn_total < close_hold + 1 || wr_cn != cn) @(negedge ak_clk);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    $display("[tb] writer stalled at crossing %0d", wr_hold);
+
+    wait_crossing(z + 2100);
+    $display("[tb] crossing %0d: writer %0d and expiry engine %0d crossings behind, live and expired accepts",
+             cn_total, cn_total - wr_hold, cn_total - z);
+    seen = events_seen;
+    cmd_q.push_back(id_of(cn_total - 5));
+    cmd_q.push_back(id_of(cn_total - 1));
+    cmd_q.push_back(id_of(cn_total - 60));
+    repeat (300) @(negedge ak_clk);
+    if (expq.size() != 3 || expq[0].kind != EV_LIVE || expq[1].kind != EV_LIVE || expq[2].kind != EV_EXPIRED)
+      fail("model did not judge the accepts of age 5, 1 and 60 live, live and expired");
+    if (events_seen != seen) fail("an accept was answered while its crossing was open");
+    if (!l1_busy) fail($sformatf("not busy with the writer %0d crossings behind", cn_total - wr_hold));
+
+    wait_crossing(wr_hold + LAG_MAX + 4);
+    $display("[tb] crossing %0d: writer %0d crossings behind, at the lag limit, accepts take no entry",
+             cn_total, cn_total - wr_hold);
+    for (int i = 0; i < 4; i++) cmd_q.push_back(id_of(cn_total - 2 - 7 * i));
+    repeat (300) @(negedge ak_clk);
+    if (u_dut.u_queue.fill_q != 3) fail($sformatf("queue holds %0d entries, expected the 3 from before the limit",
+                                                  u_dut.u_queue.fill_q));
+    if (events_seen != seen) fail("an event left while the head crossing was open");
+
+    $display("[tb] writer and zone reader released, the writer's crossing catches up one step per cycle");
+    wr_hold_en = 0;
+    close_hold = 1 << 30;
+    zdone_hold = 1 << 30;
+    drain(400000);
+    while (12'(cn - expiry_cn) > 12'(cfg_latency + 8)) @(negedge ak_clk);
+    $display("[tb] crossing %0d: the expiry engine has caught up", cn_total);
+    repeat (20) @(negedge ak_clk);
+    if (l1_busy) fail("busy after the writer caught up");
+
+    $display("[tb] writer held again, lag limit with an empty queue");
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    wait_crossing(wr_hold + LAG_MAX + 4);
+    for (int i = 0; i < 3; i++) cmd_q.push_back(id_of(cn_total - 3 - i));
+    drain(20000);
+    if (u_dut.u_queue.fill_q != 0) fail("an accept took an entry at the lag limit");
+    wr_hold_en = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1109,6 +1268,7 @@ module tb_l1;
     restart <= 1'b1;
     epoch++;
     cn <= '0;
+    wr_cn <= '0;
     cn_total = 0;
     strobe_count = 0;
     close_next = 0;
@@ -1155,6 +1315,8 @@ module tb_l1;
       "held": test_held();
       "ecc": test_ecc();
       "mark": test_mark();
+      "handover": test_handover();
+      "lag": test_lag();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));

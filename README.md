@@ -128,15 +128,16 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
 | Writer log port | The writer keeps the entries of its closes, descriptor table, tokens of closed crossings and free lists in a 16-entry queue in front of its log port (`ak_wr_log`), and a free-list entry waits in its list until the queue holds at most two. In `wr_tok_burst`, every one of about 2,180 tokens of closed crossings and about 200 incomplete closes is logged with at most two entries waiting. No test fills the queue, and no test makes the descriptor table send a burst of results. The writer's two-entry queue in the error log is served in turn with the other sources, so with several sources logging at once its entries can still be dropped there, before the log is full. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
-| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. |
+| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. It does not meet the read figure of the interface reference (granted within `AK_DT_WAIT_MAX`, returned 3 cycles later): in `harness_stall` a read of the trigger unit is first returned more than 15 cycles after its request at cycle 7,760, which `a_dt_read_bound` of `ak_l1_sva` reports, so `harness_stall` fails and is listed in `dv/known_failures.txt`. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames are tested in the parser only (`front_prs_long_wait`, `front_prs_long_loss`), not at the top level. A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker still ends in the slip state (the last row of the marker table). |
 | Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
-| Harness sizes | `ak_l1_expiry` needs a crossing number of at least 10 bits (it widens `LATENCY` into it), so the store harness runs at 1,024 crossing numbers and 256 descriptors, not 16 crossings. |
-| Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port (`l1_mark` checks those). A handed-over or quarantined descriptor is not marked expired in the table, so an APB read of table 4 returns it unmarked, although the interface reference says it answers every later read as expired. This has not been tested. |
+| Harness sizes | The store harness runs at 1,024 crossing numbers and 256 descriptors. Its units elaborate down to 16 crossing numbers (`CN_W` 4, `CID_W` 2, `LATENCY_W` 2), but `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. The checker and testbench are not yet built at a reduced size. |
+| Trigger bounds | The readout latency and the expiry figures of the interface reference are checked by `ak_l1_sva` in the `l1_*` and `harness_*` tests only, where the descriptor table and the store are lightly loaded, so their worst cases (a 12-cycle table wait behind the expiry engine's read, a read starved for `STARVE_LIMIT` cycles per record) are not reached. They assume no ECC error and no two starved requesters in one bank. The writer lag is counted without wrapping up to 15 wraps of the crossing counter, and the limit has only been run in `l1_lag`, whose writer model jumps no crossing; how `ak_wr_cn` moves around a resync restart in the block has not been checked, so the wrap count is cleared there. |
+| Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port, a command of count 0 for a handed-over chain (`l1_mark` and `l1_handover` check those against a table model). No test reads a handed-over descriptor from the real table, through APB or in the store harness. |
 | Top-level checks | The unit checkers in `dv/sva` are not bound in the top-level builds, so their assertions run only in the unit tests. One run of `e2e_load` with every unit checker but the FIFO and register-slice ones bound into the block passed, on the tree before the free-list turn, log and pop-order changes; it is not in CI because its build took 28 minutes on the loaded machine. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (about 28 % of them); 8 is the testbench's own figure, not the reference's. The equality checks of `top_reset_first` and `top_resync_first` have not been shown to fail on a planted fault. The splice check of `top_upsets_free` assumes that a splice onto a chain's head page changes its word 0 and that no spliced page is popped again before the run ends, which holds in that run. The reference model keeps a receiver locked across a link disable, while the interface reference holds a disabled link in Hunt, so the two agree only when a link is enabled again between frames. |
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
