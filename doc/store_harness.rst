@@ -34,6 +34,12 @@ Parameter           Value   Limit
 ``LATENCY_W``       10      width of ``ak_cfg_latency``. ``L`` must be below ``2^CID_W``.
 =================== ======= ==================================================================
 
+The trigger unit's writer-lag limit ``LAG_MAX`` follows ``CN_W``: it is
+``2^(CN_W - 1) - 64`` (448 at ``CN_W`` of 10), or ``2^(CN_W - 2)`` below
+``CN_W`` of 8. Its liveness tests hold while ``LAG_MAX + W + 2 + 2^CID_W`` is
+below ``2^CN_W - 2^CID_W``, so at ``CN_W`` of 6 the window must be below 14
+and at ``CN_W`` of 4 it must be 1.
+
 For example, ``CN_W`` of 6, ``CID_W`` of 4 and ``LATENCY_W`` of 3 give 64
 crossing numbers, 16 descriptors and ``L`` up to 7, and ``CN_W`` of 4 with
 ``CID_W`` and ``LATENCY_W`` of 2 gives 16 crossing numbers and 4 descriptors.
