@@ -3,6 +3,9 @@
 SHELL       := /bin/bash
 BUILD       ?= build
 JOBS        ?= $(shell nproc)
+# Test models count line, branch and cover-point hits (0 builds them plain)
+COVERAGE    ?= 1
+export COVERAGE
 export TMPDIR := /tmp
 
 # Shipped file lists and their tops, one pair per unit
@@ -22,7 +25,7 @@ include $(sort $(wildcard dv/*/models.mk))
 
 
 .SECONDEXPANSION:
-.PHONY: all lint elab test model clean check $(addprefix lint-,$(LINT_UNITS)) \
+.PHONY: all lint elab test coverage model clean check $(addprefix lint-,$(LINT_UNITS)) \
         $(addprefix elab-,$(ELAB_UNITS)) $(addprefix test-,$(TESTS))
 
 all: lint elab test
@@ -38,7 +41,7 @@ $(addprefix elab-,$(ELAB_UNITS)): elab-%:
 	@dv/scripts/elab_unit.sh $* rtl/$*.f
 
 # Tests that share a top and a file list share one build, a target of its own
-test_key = $(shell printf '%s %s' '$($(1)_TOP)' '$($(1)_FILES)' | md5sum | cut -c1-16)
+test_key = $(shell printf '%s %s %s' '$($(1)_TOP)' '$($(1)_FILES)' '$(COVERAGE)' | md5sum | cut -c1-16)
 $(foreach test,$(TESTS),$(eval $(test)_KEY := $(call test_key,$(test))))
 $(foreach test,$(TESTS),$(eval KEY_$($(test)_KEY)_TOP := $($(test)_TOP)))
 $(foreach test,$(TESTS),$(eval KEY_$($(test)_KEY)_FILES := $($(test)_FILES)))
@@ -59,6 +62,10 @@ $(addprefix build-model-,$(TESTS)): build-model-%: $(BUILD)/objs/$$($$*_KEY).bui
 
 $(BUILD)/objs/%.built:
 	@dv/scripts/build_model.sh $* '$(KEY_$*_TOP)' '$(KEY_$*_FILES)'
+
+# Merge the coverage files of the last test run and check them against the target
+coverage:
+	@dv/scripts/coverage.sh $(BUILD) $(TESTS)
 
 model:
 	@dv/scripts/run_models.sh $(MODELS)

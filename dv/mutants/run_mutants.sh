@@ -37,7 +37,8 @@ run_one() {
     return
   fi
 
-  (cd "$copy" && BUILD=build make -s --no-print-directory "test-$test" >run.log 2>&1)
+  # Build the mutant plain, without coverage
+  (cd "$copy" && BUILD=build COVERAGE=0 make -s --no-print-directory "test-$test" >run.log 2>&1)
   local result
   result=$(cat "$copy/build/results/$test.result" 2>/dev/null || echo MISSING)
   case $result in

@@ -3,6 +3,7 @@
 set -u
 key=$1 top=$2 files=$3
 build=${BUILD:-build}
+coverage=${COVERAGE:-1}
 obj=$build/objs/$key
 mkdir -p "$build/objs"
 
@@ -15,16 +16,22 @@ fi
   flock 9
   # Rebuild when any source is newer than the model, so an edited tree never runs a stale build
   if [ -x "$obj/V$top" ] && [ -n "$(find rtl dv -newer "$obj/V$top" -type f \( -name '*.v' -o -name '*.sv' \
-       -o -name '*.vh' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' \) -print -quit)" ]; then
+       -o -name '*.vh' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.vlt' \) -print -quit)" ]; then
     echo "[build] $top ($key): sources changed, rebuilding"
     rm -rf "$obj"
   fi
+  # Count lines and branches of rtl/ only, and add the cover points
+  cover_args= cover_files=
+  if [ "$coverage" = 1 ]; then
+    cover_args="--coverage-line --coverage-user dv/coverage/ak_coverage.vlt"
+    cover_files=$(ls dv/sva/ak_cover_*.sv 2>/dev/null | tr '\n' ' ')
+  fi
   if [ ! -x "$obj/V$top" ]; then
-    echo "[build] $top ($key)"
+    echo "[build] $top ($key)$([ "$coverage" = 1 ] && echo ', with coverage')"
     start=$(date +%s)
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
-      --Mdir "$obj" --top-module "$top" -o "V$top" $files >"$obj.build.log" 2>&1; then
+      --Mdir "$obj" --top-module "$top" -o "V$top" $cover_args $files $cover_files >"$obj.build.log" 2>&1; then
       echo "[build] $top ($key): done in $(($(date +%s) - start)) s"
     else
       echo "[build] $top ($key): FAIL, see $obj.build.log"

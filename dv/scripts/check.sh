@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run lint, elaboration, tests and mutants, and count the results
+# Run lint, elaboration, tests with coverage, formal proofs and mutants, and count the results
 set -u
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
@@ -52,8 +52,12 @@ else
   mutants_pid=
 fi
 
-# Run the tests and take their counts
-make -s --no-print-directory test | tee "$build/test.log"
+# Run the proofs beside the tests too
+(make -s --no-print-directory formal >"$build/formal.log" 2>&1; echo "[check] formal runner exit $?" >>"$build/formal.log") &
+formal_pid=$!
+
+# Run the tests, built with coverage, and take their counts
+make -s --no-print-directory COVERAGE=1 test | tee "$build/test.log"
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/test.log" | tail -n 1)
 if [ -z "$line" ]; then
   echo "[check] test summary missing"
@@ -63,6 +67,31 @@ else
   fail=$((fail + $(echo "$line" | cut -d' ' -f3)))
 fi
 echo "[check] tests done after $(($(date +%s) - start)) s"
+
+# Merge the coverage of that run and check it against the target
+if make -s --no-print-directory coverage >"$build/coverage.log" 2>&1; then
+  pass=$((pass + 1))
+  echo "[check] coverage: pass"
+else
+  fail=$((fail + 1))
+  echo "[check] coverage: FAIL"
+fi
+grep -E '^\[coverage\] (unit|[a-z0-9]+ +[0-9]|total|FAIL)|^coverage:' "$build/coverage.log" | sed 's/^/    /'
+echo "[check] coverage done after $(($(date +%s) - start)) s"
+
+# Take the proof counts; a missing target or summary line is a failure
+wait "$formal_pid"
+line=$(grep -E '^formal: [0-9]+ proved, [0-9]+ failed' "$build/formal.log" | tail -n 1)
+if [ -z "$line" ]; then
+  echo "[check] formal summary missing, see $build/formal.log"
+  tail -n 5 "$build/formal.log" | sed 's/^/    /'
+  fail=$((fail + 1))
+else
+  echo "[check] $line"
+  pass=$((pass + $(echo "$line" | awk '{print $2}')))
+  fail=$((fail + $(echo "$line" | awk '{print $4}')))
+fi
+echo "[check] formal done after $(($(date +%s) - start)) s"
 
 # Take the mutant counts
 if [ -n "$mutants_pid" ]; then

@@ -17,10 +17,17 @@ if [ ! -x "$obj/V$top" ]; then
   exit 0
 fi
 
+# Write the test's own coverage file, never one left from an earlier run
+rm -f "$dir/coverage.dat"
+cover_args=
+if [ "${COVERAGE:-1}" = 1 ]; then
+  cover_args="+verilator+coverage+file+$dir/coverage.dat"
+fi
+
 # Run it from random initial state
 echo "[test] $name: running"
 start=$(date +%s)
-"$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args >"$dir/run.log" 2>&1
+"$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $cover_args $args >"$dir/run.log" 2>&1
 rc=$?
 took=$(($(date +%s) - start))
 if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then

@@ -1,0 +1,55 @@
+// Trigger-unit cover points of the test plan
+module ak_cover_l1 (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic acc_valid_s1,
+    input logic acc_wrap,
+    input logic [9:0] acc_age,
+    input logic [9:0] ak_cfg_latency,
+    input logic acc_valid_s2,
+    input logic acc_resync_s2,
+    input logic ak_l1a_valid,
+    input logic full,
+    input logic ak_l1_busy
+);
+
+  default clocking @(posedge ak_clk);
+  endclocking
+
+  // Accept ages, from a live accept before its close to one past expiry
+  covergroup cg_age @(posedge ak_clk);
+    option.per_instance = 0;
+    age: coverpoint acc_age iff (ak_rst_n && acc_valid_s1) {
+      bins age_0 = {0};
+      bins age_1 = {1};
+      bins age_2 = {2};
+      bins age_3 = {3};
+      bins age_4 = {4};
+    }
+  endgroup
+  cg_age ages = new;
+
+  age_latency: cover property (disable iff (!ak_rst_n) acc_valid_s1 && acc_age == ak_cfg_latency);
+  age_latency_1: cover property (disable iff (!ak_rst_n) acc_valid_s1 && acc_age == ak_cfg_latency + 10'd1);
+  accept_across_zero: cover property (disable iff (!ak_rst_n) acc_valid_s1 && acc_wrap);
+  accept_in_resync: cover property (disable iff (!ak_rst_n) acc_valid_s2 && acc_resync_s2);
+
+  // Queue full and busy
+  accept_queue_full: cover property (disable iff (!ak_rst_n) ak_l1a_valid && full);
+  busy_with_room: cover property (disable iff (!ak_rst_n) ak_l1_busy && !full);
+
+endmodule
+
+bind ak_l1 ak_cover_l1 u_ak_cover_l1 (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .acc_valid_s1(acc_valid_s1),
+    .acc_wrap(acc_wrap),
+    .acc_age(acc_age),
+    .ak_cfg_latency(ak_cfg_latency),
+    .acc_valid_s2(acc_valid_s2),
+    .acc_resync_s2(acc_resync_s2),
+    .ak_l1a_valid(ak_l1a_valid),
+    .full(full),
+    .ak_l1_busy(ak_l1_busy)
+);

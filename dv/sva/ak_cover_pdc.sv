@@ -1,0 +1,168 @@
+// Top-level cover points of the test plan
+module ak_cover_pdc (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic ak_core_rst_n,
+    input logic ak_ready,
+    input logic ak_strobe,
+    input logic [7:0] ak_zone_tvalid,
+    input logic [7:0] ak_zone_tready,
+    input logic ak_ro_tvalid,
+    input logic ak_ro_tready,
+    input logic ak_busy,
+    input logic ak_irq,
+    input logic ak_psel,
+    input logic ak_penable,
+    input logic ak_pwrite,
+    input logic ak_pready,
+    input logic [15:0] ak_link_valid,
+    input logic [15:0] ak_cfg_link_enable,
+    input logic ak_swap_req,
+    input logic ak_swap_done,
+    input logic ak_resync_hold,
+    input logic ak_resync_restart,
+    input logic ak_mrg_idle,
+    input logic ak_mrg_tick_valid,
+    input logic [15:0] ak_mrg_tick_mask,
+    input logic ak_hmap_swap_evt,
+    input logic [15:0] ak_discard_evt,
+    input logic [15:0] ak_masked_any,
+    input logic ak_desc_read,
+    input logic ak_wr_closed_valid,
+    input logic ak_l1_free_valid,
+    input logic ak_l1_free_ready,
+    input logic ak_l1_free_quarantine,
+    input logic ak_l1_free_expire,
+    input logic ak_wr_cnt_late,
+    input logic ak_wr_cnt_full,
+    input logic [12:0] ak_store_retired,
+    input logic [3:0] ak_zrd_req,
+    input logic ak_sto_ecc_corr,
+    input logic ak_sto_ecc_unc,
+    input logic ak_xlt_ecc_corr,
+    input logic ak_xlt_ecc_unc,
+    input logic ak_mask_ecc_corr,
+    input logic ak_mask_ecc_unc,
+    input logic ak_desc_ecc_corr,
+    input logic ak_desc_ecc_unc,
+    input logic ak_link_ecc_corr,
+    input logic ak_link_ecc_unc
+);
+
+  default clocking @(posedge ak_clk);
+  endclocking
+
+  // Zones and readout
+  for (genvar zone = 0; zone < 8; zone++) begin : g_zone
+    zone_beat: cover property (disable iff (!ak_core_rst_n) ak_zone_tvalid[zone] && ak_zone_tready[zone]);
+  end
+  event_during_zone_read: cover property (disable iff (!ak_core_rst_n)
+      ak_ro_tvalid && ak_ro_tready && |(ak_zone_tvalid & ak_zone_tready));
+  busy_raised: cover property (disable iff (!ak_core_rst_n) $rose(ak_busy));
+  busy_lowered: cover property (disable iff (!ak_core_rst_n) $fell(ak_busy));
+
+  // Strobe periods of 8 and 64 cycles, and an idle merger between ticks
+  period_8: cover property (disable iff (!ak_core_rst_n) ak_strobe ##8 ak_strobe);
+  period_64: cover property (disable iff (!ak_core_rst_n) ak_strobe ##64 ak_strobe);
+  merger_idle_gap: cover property (disable iff (!ak_core_rst_n) ak_mrg_idle [* 48]);
+
+  // Closes and links
+  tick_incomplete: cover property (disable iff (!ak_core_rst_n) ak_mrg_tick_valid && ak_mrg_tick_mask != '0);
+  tick_link_disabled: cover property (disable iff (!ak_core_rst_n)
+      ak_mrg_tick_valid && ak_cfg_link_enable != '1 && ak_link_valid != '0);
+  discard_every_link: cover property (disable iff (!ak_core_rst_n) &ak_discard_evt);
+  masked_every_link: cover property (disable iff (!ak_core_rst_n) &ak_masked_any);
+  late_hit: cover property (disable iff (!ak_core_rst_n) ak_wr_cnt_late);
+
+  // Store, expiry and free lists
+  store_full_in_zone_read: cover property (disable iff (!ak_core_rst_n)
+      ak_wr_cnt_full && ak_zrd_req != '0 && ak_l1_free_valid);
+  store_full_all_retired: cover property (disable iff (!ak_core_rst_n) ak_wr_cnt_full && ak_store_retired == 13'd4096);
+  chain_expired: cover property (disable iff (!ak_core_rst_n) ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_expire);
+  chain_quarantined: cover property (disable iff (!ak_core_rst_n)
+      ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_quarantine);
+
+  // SECDED reports of every memory
+  store_corrected: cover property (disable iff (!ak_core_rst_n) ak_sto_ecc_corr);
+  store_uncorrectable: cover property (disable iff (!ak_core_rst_n) ak_sto_ecc_unc);
+  translator_corrected: cover property (disable iff (!ak_core_rst_n) ak_xlt_ecc_corr);
+  translator_uncorrectable: cover property (disable iff (!ak_core_rst_n) ak_xlt_ecc_unc);
+  mask_corrected: cover property (disable iff (!ak_core_rst_n) ak_mask_ecc_corr);
+  mask_uncorrectable: cover property (disable iff (!ak_core_rst_n) ak_mask_ecc_unc);
+  descriptor_corrected: cover property (disable iff (!ak_core_rst_n) ak_desc_ecc_corr);
+  descriptor_uncorrectable: cover property (disable iff (!ak_core_rst_n) ak_desc_ecc_unc);
+  free_link_corrected: cover property (disable iff (!ak_core_rst_n) ak_link_ecc_corr);
+  free_link_uncorrectable: cover property (disable iff (!ak_core_rst_n) ak_link_ecc_unc);
+
+  // Tables, swap and hit map
+  swap_done: cover property (disable iff (!ak_core_rst_n) ak_swap_done);
+  write_held_by_swap: cover property (disable iff (!ak_core_rst_n)
+      ak_swap_req && ak_psel && ak_penable && ak_pwrite && !ak_pready);
+  desc_read_at_close: cover property (disable iff (!ak_core_rst_n) ak_desc_read && ak_wr_closed_valid);
+  hmap_swap: cover property (disable iff (!ak_core_rst_n) ak_hmap_swap_evt);
+
+  // Resets, sweep and resync
+  reset_in_event: cover property ($fell(ak_rst_n) && $past(ak_ro_tvalid));
+  reset_in_zone_walk: cover property ($fell(ak_rst_n) && $past(|ak_zone_tvalid));
+  reset_in_frames: cover property ($fell(ak_rst_n) && $past(|ak_link_valid));
+  apb_after_release: cover property ($rose(ak_core_rst_n) ##1 ak_psel && ak_pwrite);
+  write_in_sweep: cover property (disable iff (!ak_core_rst_n) !ak_ready && ak_psel && ak_penable && ak_pwrite);
+  resync_in_event: cover property (disable iff (!ak_core_rst_n) $rose(ak_resync_hold) && ak_ro_tvalid);
+  resync_done_irq: cover property (disable iff (!ak_core_rst_n) ak_resync_restart ##[1:2] $rose(ak_irq));
+
+endmodule
+
+bind ak_pdc ak_cover_pdc u_ak_cover_pdc (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .ak_core_rst_n(ak_core_rst_n),
+    .ak_ready(ak_ready),
+    .ak_strobe(ak_strobe),
+    .ak_zone_tvalid(ak_zone_tvalid_o),
+    .ak_zone_tready(ak_zone_tready_i),
+    .ak_ro_tvalid(ak_ro_tvalid_o),
+    .ak_ro_tready(ak_ro_tready_i),
+    .ak_busy(ak_busy_o),
+    .ak_irq(ak_irq_o),
+    .ak_psel(ak_psel_i),
+    .ak_penable(ak_penable_i),
+    .ak_pwrite(ak_pwrite_i),
+    .ak_pready(ak_pready_o),
+    .ak_link_valid(ak_link_valid_i),
+    .ak_cfg_link_enable(ak_cfg_link_enable),
+    .ak_swap_req(ak_swap_req),
+    .ak_swap_done(ak_swap_done),
+    .ak_resync_hold(ak_resync_hold),
+    .ak_resync_restart(ak_resync_restart),
+    .ak_mrg_idle(ak_mrg_idle),
+    .ak_mrg_tick_valid(ak_mrg_tick_valid),
+    .ak_mrg_tick_mask(ak_mrg_tick_mask),
+    .ak_hmap_swap_evt(ak_hmap_swap_evt),
+    .ak_discard_evt(ak_lrx_discard_evt),
+    .ak_masked_any({
+      |ak_clu_masked_evt[45+:3], |ak_clu_masked_evt[42+:3], |ak_clu_masked_evt[39+:3], |ak_clu_masked_evt[36+:3],
+      |ak_clu_masked_evt[33+:3], |ak_clu_masked_evt[30+:3], |ak_clu_masked_evt[27+:3], |ak_clu_masked_evt[24+:3],
+      |ak_clu_masked_evt[21+:3], |ak_clu_masked_evt[18+:3], |ak_clu_masked_evt[15+:3], |ak_clu_masked_evt[12+:3],
+      |ak_clu_masked_evt[9+:3], |ak_clu_masked_evt[6+:3], |ak_clu_masked_evt[3+:3], |ak_clu_masked_evt[0+:3]
+    }),
+    .ak_desc_read(ak_tbl_req[OWNER_DESC] && !ak_tbl_we),
+    .ak_wr_closed_valid(ak_wr_closed_valid),
+    .ak_l1_free_valid(ak_l1_free_valid),
+    .ak_l1_free_ready(ak_l1_free_ready),
+    .ak_l1_free_quarantine(ak_l1_free_quarantine),
+    .ak_l1_free_expire(ak_l1_free_expire),
+    .ak_wr_cnt_late(ak_wr_cnt_late),
+    .ak_wr_cnt_full(ak_wr_cnt_full),
+    .ak_store_retired(ak_store_retired),
+    .ak_zrd_req(ak_zrd_req),
+    .ak_sto_ecc_corr(ak_sto_ecc_corr),
+    .ak_sto_ecc_unc(ak_sto_ecc_unc),
+    .ak_xlt_ecc_corr(ak_xlt_ecc_corr),
+    .ak_xlt_ecc_unc(ak_xlt_ecc_unc),
+    .ak_mask_ecc_corr(|ak_mask_corr_evt),
+    .ak_mask_ecc_unc(|ak_mask_unc_evt),
+    .ak_desc_ecc_corr(ak_wr_ecc_corr[AK_WR_ECC_DESC_BIT]),
+    .ak_desc_ecc_unc(ak_wr_ecc_unc[AK_WR_ECC_DESC_BIT]),
+    .ak_link_ecc_corr(|ak_wr_ecc_corr[AK_WR_ECC_DESC_BIT-1:0]),
+    .ak_link_ecc_unc(|ak_wr_ecc_unc[AK_WR_ECC_DESC_BIT-1:0])
+);
