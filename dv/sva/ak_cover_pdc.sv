@@ -46,7 +46,8 @@ module ak_cover_pdc (
     input logic ak_desc_ecc_corr,
     input logic ak_desc_ecc_unc,
     input logic ak_link_ecc_corr,
-    input logic ak_link_ecc_unc
+    input logic ak_link_ecc_unc,
+    input logic ak_zrd_badlink_valid
 );
 
   default clocking @(posedge ak_clk);
@@ -79,6 +80,7 @@ module ak_cover_pdc (
       ak_wr_cnt_full && ak_zrd_req != '0 && ak_l1_free_valid);
   store_full_all_retired: cover property (disable iff (!ak_core_rst_n) ak_wr_cnt_full && ak_store_retired == 13'd4096);
   chain_expired: cover property (disable iff (!ak_core_rst_n) ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_expire);
+  zone_walk_cut: cover property (disable iff (!ak_core_rst_n) ak_zrd_badlink_valid);
   chain_quarantined: cover property (disable iff (!ak_core_rst_n)
       ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_quarantine);
 
@@ -164,5 +166,36 @@ bind ak_pdc ak_cover_pdc u_ak_cover_pdc (
     .ak_desc_ecc_corr(ak_wr_ecc_corr[AK_WR_ECC_DESC_BIT]),
     .ak_desc_ecc_unc(ak_wr_ecc_unc[AK_WR_ECC_DESC_BIT]),
     .ak_link_ecc_corr(|ak_wr_ecc_corr[AK_WR_ECC_DESC_BIT-1:0]),
-    .ak_link_ecc_unc(|ak_wr_ecc_unc[AK_WR_ECC_DESC_BIT-1:0])
+    .ak_link_ecc_unc(|ak_wr_ecc_unc[AK_WR_ECC_DESC_BIT-1:0]),
+    .ak_zrd_badlink_valid(ak_zrd_badlink_valid)
+);
+
+module ak_cover_csr (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic counter_clear,
+    input logic errlog_clear,
+    input logic closed_evt,
+    input logic event_evt
+);
+
+  default clocking @(posedge ak_clk);
+  endclocking
+
+  // Clears, alone and while crossings close and events leave
+  counter_clear_alone: cover property (disable iff (!ak_rst_n) counter_clear && !closed_evt && !event_evt);
+  counter_clear_at_close: cover property (disable iff (!ak_rst_n) counter_clear && closed_evt);
+  counter_clear_at_event: cover property (disable iff (!ak_rst_n) counter_clear && event_evt);
+  errlog_clear_done: cover property (disable iff (!ak_rst_n) errlog_clear);
+
+endmodule
+
+// Take the close and event counts at their places in the event vector of ak_pdc
+bind ak_csr ak_cover_csr u_ak_cover_csr (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .counter_clear(counter_clear),
+    .errlog_clear(errlog_clear),
+    .closed_evt(ak_cnt_evt[23]),
+    .event_evt(ak_cnt_evt[18])
 );
