@@ -318,3 +318,107 @@ Test              What it checks
 
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all
 with ``make BUILD=build-tb test``.
+
+Coverage
+========
+
+Every test model is built with line and cover-point coverage, and each test
+writes its own coverage file, ``build/tests/NAME/coverage.dat``, in the same
+run that decides its verdict. You run the tests, then merge and check their
+coverage::
+
+   make test
+   make coverage
+
+``make coverage`` reads the coverage file of every test in ``TESTS`` and fails
+when one is missing or unreadable, so a test that did not run or stopped before
+its end fails the coverage check too. It merges the files with
+``verilator_coverage`` into ``build/coverage/merged.dat``, writes an LCOV file
+(``build/coverage/coverage.info``) and annotated sources
+(``build/coverage/annotated``), applies the exclusions and prints the figures of
+each unit (folder of ``rtl/``), of each file and in total, the largest runs of
+missed lines, the exclusions and every cover point with its count. ``COVERAGE=0``
+builds plain models in a build folder of their own, as the mutant runner does.
+
+How lines and branches are counted
+----------------------------------
+
+Only the files under ``rtl/`` are counted. The testbenches, checkers and models
+are built with line coverage off (``dv/coverage/ak_coverage.vlt``), which also
+keeps their cost out of the runs. Verilator's line coverage places one point
+on each statement block of a process and one on each arm of an ``if``, of a
+``case`` and of a conditional operator, and each point names the source lines
+it spans. The figures are taken from these points:
+
+* A line counts when a point spans it, and it is hit when any point that spans
+  it is hit in any instance. Continuous assignments without a conditional
+  operator carry no point, so they are in neither figure.
+* A branch is one arm: the taken and the not-taken side of every ``if`` (an
+  ``if`` without ``else`` has a point for its empty side), every ``case`` item
+  including a written ``default``, and both sides of every ``?:``. Statement
+  blocks are not branches. An arm is hit when it is hit in any instance or
+  parameter set.
+* Toggle and expression coverage are not collected.
+
+The branch records of the LCOV file are not used for the figure, because
+Verilator 5.052 writes them only for lines that carry more than one point and
+totals their hits as 0.
+
+The target is 90 % of lines and 90 % of branches in every unit and in total.
+``make coverage`` fails below it, when a file of ``rtl/`` is built by no test,
+when an exclusion no longer matches a line with a point, and when a cover point
+is never hit.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt``, written as
+``file | line text | reason``. It leaves out every point on a line of that file
+that contains the text, so edits elsewhere in the file do not move it. The
+reason must say why the code cannot run in the block or at the sizes it is
+built with (unreachable by design, a parameter value the block does not use, a
+debug path). Code that the tests do not reach is never excluded; it needs a
+test.
+
+Cover points
+------------
+
+The cover points of the tables above are written as cover properties and
+covergroups in bind files of their own, beside the unit checkers:
+
+============================ ================ ===========================================================
+File                         Bound to         Cover points
+============================ ================ ===========================================================
+``dv/sva/ak_cover_pdc.sv``   ``ak_pdc``       beats on each of the eight zones, an event during zone
+                                              reads, busy raised and lowered, strobe periods of 8 and 64,
+                                              an idle merger, ticks with an incomplete mask and with a
+                                              disabled link, discards and masked pixels on every link in
+                                              one cycle, late hits, a full store during a zone read with
+                                              a chain coming back, a full store with every page retired,
+                                              expired and quarantined chains, a cut zone walk, corrected
+                                              and uncorrectable words of the store, translator, mask,
+                                              descriptor table and free-list links, the swap, a table
+                                              write held by the swap, a descriptor read at a close, the
+                                              hit-map swap, reset during events, zone walks and frames,
+                                              an APB write after the release edge and in the sweep, a
+                                              resync during an event and the ``RESYNC_DONE`` interrupt
+``dv/sva/ak_cover_pdc.sv``   ``ak_csr``       counter clear alone, at a close and at an event, error-log
+                                              clear
+``dv/sva/ak_cover_front.sv`` ``ak_lrx_frame`` lock offsets 0, 1, 17 and 31, CRC token, second bad frame
+                                              in a row, alignment lost in a gap, relock at a new offset
+``dv/sva/ak_cover_front.sv`` ``ak_prs``       every word kind in each format, tokens, each malformed
+                                              case, context skip, adopted marker, range after a lost
+                                              frame, flagged slip
+``dv/sva/ak_cover_front.sv`` ``ak_clu``       clusters of one to four rows, groups with each of the 15
+                                              hit masks, a cluster cut by the frame end
+``dv/sva/ak_cover_l1.sv``    ``ak_l1``        accept ages 0 to 4, ``L`` and ``L + 1``, an accept whose
+                                              id crosses 0, an accept during a resync, a full queue,
+                                              busy with room
+``dv/sva/ak_cover_store.sv`` ``ak_wr_cache``  31 open crossings, early close, close at the latest tick
+``dv/sva/ak_cover_store.sv`` ``ak_scrub``     write-back, corrected and uncorrectable words, a write
+                                              between the scrub read and its write-back
+============================ ================ ===========================================================
+
+A cover point counts the hits of every instance it is bound to, in every test,
+the unit tests included. The cover properties of the unit checkers are listed
+in the report too and must be hit as well.

@@ -92,15 +92,17 @@ def main():
             code[key]['count'] += point['count']
             code[key]['lines'] |= source_lines(point.get('S'))
         elif page in COVER_PAGES:
+            module = point.get('page', '').split('/', 1)[-1]
             if page == 'v_user':
-                hier = point.get('h', '')
-                module = point.get('page').split('/', 1)[1]
-                name = f"{module}.{point.get('o', '')}"
-                if not point.get('o') or point.get('o') == 'cover':
-                    name = f"{module}.{os.path.basename(point.get('f', ''))}:{point.get('l')}"
+                # Name a cover property by its path inside the bound checker, merging the instances
+                parts = point.get('h', '').split('.')
+                bound = [index for index, part in enumerate(parts) if part.startswith('u_ak_')]
+                label = '.'.join(parts[bound[-1] + 1:]) if bound else point.get('o', '')
+                if not label:
+                    label = f"{os.path.basename(point.get('f', ''))}:{point.get('l')}"
+                name = f'{module}.{label}'
             else:
-                hier = point.get('h', '')
-                name = hier
+                name = point.get('h', '')
             entry = covers.setdefault(name, {'count': 0, 'file': point.get('f'), 'line': point.get('l')})
             entry['count'] += point['count']
 
@@ -125,7 +127,7 @@ def main():
         else:
             matched = {number for number, text in enumerate(texts[path], 1) if entry['text'] in text}
         points_matched = [key for key in code if key[0] == path and key[1] in matched]
-        if not points_matched:
+        if not points_matched and entry['text'] != '*':
             errors.append(f"{entry['where']}: no coverage point on a line of {path} containing '{entry['text']}'")
             continue
         for key in points_matched:
@@ -161,7 +163,7 @@ def main():
         for name in names:
             path = os.path.join(root, name)
             if name.endswith('.v') and path not in files and path not in texts:
-                errors.append(f'{path}: no coverage data, no test builds it')
+                errors.append(f'{path}: no coverage point, so no test builds it or it has no block or branch')
 
     # Print the figures
     print(f"[coverage] {'unit':<10} {'lines':>6} {'hit':>6} {'line %':>7} {'branches':>9} {'hit':>6} {'branch %':>9}")

@@ -39,10 +39,11 @@ its checkers are described in `doc/store_harness.rst`.
 
 | Command | What it does |
 |---|---|
-| `make check` | the CI run: lint, elaboration, every test and the mutants, ending with `N passed, N failed` |
+| `make check` | the CI run: lint, elaboration, every test with coverage, the coverage target, the formal proofs and the mutants, ending with `N passed, N failed` and its wall time |
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make elab` | Yosys elaboration of every unit, failing on latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | every self-checking test, in parallel |
+| `make test` | every self-checking test, in parallel, each writing its coverage file (`COVERAGE=0` builds plain models) |
+| `make coverage` | merges the coverage files of the last `make test` and prints the line and branch figures of each unit and every cover point, failing below 90 % (the test plan gives the rules) |
 | `make test-<name>` | one test, for example `make test-common_fifo` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, and `NUM_CORES` sets the flow's threads |
@@ -121,7 +122,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Issue | Reason or state |
 |---|---|
 | Page waits | Records still wait for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, although pops go ahead of record writes while the buffer holds fewer than four pages. At the target load, 55 of the 128 find pages in the buffer whose banks' record queues are all full, and the rest find the buffer empty with pops in flight or refused by the zone reader or the trigger unit. The end-marker bounds are met with these waits. |
-| Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
+| Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The worst path (+70.9 ps) runs 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter start most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers, so a layout will eat into the margin. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 200,079 of the 848,890 cells, and the hit map's update queues and interleaving take 163,952. `make synth` takes about an hour. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
