@@ -62,10 +62,26 @@ module ak_cover_pdc (
   busy_raised: cover property (disable iff (!ak_core_rst_n) $rose(ak_busy));
   busy_lowered: cover property (disable iff (!ak_core_rst_n) $fell(ak_busy));
 
+  // Count cycles with counters rather than long sequences, which cost a thread per attempt
+  logic [6:0] since_strobe;
+  logic [5:0] merger_idle;
+  logic [1:0] since_restart;
+  always_ff @(posedge ak_clk or negedge ak_core_rst_n) begin
+    if (!ak_core_rst_n) begin
+      since_strobe <= '1;
+      merger_idle <= '0;
+      since_restart <= '0;
+    end else begin
+      since_strobe <= ak_strobe ? 7'd1 : since_strobe + {6'd0, since_strobe != '1};
+      merger_idle <= ak_mrg_idle ? merger_idle + {5'd0, merger_idle != '1} : '0;
+      since_restart <= {since_restart[0], ak_resync_restart};
+    end
+  end
+
   // Strobe periods of 8 and 64 cycles, and an idle merger between ticks
-  period_8: cover property (disable iff (!ak_core_rst_n) ak_strobe ##8 ak_strobe);
-  period_64: cover property (disable iff (!ak_core_rst_n) ak_strobe ##64 ak_strobe);
-  merger_idle_gap: cover property (disable iff (!ak_core_rst_n) ak_mrg_idle [* 48]);
+  period_8: cover property (disable iff (!ak_core_rst_n) ak_strobe && since_strobe == 7'd8);
+  period_64: cover property (disable iff (!ak_core_rst_n) ak_strobe && since_strobe == 7'd64);
+  merger_idle_gap: cover property (disable iff (!ak_core_rst_n) merger_idle == 6'd48);
 
   // Closes and links
   tick_incomplete: cover property (disable iff (!ak_core_rst_n) ak_mrg_tick_valid && ak_mrg_tick_mask != '0);
@@ -107,10 +123,10 @@ module ak_cover_pdc (
   reset_in_event: cover property ($fell(ak_rst_n) && $past(ak_ro_tvalid));
   reset_in_zone_walk: cover property ($fell(ak_rst_n) && $past(|ak_zone_tvalid));
   reset_in_frames: cover property ($fell(ak_rst_n) && $past(|ak_link_valid));
-  apb_after_release: cover property ($rose(ak_core_rst_n) ##1 ak_psel && ak_pwrite);
+  apb_after_release: cover property (ak_psel && ak_pwrite && $past(ak_core_rst_n) && !$past(ak_core_rst_n, 2));
   write_in_sweep: cover property (disable iff (!ak_core_rst_n) !ak_ready && ak_psel && ak_penable && ak_pwrite);
   resync_in_event: cover property (disable iff (!ak_core_rst_n) $rose(ak_resync_hold) && ak_ro_tvalid);
-  resync_done_irq: cover property (disable iff (!ak_core_rst_n) ak_resync_restart ##[1:2] $rose(ak_irq));
+  resync_done_irq: cover property (disable iff (!ak_core_rst_n) $rose(ak_irq) && since_restart != '0);
 
 endmodule
 
