@@ -199,13 +199,28 @@ def main():
         else:
             runs.append([path, number, number, 1])
     runs.sort(key=lambda run: -run[3])
-    print(f'[coverage] largest uncovered parts (of {len(runs)})')
-    for path, first, last, count in runs[:args.uncovered]:
-        text = texts.get(path)
-        if text is None:
+
+    def source(path, number):
+        if path not in texts:
             with open(path, encoding='utf-8', errors='replace') as handle:
-                text = texts[path] = handle.read().split('\n')
-        print(f'[coverage]   {path}:{first}-{last} ({count} lines) {text[first - 1].strip()[:60]}')
+                texts[path] = handle.read().split('\n')
+        return texts[path][number - 1].strip()[:60] if number <= len(texts[path]) else ''
+
+    def print_runs(selected):
+        for path, first, last, count in selected:
+            print(f'[coverage]   {path}:{first}-{last} ({count} lines) {source(path, first)}')
+
+    print(f'[coverage] largest uncovered parts (of {len(runs)})')
+    print_runs(runs[:args.uncovered])
+    for name in sorted(units):
+        lines, lines_hit, arms, arms_hit = units[name]
+        if min(percent(lines_hit, lines), percent(arms_hit, arms)) < TARGET:
+            print(f'[coverage] largest uncovered parts of {name}')
+            print_runs([run for run in runs if unit_of(run[0]) == name][:8])
+            arms_missed = sorted(key for key, point in branches.items() if unit_of(key[0]) == name and not point['count'])
+            print(f'[coverage] missed branches of {name} ({len(arms_missed)}, first 12 by file and line)')
+            for path, number, column, kind in arms_missed[:12]:
+                print(f'[coverage]   {path}:{number} {kind}: {source(path, number)}')
 
     # List the exclusions and the cover points
     print(f'[coverage] exclusions ({len(entries)})')
