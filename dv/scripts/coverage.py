@@ -100,6 +100,7 @@ def main():
                 label = '.'.join(parts[bound[-1] + 1:]) if bound else point.get('o', '')
                 if not label:
                     label = f"{os.path.basename(point.get('f', ''))}:{point.get('l')}"
+                label = label.replace('__BRA__', '[').replace('__KET__', ']').replace('__DOT__', '.')
                 name = f'{module}.{label}'
             else:
                 name = point.get('h', '')

@@ -53,10 +53,16 @@ module ak_cover_pdc (
   default clocking @(posedge ak_clk);
   endclocking
 
-  // Zones and readout
-  for (genvar zone = 0; zone < 8; zone++) begin : g_zone
-    zone_beat: cover property (disable iff (!ak_core_rst_n) ak_zone_tvalid[zone] && ak_zone_tready[zone]);
-  end
+  // Zones and readout; the coverage file merges the points of a generate loop, so each zone is written out
+  wire [7:0] zone_beat = ak_zone_tvalid & ak_zone_tready;
+  zone_0_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[0]);
+  zone_1_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[1]);
+  zone_2_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[2]);
+  zone_3_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[3]);
+  zone_4_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[4]);
+  zone_5_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[5]);
+  zone_6_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[6]);
+  zone_7_beat: cover property (disable iff (!ak_core_rst_n) zone_beat[7]);
   event_during_zone_read: cover property (disable iff (!ak_core_rst_n)
       ak_ro_tvalid && ak_ro_tready && |(ak_zone_tvalid & ak_zone_tready));
   busy_raised: cover property (disable iff (!ak_core_rst_n) $rose(ak_busy));
