@@ -411,6 +411,8 @@ File                         Bound to         Cover points
                                               frame, flagged slip
 ``dv/sva/ak_cover_front.sv`` ``ak_clu``       clusters of one to four rows, groups with each of the 15
                                               hit masks, a cluster cut by the frame end
+``dv/sva/ak_cover_mrg.sv``   ``ak_mrg``       equal-age heads under round robin, 84 clusters or more in a
+                                              block of 100 cycles
 ``dv/sva/ak_cover_l1.sv``    ``ak_l1``        accept ages 0 to 4, ``L`` and ``L + 1``, an accept whose
                                               id crosses 0, an accept during a resync, a full queue,
                                               busy with room
