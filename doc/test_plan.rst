@@ -413,7 +413,8 @@ File                         Bound to         Cover points
                                               hit masks, a cluster cut by the frame end
 ``dv/sva/ak_cover_mrg.sv``   ``ak_mrg``       equal-age heads under round robin, 84 clusters or more in a
                                               block of 100 cycles
-``dv/sva/ak_cover_l1.sv``    ``ak_l1``        accept ages 0 to 4, ``L`` and ``L + 1``, an accept whose
+``dv/sva/ak_cover_l1.sv``    ``ak_l1``        accept ages 0 to 4, live at age ``L``, expired at
+                                              ``L + 1``, an accept in the expiry stage, an accept whose
                                               id crosses 0, an accept during a resync, a full queue,
                                               busy with room
 ``dv/sva/ak_cover_store.sv`` ``ak_wr_cache``  31 open crossings, early close, close at the latest tick

@@ -8,6 +8,11 @@ module ak_cover_l1 (
     input logic [9:0] ak_cfg_latency,
     input logic acc_valid_s2,
     input logic acc_resync_s2,
+    input logic [9:0] acc_age_s2,
+    input logic [1:0] acc_kind,
+    input logic push,
+    input logic commit_valid,
+    input logic acc_in_commit,
     input logic ak_l1a_valid,
     input logic full,
     input logic ak_l1_busy
@@ -29,8 +34,11 @@ module ak_cover_l1 (
   endgroup
   cg_age ages = new;
 
-  age_latency: cover property (disable iff (!ak_rst_n) acc_valid_s1 && acc_age == ak_cfg_latency);
-  age_latency_1: cover property (disable iff (!ak_rst_n) acc_valid_s1 && acc_age == ak_cfg_latency + 10'd1);
+  // Liveness at the latency edge and in the expiry stage
+  live_at_latency: cover property (disable iff (!ak_rst_n) push && acc_kind == 2'd0 && acc_age_s2 == ak_cfg_latency);
+  expired_after_latency: cover property (disable iff (!ak_rst_n)
+      push && acc_kind == 2'd1 && acc_age_s2 == ak_cfg_latency + 10'd1);
+  accept_in_expiry_stage: cover property (disable iff (!ak_rst_n) acc_valid_s2 && commit_valid && acc_in_commit);
   accept_across_zero: cover property (disable iff (!ak_rst_n) acc_valid_s1 && acc_wrap);
   accept_in_resync: cover property (disable iff (!ak_rst_n) acc_valid_s2 && acc_resync_s2);
 
@@ -49,6 +57,11 @@ bind ak_l1 ak_cover_l1 u_ak_cover_l1 (
     .ak_cfg_latency(ak_cfg_latency),
     .acc_valid_s2(acc_valid_s2),
     .acc_resync_s2(acc_resync_s2),
+    .acc_age_s2(acc_age_s2),
+    .acc_kind(acc_kind),
+    .push(push),
+    .commit_valid(commit_valid),
+    .acc_in_commit(acc_cn_s2 == commit_cn),
     .ak_l1a_valid(ak_l1a_valid),
     .full(full),
     .ak_l1_busy(ak_l1_busy)
