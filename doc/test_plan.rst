@@ -360,9 +360,12 @@ it spans. The figures are taken from these points:
   parameter set.
 * Toggle and expression coverage are not collected.
 
-The branch records of the LCOV file are not used for the figure, because
-Verilator 5.052 writes them only for lines that carry more than one point and
-totals their hits as 0.
+The summary of ``verilator_coverage`` and the branch records of the LCOV file
+are not used for the figures. The summary splits the points by the page they
+are filed under rather than by their kind, so an ``if`` arm counts as a line
+in one place and as a branch in another, and Verilator 5.052 writes branch
+records only for lines that carry more than one point and totals their hits
+as 0.
 
 The target is 90 % of lines and 90 % of branches in every unit and in total.
 ``make coverage`` fails below it, when a file of ``rtl/`` is built by no test,

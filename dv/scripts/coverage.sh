@@ -12,7 +12,8 @@ files=()
 missing=0
 for name in "$@"; do
   file=$build/tests/$name/coverage.dat
-  if [ ! -r "$file" ] || ! head -n 1 "$file" | grep -q '^# SystemC::Coverage'; then
+  if [ ! -r "$file" ] || ! head -n 1 "$file" | grep -q '^# SystemC::Coverage' ||
+     grep -a -q -v -E "^(#.*|C '.*' [0-9]+)$" "$file"; then
     echo "[coverage] $name: coverage file missing or unreadable ($file)"
     missing=$((missing + 1))
   else
