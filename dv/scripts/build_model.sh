@@ -14,9 +14,12 @@ if command -v ccache >/dev/null 2>&1; then
 fi
 (
   flock 9
-  # Rebuild when any source is newer than the model, so an edited tree never runs a stale build
-  if [ -x "$obj/V$top" ] && [ -n "$(find rtl dv -newer "$obj/V$top" -type f \( -name '*.v' -o -name '*.sv' \
-       -o -name '*.vh' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.vlt' \) -print -quit)" ]; then
+  # Rebuild when any source is newer than the start of the model's build, so an edited tree never runs a
+  # stale build, not even one whose build was running when the edit was made
+  stamp=$obj.started
+  if [ -x "$obj/V$top" ] && { [ ! -e "$stamp" ] || [ -n "$(find rtl dv -newer "$stamp" -type f \( -name '*.v' \
+       -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.vlt' \) \
+       -print -quit)" ]; }; then
     echo "[build] $top ($key): sources changed, rebuilding"
     rm -rf "$obj"
   fi
@@ -29,6 +32,7 @@ fi
   if [ ! -x "$obj/V$top" ]; then
     echo "[build] $top ($key)$([ "$coverage" = 1 ] && echo ', with coverage')"
     start=$(date +%s)
+    touch "$stamp"
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
       --Mdir "$obj" --top-module "$top" -o "V$top" $cover_args $files $cover_files >"$obj.build.log" 2>&1; then
