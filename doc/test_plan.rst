@@ -369,8 +369,9 @@ as 0.
 
 The target is 90 % of lines and 90 % of branches in every unit and in total.
 ``make coverage`` fails below it, when a file of ``rtl/`` is built by no test,
-when an exclusion no longer matches a line with a point, and when a cover point
-is never hit.
+when an exclusion no longer matches a line with a point, when a cover point is
+never hit and when a cover module has no point at all (its bind target is in no
+build).
 
 Exclusions
 ----------

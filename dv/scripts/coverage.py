@@ -2,6 +2,7 @@
 # Coverage figures of the RTL
 import argparse
 import collections
+import glob
 import os
 import re
 import sys
@@ -237,6 +238,14 @@ def main():
             errors.append(f'cover point {name} is not hit')
     if not covers:
         errors.append('no cover point in the coverage data')
+
+    # Every cover module must be bound in some build, or its points would be missing silently
+    seen = {point.get('page', '').split('/', 1)[-1] for point in points if point.get('page', '').startswith('v_user/')}
+    for path in sorted(glob.glob('dv/sva/ak_cover_*.sv')):
+        with open(path, encoding='utf-8') as handle:
+            for module in re.findall(r'^module\s+(\w+)', handle.read(), re.M):
+                if module not in seen:
+                    errors.append(f'cover module {module} ({path}) has no point in the coverage data')
 
     for error in errors:
         print(f'[coverage] FAIL {error}')
