@@ -141,4 +141,5 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
 | Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). Open: a shadow write held while a swap is pending can hang APB until crossing S - 1 closes (R22, high); table reads have no rate bound (R26); after the sweep the list heads all lie in bank 0, so the first takes put 16 records in a row into one bank (R28); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the copy of a late cluster after a swap, the take rule at a full or read bank and the order of starved requesters open (R25, R27, R29). None of these is tested. |
+| Coverage | `make coverage` has been run on 119 of the 170 tests. The models of the 36 top-level tests on `tb_ak_pdc`, `top_smoke`, the store harness, `front_clu_load`, `front_prs` and the testbench self-tests were not built with coverage in the time of that run, so `ak_pdc.v` and `ak_mon.v` have no data and the cover points of `ak_pdc` are missing. On the 119, every unit is above 90 % (98.0 % of lines and 97.4 % of branches in total) and 10 of 95 cover points are not hit, among them the parser's malformed marker and TD cases, the context skip, lock offsets 17 and 31, and counter clears at a close or an event, which the top-level tests drive. A whole `make check` with coverage has not been run or timed. |
 | Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
