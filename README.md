@@ -39,10 +39,11 @@ its checkers are described in `doc/store_harness.rst`.
 
 | Command | What it does |
 |---|---|
-| `make check` | the CI run: lint, elaboration, every test and the mutants, ending with `N passed, N failed` |
+| `make check` | the CI run: lint, elaboration, every test with coverage, the coverage target, the formal proofs and the mutants, ending with `N passed, N failed` and its wall time |
 | `make lint` | Verilator `-Wall` and slang on every shipped file list |
 | `make elab` | Yosys elaboration of every unit, failing on latches, loops, undriven or multiply driven nets and initial values |
-| `make test` | every self-checking test, in parallel |
+| `make test` | every self-checking test, in parallel, each writing its coverage file (`COVERAGE=0` builds plain models) |
+| `make coverage` | merges the coverage files of the last `make test` and prints the line and branch figures of each unit and every cover point, failing below 90 % (the test plan gives the rules) |
 | `make test-<name>` | one test, for example `make test-common_fifo` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, and `NUM_CORES` sets the flow's threads |
@@ -122,7 +123,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Issue | Reason or state |
 |---|---|
 | Page waits | Records still wait for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, although pops go ahead of record writes while the buffer holds fewer than four pages. At the target load, 55 of the 128 find pages in the buffer whose banks' record queues are all full, and the rest find the buffer empty with pops in flight or refused by the zone reader or the trigger unit. The end-marker bounds are met with these waits. |
-| Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
+| Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
 | Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The worst path (+70.9 ps) runs 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter start most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers, so a layout will eat into the margin. |
 | Size | `make synth` of the block has not been run since the frame FIFOs moved into `fakeregfile_64x64` macros and the hit map's queue entries shrank to a quarter word. Unit synthesis of `ak_link` and `ak_mon` puts the saving at about 254,000 cells for 16 more macros. `make synth` takes about an hour. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
@@ -142,4 +143,5 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
 | Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). A shadow write while a swap is pending is refused with PSLVERR (R22). Table reads take a merger cycle at most once in 16 cycles (R26), and a late cluster of a crossing below S uses the new copy once the swap is done (R25). Open: after the sweep the list heads all lie in bank 0, so the first takes put 16 records in a row into one bank (R28); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the take rule at a full or read bank and the order of starved requesters open (R27, R29). None of the open points is tested, and no top-level run reads the translator table at the target load. |
+| Coverage | `make coverage` has been run on 119 of the 170 tests. The models of the 36 top-level tests on `tb_ak_pdc`, `top_smoke`, the store harness, `front_clu_load`, `front_prs` and the testbench self-tests were not built with coverage in the time of that run, so `ak_pdc.v` and `ak_mon.v` have no data and the cover points of `ak_pdc` are missing. On the 119, every unit is above 90 % (98.0 % of lines and 97.4 % of branches in total) and 10 of 95 cover points are not hit, among them the parser's malformed marker and TD cases, the context skip, lock offsets 17 and 31, and counter clears at a close or an event, which the top-level tests drive. A whole `make check` with coverage has not been run or timed. |
 | Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
