@@ -20,6 +20,7 @@ rtl/mid/ak_com.v
 rtl/wr/ak_wr_queue.v
 rtl/wr/ak_wr_free.v
 rtl/wr/ak_wr_late.v
+rtl/wr/ak_wr_desc_pipe.v
 rtl/wr/ak_wr_desc.v
 rtl/wr/ak_wr_cache.v
 rtl/wr/ak_wr.v

@@ -1407,7 +1407,7 @@ module tb_wr;
 
     // Wait for late flags that the writer has taken but not yet written
     start = cycle;
-    while (!dut.u_late.ak_idle || dut.u_desc.late_q || dut.u_desc.state_q != 2'd0) begin
+    while (!dut.u_late.ak_idle || dut.u_desc.late_q || !dut.u_desc.port_idle) begin
       step();
       if (cycle - start > 1000) tb_fail("late flags did not reach the descriptor table");
     end

@@ -190,6 +190,15 @@ localparam integer AK_DESC_EXPIRED_BIT = 60;
 localparam integer AK_DESC_CNHI_LSB = 61;
 localparam integer AK_DESC_VALID_BIT = 63;
 
+// Descriptor table access kinds
+localparam integer AK_DT_KIND_W = 3;
+localparam [2:0] AK_DT_KIND_L1 = 3'd0;
+localparam [2:0] AK_DT_KIND_APB = 3'd1;
+localparam [2:0] AK_DT_KIND_LATE = 3'd2;
+localparam [2:0] AK_DT_KIND_EXPIRE = 3'd3;
+localparam [2:0] AK_DT_KIND_SCRUB = 3'd4;
+localparam [2:0] AK_DT_KIND_L1_WRITE = 3'd5;
+
 // Zone stream beats
 localparam integer AK_AXIS_W = 64;
 localparam integer AK_ZBEAT_TYPE_LSB = 62;
@@ -265,8 +274,10 @@ localparam integer AK_TICK_DELAY_MAX = 16;
 localparam integer AK_RESYNC_MAX = 40000;
 localparam integer AK_RESYNC_SETTLE = 4;
 localparam integer AK_READ_LATENCY_MAX = 4;
-localparam integer AK_DESC_WAIT_MAX = 12;
-localparam integer AK_DESC_READ_MAX = 15;
+localparam integer AK_DT_READ_LATENCY = 3;
+localparam integer AK_DT_WAIT_MAX = 12;
+localparam integer AK_DT_SCRUB_WAIT = 16;
+localparam integer AK_DESC_READ_MAX = AK_DT_WAIT_MAX + AK_DT_READ_LATENCY;
 localparam integer AK_ZONE_FIFO_DEPTH = 16;
 localparam integer AK_FREE_BUFFER_DEPTH = 8;
 localparam integer AK_FREE_LOW = 4;

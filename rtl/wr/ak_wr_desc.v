@@ -1,4 +1,4 @@
-// Descriptor table and stream
+// Descriptor table port and close stream
 module ak_wr_desc (
     ak_clk,
     ak_rst_n,
@@ -56,7 +56,6 @@ module ak_wr_desc (
   parameter integer CID_W = AK_CID_W;
 
   localparam integer DEPTH = 1 << CID_W;
-  localparam integer CNHI_W = 2;
   localparam integer FIFO_DEPTH = 4;
   localparam integer FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam integer FIFO_ROOM_I = FIFO_DEPTH - 2;
@@ -69,21 +68,14 @@ module ak_wr_desc (
   localparam integer IDX_LAST_I = DEPTH - 1;
   localparam [CID_W-1:0] IDX_LAST = IDX_LAST_I[CID_W-1:0];
 
-  // Engine states and request kinds
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_WAIT = 2'd1;
-  localparam [1:0] ST_DATA = 2'd2;
-  localparam [1:0] ST_BACK = 2'd3;
-  localparam [2:0] KIND_LATE = 3'd0;
-  localparam [2:0] KIND_EXPIRE = 3'd1;
-  localparam [2:0] KIND_L1 = 3'd2;
-  localparam [2:0] KIND_APB = 3'd3;
-  localparam [2:0] KIND_SCRUB = 3'd4;
+  localparam integer KIND_W = AK_DT_KIND_W;
   localparam integer PICKS = 4;
-  localparam integer PICK_LATE = 0;
-  localparam integer PICK_L1 = 1;
-  localparam integer PICK_EXPIRE = 2;
-  localparam integer PICK_APB = 3;
+  localparam integer PICK_L1 = 0;
+  localparam integer PICK_APB = 1;
+  localparam integer PICK_LATE = 2;
+  localparam integer PICK_EXPIRE = 3;
+  localparam integer SCRUB_WAIT_W = 5;
+  localparam [SCRUB_WAIT_W-1:0] SCRUB_URGENT = AK_DT_SCRUB_WAIT[SCRUB_WAIT_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -114,87 +106,102 @@ module ak_wr_desc (
   input wire ak_l1_dt_we;
   input wire [CID_W-1:0] ak_l1_dt_idx;
   input wire [AK_REC_W-1:0] ak_l1_dt_wdata;
-  output reg ak_l1_dt_ack;
-  output reg [AK_REC_W-1:0] ak_l1_dt_rdata;
-  output reg ak_l1_dt_corr;
-  output reg ak_l1_dt_unc;
+  output wire ak_l1_dt_ack;
+  output wire [AK_REC_W-1:0] ak_l1_dt_rdata;
+  output wire ak_l1_dt_corr;
+  output wire ak_l1_dt_unc;
   input wire ak_tbl_req;
   input wire ak_tbl_we;
   input wire [2:0] ak_tbl_sel;
   input wire [23:0] ak_tbl_idx;
   input wire [AK_REC_W-1:0] ak_tbl_wdata;
-  output reg ak_tbl_ack;
-  output reg [AK_REC_W-1:0] ak_tbl_rdata;
-  output reg ak_tbl_corr;
-  output reg ak_tbl_unc;
+  output wire ak_tbl_ack;
+  output wire [AK_REC_W-1:0] ak_tbl_rdata;
+  output wire ak_tbl_corr;
+  output wire ak_tbl_unc;
   output reg ak_ecc_corr;
   output reg ak_ecc_unc;
   output reg ak_log_valid;
   output reg [LOG_W-1:0] ak_log;
 
-  // Pending read-modify-writes
+  // Late flags and expiry marks waiting for their turn
   reg late_q;
   reg [CN_W-1:0] late_cn_q;
   reg exp_q;
   reg [CN_W-1:0] exp_cn_q;
 
-  // Engine
-  reg [1:0] state_q;
-  reg [2:0] kind_q;
-  reg [CID_W-1:0] addr_q;
-  reg [CN_W-1:0] op_cn_q;
-  reg [AK_REC_W-1:0] data_q;
-  reg corr_q;
-  reg unc_q;
+  // Reads of the trigger unit and APB in flight
+  reg l1_busy_q;
+  reg apb_busy_q;
+  reg apb_write_ack_q;
 
   // Sweep
   reg sweep_q;
   reg [CID_W-1:0] sweep_idx_q;
 
   // Scrubber
-  wire scrub_req;
-  wire scrub_we;
-  wire [CID_W-1:0] scrub_addr;
-  wire [AK_REC_W-1:0] scrub_wdata;
-  wire scrub_corr_evt;
-  wire scrub_unc_evt;
-  wire [CID_W-1:0] scrub_evt_addr;
-  reg mem_wr_q;
-  reg [CID_W-1:0] mem_wr_addr_q;
+  reg [15:0] scrub_count_q;
+  reg [SCRUB_WAIT_W-1:0] scrub_wait_q;
+  reg [CID_W-1:0] scrub_addr_q;
+
+  // Pipeline
+  wire wb_valid;
+  wire [CID_W-1:0] wb_addr;
+  wire [AK_REC_W-1:0] wb_data;
+  wire wb_next;
+  wire ret_valid;
+  wire [KIND_W-1:0] ret_kind;
+  wire [CID_W-1:0] ret_addr;
+  wire [CN_W-1:0] ret_cn;
+  wire [AK_REC_W-1:0] ret_data;
+  wire ret_corr;
+  wire ret_unc;
+  wire pipe_busy;
 
   // RAM port
   reg ram_en;
   reg ram_we;
   reg [CID_W-1:0] ram_addr;
   reg [AK_REC_W-1:0] ram_data;
+  reg [KIND_W-1:0] issue_kind;
+  reg [CN_W-1:0] issue_cn;
   wire [AK_ECC_W-1:0] ram_code;
   wire [AK_ECC_W-1:0] ram_raw;
-  wire [AK_REC_W-1:0] dec_data;
-  wire dec_corr;
-  wire dec_unc;
 
   // Close stream
   wire fifo_in_ready;
   wire [FIFO_CNT_W-1:0] fifo_count;
   wire [AK_REC_W+CN_W:0] fifo_out;
 
+  // Requests
   wire unused_tbl = ^{ak_tbl_idx[23:CID_W], ak_tbl_wdata};
-  wire l1_req = ak_l1_dt_req && !ak_l1_dt_ack;
-  wire apb_req = ak_tbl_req && ak_tbl_sel == TABLE_DESC && !ak_tbl_ack;
+  wire apb_sel = ak_tbl_req && ak_tbl_sel == TABLE_DESC && !apb_busy_q && !apb_write_ack_q;
+  wire l1_req = ak_l1_dt_req && !l1_busy_q;
+  wire apb_req = apb_sel && !ak_tbl_we;
+  wire apb_write = apb_sel && ak_tbl_we;
   wire [CID_W-1:0] apb_idx = ak_tbl_idx[CID_W-1:0];
   wire close_wr = ak_close_valid && ak_close_write;
-  wire port_free = !close_wr && !sweep_q;
-  // Take requesters in turn, so none waits for more than three operations
-  // The scrubber only takes a cycle that no other requester wants, because at
-  // period 8 the expiry loop needs nearly every turn of the table.
-  wire issue = (state_q == ST_IDLE) && port_free;
-  wire [PICKS-1:0] turn_req = {apb_req, exp_q, l1_req, late_q};
-  wire [PICKS-1:0] grant;
-  wire pick_late = issue && grant[PICK_LATE];
-  wire pick_l1 = issue && grant[PICK_L1];
-  wire pick_exp = issue && grant[PICK_EXPIRE];
-  wire pick_apb = issue && grant[PICK_APB];
-  wire pick_scrub = issue && !(|turn_req) && scrub_req;
+  wire [PICKS-1:0] turn_req = {exp_q, late_q, apb_req, l1_req};
+  wire scrub_due = ak_cfg_scrub_enable && !sweep_q && scrub_count_q >= ak_cfg_scrub_interval;
+  wire scrub_urgent = scrub_due && scrub_wait_q >= SCRUB_URGENT;
+  wire read_wait = (|turn_req) || scrub_due;
+
+  // Grant the port: write-back, close, sweep, then reads
+  // A rebuild cycle grants no read, so no modification issued before the sweep outlives it.
+  wire port_wb = wb_valid;
+  wire port_close = close_wr && !port_wb;
+  wire port_sweep = sweep_q && !port_wb && !close_wr;
+  wire read_free = !port_wb && !close_wr && !sweep_q && !ak_rebuild;
+  wire grant_scrub = read_free && scrub_due && (scrub_urgent || !(|turn_req));
+  wire turn_go = read_free && !scrub_urgent && (|turn_req);
+  wire [PICKS-1:0] turn;
+  wire grant_l1 = turn_go && turn[PICK_L1];
+  wire grant_apb = turn_go && turn[PICK_APB];
+  wire grant_late = turn_go && turn[PICK_LATE];
+  wire grant_exp = turn_go && turn[PICK_EXPIRE];
+  wire issue = grant_l1 || grant_apb || grant_late || grant_exp || grant_scrub;
+  wire direct_write = port_close || port_sweep || (grant_l1 && ak_l1_dt_we);
+  wire port_idle = !pipe_busy;
 
   ak_rr_arb #(
       .N(PICKS)
@@ -202,77 +209,57 @@ module ak_wr_desc (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_req(turn_req),
-      .ak_advance(issue),
-      .ak_gnt(grant)
+      .ak_advance(turn_go),
+      .ak_gnt(turn)
   );
 
-  // Write a modified entry back in the data cycle when the port is free, else one later
-  wire [CNHI_W-1:0] op_hi = op_cn_q[CID_W+:CNHI_W];
-  wire names_op = data_q[AK_DESC_VALID_BIT] && data_q[AK_DESC_CNHI_LSB+:CNHI_W] == op_hi;
-  wire modify = (state_q == ST_DATA) && (kind_q == KIND_LATE || kind_q == KIND_EXPIRE) && !unc_q
-      && names_op;
-  reg [AK_REC_W-1:0] modified;
-  always @(*) begin
-    modified = data_q;
-    if (kind_q == KIND_LATE) modified[AK_DESC_FLAGS_LSB+AK_FLAG_LATE] = 1'b1;
-    else modified[AK_DESC_EXPIRED_BIT] = 1'b1;
-  end
-  wire write_now = modify && port_free;
-  wire write_back = ((state_q == ST_BACK) && port_free) || write_now;
-
+  // Hold closes off the write-back slots, and off back-to-back port cycles while a read waits
+  assign ak_close_room = fifo_count <= FIFO_ROOM && !sweep_q && !wb_next
+      && !((port_close || port_wb) && read_wait);
   assign ak_ready = !sweep_q;
-  assign ak_idle = !sweep_q && state_q == ST_IDLE && !late_q && !exp_q && !ak_desc_valid;
-  assign ak_close_room = fifo_count <= FIFO_ROOM;
+  assign ak_idle = !sweep_q && port_idle && !late_q && !exp_q && !ak_desc_valid;
   assign ak_late_ready = !late_q || late_cn_q == ak_late_cn;
   assign ak_exp_ready = !exp_q;
 
-  wire [AK_CN_W-1:0] log_cn = ak_cn;
-  wire [AK_CN_W-1:0] log_op_cn = op_cn_q;
-
-  // Select the RAM access: close write, sweep, then the engine
+  // Select the RAM access
   always @(*) begin
-    ram_en   = 1'b0;
-    ram_we   = 1'b0;
+    ram_en = 1'b1;
+    ram_we = 1'b0;
     ram_addr = {CID_W{1'b0}};
     ram_data = {AK_REC_W{1'b0}};
-    if (close_wr) begin
-      ram_en   = 1'b1;
+    issue_kind = AK_DT_KIND_SCRUB;
+    issue_cn = ak_cn;
+    if (port_wb) begin
+      ram_we   = 1'b1;
+      ram_addr = wb_addr;
+      ram_data = wb_data;
+    end else if (close_wr) begin
       ram_we   = 1'b1;
       ram_addr = ak_close_cn[CID_W-1:0];
       ram_data = ak_close_desc;
     end else if (sweep_q) begin
-      ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = sweep_idx_q;
-    end else if (write_now) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = addr_q;
-      ram_data = modified;
-    end else if (write_back) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = addr_q;
-      ram_data = data_q;
-    end else if (pick_late) begin
-      ram_en   = 1'b1;
-      ram_addr = late_cn_q[CID_W-1:0];
-    end else if (pick_exp) begin
-      ram_en   = 1'b1;
-      ram_addr = exp_cn_q[CID_W-1:0];
-    end else if (pick_l1) begin
-      ram_en   = 1'b1;
-      ram_we   = ak_l1_dt_we;
+    end else if (grant_l1) begin
+      ram_we = ak_l1_dt_we;
       ram_addr = ak_l1_dt_idx;
       ram_data = ak_l1_dt_wdata;
-    end else if (pick_apb) begin
-      ram_en   = !ak_tbl_we;
-      ram_addr = apb_idx;
-    end else if (pick_scrub) begin
-      ram_en   = 1'b1;
-      ram_we   = scrub_we;
-      ram_addr = scrub_addr;
-      ram_data = scrub_wdata;
+      issue_kind = ak_l1_dt_we ? AK_DT_KIND_L1_WRITE : AK_DT_KIND_L1;
+    end else if (grant_apb) begin
+      ram_addr   = apb_idx;
+      issue_kind = AK_DT_KIND_APB;
+    end else if (grant_late) begin
+      ram_addr   = late_cn_q[CID_W-1:0];
+      issue_kind = AK_DT_KIND_LATE;
+      issue_cn   = late_cn_q;
+    end else if (grant_exp) begin
+      ram_addr   = exp_cn_q[CID_W-1:0];
+      issue_kind = AK_DT_KIND_EXPIRE;
+      issue_cn   = exp_cn_q;
+    end else if (grant_scrub) begin
+      ram_addr = scrub_addr_q;
+    end else begin
+      ram_en = 1'b0;
     end
   end
 
@@ -293,193 +280,130 @@ module ak_wr_desc (
       .ak_rdata(ram_raw)
   );
 
-  ak_secded_dec u_dec (
-      .ak_code(ram_raw),
-      .ak_data(dec_data),
-      .ak_corrected(dec_corr),
-      .ak_uncorrectable(dec_unc)
+  ak_wr_desc_pipe #(
+      .CN_W (CN_W),
+      .CID_W(CID_W)
+  ) u_pipe (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_flush(ak_rebuild),
+      .ak_issue_valid(issue),
+      .ak_issue_kind(issue_kind),
+      .ak_issue_addr(ram_addr),
+      .ak_issue_cn(issue_cn),
+      .ak_write_valid(direct_write),
+      .ak_write_addr(ram_addr),
+      .ak_raw(ram_raw),
+      .ak_wb_valid(wb_valid),
+      .ak_wb_addr(wb_addr),
+      .ak_wb_data(wb_data),
+      .ak_wb_next(wb_next),
+      .ak_ret_valid(ret_valid),
+      .ak_ret_kind(ret_kind),
+      .ak_ret_addr(ret_addr),
+      .ak_ret_cn(ret_cn),
+      .ak_ret_data(ret_data),
+      .ak_ret_corr(ret_corr),
+      .ak_ret_unc(ret_unc),
+      .ak_busy(pipe_busy)
   );
 
-  // Step the engine
+  // Answer the trigger unit and APB from stage 3
+  wire ret_l1 = ret_valid && (ret_kind == AK_DT_KIND_L1 || ret_kind == AK_DT_KIND_L1_WRITE);
+  wire ret_apb = ret_valid && ret_kind == AK_DT_KIND_APB;
+  assign ak_l1_dt_ack = ret_l1;
+  assign ak_l1_dt_rdata = ret_data;
+  assign ak_l1_dt_corr = ret_corr;
+  assign ak_l1_dt_unc = ret_unc;
+  assign ak_tbl_ack = ret_apb || apb_write_ack_q;
+  assign ak_tbl_rdata = ret_data;
+  assign ak_tbl_corr = ret_apb && ret_corr;
+  assign ak_tbl_unc = ret_apb && ret_unc;
+
+  // Leave trigger-unit reads to the trigger unit, which reports them with its crossing
+  wire ret_modifies = ret_kind == AK_DT_KIND_LATE || ret_kind == AK_DT_KIND_EXPIRE;
+  wire ret_report = ret_valid && (ret_corr || ret_unc) && (ret_modifies || ret_apb
+      || ret_kind == AK_DT_KIND_SCRUB);
+  wire [AK_CN_W-1:0] log_cn = ret_modifies ? ret_cn : ak_cn;
+
+  // Step requesters, sweep and scrubber
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       late_q <= 1'b0;
       late_cn_q <= {CN_W{1'b0}};
       exp_q <= 1'b0;
       exp_cn_q <= {CN_W{1'b0}};
-      state_q <= ST_IDLE;
-      kind_q <= KIND_LATE;
-      addr_q <= {CID_W{1'b0}};
-      op_cn_q <= {CN_W{1'b0}};
-      data_q <= {AK_REC_W{1'b0}};
-      corr_q <= 1'b0;
-      unc_q <= 1'b0;
+      l1_busy_q <= 1'b0;
+      apb_busy_q <= 1'b0;
+      apb_write_ack_q <= 1'b0;
       sweep_q <= 1'b1;
       sweep_idx_q <= {CID_W{1'b0}};
-      mem_wr_q <= 1'b0;
-      mem_wr_addr_q <= {CID_W{1'b0}};
-      ak_l1_dt_ack <= 1'b0;
-      ak_l1_dt_rdata <= {AK_REC_W{1'b0}};
-      ak_l1_dt_corr <= 1'b0;
-      ak_l1_dt_unc <= 1'b0;
-      ak_tbl_ack <= 1'b0;
-      ak_tbl_rdata <= {AK_REC_W{1'b0}};
-      ak_tbl_corr <= 1'b0;
-      ak_tbl_unc <= 1'b0;
+      scrub_count_q <= 16'd0;
+      scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
+      scrub_addr_q <= {CID_W{1'b0}};
       ak_ecc_corr <= 1'b0;
       ak_ecc_unc <= 1'b0;
       ak_log_valid <= 1'b0;
       ak_log <= {LOG_W{1'b0}};
     end else begin
-      ak_l1_dt_ack <= 1'b0;
-      ak_tbl_ack <= 1'b0;
-      ak_ecc_corr <= 1'b0;
-      ak_ecc_unc <= 1'b0;
-      ak_log_valid <= 1'b0;
-      mem_wr_q <= ram_en && ram_we && !pick_scrub;
-      mem_wr_addr_q <= ram_addr;
-
       // Take late flags, merging repeats of one crossing
       if (ak_late_valid && ak_late_ready) begin
         late_q <= 1'b1;
         late_cn_q <= ak_late_cn;
-      end else if (pick_late) begin
+      end else if (grant_late) begin
         late_q <= 1'b0;
       end
       if (ak_exp_valid && ak_exp_ready) begin
         exp_q <= 1'b1;
         exp_cn_q <= ak_exp_cn;
-      end else if (pick_exp) begin
+      end else if (grant_exp) begin
         exp_q <= 1'b0;
       end
 
+      // Track reads in flight until their ack
+      if (grant_l1) l1_busy_q <= 1'b1;
+      else if (ret_l1) l1_busy_q <= 1'b0;
+      if (grant_apb) apb_busy_q <= 1'b1;
+      else if (ret_apb) apb_busy_q <= 1'b0;
+      apb_write_ack_q <= apb_write;
+
       // Sweep the table after reset and at a rebuild
-      if (sweep_q && !close_wr) begin
+      if (port_sweep) begin
         sweep_idx_q <= sweep_idx_q + 1'b1;
         if (sweep_idx_q == IDX_LAST) sweep_q <= 1'b0;
       end
       if (ak_rebuild) begin
+        late_q <= 1'b0;
+        exp_q <= 1'b0;
         sweep_q <= 1'b1;
         sweep_idx_q <= {CID_W{1'b0}};
       end
 
-      case (state_q)
-        ST_IDLE: begin
-          if (pick_exp || pick_late) begin
-            state_q <= ST_WAIT;
-            kind_q  <= pick_exp ? KIND_EXPIRE : KIND_LATE;
-            addr_q  <= ram_addr;
-            op_cn_q <= pick_exp ? exp_cn_q : late_cn_q;
-          end else if (pick_l1) begin
-            kind_q  <= KIND_L1;
-            addr_q  <= ram_addr;
-            op_cn_q <= ak_cn;
-            if (ak_l1_dt_we) ak_l1_dt_ack <= 1'b1;
-            else state_q <= ST_WAIT;
-          end else if (pick_apb) begin
-            kind_q  <= KIND_APB;
-            addr_q  <= ram_addr;
-            op_cn_q <= ak_cn;
-            if (ak_tbl_we) ak_tbl_ack <= 1'b1;
-            else state_q <= ST_WAIT;
-          end else if (pick_scrub && !scrub_we) begin
-            kind_q  <= KIND_SCRUB;
-            state_q <= ST_WAIT;
-          end
-        end
+      // Count the scrub interval and the wait of a due scrub read
+      if (grant_scrub) begin
+        scrub_count_q <= 16'd1;
+        scrub_addr_q  <= scrub_addr_q + 1'b1;
+      end else if (scrub_count_q != 16'hFFFF) begin
+        scrub_count_q <= scrub_count_q + 16'd1;
+      end
+      if (grant_scrub || !scrub_due) scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
+      else if (!scrub_urgent) scrub_wait_q <= scrub_wait_q + 1'b1;
 
-        ST_WAIT: begin
-          state_q <= ST_DATA;
-          data_q  <= dec_data;
-          corr_q  <= dec_corr;
-          unc_q   <= dec_unc;
-        end
-
-        ST_DATA: begin
-          state_q <= ST_IDLE;
-          // Leave trigger-unit reads to the trigger unit, which reports them with their crossing
-          if (kind_q != KIND_SCRUB && kind_q != KIND_L1 && (corr_q || unc_q)) begin
-            ak_ecc_corr <= corr_q;
-            ak_ecc_unc <= unc_q;
-            ak_log_valid <= 1'b1;
-            ak_log <= {
-              {(DETAIL_W - CID_W) {1'b0}},
-              addr_q,
-              AK_SRC_WR,
-              unc_q ? CAUSE_UNC : CAUSE_CORR,
-              (kind_q == KIND_LATE || kind_q == KIND_EXPIRE) ? log_op_cn : log_cn
-            };
-          end
-          if (modify) begin
-            data_q <= modified;
-            if (!write_now) state_q <= ST_BACK;
-          end
-          case (kind_q)
-            KIND_L1: begin
-              ak_l1_dt_ack   <= 1'b1;
-              ak_l1_dt_rdata <= data_q;
-              ak_l1_dt_corr  <= corr_q;
-              ak_l1_dt_unc   <= unc_q;
-            end
-            KIND_APB: begin
-              ak_tbl_ack   <= 1'b1;
-              ak_tbl_rdata <= data_q;
-              ak_tbl_corr  <= corr_q;
-              ak_tbl_unc   <= unc_q;
-            end
-            default: begin
-            end
-          endcase
-        end
-
-        default: begin
-          if (write_back) state_q <= ST_IDLE;
-        end
-      endcase
-
-      // Drop a write-back across a rebuild because the sweep invalidates the entry
-      if (ak_rebuild && state_q == ST_BACK) state_q <= ST_IDLE;
-
-      // Report scrub results
-      if (scrub_corr_evt || scrub_unc_evt) begin
-        ak_ecc_corr <= scrub_corr_evt;
-        ak_ecc_unc <= scrub_unc_evt;
-        ak_log_valid <= 1'b1;
+      // Report ECC results
+      ak_ecc_corr  <= ret_report && !ret_unc;
+      ak_ecc_unc   <= ret_report && ret_unc;
+      ak_log_valid <= ret_report;
+      if (ret_report) begin
         ak_log <= {
           {(DETAIL_W - CID_W) {1'b0}},
-          scrub_evt_addr,
+          ret_addr,
           AK_SRC_WR,
-          scrub_unc_evt ? CAUSE_UNC : CAUSE_CORR,
+          ret_unc ? CAUSE_UNC : CAUSE_CORR,
           log_cn
         };
       end
     end
   end
-
-  ak_scrub #(
-      .DEPTH (DEPTH),
-      .ADDR_W(CID_W),
-      .DATA_W(AK_REC_W)
-  ) u_scrub (
-      .ak_clk(ak_clk),
-      .ak_rst_n(ak_rst_n),
-      .ak_enable(ak_cfg_scrub_enable && !sweep_q),
-      .ak_interval(ak_cfg_scrub_interval),
-      .ak_scrub_req(scrub_req),
-      .ak_scrub_we(scrub_we),
-      .ak_scrub_addr(scrub_addr),
-      .ak_scrub_wdata(scrub_wdata),
-      .ak_scrub_gnt(pick_scrub),
-      .ak_scrub_rvalid(state_q == ST_DATA && kind_q == KIND_SCRUB),
-      .ak_scrub_rdata(data_q),
-      .ak_scrub_corr(corr_q),
-      .ak_scrub_unc(unc_q),
-      .ak_mem_wr(mem_wr_q),
-      .ak_mem_wr_addr(mem_wr_addr_q),
-      .ak_scrub_corr_evt(scrub_corr_evt),
-      .ak_scrub_unc_evt(scrub_unc_evt),
-      .ak_scrub_evt_addr(scrub_evt_addr)
-  );
 
   // Pass closed crossings to the zone reader in close order
   ak_fifo #(
