@@ -172,3 +172,28 @@ that cover the case, and says where a covering test still fails.
      - medium
      - Open in the reference. Among starved requesters the design grants the one refused longest.
      - ``store_sto_arb`` and the store checker bound the waits that the unit tests provoke. No test places five starved requesters on one bank.
+   * - R31
+     - An expiry mark of crossing n-1024 is read, the close of n writes the entry in the next cycle, and the mark's write-back then writes the old descriptor, marked expired, over crossing n's.
+     - high
+     - Each access acts at its grant in grant order. A close that writes an entry after a modifying read's grant drops that read's write-back, and a mark or late flag modifies only a word that names its crossing (interface reference, Descriptors).
+     - ``wr_desc_close_rmw`` closes the entry 1, 2 and 3 cycles after a mark or late-flag read (the third is held off the write-back slot) and compares the table with its model. The other ``wr_desc_*`` tests check the same rule in random traffic.
+   * - R32
+     - A burst of closes holds the port, so a read waits past ``AK_DT_WAIT_MAX``, and the bound left out the forced scrub read and three write-backs in a row.
+     - medium
+     - The writer makes no close for a write-back's port cycle, nor, while a read waits, in the cycle after a close or a write-back. An exhaustive search of the grant rules, with the forced scrub read and the write-backs in flight, bounds the wait at 12 cycles, so ``AK_DT_WAIT_MAX`` stays 12.
+     - ``wr_desc_full`` and ``wr_desc_burst`` run every requester in every cycle with the scrub interval at 0, the second with bursts of 1 to 10 closes, and assert every wait against ``AK_DT_WAIT_MAX`` in the testbench and in the table checker. The longest wait seen is 11 cycles.
+   * - R33
+     - One close after three write-backs delays a forced scrub read to 20 cycles after its interval, past the 16 + 3 of the scrub bound.
+     - low
+     - The forced scrub read is placed above the turns in the grant order, and the close rule of R32 keeps a close out of the cycle after a write-back, so the forced read waits at most 3 port cycles.
+     - ``wr_desc_scrub_starve`` and ``wr_desc_burst`` starve the scrubber with modifying reads and closes. The testbench and the table checker assert the gap between scrub reads against the interval + 19, and ``e2e_p8`` checks the pass time.
+   * - R34
+     - A resync in the middle of a read-modify-write lets the write-back restore a valid descriptor after the table has been invalidated, and late flags from before the resync reach the table after it.
+     - medium
+     - The rebuild drops every write-back in flight and the late flags and expiry marks that wait for the table, the rebuild cycle grants no read, and the writer makes no close during the 1,024-cycle sweep. The late-flag set was already emptied at the rebuild.
+     - ``wr_desc_rebuild`` starts rebuilds while marks and late flags are in flight and checks that no write-back follows them. ``wr_resync`` and ``e2e_resync`` run resyncs in the writer and at the top level.
+   * - R35
+     - An expiry mark waits for its turn while an event read of the same crossing, from an accept that arrives after the expiry, is granted first and walks a freed chain.
+     - high
+     - No change to the table. An accept that arrives after the expiry engine has passed its crossing is not live and gets an empty event without a table read (interface reference, Accepts), and the mark is requested only after the engine has passed the crossing. The Descriptors section now says so.
+     - ``wr_desc_mark_race`` checks that reads of an entry in every cycle around its mark return the word of their place in grant order. ``top_expiry`` and ``top_desc_table`` cover accepts around expiry at the top level.

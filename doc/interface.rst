@@ -673,25 +673,55 @@ The table has one port, and its accesses form a pipeline. Every access is
 granted in a port cycle. A read returns its corrected word 3 cycles after its
 grant (``AK_DT_READ_LATENCY``), whatever is granted behind it. A read that
 modifies the entry (an expired mark, a late flag or a corrected scrub word)
-writes it back in a later port cycle, and the reads granted in between go on.
-The port grants, in each cycle, the first of:
+writes it back in the port cycle 3 cycles after its grant, and the reads
+granted in between go on. The port grants, in each cycle, the first of:
 
 1. a write-back whose read has returned,
 2. a close, which writes its entry without a read,
-3. a new read of the trigger unit, of APB, of a late flag or of an expiry
+3. a scrub read that has waited 16 cycles (``AK_DT_SCRUB_WAIT``) since its
+   interval passed,
+4. a new read of the trigger unit, of APB, of a late flag or of an expiry
    mark, which take turns in that order after the last one granted,
-4. a scrub read, when its interval has passed.
+5. a scrub read, when its interval has passed.
 
-Accesses in flight on one entry forward to each other, so the table behaves
-as if each access were done alone in grant order. A read returns the newest
-value of its entry, including a write-back that has not reached the port yet,
-and a modification is applied to that value. Back-to-back late flags of one
-crossing, a late flag beside its expiry mark, and a write beside a scrub of
-one entry are therefore all kept. A scrub write-back is dropped when its entry
-was written by anything else after the scrub read was granted.
+A close is written in the cycle in which the writer makes it and never waits
+at the port. The writer holds a close back instead: it makes none for the
+port cycle of a write-back, and while a read waits (a scrub read whose
+interval has passed included) it makes none in the cycle after a close or a
+write-back. Closes that come in a burst are therefore spread out while reads
+wait.
 
-A scrub read that has waited 16 cycles (``AK_DT_SCRUB_WAIT``) takes the next
-port cycle that no write-back or close takes, ahead of the four turns.
+The table behaves as if each access were done alone at its grant, in grant
+order, and accesses in flight on one entry forward to each other to keep that
+order:
+
+* A read returns the newest value of its entry, including a write-back that
+  has not reached the port yet. A read that takes its value from a write-back
+  in flight reports no ECC error, because that write-back replaces the stored
+  word.
+* A late flag or an expiry mark modifies the newest value, and only when it
+  names the crossing (valid set and crossing bits ``[11:10]`` equal) and is
+  not uncorrectable.
+* A write-back is dropped when a close writes its entry after its read was
+  granted, because the close is the later access. A close of crossing ``n``
+  that follows the expiry mark of ``n - 1024`` therefore keeps its descriptor
+  unmarked.
+* A scrub write-back is dropped when its entry was written by anything else
+  after the scrub read was granted.
+
+Back-to-back late flags of one crossing, a late flag beside its expiry mark,
+and a write beside a scrub of one entry are therefore all kept. The expiry
+mark of a crossing never races an event read of that crossing, because the
+trigger unit makes no event read for an accept that is not live (see
+`Accepts`_), and the mark is requested only after the expiry engine has passed
+the crossing.
+
+Reset and every resync sweep the table, writing an all-zero, invalid word to
+each entry in 1,024 port cycles. The rebuild of a resync drops every
+write-back whose read was granted before it, together with the late flags and
+expiry marks that wait for their turn. The table grants no read during a
+sweep, and the writer makes no close until the sweep has ended. A read that
+waits for a sweep is not bound by ``AK_DT_WAIT_MAX``.
 
 Each read that modifies costs two port cycles and every other access one. Per
 crossing the table then needs:
@@ -708,13 +738,20 @@ APB reads              1 per read         as issued          as issued
 scrub reads            1 per interval     0.75 at 16         0.5 at 16
 ====================== ================== ================== ================
 
-The turns of the third rule guarantee each of those four requesters a grant
-within 4 new-access cycles, and closes and write-backs take at most 2 of every
-3 port cycles while a read waits, so a request of the trigger unit, of APB, of
-a late flag or of an expiry mark is granted at most 12 cycles after it is made
-(``AK_DT_WAIT_MAX``), and its word returns 3 cycles later. A scrub read is
-granted at most 16 + 3 cycles after its interval has passed, so the scrubber
-visits every entry within ``1024 * (SCRUB.INTERVAL + 19)`` cycles.
+The table takes a late flag or an expiry mark into a holding register, one of
+each, and a request of the trigger unit or of APB when it is raised. While a
+request waits, the turns grant every other of the four requesters at most
+once. The port cycles before its grant are then the reads of those turns, one
+scrub read that has waited 16 cycles, the write-backs of those reads and of up
+to three reads already granted, and the closes that the writer may make
+between them. An exhaustive search of the rules above bounds them at 12
+cycles, so a request of the trigger unit, of APB, of a late flag or of an
+expiry mark is granted at most 12 cycles after the table has taken it
+(``AK_DT_WAIT_MAX``), and its word returns 3 cycles later. A scrub read that
+has waited 16 cycles meets at most three port cycles of write-backs and closes
+before its grant, so it is granted at most 16 + 3 cycles after its interval
+has passed. The scrubber therefore visits every entry within
+``1024 * (SCRUB.INTERVAL + 19)`` cycles, sweeps left out.
 
 Free lists
 ----------

@@ -539,9 +539,10 @@ module tb_wr_desc;
       if (detail != 16'(r.addr) || source != AK_SRC_WR
           || cause != (r.unc ? AK_FLAG_ECC_UNC[4:0] : AK_FLAG_ECC_CORR[4:0])
           || (!r.cn_now && log_cn != 12'(r.cn))
-          || (r.cn_now && log_cn != 12'(cn_hist[1]) && log_cn != 12'(cn_hist[0])))
+          || cycle - r.granted != LATENCY
+          || (r.cn_now && log_cn != cn && log_cn != 12'(cn_hist[0])))
         tb_fail($sformatf("cycle %0d: ECC report %h, expected entry %0d unc %b crossing %0d", cycle, log_entry,
-                          r.addr, r.unc, r.cn_now ? cn_hist[1] : r.cn));
+                          r.addr, r.unc, r.cn_now ? int'(cn) : r.cn));
       if (ecc_corr != !r.unc || ecc_unc != r.unc)
         tb_fail($sformatf("cycle %0d: ECC pulses %b%b with the report", cycle, ecc_corr, ecc_unc));
       if (r.unc) n_unc++;

@@ -119,10 +119,10 @@ module ak_wr_desc (
   output wire [AK_REC_W-1:0] ak_tbl_rdata;
   output wire ak_tbl_corr;
   output wire ak_tbl_unc;
-  output reg ak_ecc_corr;
-  output reg ak_ecc_unc;
-  output reg ak_log_valid;
-  output reg [LOG_W-1:0] ak_log;
+  output wire ak_ecc_corr;
+  output wire ak_ecc_unc;
+  output wire ak_log_valid;
+  output wire [LOG_W-1:0] ak_log;
 
   // Late flags and expiry marks waiting for their turn
   reg late_q;
@@ -320,11 +320,17 @@ module ak_wr_desc (
   assign ak_tbl_corr = ret_apb && ret_corr;
   assign ak_tbl_unc = ret_apb && ret_unc;
 
-  // Leave trigger-unit reads to the trigger unit, which reports them with its crossing
+  // Report ECC results beside the return, leaving trigger-unit reads to the trigger unit
   wire ret_modifies = ret_kind == AK_DT_KIND_LATE || ret_kind == AK_DT_KIND_EXPIRE;
   wire ret_report = ret_valid && (ret_corr || ret_unc) && (ret_modifies || ret_apb
       || ret_kind == AK_DT_KIND_SCRUB);
   wire [AK_CN_W-1:0] log_cn = ret_modifies ? ret_cn : ak_cn;
+  assign ak_ecc_corr = ret_report && !ret_unc;
+  assign ak_ecc_unc = ret_report && ret_unc;
+  assign ak_log_valid = ret_report;
+  assign ak_log = {
+    {(DETAIL_W - CID_W) {1'b0}}, ret_addr, AK_SRC_WR, ret_unc ? CAUSE_UNC : CAUSE_CORR, log_cn
+  };
 
   // Step requesters, sweep and scrubber
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -341,10 +347,6 @@ module ak_wr_desc (
       scrub_count_q <= 16'd0;
       scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       scrub_addr_q <= {CID_W{1'b0}};
-      ak_ecc_corr <= 1'b0;
-      ak_ecc_unc <= 1'b0;
-      ak_log_valid <= 1'b0;
-      ak_log <= {LOG_W{1'b0}};
     end else begin
       // Take late flags, merging repeats of one crossing
       if (ak_late_valid && ak_late_ready) begin
@@ -388,20 +390,6 @@ module ak_wr_desc (
       end
       if (grant_scrub || !scrub_due) scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       else if (!scrub_urgent) scrub_wait_q <= scrub_wait_q + 1'b1;
-
-      // Report ECC results
-      ak_ecc_corr  <= ret_report && !ret_unc;
-      ak_ecc_unc   <= ret_report && ret_unc;
-      ak_log_valid <= ret_report;
-      if (ret_report) begin
-        ak_log <= {
-          {(DETAIL_W - CID_W) {1'b0}},
-          ret_addr,
-          AK_SRC_WR,
-          ret_unc ? CAUSE_UNC : CAUSE_CORR,
-          log_cn
-        };
-      end
     end
   end
 

@@ -138,7 +138,7 @@ module ak_wr_desc_pipe (
   assign ak_wb_valid = wb_fire;
   assign ak_wb_addr = s3_addr_q;
   assign ak_wb_data = s3_data_q;
-  assign ak_wb_next = s2_valid_q && (is_late || is_expire || is_scrub);
+  assign ak_wb_next = modify;
   assign ak_ret_valid = s3_valid_q;
   assign ak_ret_kind = s3_kind_q;
   assign ak_ret_addr = s3_addr_q;
@@ -146,7 +146,9 @@ module ak_wr_desc_pipe (
   assign ak_ret_data = s3_ret_q;
   assign ak_ret_corr = s3_corr_q;
   assign ak_ret_unc = s3_unc_q;
-  assign ak_busy = s1_valid_q || s2_valid_q || s3_valid_q;
+  // Leave scrub reads out of the busy state, so a short interval never holds off a resync
+  assign ak_busy = (s1_valid_q && s1_kind_q != AK_DT_KIND_SCRUB) || (s2_valid_q && !is_scrub)
+      || (s3_valid_q && s3_kind_q != AK_DT_KIND_SCRUB);
 
   // Step the stages
   always @(posedge ak_clk or negedge ak_rst_n) begin
