@@ -181,7 +181,7 @@ that cover the case, and says where a covering test still fails.
      - A burst of closes holds the port, so a read waits past ``AK_DT_WAIT_MAX``, and the bound left out the forced scrub read and three write-backs in a row.
      - medium
      - The writer makes no close for a write-back's port cycle, nor, while a read waits, in the cycle after a close or a write-back. An exhaustive search of the grant rules, with the forced scrub read and the write-backs in flight, bounds the wait at 12 cycles, so ``AK_DT_WAIT_MAX`` stays 12.
-     - ``wr_desc_full`` and ``wr_desc_burst`` run every requester in every cycle with the scrub interval at 0, the second with bursts of 1 to 10 closes, and assert every wait against ``AK_DT_WAIT_MAX`` in the testbench and in the table checker. The longest wait seen is 11 cycles.
+     - ``dv/wr/desc_port_bound.py`` searches the grant and close rules exhaustively (12 cycles for a turn read, 3 port cycles for a forced scrub read). ``wr_desc_full`` and ``wr_desc_burst`` run every requester in every cycle with the scrub interval at 0, the second with bursts of 1 to 10 closes, and assert every wait against ``AK_DT_WAIT_MAX`` in the testbench and in the table checker.
    * - R33
      - One close after three write-backs delays a forced scrub read to 20 cycles after its interval, past the 16 + 3 of the scrub bound.
      - low

@@ -1,7 +1,7 @@
 # Top-level tests of ak_pdc
 
 E2E_FILES := +incdir+dv/e2e -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
-             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/ak_e2e_stall.sv dv/e2e/tb_ak_pdc.sv
+             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/ak_e2e_stall.sv dv/e2e/tb_ak_pdc.sv dv/e2e/ak_e2e_desc_scrub.sv
 E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi --public-flat-rw dv/e2e/ak_e2e_backdoor.cpp
 
 E2E_TESTS := e2e_one_link e2e_load e2e_w1 e2e_w30 e2e_p8 e2e_p64 e2e_reset e2e_recovery e2e_wrap e2e_accepts \
@@ -17,7 +17,7 @@ e2e_one_link_ARGS := $(call E2E_ARGS,e2e_one_link) +seed=11 +crossings=2000 +no_
 e2e_load_ARGS := $(call E2E_ARGS,e2e_load) +seed=12 +crossings=20000
 e2e_w1_ARGS := $(call E2E_ARGS,e2e_w1) +seed=13 +crossings=3000 +period=64 +window=1 +latency=3
 e2e_w30_ARGS := $(call E2E_ARGS,e2e_w30) +seed=14 +crossings=5000 +window=30
-e2e_p8_ARGS := $(call E2E_ARGS,e2e_p8) +seed=15 +crossings=20000 +period=8 +window=12
+e2e_p8_ARGS := $(call E2E_ARGS,e2e_p8) +seed=15 +crossings=20000 +period=8 +window=12 +desc_scrub_passes=4
 e2e_p64_ARGS := $(call E2E_ARGS,e2e_p64) +seed=16 +crossings=5000 +period=64
 e2e_reset_ARGS := $(call E2E_ARGS,e2e_reset) +seed=17 +crossings=3000
 e2e_recovery_ARGS := $(call E2E_ARGS,e2e_recovery) +seed=18 +crossings=20000

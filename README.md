@@ -70,8 +70,9 @@ each link's receiver, parser and clusterizer form one link module (`ak_link`):
   code with overlap, pipelined centroid divider;
 - `ak_wr`, `ak_sto`, `ak_zrd`, `ak_l1`: window and early close, pointer cache,
   a set of late crossings that takes a late hit per cycle, four-record pages
-  from four free lists used in turn, per-bank record queues, a descriptor table shared in
-  turn, four SECDED banks with arbitration and scrubbing, zone walk at one
+  from four free lists used in turn, per-bank record queues, a descriptor table
+  whose port takes a read per cycle and forwards between accesses in flight,
+  four SECDED banks with arbitration and scrubbing, zone walk at one
   record per cycle, accept queue with expiry hand-over and framed events with
   CRC-32;
 - `ak_csr` and the hit map in `ak_mon`: APB4 registers, triplicated
