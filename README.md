@@ -99,6 +99,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
 | Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 140 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Descriptor table scrub pass at period 8 | 10 passes, longest 17,032 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
 | Peak store occupancy at the target load | STORE_PEAK 2,968 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
 | Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 121 cycles against 168, STORE_PEAK 2,122 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
 | Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, 203,224 records on the zones, no crossing away from a fault flagged, worst end marker 143 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
