@@ -202,6 +202,19 @@ module tb_ak_pdc;
     if (error) fail($sformatf("read of 0x%03x returned PSLVERR", address));
   endtask
 
+  // Register access in the cycle right after the previous transfer completed
+  task automatic write_register_next(input logic [15:0] address, input logic [31:0] data);
+    bit error;
+    apb.write_next(address, data, error);
+    if (error) fail($sformatf("write of 0x%08x to 0x%03x returned PSLVERR", data, address));
+  endtask
+
+  task automatic read_register_next(input logic [15:0] address, output logic [31:0] data);
+    bit error;
+    apb.read_next(address, data, error);
+    if (error) fail($sformatf("read of 0x%03x returned PSLVERR", address));
+  endtask
+
   function automatic logic [63:0] translator_entry(int index);
     logic [63:0] entry;
     int boundary, margin;

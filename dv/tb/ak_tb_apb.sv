@@ -21,6 +21,7 @@ module ak_tb_apb (
   int reads = 0;
   int errors = 0;
   int waits = 0;
+  longint done_at = -1;
 
   initial begin
     psel = 1'b0;
@@ -32,11 +33,16 @@ module ak_tb_apb (
     pprot = '0;
   end
 
-  // One transfer, logged at its completing edge
+  // One transfer, logged at its completing edge. A chained transfer drives its setup phase in the cycle
+  // right after the previous transfer completed, as APB4 allows after an access phase with PREADY.
   task automatic transfer(input bit write, input logic [15:0] address, input logic [31:0] wdata,
-                          input logic [3:0] strobes, output logic [31:0] rdata, output bit error);
+                          input logic [3:0] strobes, output logic [31:0] rdata, output bit error,
+                          input bit chained = 1'b0);
     int held = 0;
-    @(posedge clk);
+    if (!chained) @(posedge clk);
+    else if (now() != done_at)
+      fail($sformatf("APB access to 0x%03x chained at cycle %0d, the last transfer completed at cycle %0d", address,
+                     now(), done_at));
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -55,6 +61,7 @@ module ak_tb_apb (
     if (error) errors++;
     if (write && stim_fd != 0)
       $fwrite(stim_fd, "W %0d %x %x %x %0d\n", now(), address, wdata, strobes, error);
+    done_at = now();
     psel <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -74,6 +81,18 @@ module ak_tb_apb (
 
   task automatic read(input logic [15:0] address, output logic [31:0] data, output bit error);
     transfer(1'b0, address, 32'h0, 4'h0, data, error);
+    reads++;
+  endtask
+
+  // Transfers with no idle cycle after the previous one
+  task automatic write_next(input logic [15:0] address, input logic [31:0] data, output bit error);
+    logic [31:0] unused;
+    transfer(1'b1, address, data, 4'hF, unused, error, 1'b1);
+    writes++;
+  endtask
+
+  task automatic read_next(input logic [15:0] address, output logic [31:0] data, output bit error);
+    transfer(1'b0, address, 32'h0, 4'h0, data, error, 1'b1);
     reads++;
   endtask
 
