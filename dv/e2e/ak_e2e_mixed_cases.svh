@@ -32,7 +32,8 @@
 
   function automatic bit mixed_case(string name);
     case (name)
-      "top_reset_first", "top_resync_first", "top_link_restart", "top_clear_first", "top_mixed": return 1'b1;
+      "top_reset_first", "top_resync_first", "top_link_restart", "top_link_midframe", "top_clear_first", "top_mixed":
+        return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -95,6 +96,17 @@
         end
         translator = 1'b0;
         mixed_cycles = 20000;
+      end
+      "top_link_midframe": begin
+        for (int link = 0; link < 4; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_group[link] = link[1];
+          link_offset[link] = 7 + 6 * link;
+          link_mean[link] = 4.0;
+        end
+        translator = 1'b0;
+        mixed_cycles = 40000;
       end
       "top_clear_first": begin
         for (int link = 0; link < 4; link++) begin
@@ -455,6 +467,91 @@
     return mask;
   endfunction
 
+  // Frame words of the link model still to be sent, sync word included
+  function automatic int mixed_frame_left(int link);
+    case (link)
+      0: return (g_link[0].model.word_crossing.size() > 0 && g_link[0].model.word_crossing[0] >= 0) ?
+                g_link[0].model.words.size() : 0;
+      1: return (g_link[1].model.word_crossing.size() > 0 && g_link[1].model.word_crossing[0] >= 0) ?
+                g_link[1].model.words.size() : 0;
+      2: return (g_link[2].model.word_crossing.size() > 0 && g_link[2].model.word_crossing[0] >= 0) ?
+                g_link[2].model.words.size() : 0;
+      default: return (g_link[3].model.word_crossing.size() > 0 && g_link[3].model.word_crossing[0] >= 0) ?
+                      g_link[3].model.words.size() : 0;
+    endcase
+  endfunction
+
+  function automatic bit mixed_sync_next(int link);
+    case (link)
+      0: return g_link[0].model.words.size() > 0 && g_link[0].model.words[0] == SYNC_WORD;
+      1: return g_link[1].model.words.size() > 0 && g_link[1].model.words[0] == SYNC_WORD;
+      2: return g_link[2].model.words.size() > 0 && g_link[2].model.words[0] == SYNC_WORD;
+      default: return g_link[3].model.words.size() > 0 && g_link[3].model.words[0] == SYNC_WORD;
+    endcase
+  endfunction
+
+  // Wait until the link is inside a frame, its sync word sent and enough words to go
+  task automatic mixed_wait_midframe(int link, int words);
+    int waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(mixed_frame_left(link) >= words && !mixed_sync_next(link)) && waited < 100 * period);
+    if (waited >= 100 * period) problem($sformatf("link %0d sent no frame of %0d words in 100 crossings", link, words));
+  endtask
+
+  // Link disabled and enabled in the middle of frames, with or without words while it is off
+  task automatic mixed_midframe(int link, int round);
+    logic [31:0] frames_before, value;
+    logic [15:0] enable = 0;
+    bit silent = round % 2 == 1;
+    int off_crossings = round / 2;
+    int left;
+    for (int index = 0; index < 16; index++) enable[index] = link_drive[index];
+
+    // Disable inside a frame. A silent link stops sending before the disable, so no word arrives while it is off.
+    mixed_wait_midframe(link, off_crossings == 0 && !silent ? 12 : 8);
+    read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
+    if (silent) begin
+      @(negedge clk);
+      link_drive[link] = 1'b0;
+      write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
+    end else begin
+      write_register_next(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
+    end
+    left = mixed_frame_left(link);
+    mixed_note($sformatf("DISABLE %0d %0d %0d", link, now(), left));
+    if (left == 0) problem($sformatf("link %0d was not inside a frame at the disable", link));
+
+    // Enable inside the same frame at once, or inside a later frame
+    if (off_crossings == 0 && !silent) begin
+      write_register_next(AK_REG_LINK_ENABLE, 32'(enable));
+    end else begin
+      read_register_next(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, value);
+      if (value != frames_before)
+        problem($sformatf("link %0d good frames went from %0d to %0d at the disable", link, frames_before, value));
+      crossing_wait(off_crossings);
+      mixed_wait_midframe(link, 8);
+      write_register(AK_REG_LINK_ENABLE, 32'(enable));
+    end
+    left = mixed_frame_left(link);
+    mixed_note($sformatf("ENABLE %0d %0d %0d", link, now(), left));
+    if (left == 0) problem($sformatf("link %0d was not inside a frame at the enable", link));
+
+    // Good frames read in the first cycle after the enable, then the link sends again
+    read_register_next(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, value);
+    if (silent) begin
+      @(negedge clk);
+      link_drive[link] = 1'b1;
+    end
+    $display("[tb] link %0d disabled and enabled in mid-frame, %s, %0d crossings off", link,
+             silent ? "silent while off" : "sending while off", off_crossings);
+    if (value != frames_before)
+      problem($sformatf("link %0d good frames went from %0d to %0d while disabled in mid-frame", link, frames_before,
+                        value));
+    crossing_wait(window + 4);
+  endtask
+
   // Counter and error-log clears, with the reads that follow them
   task automatic mixed_clear_first(bit quiet);
     logic [31:0] value;
@@ -613,6 +710,10 @@
         if (crossing == 150) mixed_link_restart(2, 1'b1);
         if (crossing == 400) mixed_link_restart(5, 1'b0);
       end
+      "top_link_midframe": begin
+        if (crossing >= 100 && crossing <= 200 && crossing % 50 == 0)
+          for (int round = 0; round < 6; round++) mixed_midframe((crossing / 50 + round) % 4, round);
+      end
       "top_clear_first": begin
         if (crossing == 150) mixed_clear_first(1'b1);
         if (crossing == 400) mixed_clear_first(1'b0);
@@ -651,6 +752,10 @@
   endtask
 
   task automatic mixed_check();
+    if (test == "top_link_midframe")
+      run_python("counters of the mid-frame run", $sformatf(
+                 "python3 dv/e2e/ak_e2e_mixed_check.py %s --counters-only > %s/mixed_check.log 2>&1", folder, folder),
+                 {folder, "/mixed_check.log"}, "^\\[mixed\\]");
     if (test != "top_mixed") return;
     run_python("checks of the mixed run", $sformatf(
                "python3 dv/e2e/ak_e2e_mixed_check.py %s --window %0d --period %0d --latency %0d > %s/mixed_check.log 2>&1",

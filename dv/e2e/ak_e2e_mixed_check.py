@@ -130,6 +130,8 @@ def main():
     parser.add_argument("--window", type=int, default=8)
     parser.add_argument("--period", type=int, default=12)
     parser.add_argument("--latency", type=int, default=1000)
+    parser.add_argument("--counters-only", action="store_true",
+                        help="compare only the counters read after the run, for the directed cases")
     args = parser.parse_args()
 
     with open(os.path.join(args.folder, "expected.json")) as source:
@@ -143,6 +145,22 @@ def main():
         if fields:
             front[fields[0]].append(fields[1:])
     notes["SWAP"] = front["SWAP"]
+
+    if args.counters_only:
+        errors = counters(notes, args.folder, expected, readout, report)
+        for fields in notes["DISABLE"] + notes["ENABLE"]:
+            if int(fields[2]) == 0:
+                errors.append(f"link {fields[0]} was not inside a frame at cycle {fields[1]}")
+        report(f"{len(notes['DISABLE'])} disables and {len(notes['ENABLE'])} enables inside frames")
+        if not notes["DISABLE"]:
+            errors.append("no link disabled")
+        for error in errors[:20]:
+            report(f"FAIL: {error}")
+        if errors:
+            print(f"TEST FAILED: {len(errors)} check failures")
+            return 1
+        report("all checks passed")
+        return 0
 
     errors = stimulus(args.folder, notes)
     errors += on_time(args, expected, zones, notes)

@@ -60,7 +60,7 @@ top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=1
                    +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 
 # Reset, resync and link-restart cases, and the mixed random run (dv/e2e/ak_e2e_mixed_cases.svh)
-MIXED_TESTS := top_reset_first top_resync_first top_link_restart top_clear_first top_mixed
+MIXED_TESTS := top_reset_first top_resync_first top_link_restart top_link_midframe top_clear_first top_mixed
 TESTS += $(MIXED_TESTS)
 $(foreach test,$(MIXED_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(MIXED_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
@@ -68,6 +68,7 @@ top_reset_first_ARGS := $(call E2E_ARGS,top_reset_first) +seed=41 +crossings=500
 top_resync_first_ARGS := $(call E2E_ARGS,top_resync_first) +seed=42 +crossings=600
 top_link_restart_ARGS := $(call E2E_ARGS,top_link_restart) +seed=43 +crossings=700
 top_clear_first_ARGS := $(call E2E_ARGS,top_clear_first) +seed=45 +crossings=600
+top_link_midframe_ARGS := $(call E2E_ARGS,top_link_midframe) +seed=46 +crossings=400
 top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
 
 # Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build

@@ -232,6 +232,7 @@ class Parser:
         self.pending = 0
         self.out = []
         self.wild = set()
+        self.unsure = []
 
     def restart(self):
         self.adopt = True
@@ -269,6 +270,14 @@ class Parser:
                                   f"crossings {sorted(crossings)} are tolerated")
             self.adopt, self.expected, self.pending = after
             self.counters.malformed, self.counters.timestamp, self.counters.masked = counts
+        if item.cycle in self.unsure:
+            crossings = {entry.crossing for entry in now if isinstance(entry, Cluster)}
+            for entry in now:
+                if isinstance(entry, Token):
+                    crossings.update(range(entry.first, entry.last + 1))
+            self.wild.update(crossings)
+            self.notes.append(f"TIMING: link {self.link} frame committed at cycle {item.cycle} may be emptied from "
+                              f"its FIFO by the disable that follows; crossings {sorted(crossings)} are tolerated")
         self.out.extend(now)
 
     # Format and hit mode of the link; a write that lands while a frame waits for its parser may or may
@@ -501,17 +510,34 @@ def run_link(link, stim, timeline, config, tables, hunt_back, parse_slack, notes
     for low, release in timeline.reset_windows:
         active &= ~((cycles >= low) & (cycles <= release))
     enable = config["enable"]
+    disables = []
     for index, when in enumerate(enable.cycles):
         value = enable.values[index]
         until = enable.cycles[index + 1] if index + 1 < len(enable.cycles) else NEVER
+        if not value >> link & 1 and (index == 0 or enable.values[index - 1] >> link & 1):
+            disables.append(when)
         if not value >> link & 1:
             active &= ~((cycles >= when) & (cycles < until))
+
+    # A disabled link is held in Hunt even when it sends no word while disabled, so a disabled word
+    # is placed at every disable for the receiver to see
+    if disables:
+        marks = np.array([when for when in disables if when > -NEVER], dtype=np.int64)
+        at = np.searchsorted(cycles, marks, side="left")
+        cycles = np.insert(cycles, at, marks)
+        words = np.insert(words, at, np.zeros(len(marks), dtype=np.uint64))
+        active = np.insert(active, at, np.zeros(len(marks), dtype=bool))
 
     def committing(cycle):
         era = timeline.era_at(cycle)
         return era is not None and cycle < era.resync_write
 
     items = receive(cycles, words, active, committing, hunt_back, counters)
+
+    # A disable empties the frame FIFO, so a frame committed shortly before it may never reach the parser
+    for item in items:
+        if isinstance(item, Frame) and any(when - parse_slack <= item.cycle < when for when in disables):
+            parser.unsure.append(item.cycle)
 
     # Restarts of the parser: eras and link enables
     restarts = [era.start for era in timeline.eras]

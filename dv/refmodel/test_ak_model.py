@@ -208,6 +208,26 @@ def test_forced_misalignment_relocks_with_one_flag():
     assert all(crossings[n]["must"] == 0 for n in range(30, 55))
 
 
+def test_disable_in_mid_frame_holds_the_receiver_in_hunt():
+    # The link is disabled after the sync word of frame 30 and sends nothing until it is enabled again in
+    # the middle of frame 31, so no frame is checked across the gap
+    disable, enable = START + 30 * PERIOD + 1, START + 31 * PERIOD + 2
+
+    def setup(builder):
+        builder.write(disable, 0x010, 0)
+        builder.write(enable, 0x010, 1)
+    builder = one_link(plain, setup=setup)
+    builder.lines = [line for line in builder.lines
+                     if not (line.startswith("L ") and disable <= int(line.split()[1]) < enable)]
+    result = model_of(builder)
+    crossings = by_cn(result)
+    assert result["links"][0]["crc"] == 0 and result["links"][0]["align"] == 0, result["links"][0]
+    for n in range(28, 50):
+        assert not crossings[n]["must"] & (F_CRC | F_ALIGN), (n, crossings[n])
+    for n in range(33, 50):
+        assert crossings[n]["must"] == 0 and len(crossings[n]["records"]) == 1, (n, crossings[n])
+
+
 # Clustering, mask and formats
 
 def test_clusters_single_and_group():
