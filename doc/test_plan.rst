@@ -216,9 +216,10 @@ it, the resync from ``CTRL.RESYNC`` to the restart at the marked strobe, the
 disable and enable of a link (the receiver is held in Hunt, and the parser
 enters adopt mode with its pointer reloaded), ``CTRL.COUNTER_CLEAR`` and
 ``CTRL.ERRLOG_CLEAR``. Each is run alone, in traffic, and followed by an APB
-access that starts in the first cycle after it ends. The APB driver leaves one
-idle cycle between two of its own transfers, so after a link enable or a clear,
-which are APB writes themselves, the next access starts in the second cycle.
+access that starts in the first cycle after it ends. After a link enable or a
+clear, which are APB writes themselves, the APB driver starts the next
+transfer with its setup phase in the cycle right after the access phase of the
+write, as APB4 allows.
 
 =================== ======================================== ======================================== ========================================
 Sequence            Alone                                    In traffic                               Access in the first cycle after
@@ -229,15 +230,19 @@ edge                                                                            
                                                                                                       write), ``top_reset_first`` (register
                                                                                                       write, then every register)
 Initialization      start of every test,                     ``e2e_reset``, ``top_reset_traffic``     ``top_reset_first`` (table write and the
-sweep               ``top_table_first``,                     (strobes, accepts and link words in the  first link words at the sweep end); not
-                    ``top_reset_first``                      sweep)                                   run in traffic
+sweep               ``top_table_first``,                     (strobes, accepts and link words in the  first link words at the sweep end),
+                    ``top_reset_first``                      sweep)                                   ``top_reset_traffic`` (table write in
+                                                                                                      traffic)
 Resync              ``top_resync_first`` (first resync)      ``e2e_resync``, ``top_resync_event``,    ``top_resync_first`` (``IRQ_STATUS``
                                                              ``top_ts_slip``, ``top_resync_first``    write after the first resync, table
                                                              (second resync), ``top_mixed``           write after the second)
-Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5)            ``top_link_restart`` (``LINK_FORMAT`` or
-enable              strobes)                                                                          ``HIT_MODE`` of that link)
+Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5),           ``top_link_restart`` (good frames after
+enable              strobes)                                 ``top_link_midframe``                    the disable, ``LINK_FORMAT`` or
+                                                                                                      ``HIT_MODE`` after the enable),
+                                                                                                      ``top_link_midframe`` (good frames)
 Counter clear       ``top_clear_first``                      ``top_clear_first``                      ``top_clear_first`` (counter reads)
-Error-log clear     ``top_clear_first``                      not run                                  ``top_clear_first`` (log reads)
+Error-log clear     ``top_clear_first``                      ``top_clear_first`` (log full and        ``top_clear_first`` (log reads, and
+                                                             taking entries)                          ``ERRLOG_STATUS`` in traffic)
 =================== ======================================== ======================================== ========================================
 
 ====================== ============================================== ============================================== ==================================================
@@ -269,8 +274,11 @@ Test                   Stimulus                                       Cover poin
                        while it is off
 ``top_clear_first``    Four links, link 1 silent for W + 4 crossings  counter and log clears with nothing            counters 0 (raw words at most the cycles since
                        to fill the error log with incomplete          counting, counter clear while crossings        the clear), log empty and ``ERRLOG_NONEMPTY``
-                       crossings, then both clears with no strobes,   close and events leave                         clear, in traffic ``CLOSED`` and ``EVENTS`` at
-                       and a counter clear in traffic                                                                most what happened since the clear, comparison
+                       crossings, then both clears with no strobes,   close and events leave, log clear while the    clear, in traffic ``CLOSED`` and ``EVENTS`` at
+                       a counter clear in traffic, and a log clear    log is full and takes entries                  most what happened since the clear, the log
+                       in traffic after link 2 has been silent for                                                   full before the clear and ``ERRLOG_STATUS.FILL``
+                       W + 40 crossings                                                                              at most one entry per cycle after it, no entry
+                                                                                                                     from before the clear read after it, comparison
                                                                                                                      passes
 ====================== ============================================== ============================================== ==================================================
 

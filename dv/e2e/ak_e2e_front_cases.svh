@@ -341,8 +341,32 @@
     @(posedge clk);
     first_cycle_register("traffic reset");
     timing.running = 1'b1;
+    sweep_end_table_write("traffic reset");
     wait_ready();
     configure_block();
+  endtask
+
+  // Table write with its setup phase in the first cycle after the sweep end, then read back
+  task automatic sweep_end_table_write(string what);
+    logic [63:0] written;
+    logic [31:0] low, high, status;
+    bit error;
+    longint release_edge = release_cycle;
+    written = {$urandom, $urandom} & 64'h0001_FFFF_FFFF_FFFF;
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd1500});
+    write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
+    while (now() < release_edge + AK_SWEEP_CYCLES_TB - 1) @(posedge clk);
+    apb.write(AK_REG_TBL_WDATA_HI, written[63:32], error);
+    $display("[tb] %s: table write from the first cycle after the sweep end, done %0d cycles after the release edge",
+             what, now() - release_edge);
+    if (error) problem($sformatf("%s: table write after the sweep end returned PSLVERR", what));
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd1500});
+    read_register(AK_REG_TBL_RDATA_LO, low);
+    read_register(AK_REG_TBL_RDATA_HI, high);
+    read_register(AK_REG_TBL_STATUS, status);
+    if ({high, low} != written || status[1:0] != 0)
+      problem($sformatf("%s: shadow entry 1500 reads 0x%08x%08x status %0d, written 0x%016x", what, high, low,
+                        status[1:0], written));
   endtask
 
   // Hit map: find two swaps by polling, stop swapping, then read the idle buffer

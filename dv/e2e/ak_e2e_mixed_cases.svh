@@ -423,9 +423,9 @@
     string what = quiet ? "quiet block" : "traffic";
     for (int index = 0; index < 16; index++) enable[index] = link_drive[index];
     if (quiet) mixed_quiet(1'b0);
-    read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
     write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
-    $display("[tb] link %0d disabled at cycle %0d, %s", link, now(), what);
+    read_register_next(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
+    $display("[tb] link %0d disabled at cycle %0d, %s, good frames read in the first cycle after", link, now(), what);
     mixed_note($sformatf("DISABLE %0d %0d", link, now()));
 
     // The chip changes its format while the link is off
@@ -444,9 +444,11 @@
     crossing_wait(quiet ? 10 : 30);
     write_register(AK_REG_LINK_ENABLE, 32'(enable));
     started = now();
-    apb.write(quiet ? AK_REG_LINK_FORMAT : AK_REG_HIT_MODE, 32'(quiet ? link_format_mask() : link_mode_mask()), error);
-    $display("[tb] link %0d enabled, %s written %0d cycles later", link, quiet ? "LINK_FORMAT" : "HIT_MODE",
-             now() - started);
+    apb.write_next(quiet ? AK_REG_LINK_FORMAT : AK_REG_HIT_MODE, 32'(quiet ? link_format_mask() : link_mode_mask()),
+                   error);
+    $display("[tb] link %0d enabled, %s written from the first cycle after, completed %0d cycles later", link,
+             quiet ? "LINK_FORMAT" : "HIT_MODE", now() - started);
+    if (now() - started != 2) problem($sformatf("format write after the link enable took %0d cycles", now() - started));
     if (error) problem("format write after the link enable returned PSLVERR");
     mixed_note($sformatf("ENABLE %0d %0d", link, now()));
     read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, value);
@@ -582,7 +584,7 @@
     write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_COUNTER_CLEAR);
     cleared = now();
     accepts_base = timing.accepts;
-    read_register(AK_REG_CLOSED, value);
+    read_register_next(AK_REG_CLOSED, value);
     if (value > timing.strobes - strobes + 1)
       problem($sformatf("%s: CLOSED %0d, %0d strobes since the clear", what, value, timing.strobes - strobes));
     read_register(AK_REG_EVENTS, value);
@@ -606,7 +608,7 @@
 
       // Error log emptied, the next read finds no entry
       write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_ERRLOG_CLEAR);
-      read_register(AK_REG_ERRLOG0, value);
+      read_register_next(AK_REG_ERRLOG0, value);
       if (value[31]) problem($sformatf("%s: ERRLOG0 0x%08x valid after ERRLOG_CLEAR", what, value));
       read_register(AK_REG_ERRLOG_STATUS, value);
       if (value[5:0] != 0) problem($sformatf("%s: ERRLOG_STATUS.FILL %0d after ERRLOG_CLEAR", what, value[5:0]));
@@ -615,8 +617,50 @@
       $display("[tb] %s: counters and error log empty", what);
       mixed_traffic(0.5625, 25000);
     end else begin
+      mixed_errlog_clear_traffic(what);
       timing.accept_per_million = 25000;
     end
+  endtask
+
+  // Error-log clear while entries keep arriving, then the log read from the first cycle after
+  task automatic mixed_errlog_clear_traffic(string what);
+    logic [31:0] value, first, detail;
+    longint cleared;
+    int entries = 0;
+    int crossing_at_clear;
+
+    // Fill the log with the incomplete crossings of a silent link
+    @(negedge clk);
+    link_drive[2] = 1'b0;
+    crossing_wait(window + 40);
+    read_register(AK_REG_ERRLOG_STATUS, value);
+    $display("[tb] %s: error log holds %0d entries, %0d lost, before ERRLOG_CLEAR", what, value[5:0], value[31:16]);
+    if (value[5:0] != 32) problem($sformatf("%s: error log holds %0d entries, expected it full", what, value[5:0]));
+
+    // Clear, then the fill in the first cycle after: one entry a cycle enters the log
+    read_register(AK_REG_CROSSING, value);
+    crossing_at_clear = value[11:0];
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_ERRLOG_CLEAR);
+    cleared = now();
+    read_register_next(AK_REG_ERRLOG_STATUS, value);
+    mixed_note($sformatf("ERRLOG_CLEAR %0d %0d %0d", cleared, now(), value[5:0]));
+    if (value[5:0] > now() - cleared + 1)
+      problem($sformatf("%s: ERRLOG_STATUS.FILL %0d %0d cycles after ERRLOG_CLEAR", what, value[5:0],
+                        now() - cleared));
+
+    // The full log took no entry for 40 crossings, so an entry kept through the clear is older than 3 W
+    do begin
+      read_register(AK_REG_ERRLOG0, first);
+      if (!first[31]) break;
+      read_register(AK_REG_ERRLOG1, detail);
+      entries++;
+      if (((crossing_at_clear - first[11:0]) & 12'hFFF) > 3 * window && ((first[11:0] - crossing_at_clear) & 12'hFFF) > 64)
+        problem($sformatf("%s: error-log entry of crossing %0d read after ERRLOG_CLEAR at crossing %0d", what,
+                          first[11:0], crossing_at_clear));
+    end while (entries < 40);
+    $display("[tb] %s: ERRLOG_CLEAR at cycle %0d, %0d entries read after it", what, cleared, entries);
+    @(negedge clk);
+    link_drive[2] = 1'b1;
   endtask
 
   // Reads of the mixed run, logged for the checker
