@@ -309,6 +309,16 @@ Test                Stimulus                                       Cover points 
                                                                                                                   model predicts, every disturbance present
 =================== ============================================== ============================================== ==================================================
 
+Unit checkers at the top level
+==============================
+
+The checkers of ``dv/sva`` carry their own bind statements, and one build of
+the testbench compiles all of them with the block. Two runs share that build,
+so the checkers see the mixed disturbances and the target load together:
+``top_mixed_sva`` is ``top_mixed`` with its seed, and ``e2e_load_sva`` is the
+target load of ``e2e_load`` over 2,000 crossings. Both have the pass criteria
+of the runs they repeat, and a checker that fires fails the run.
+
 Component self-tests
 ====================
 

@@ -80,3 +80,13 @@ ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_des
              +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
 top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
+
+# Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
+# checker file carries its own bind to its unit, so the list follows the checker files by name.
+E2E_SVA_FILES := $(E2E_FILES) -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
+E2E_SVA_TESTS := top_mixed_sva e2e_load_sva
+TESTS += $(E2E_SVA_TESTS)
+$(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
+top_mixed_sva_ARGS := +test=top_mixed +dir=$(BUILD)/tests/top_mixed_sva +seed=44 +crossings=5000
+e2e_load_sva_ARGS := +test=e2e_load +dir=$(BUILD)/tests/e2e_load_sva +seed=12 +crossings=2000
