@@ -63,6 +63,7 @@ Record                                      Meaning
 ``A cycle id``                              level-1 accept of crossing id ``id`` (decimal)
 ``L cycle link word``                       raw word of a link with valid high (hex)
 ``W cycle address data strobes pslverr``    APB write at its completing edge (hex), with PSLVERR
+``R cycle address data pslverr``            APB read at its completing edge (hex), with PSLVERR
 ``U cycle memory index flips original``     backdoor upset: ``store``, ``desc``, ``mask``, ``xlt0`` or
                                             ``xlt1``, the word index, the flipped bits and the word
                                             before the flip (hex)
@@ -186,9 +187,10 @@ Test                   Stimulus                                       Cover poin
 ``top_upsets``         Scrubber off, backdoor single and double       corrected and uncorrectable flags per record,  comparison passes with the upset crossings
                        upsets in stored records and their page links  cut walk, quarantined chain                    tolerated as the model lists them, the model's
                        read by a later accept, in descriptors, and in                                                required flags on every crossing and event that
-                       translator and mask words looked up after the                                                 read an upset, ``ECC_*`` at least the upsets
-                       upset, then a quiet tail                                                                      read, ``RETIRED`` within the quarantined chains
-                                                                                                                     and equal to ``STORE_USED`` after the tail
+                       translator and mask words looked up after the                                                 read an upset, ``ECC_*`` equal to the model's
+                       upset, then a quiet tail                                                                      count of reads of upset words, ``RETIRED`` within
+                                                                                                                     the quarantined chains and equal to
+                                                                                                                     ``STORE_USED`` after the tail
 ``top_scrub``          Scrubber at ``SCRUB.INTERVAL`` 8, four links   scrub read and write-back in every SECDED      every single upset logged once as corrected
                        at 9/16 cluster per crossing, period 24,       memory, uncorrectable word left alone, table   with its source and address and written back
                        single and double backdoor upsets in free      write between a scrub read and its             to its original word, every double logged

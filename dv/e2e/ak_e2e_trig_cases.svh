@@ -317,7 +317,9 @@
     int bank = -1, address = -1;
     pattern = {4'(1 + draw(15)), 4'(1 + draw(15)), 4'(1 + draw(15)), 4'(1 + draw(15))};
     trig_target(6, -1, -1, -1, pattern);
-    crossing_wait(window + 4);
+
+    // Wait past the end-marker bound, so the zone walk has read the crossing before the upset
+    crossing_wait(window + 8);
 
     // Find a word of the crossing, not the first of a page for a double upset
     for (int candidate = 0; candidate < 4 && bank < 0; candidate++)

@@ -384,10 +384,15 @@ def check_upsets(run, args):
            f"ECC_UNCORRECTABLE {uncorrectable}")
     if not singles or not doubles:
         run.fail("no single or no double upset placed")
-    if corrected < singles:
-        run.fail(f"ECC_CORRECTED {corrected}, every one of the {singles} single upsets is read at least once")
-    if uncorrectable < doubles:
-        run.fail(f"ECC_UNCORRECTABLE {uncorrectable}, every one of the {doubles} double upsets is read at least once")
+
+    # Every read of an upset word counts once, and the model predicts the reads of this run exactly
+    for name, value in (("ECC_CORRECTED", corrected), ("ECC_UNCORRECTABLE", uncorrectable)):
+        low, high = run.expected["counters"][name.lower()]
+        report(f"{name} {value}, model {low} to {high}")
+        if low != high:
+            run.fail(f"the model predicts {name} only as {low} to {high}, see the upset notes in model.log")
+        elif value != low:
+            run.fail(f"{name} reads {value}, the model counts {low} reads of upset words")
 
     # Stored records: the event that reads the word flags the record and the event
     originals = {(u[0], u[2]): u[4] for u in run.upsets}

@@ -233,6 +233,8 @@ class Parser:
         self.out = []
         self.wild = set()
         self.unsure = []
+        self.mask_words = []        # (commit cycle, mask words of the frame's pixels in order, decoded surely)
+        self.trace = []
 
     def restart(self):
         self.adopt = True
@@ -251,14 +253,18 @@ class Parser:
     # Committed frame
     def frame(self, item):
         before = (self.adopt, self.expected, self.pending)
+        self.trace = []
         now = self._parse(item, item.cycle)
+        trace, sure = self.trace, True
         after = (self.adopt, self.expected, self.pending)
         later_cycle = item.cycle + self.slack
         if self.timeline.current(later_cycle) != self.timeline.current(item.cycle) \
                 or self._setting(later_cycle) != self._setting(item.cycle):
             counts = (self.counters.malformed, self.counters.timestamp, self.counters.masked)
             self.adopt, self.expected, self.pending = before
+            self.trace = []
             later = self._parse(item, later_cycle)
+            sure = self.trace == trace
             if _signature(later) != _signature(now) or after != (self.adopt, self.expected, self.pending):
                 crossings = {entry.crossing for entry in now + later if isinstance(entry, Cluster)}
                 for entry in now + later:
@@ -270,6 +276,7 @@ class Parser:
                                   f"crossings {sorted(crossings)} are tolerated")
             self.adopt, self.expected, self.pending = after
             self.counters.malformed, self.counters.timestamp, self.counters.masked = counts
+        self.mask_words.append((item.cycle, trace, sure and item.cycle not in self.unsure))
         if item.cycle in self.unsure:
             crossings = {entry.crossing for entry in now if isinstance(entry, Cluster)}
             for entry in now:
@@ -325,6 +332,7 @@ class Parser:
 
         def single_hit(crossing, device, column, row, pulse):
             nonlocal open_cluster
+            self.trace.append((device << 7) | (column << 2) | (row >> 6))
             masked, must, may = self.tables.mask_lookup(device, column, row, item.cycle)
             if masked:
                 self.counters.masked += 1
@@ -353,6 +361,7 @@ class Parser:
             must = may = 0
             for slot in range(4):
                 if pulses[slot]:
+                    self.trace.append((device << 7) | (column << 2) | ((4 * number + slot) >> 6))
                     masked, pixel_must, pixel_may = self.tables.mask_lookup(
                         device, column, 4 * number + slot, item.cycle)
                     must |= pixel_must

@@ -8,6 +8,7 @@ import json
 import sys
 from dataclasses import dataclass, field
 
+import ak_ecc
 from ak_front import (F_CORR, F_EXPIRED, F_FULL, F_INCOMPLETE, F_LATE, F_RESYNC, F_TRIG_OVERFLOW,
                       F_UNC, Cluster, run_link)
 from ak_stim import (CID_MOD, CN_MOD, DEFAULTS, NEVER, REG_CTRL, REG_HIT_MODE, REG_LATENCY,
@@ -299,12 +300,14 @@ class Model:
     def front(self):
         self.items = []
         self.wild = set()
+        self.mask_words = {}
         self.link_counters = {}
         for link in range(LINKS):
             parser, counters = run_link(link, self.stim, self.timeline, self.config, self.tables,
                                         self.hunt_back, self.options.parse_slack, self.notes)
             self.items.extend(parser.out)
             self.wild |= parser.wild
+            self.mask_words[link] = parser.mask_words
             self.link_counters[link] = counters.__dict__
             if link in self.stim.links:
                 self.progress(f"[model] link {link}: {counters.frames} good frames, {counters.crc} CRC errors, "
@@ -731,6 +734,13 @@ class Model:
     # Expected output
     def expectation(self):
         self.upsets()
+        corrected, uncorrectable, ecc_notes = ak_ecc.predict(self)
+        self.counters.update(ecc_corrected=[corrected.low, corrected.high],
+                             ecc_uncorrectable=[uncorrectable.low, uncorrectable.high])
+        if self.stim.upsets:
+            self.notes += ecc_notes
+            self.progress(f"[model] ECC: {corrected.low} to {corrected.high} corrected reads, "
+                          f"{uncorrectable.low} to {uncorrectable.high} uncorrectable reads of upset words")
         crossings = []
         for absolute in sorted(self.crossings):
             crossing = self.crossings[absolute]

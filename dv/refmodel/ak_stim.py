@@ -32,6 +32,7 @@ class Stimulus:
     strobes: list = field(default_factory=list)    # (cycle, mark)
     accepts: list = field(default_factory=list)    # (cycle, cid)
     writes: list = field(default_factory=list)     # (cycle, addr, data, strb, slverr)
+    reads: list = field(default_factory=list)      # (cycle, addr, data, slverr)
     upsets: list = field(default_factory=list)     # (cycle, memory, index, flips, data)
     links: dict = field(default_factory=dict)      # link -> ([cycles], [words])
     end: int = 0
@@ -58,6 +59,8 @@ def read_log(path, progress=print):
             elif kind == "W":
                 stim.writes.append((cycle, int(fields[2], 16), int(fields[3], 16),
                                     int(fields[4], 16), int(fields[5])))
+            elif kind == "R":
+                stim.reads.append((cycle, int(fields[2], 16), int(fields[3], 16), int(fields[4])))
             elif kind == "RST":
                 stim.resets.append((cycle, int(fields[2])))
             elif kind == "U":

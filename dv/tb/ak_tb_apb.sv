@@ -61,6 +61,8 @@ module ak_tb_apb (
     if (error) errors++;
     if (write && stim_fd != 0)
       $fwrite(stim_fd, "W %0d %x %x %x %0d\n", now(), address, wdata, strobes, error);
+    if (!write && stim_fd != 0)
+      $fwrite(stim_fd, "R %0d %x %x %0d\n", now(), address, rdata, error);
     done_at = now();
     psel <= 1'b0;
     penable <= 1'b0;
