@@ -130,26 +130,31 @@ Test                   Stimulus                                       Cover poin
 Trigger and readout
 ===================
 
-=================== ============================================== ============================================== ==================================================
-Test                Stimulus                                       Cover points                                   Pass criteria
-=================== ============================================== ============================================== ==================================================
-``top_accept_open`` Accepts of age 0 to W, before the crossing     live accept waiting at the head for close      events carry the full crossing, in accept order
-                    closes
-``top_expiry``      For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
-                    of age ``L`` and one of age ``L + 1``, and     in the expiry stage                            and flagged expired, the same-cycle cases in
-                    accepts well after expiry, at L = 1,000 with                                                  either form as the model allows, ``STORE_USED``
-                    the readout at 30 % ready, and as                                                             within the model's peak and 0 after a quiet tail
-                    ``top_expiry_short`` at W 2, L 4, period 64
-``top_two_accepts`` Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
-                    until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
-``top_overflow``    20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 held entries and high from 13,
-                    with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   busy low again at the trailer that leaves 12
-                    bursts of 40 accepts with the readout stalled  entry                                          held, overflow events empty with id ``0x3FF`` and
-                                                                                                                  flag 10, exactly 32 accepts queued per burst and
-                                                                                                                  none after the first overflow, event numbers
-                                                                                                                  continuous, ``FLAG_COUNT`` 10 to 12 and ``EVENTS``
-                                                                                                                  equal to the events sent
-=================== ============================================== ============================================== ==================================================
+==================== ============================================== ============================================== ==================================================
+Test                 Stimulus                                       Cover points                                   Pass criteria
+==================== ============================================== ============================================== ==================================================
+``top_accept_open``  Accepts of age 0 to W, before the crossing     live accept waiting at the head for close      events carry the full crossing, in accept order
+                     closes
+``top_expiry``       For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
+                     of age ``L`` and one of age ``L + 1``, and     in the expiry stage                            and flagged expired, the same-cycle cases in
+                     accepts well after expiry, at L = 1,000 with                                                  either form as the model allows, ``STORE_USED``
+                     the readout at 30 % ready, and as                                                             within the model's peak and 0 after a quiet tail
+                     ``top_expiry_short`` at W 2, L 4, period 64
+``top_two_accepts``  Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
+                     until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
+``top_overflow``     20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 held entries and high from 13,
+                     with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   busy low again at the trailer that leaves 12
+                     bursts of 40 accepts with the readout stalled  entry                                          held, overflow events empty with id ``0x3FF`` and
+                                                                                                                   flag 10, exactly 32 accepts queued per burst and
+                                                                                                                   none after the first overflow, event numbers
+                                                                                                                   continuous, ``FLAG_COUNT`` 10 to 12 and ``EVENTS``
+                                                                                                                   equal to the events sent
+``top_expired_read`` A live accept held by a stalled readout past   hand-over, expiry mark, APB read of a handed   descriptors read over table 4 valid, with the
+                     its crossing's expiry at L = 100, a crossing   over, an expired and a freed descriptor        model's count and the expired bit set, the held
+                     left to expire, table 4 reads of both, later                                                  event full, every later accept an empty event
+                     accepts of both, the readout released, the                                                    flagged expired
+                     handed-over entry read and accepted again
+==================== ============================================== ============================================== ==================================================
 
 Store, tables and reset
 =======================

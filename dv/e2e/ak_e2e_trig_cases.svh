@@ -11,7 +11,7 @@
   function automatic bit trig_case(string name);
     case (name)
       "top_accept_open", "top_expiry", "top_expiry_short", "top_two_accepts", "top_overflow", "top_store_full",
-      "top_resync_event", "top_desc_table", "top_upsets":
+      "top_resync_event", "top_desc_table", "top_upsets", "top_expired_read":
         return 1'b1;
       default:
         return 1'b0;
@@ -100,6 +100,10 @@
       "top_desc_table": begin
         trig_start = 300;
         trig_cycles = 20000;
+      end
+      "top_expired_read": begin
+        trig_start = 30;
+        trig_cycles = (2 * latency + 100) * period;
       end
       "top_upsets": begin
         link_mean[2] = 0.0;
@@ -247,6 +251,56 @@
     write_register(AK_REG_TBL_WDATA_LO, 32'h1234_5678);
     apb.write(AK_REG_TBL_WDATA_HI, 32'h0000_0001, error);
     if (!error) problem("write to the descriptor table completed without PSLVERR");
+  endtask
+
+  // Descriptor table entry read over APB, noted for the checker
+  task automatic trig_note_desc(int cid, string tag);
+    logic [31:0] low, high, status;
+    longint at;
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'h0, 24'(cid)});
+    at = now();
+    read_register(AK_REG_TBL_RDATA_LO, low);
+    read_register(AK_REG_TBL_RDATA_HI, high);
+    read_register(AK_REG_TBL_STATUS, status);
+    trig_note($sformatf("D %0d %0d %08x%08x %0d %s", at, cid, high, low, status[1:0], tag));
+    $display("[tb] descriptor %0d (%s) reads 0x%08x%08x, expired bit %0d", cid, tag, high, low, high[28]);
+  endtask
+
+  // Handed-over and expired descriptors read over APB, and later accepts of their crossings
+  task automatic trig_expired_read();
+    int handed, expired;
+
+    // A live accept held by the stalled readout until its crossing expires, so the chain is handed over
+    trig_stall_readout(1'b1);
+    handed = g_link[0].model.crossing & 10'h3FF;
+    trig_add_clusters(3);
+    crossing_wait(3);
+    expired = g_link[0].model.crossing & 10'h3FF;
+    trig_add_clusters(2);
+    crossing_wait(window + 4);
+    timing.accept(handed);
+    trig_note($sformatf("T %0d handover", handed));
+    $display("[tb] accept of crossing id %0d held by the stalled readout past its expiry", handed);
+    crossing_wait(latency - window + 6);
+
+    // Both entries read as expired: one handed over, one freed by the expiry engine
+    trig_note_desc(handed, "handover");
+    trig_note_desc(expired, "expired");
+
+    // Later accepts of both crossings, answered by empty events flagged expired
+    timing.accept(handed);
+    trig_note($sformatf("T %0d late", handed));
+    timing.accept(expired);
+    trig_note($sformatf("T %0d late", expired));
+    crossing_wait(2);
+
+    // The held event leaves and frees the chain, then the entry is read and accepted again
+    trig_stall_readout(1'b0);
+    crossing_wait(20);
+    trig_note_desc(handed, "freed");
+    timing.accept(handed);
+    trig_note($sformatf("T %0d late", handed));
+    crossing_wait(20);
   endtask
 
 `ifdef AK_E2E_BACKDOOR
@@ -496,6 +550,7 @@
       "top_resync_event": trig_resync_event();
       "top_desc_table": trig_desc_table();
       "top_upsets": trig_upsets();
+      "top_expired_read": trig_expired_read();
       default: ;
     endcase
   endtask

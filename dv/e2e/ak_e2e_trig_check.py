@@ -375,6 +375,52 @@ def check_desc_table(run, args):
         run.fail(f"only {checked} descriptors checked")
 
 
+def check_expired_read(run, args):
+    """Handed-over and expired descriptors answer APB reads and later accepts as expired."""
+    by_cid = defaultdict(list)
+    for absolute, entry in run.crossings.items():
+        by_cid[entry["cid"]].append(absolute)
+    reads = [(int(c), int(i), int(w, 16), int(st), tag) for c, i, w, st, tag in run.notes["D"]]
+    if len(reads) != 3:
+        run.fail(f"{len(reads)} descriptor reads noted, expected 3")
+    for cycle, index, word, status, tag in reads:
+        owners = [a for a in sorted(by_cid[index]) if run.tick(a) is not None and run.tick(a) < cycle]
+        if not owners:
+            run.fail(f"descriptor {index} ({tag}) names no crossing of the model")
+            continue
+        entry = run.crossings[owners[-1]]
+        count, expired, high, valid = (word >> 36) & 0x3FFF, (word >> 60) & 1, (word >> 61) & 3, word >> 63
+        report(f"descriptor {index} ({tag}) of crossing {entry['cn']} read at cycle {cycle}: 0x{word:016x}, "
+               f"count {count}, expired bit {expired}, model count {len(entry['records'])}")
+        if status:
+            run.fail(f"descriptor {index} ({tag}): TBL_STATUS {status} with no upset")
+        if not valid or high != (entry["cn"] >> 10) & 3:
+            run.fail(f"descriptor {index} ({tag}): valid {valid}, crossing bits {high}, expected 1 and "
+                     f"{(entry['cn'] >> 10) & 3}")
+        if not len(entry["records"]) <= count <= len(entry["records"]) + len(entry["maybe"]) or not count:
+            run.fail(f"descriptor {index} ({tag}): count {count}, model {len(entry['records'])}")
+        if not expired:
+            run.fail(f"descriptor {index} ({tag}) of crossing {entry['cn']} read at cycle {cycle} after the "
+                     "crossing expired has the expired bit clear")
+
+    # The held accept gets the full crossing, every later one an empty event flagged expired
+    handed = [int(fields[0]) for fields in run.notes["T"] if fields[1] == "handover"]
+    late = [int(fields[0]) for fields in run.notes["T"] if fields[1] == "late"]
+    full = [e for e in run.events if handed and (e[1] >> 50) & 0x3FF == handed[0] and kind(e) == "full"]
+    if len(full) != 1 or len(full[0][2]) < 12:
+        run.fail(f"{len(full)} full events for the handed-over crossing id {handed}, expected one of at least "
+                 "12 records")
+    for cid in set(late):
+        answers = [e for e in run.events if (e[1] >> 50) & 0x3FF == cid and kind(e) == "expired"]
+        want = late.count(cid)
+        report(f"crossing id {cid}: {want} late accepts, {len(answers)} empty events flagged expired")
+        if len(answers) != want:
+            run.fail(f"crossing id {cid}: {len(answers)} expired events for {want} late accepts")
+        for event in answers:
+            if event[2] or (event[1] >> 36) & 0x3FFF or (event[3] >> 32) & 0xFFFF != F_EXPIRED:
+                run.fail(f"crossing id {cid}: expired event is not empty with flag 11 only")
+
+
 def check_upsets(run, args):
     upsets = [(int(c), memory, int(index), int(flips), int(cid)) for c, memory, index, flips, cid in run.notes["Y"]]
     singles = sum(1 for u in upsets if u[3] == 1)
@@ -469,7 +515,7 @@ def check_upsets(run, args):
 CASES = {"top_accept_open": check_accept_open, "top_expiry": check_expiry, "top_expiry_short": check_expiry,
          "top_two_accepts": check_two_accepts, "top_overflow": check_overflow,
          "top_store_full": check_store_full, "top_resync_event": check_resync_event,
-         "top_desc_table": check_desc_table, "top_upsets": check_upsets}
+         "top_desc_table": check_desc_table, "top_upsets": check_upsets, "top_expired_read": check_expired_read}
 
 
 def main():

@@ -43,7 +43,7 @@ top_reset_traffic_ARGS := $(call E2E_ARGS,top_reset_traffic) +seed=38 +crossings
 
 # Trigger, store and table cases, on the backdoor build of e2e_upsets
 TRIG_TESTS := top_accept_open top_expiry top_expiry_short top_two_accepts top_overflow top_store_full \
-              top_resync_event top_desc_table top_upsets
+              top_resync_event top_desc_table top_upsets top_expired_read
 TESTS += $(TRIG_TESTS)
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
@@ -55,6 +55,7 @@ top_overflow_ARGS := $(call E2E_ARGS,top_overflow) +seed=35 +crossings=140 +late
 top_store_full_ARGS := $(call E2E_ARGS,top_store_full) +seed=36 +crossings=1100 +period=64
 top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=200 +period=64
 top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +latency=100
+top_expired_read_ARGS := $(call E2E_ARGS,top_expired_read) +seed=40 +crossings=60 +latency=100
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
                    +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
