@@ -7,7 +7,7 @@ from collections import defaultdict
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 
 from ak_hitmap import compare as compare_hit_map, idle_buffer   # noqa: E402
-from ak_stim import SWEEP_CYCLES, read_log                     # noqa: E402
+from ak_stim import REG_LINK_ENABLE, SWEEP_CYCLES, read_log    # noqa: E402
 
 F_TIMESTAMP, F_RESYNC = 1 << 4, 1 << 12
 COUNTER_NAMES = {0x140: "LATE_HITS", 0x144: "FULL_DROPS", 0x148: "ECC_CORRECTED", 0x14C: "ECC_UNCORRECTABLE",
@@ -48,6 +48,22 @@ def bounded(errors, report, name, value, low, high):
     report(f"counter {name}: {value}, model {low} to {high} ({verdict})")
     if verdict != "ok":
         errors.append(f"{name} reads {value}, model allows {low} to {high}")
+
+
+def disabled_windows(stim, link, release):
+    """Cycles from each write that disables the link to the write that enables it again."""
+    windows, since = [], None
+    for cycle, address, data, strobes, slverr in sorted(stim.writes):
+        if cycle < release or address != REG_LINK_ENABLE or slverr or strobes != 0xF:
+            continue
+        if not data >> link & 1 and since is None:
+            since = cycle
+        elif data >> link & 1 and since is not None:
+            windows.append((since, cycle))
+            since = None
+    if since is not None:
+        windows.append((since, stim.end))
+    return windows
 
 
 def counters(notes, folder, expected, readout, report):
@@ -109,9 +125,13 @@ def counters(notes, folder, expected, readout, report):
             if offset == 0:
                 masked += counts["masked"]
 
-                # Whether words of the sweep count as received is open, so both counts are allowed
+                # Whether words of the sweep, or of a disabled link, count as received is open, so both
+                # counts are allowed
                 words = stim.links[link][0]
-                low = int(((words >= release + SWEEP_CYCLES + 1) & (words < cycle - 3)).sum())
+                counted = (words >= release + SWEEP_CYCLES + 1) & (words < cycle - 3)
+                for first, last in disabled_windows(stim, link, release):
+                    counted &= (words < first - 1) | (words > last + 1)
+                low = int(counted.sum())
                 high = int(((words >= release - 1) & (words <= cycle)).sum())
                 bounded(errors, report, f"LINK[{link}] raw words", value, low, high)
             if offset in LINK_FIELDS:
