@@ -424,8 +424,10 @@
     for (int index = 0; index < 16; index++) enable[index] = link_drive[index];
     if (quiet) mixed_quiet(1'b0);
     write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
-    read_register_next(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
-    $display("[tb] link %0d disabled at cycle %0d, %s, good frames read in the first cycle after", link, now(), what);
+    read_register_next(AK_REG_LINK_ENABLE, value);
+    if (value != 32'(enable & ~(16'h1 << link)))
+      problem($sformatf("LINK_ENABLE reads 0x%04x in the first cycle after the disable", value));
+    $display("[tb] link %0d disabled at cycle %0d, %s", link, now(), what);
     mixed_note($sformatf("DISABLE %0d %0d", link, now()));
 
     // The chip changes its format while the link is off
@@ -441,7 +443,10 @@
         g_link[5].model.group_mode = link_group[5];
       end
     endcase
-    crossing_wait(quiet ? 10 : 30);
+    // Take the good frames once a frame that ended before the disable has been counted
+    crossing_wait(1);
+    read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
+    crossing_wait(quiet ? 9 : 29);
     write_register(AK_REG_LINK_ENABLE, 32'(enable));
     started = now();
     apb.write_next(quiet ? AK_REG_LINK_FORMAT : AK_REG_HIT_MODE, 32'(quiet ? link_format_mask() : link_mode_mask()),
@@ -469,18 +474,16 @@
     return mask;
   endfunction
 
-  // Frame words of the link model still to be sent, sync word included
+  // Words of the link model's current frame still to be sent, up to its marker
   function automatic int mixed_frame_left(int link);
+    int left = 0;
     case (link)
-      0: return (g_link[0].model.word_crossing.size() > 0 && g_link[0].model.word_crossing[0] >= 0) ?
-                g_link[0].model.words.size() : 0;
-      1: return (g_link[1].model.word_crossing.size() > 0 && g_link[1].model.word_crossing[0] >= 0) ?
-                g_link[1].model.words.size() : 0;
-      2: return (g_link[2].model.word_crossing.size() > 0 && g_link[2].model.word_crossing[0] >= 0) ?
-                g_link[2].model.words.size() : 0;
-      default: return (g_link[3].model.word_crossing.size() > 0 && g_link[3].model.word_crossing[0] >= 0) ?
-                      g_link[3].model.words.size() : 0;
+      0: while (left < g_link[0].model.word_crossing.size() && g_link[0].model.word_crossing[left] >= 0) left++;
+      1: while (left < g_link[1].model.word_crossing.size() && g_link[1].model.word_crossing[left] >= 0) left++;
+      2: while (left < g_link[2].model.word_crossing.size() && g_link[2].model.word_crossing[left] >= 0) left++;
+      default: while (left < g_link[3].model.word_crossing.size() && g_link[3].model.word_crossing[left] >= 0) left++;
     endcase
+    return left == 0 ? 0 : left + 1;
   endfunction
 
   function automatic bit mixed_sync_next(int link);
@@ -502,9 +505,11 @@
     if (waited >= 100 * period) problem($sformatf("link %0d sent no frame of %0d words in 100 crossings", link, words));
   endtask
 
-  // Link disabled and enabled in the middle of frames, with or without words while it is off
+  // Link disabled and enabled in the middle of frames, with or without words while it is off. The good
+  // frames are compared with the model after the run, because a frame that ended just before the disable
+  // may be counted after it.
   task automatic mixed_midframe(int link, int round);
-    logic [31:0] frames_before, value;
+    logic [31:0] value;
     logic [15:0] enable = 0;
     bit silent = round % 2 == 1;
     int off_crossings = round / 2;
@@ -512,15 +517,12 @@
     for (int index = 0; index < 16; index++) enable[index] = link_drive[index];
 
     // Disable inside a frame. A silent link stops sending before the disable, so no word arrives while it is off.
-    mixed_wait_midframe(link, off_crossings == 0 && !silent ? 12 : 8);
-    read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
+    mixed_wait_midframe(link, off_crossings == 0 && !silent ? 8 : 6);
     if (silent) begin
       @(negedge clk);
       link_drive[link] = 1'b0;
-      write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
-    end else begin
-      write_register_next(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
     end
+    write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
     left = mixed_frame_left(link);
     mixed_note($sformatf("DISABLE %0d %0d %0d", link, now(), left));
     if (left == 0) problem($sformatf("link %0d was not inside a frame at the disable", link));
@@ -529,28 +531,26 @@
     if (off_crossings == 0 && !silent) begin
       write_register_next(AK_REG_LINK_ENABLE, 32'(enable));
     end else begin
-      read_register_next(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, value);
-      if (value != frames_before)
-        problem($sformatf("link %0d good frames went from %0d to %0d at the disable", link, frames_before, value));
+      read_register_next(AK_REG_LINK_ENABLE, value);
+      if (value != 32'(enable & ~(16'h1 << link)))
+        problem($sformatf("LINK_ENABLE reads 0x%04x in the first cycle after the disable of link %0d", value, link));
       crossing_wait(off_crossings);
-      mixed_wait_midframe(link, 8);
+      mixed_wait_midframe(link, 6);
       write_register(AK_REG_LINK_ENABLE, 32'(enable));
     end
     left = mixed_frame_left(link);
     mixed_note($sformatf("ENABLE %0d %0d %0d", link, now(), left));
     if (left == 0) problem($sformatf("link %0d was not inside a frame at the enable", link));
 
-    // Good frames read in the first cycle after the enable, then the link sends again
-    read_register_next(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, value);
+    // Enable read back in the first cycle after, then the link sends again
+    read_register_next(AK_REG_LINK_ENABLE, value);
     if (silent) begin
       @(negedge clk);
       link_drive[link] = 1'b1;
     end
     $display("[tb] link %0d disabled and enabled in mid-frame, %s, %0d crossings off", link,
              silent ? "silent while off" : "sending while off", off_crossings);
-    if (value != frames_before)
-      problem($sformatf("link %0d good frames went from %0d to %0d while disabled in mid-frame", link, frames_before,
-                        value));
+    if (value != 32'(enable)) problem($sformatf("LINK_ENABLE reads 0x%04x in the first cycle after the enable", value));
     crossing_wait(window + 4);
   endtask
 

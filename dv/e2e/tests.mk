@@ -69,7 +69,7 @@ top_reset_first_ARGS := $(call E2E_ARGS,top_reset_first) +seed=41 +crossings=500
 top_resync_first_ARGS := $(call E2E_ARGS,top_resync_first) +seed=42 +crossings=600
 top_link_restart_ARGS := $(call E2E_ARGS,top_link_restart) +seed=43 +crossings=700
 top_clear_first_ARGS := $(call E2E_ARGS,top_clear_first) +seed=45 +crossings=600
-top_link_midframe_ARGS := $(call E2E_ARGS,top_link_midframe) +seed=46 +crossings=400
+top_link_midframe_ARGS := $(call E2E_ARGS,top_link_midframe) +seed=46 +crossings=400 +period=24
 top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
 
 # Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build
