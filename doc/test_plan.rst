@@ -274,11 +274,11 @@ Test                   Stimulus                                       Cover poin
                        no strobes, link 5 for 30 crossings in         mask while disabled, adopt mode and pointer    passes, with no incomplete flag on the crossings
                        traffic, each link changing its format or hit  reload at enable, format change right after    open at the disable
                        mode while disabled                            the enable
-``top_link_midframe``  Four links at 4 clusters per crossing, 18      receiver held in Hunt from a disable inside a  good frames unchanged while disabled, comparison
-                       disables inside a frame, enabled again inside  frame, a partial frame after the enable        passes, per-link good-frame, CRC, loss and
-                       the same frame or one to two crossings later,  dropped without a token, relock on the next    frame-too-long counters equal to the model's,
-                       half of them with the link sending no word     sync word                                      every disable and enable inside a frame
-                       while it is off
+``top_link_midframe``  Four links at 4 clusters per crossing and      receiver held in Hunt from a disable inside a  ``LINK_ENABLE`` read back in the first cycle
+                       period 24, 18 disables inside a frame, enabled frame, a partial frame after the enable        after each write, comparison passes, per-link
+                       again inside the same frame or one to two      dropped without a token, relock on the next    good-frame, CRC, loss and frame-too-long counters
+                       crossings later, half of them with the link    sync word                                      equal to the model's, every disable and enable
+                       sending no word while it is off                                                               inside a frame
 ``top_clear_first``    Four links, link 1 silent for W + 4 crossings  counter and log clears with nothing            counters 0 (raw words at most the cycles since
                        to fill the error log with incomplete          counting, counter clear while crossings        the clear), log empty and ``ERRLOG_NONEMPTY``
                        crossings, then both clears with no strobes,   close and events leave, log clear while the    clear, in traffic ``CLOSED`` and ``EVENTS`` at
