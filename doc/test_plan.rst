@@ -243,10 +243,10 @@ sweep               ``top_table_first``,                     (strobes, accepts a
 Resync              ``top_resync_first`` (first resync)      ``e2e_resync``, ``top_resync_event``,    ``top_resync_first`` (``IRQ_STATUS``
                                                              ``top_ts_slip``, ``top_resync_first``    write after the first resync, table
                                                              (second resync), ``top_mixed``           write after the second)
-Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5),           ``top_link_restart`` (good frames after
-enable              strobes)                                 ``top_link_midframe``                    the disable, ``LINK_FORMAT`` or
+Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5),           ``top_link_restart`` (``LINK_ENABLE``
+enable              strobes)                                 ``top_link_midframe``                    after the disable, ``LINK_FORMAT`` or
                                                                                                       ``HIT_MODE`` after the enable),
-                                                                                                      ``top_link_midframe`` (good frames)
+                                                                                                      ``top_link_midframe`` (``LINK_ENABLE``)
 Counter clear       ``top_clear_first``                      ``top_clear_first``                      ``top_clear_first`` (counter reads)
 Error-log clear     ``top_clear_first``                      ``top_clear_first`` (log full and        ``top_clear_first`` (log reads, and
                                                              taking entries)                          ``ERRLOG_STATUS`` in traffic)
