@@ -63,6 +63,7 @@ Record                                      Meaning
 ``A cycle id``                              level-1 accept of crossing id ``id`` (decimal)
 ``L cycle link word``                       raw word of a link with valid high (hex)
 ``W cycle address data strobes pslverr``    APB write at its completing edge (hex), with PSLVERR
+``R cycle address data pslverr``            APB read at its completing edge (hex), with PSLVERR
 ``U cycle memory index flips original``     backdoor upset: ``store``, ``desc``, ``mask``, ``xlt0`` or
                                             ``xlt1``, the word index, the flipped bits and the word
                                             before the flip (hex)
@@ -129,26 +130,31 @@ Test                   Stimulus                                       Cover poin
 Trigger and readout
 ===================
 
-=================== ============================================== ============================================== ==================================================
-Test                Stimulus                                       Cover points                                   Pass criteria
-=================== ============================================== ============================================== ==================================================
-``top_accept_open`` Accepts of age 0 to W, before the crossing     live accept waiting at the head for close      events carry the full crossing, in accept order
-                    closes
-``top_expiry``      For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
-                    of age ``L`` and one of age ``L + 1``, and     in the expiry stage                            and flagged expired, the same-cycle cases in
-                    accepts well after expiry, at L = 1,000 with                                                  either form as the model allows, ``STORE_USED``
-                    the readout at 30 % ready, and as                                                             within the model's peak and 0 after a quiet tail
-                    ``top_expiry_short`` at W 2, L 4, period 64
-``top_two_accepts`` Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
-                    until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
-``top_overflow``    20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 held entries and high from 13,
-                    with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   busy low again at the trailer that leaves 12
-                    bursts of 40 accepts with the readout stalled  entry                                          held, overflow events empty with id ``0x3FF`` and
-                                                                                                                  flag 10, exactly 32 accepts queued per burst and
-                                                                                                                  none after the first overflow, event numbers
-                                                                                                                  continuous, ``FLAG_COUNT`` 10 to 12 and ``EVENTS``
-                                                                                                                  equal to the events sent
-=================== ============================================== ============================================== ==================================================
+==================== ============================================== ============================================== ==================================================
+Test                 Stimulus                                       Cover points                                   Pass criteria
+==================== ============================================== ============================================== ==================================================
+``top_accept_open``  Accepts of age 0 to W, before the crossing     live accept waiting at the head for close      events carry the full crossing, in accept order
+                     closes
+``top_expiry``       For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
+                     of age ``L`` and one of age ``L + 1``, and     in the expiry stage                            and flagged expired, the same-cycle cases in
+                     accepts well after expiry, at L = 1,000 with                                                  either form as the model allows, ``STORE_USED``
+                     the readout at 30 % ready, and as                                                             within the model's peak and 0 after a quiet tail
+                     ``top_expiry_short`` at W 2, L 4, period 64
+``top_two_accepts``  Two accepts for one crossing, readout stalled  descriptor copies in two entries, free by the  two full and equal events, store pages freed
+                     until the descriptor table has been reused     newest entry, descriptor id reused             once (``STORE_USED`` back to its level)
+``top_overflow``     20 accepts one by one into a stalled readout   busy raised and lowered at the threshold,      busy low up to 12 held entries and high from 13,
+                     with ``L1_BUSY_THRESH`` at 12, then three      queue full, overflow events after the newest   busy low again at the trailer that leaves 12
+                     bursts of 40 accepts with the readout stalled  entry                                          held, overflow events empty with id ``0x3FF`` and
+                                                                                                                   flag 10, exactly 32 accepts queued per burst and
+                                                                                                                   none after the first overflow, event numbers
+                                                                                                                   continuous, ``FLAG_COUNT`` 10 to 12 and ``EVENTS``
+                                                                                                                   equal to the events sent
+``top_expired_read`` A live accept held by a stalled readout past   hand-over, expiry mark, APB read of a handed   descriptors read over table 4 valid, with the
+                     its crossing's expiry at L = 100, a crossing   over, an expired and a freed descriptor        model's count and the expired bit set, the held
+                     left to expire, table 4 reads of both, later                                                  event full, every later accept an empty event
+                     accepts of both, the readout released, the                                                    flagged expired
+                     handed-over entry read and accepted again
+==================== ============================================== ============================================== ==================================================
 
 Store, tables and reset
 =======================
@@ -187,9 +193,10 @@ Test                   Stimulus                                       Cover poin
 ``top_upsets``         Scrubber off, backdoor single and double       corrected and uncorrectable flags per record,  comparison passes with the upset crossings
                        upsets in stored records and their page links  cut walk, quarantined chain                    tolerated as the model lists them, the model's
                        read by a later accept, in descriptors, and in                                                required flags on every crossing and event that
-                       translator and mask words looked up after the                                                 read an upset, ``ECC_*`` at least the upsets
-                       upset, then a quiet tail                                                                      read, ``RETIRED`` within the quarantined chains
-                                                                                                                     and equal to ``STORE_USED`` after the tail
+                       translator and mask words looked up after the                                                 read an upset, ``ECC_*`` equal to the model's
+                       upset, then a quiet tail                                                                      count of reads of upset words, ``RETIRED`` within
+                                                                                                                     the quarantined chains and equal to
+                                                                                                                     ``STORE_USED`` after the tail
 ``top_scrub``          Scrubber at ``SCRUB.INTERVAL`` 8, four links   scrub read and write-back in every SECDED      every single upset logged once as corrected
                        at 9/16 cluster per crossing, period 24,       memory, uncorrectable word left alone, table   with its source and address and written back
                        single and double backdoor upsets in free      write between a scrub read and its             to its original word, every double logged
@@ -217,9 +224,10 @@ it, the resync from ``CTRL.RESYNC`` to the restart at the marked strobe, the
 disable and enable of a link (the receiver is held in Hunt, and the parser
 enters adopt mode with its pointer reloaded), ``CTRL.COUNTER_CLEAR`` and
 ``CTRL.ERRLOG_CLEAR``. Each is run alone, in traffic, and followed by an APB
-access that starts in the first cycle after it ends. The APB driver leaves one
-idle cycle between two of its own transfers, so after a link enable or a clear,
-which are APB writes themselves, the next access starts in the second cycle.
+access that starts in the first cycle after it ends. After a link enable or a
+clear, which are APB writes themselves, the APB driver starts the next
+transfer with its setup phase in the cycle right after the access phase of the
+write, as APB4 allows.
 
 =================== ======================================== ======================================== ========================================
 Sequence            Alone                                    In traffic                               Access in the first cycle after
@@ -230,15 +238,19 @@ edge                                                                            
                                                                                                       write), ``top_reset_first`` (register
                                                                                                       write, then every register)
 Initialization      start of every test,                     ``e2e_reset``, ``top_reset_traffic``     ``top_reset_first`` (table write and the
-sweep               ``top_table_first``,                     (strobes, accepts and link words in the  first link words at the sweep end); not
-                    ``top_reset_first``                      sweep)                                   run in traffic
+sweep               ``top_table_first``,                     (strobes, accepts and link words in the  first link words at the sweep end),
+                    ``top_reset_first``                      sweep)                                   ``top_reset_traffic`` (table write in
+                                                                                                      traffic)
 Resync              ``top_resync_first`` (first resync)      ``e2e_resync``, ``top_resync_event``,    ``top_resync_first`` (``IRQ_STATUS``
                                                              ``top_ts_slip``, ``top_resync_first``    write after the first resync, table
                                                              (second resync), ``top_mixed``           write after the second)
-Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5)            ``top_link_restart`` (``LINK_FORMAT`` or
-enable              strobes)                                                                          ``HIT_MODE`` of that link)
+Link disable and    ``top_link_restart`` (link 2, no         ``top_link_restart`` (link 5),           ``top_link_restart`` (``LINK_ENABLE``
+enable              strobes)                                 ``top_link_midframe``                    after the disable, ``LINK_FORMAT`` or
+                                                                                                      ``HIT_MODE`` after the enable),
+                                                                                                      ``top_link_midframe`` (``LINK_ENABLE``)
 Counter clear       ``top_clear_first``                      ``top_clear_first``                      ``top_clear_first`` (counter reads)
-Error-log clear     ``top_clear_first``                      not run                                  ``top_clear_first`` (log reads)
+Error-log clear     ``top_clear_first``                      ``top_clear_first`` (log full and        ``top_clear_first`` (log reads, and
+                                                             taking entries)                          ``ERRLOG_STATUS`` in traffic)
 =================== ======================================== ======================================== ========================================
 
 ====================== ============================================== ============================================== ==================================================
@@ -263,10 +275,18 @@ Test                   Stimulus                                       Cover poin
                        no strobes, link 5 for 30 crossings in         mask while disabled, adopt mode and pointer    passes, with no incomplete flag on the crossings
                        traffic, each link changing its format or hit  reload at enable, format change right after    open at the disable
                        mode while disabled                            the enable
+``top_link_midframe``  Four links at 4 clusters per crossing and      receiver held in Hunt from a disable inside a  ``LINK_ENABLE`` read back in the first cycle
+                       period 24, 18 disables inside a frame, enabled frame, a partial frame after the enable        after each write, comparison passes, per-link
+                       again inside the same frame or one to two      dropped without a token, relock on the next    good-frame, CRC, loss and frame-too-long counters
+                       crossings later, half of them with the link    sync word                                      equal to the model's, every disable and enable
+                       sending no word while it is off                                                               inside a frame
 ``top_clear_first``    Four links, link 1 silent for W + 4 crossings  counter and log clears with nothing            counters 0 (raw words at most the cycles since
                        to fill the error log with incomplete          counting, counter clear while crossings        the clear), log empty and ``ERRLOG_NONEMPTY``
-                       crossings, then both clears with no strobes,   close and events leave                         clear, in traffic ``CLOSED`` and ``EVENTS`` at
-                       and a counter clear in traffic                                                                most what happened since the clear, comparison
+                       crossings, then both clears with no strobes,   close and events leave, log clear while the    clear, in traffic ``CLOSED`` and ``EVENTS`` at
+                       a counter clear in traffic, and a log clear    log is full and takes entries                  most what happened since the clear, the log
+                       in traffic after link 2 has been silent for                                                   full before the clear and ``ERRLOG_STATUS.FILL``
+                       W + 40 crossings                                                                              at most one entry per cycle after it, no entry
+                                                                                                                     from before the clear read after it, comparison
                                                                                                                      passes
 ====================== ============================================== ============================================== ==================================================
 
@@ -298,7 +318,7 @@ Test                Stimulus                                       Cover points 
 =================== ============================================== ============================================== ==================================================
 
 Formal proofs
-=============
+======
 
 The SymbiYosys proofs in ``dv/formal`` check the properties that simulation
 misses most easily. Each proof reads the RTL with the slang front end of Yosys
@@ -362,6 +382,16 @@ out of them rather than passed without being tested.
 
 Every property also runs as a concurrent assertion in simulation, in the tests
 named in the last column.
+=======
+Unit checkers at the top level
+==============================
+
+The checkers of ``dv/sva`` carry their own bind statements, and one build of
+the testbench compiles all of them with the block. Two runs share that build,
+so the checkers see the mixed disturbances and the target load together:
+``top_mixed_sva`` is ``top_mixed`` with its seed, and ``e2e_load_sva`` is the
+target load of ``e2e_load`` over 2,000 crossings. Both have the pass criteria
+of the runs they repeat, and a checker that fires fails the run.
 
 Component self-tests
 ====================

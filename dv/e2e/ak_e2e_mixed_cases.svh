@@ -32,7 +32,8 @@
 
   function automatic bit mixed_case(string name);
     case (name)
-      "top_reset_first", "top_resync_first", "top_link_restart", "top_clear_first", "top_mixed": return 1'b1;
+      "top_reset_first", "top_resync_first", "top_link_restart", "top_link_midframe", "top_clear_first", "top_mixed":
+        return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -95,6 +96,17 @@
         end
         translator = 1'b0;
         mixed_cycles = 20000;
+      end
+      "top_link_midframe": begin
+        for (int link = 0; link < 4; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_group[link] = link[1];
+          link_offset[link] = 7 + 6 * link;
+          link_mean[link] = 4.0;
+        end
+        translator = 1'b0;
+        mixed_cycles = 40000;
       end
       "top_clear_first": begin
         for (int link = 0; link < 4; link++) begin
@@ -411,8 +423,10 @@
     string what = quiet ? "quiet block" : "traffic";
     for (int index = 0; index < 16; index++) enable[index] = link_drive[index];
     if (quiet) mixed_quiet(1'b0);
-    read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
     write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
+    read_register_next(AK_REG_LINK_ENABLE, value);
+    if (value != 32'(enable & ~(16'h1 << link)))
+      problem($sformatf("LINK_ENABLE reads 0x%04x in the first cycle after the disable", value));
     $display("[tb] link %0d disabled at cycle %0d, %s", link, now(), what);
     mixed_note($sformatf("DISABLE %0d %0d", link, now()));
 
@@ -429,12 +443,17 @@
         g_link[5].model.group_mode = link_group[5];
       end
     endcase
-    crossing_wait(quiet ? 10 : 30);
+    // Take the good frames once a frame that ended before the disable has been counted
+    crossing_wait(1);
+    read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, frames_before);
+    crossing_wait(quiet ? 9 : 29);
     write_register(AK_REG_LINK_ENABLE, 32'(enable));
     started = now();
-    apb.write(quiet ? AK_REG_LINK_FORMAT : AK_REG_HIT_MODE, 32'(quiet ? link_format_mask() : link_mode_mask()), error);
-    $display("[tb] link %0d enabled, %s written %0d cycles later", link, quiet ? "LINK_FORMAT" : "HIT_MODE",
-             now() - started);
+    apb.write_next(quiet ? AK_REG_LINK_FORMAT : AK_REG_HIT_MODE, 32'(quiet ? link_format_mask() : link_mode_mask()),
+                   error);
+    $display("[tb] link %0d enabled, %s written from the first cycle after, completed %0d cycles later", link,
+             quiet ? "LINK_FORMAT" : "HIT_MODE", now() - started);
+    if (now() - started != 2) problem($sformatf("format write after the link enable took %0d cycles", now() - started));
     if (error) problem("format write after the link enable returned PSLVERR");
     mixed_note($sformatf("ENABLE %0d %0d", link, now()));
     read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'h4, value);
@@ -454,6 +473,86 @@
     for (int link = 0; link < 16; link++) mask[link] = link_group[link];
     return mask;
   endfunction
+
+  // Words of the link model's current frame still to be sent, up to its marker
+  function automatic int mixed_frame_left(int link);
+    int left = 0;
+    case (link)
+      0: while (left < g_link[0].model.word_crossing.size() && g_link[0].model.word_crossing[left] >= 0) left++;
+      1: while (left < g_link[1].model.word_crossing.size() && g_link[1].model.word_crossing[left] >= 0) left++;
+      2: while (left < g_link[2].model.word_crossing.size() && g_link[2].model.word_crossing[left] >= 0) left++;
+      default: while (left < g_link[3].model.word_crossing.size() && g_link[3].model.word_crossing[left] >= 0) left++;
+    endcase
+    return left == 0 ? 0 : left + 1;
+  endfunction
+
+  function automatic bit mixed_sync_next(int link);
+    case (link)
+      0: return g_link[0].model.words.size() > 0 && g_link[0].model.words[0] == SYNC_WORD;
+      1: return g_link[1].model.words.size() > 0 && g_link[1].model.words[0] == SYNC_WORD;
+      2: return g_link[2].model.words.size() > 0 && g_link[2].model.words[0] == SYNC_WORD;
+      default: return g_link[3].model.words.size() > 0 && g_link[3].model.words[0] == SYNC_WORD;
+    endcase
+  endfunction
+
+  // Wait until the link is inside a frame, its sync word sent and enough words to go
+  task automatic mixed_wait_midframe(int link, int words);
+    int waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(mixed_frame_left(link) >= words && !mixed_sync_next(link)) && waited < 100 * period);
+    if (waited >= 100 * period) problem($sformatf("link %0d sent no frame of %0d words in 100 crossings", link, words));
+  endtask
+
+  // Link disabled and enabled in the middle of frames, with or without words while it is off. The good
+  // frames are compared with the model after the run, because a frame that ended just before the disable
+  // may be counted after it.
+  task automatic mixed_midframe(int link, int round);
+    logic [31:0] value;
+    logic [15:0] enable = 0;
+    bit silent = round % 2 == 1;
+    int off_crossings = round / 2;
+    int left;
+    for (int index = 0; index < 16; index++) enable[index] = link_drive[index];
+
+    // Disable inside a frame. A silent link stops sending before the disable, so no word arrives while it is off.
+    mixed_wait_midframe(link, off_crossings == 0 && !silent ? 8 : 6);
+    if (silent) begin
+      @(negedge clk);
+      link_drive[link] = 1'b0;
+    end
+    write_register(AK_REG_LINK_ENABLE, 32'(enable & ~(16'h1 << link)));
+    left = mixed_frame_left(link);
+    mixed_note($sformatf("DISABLE %0d %0d %0d", link, now(), left));
+    if (left == 0) problem($sformatf("link %0d was not inside a frame at the disable", link));
+
+    // Enable inside the same frame at once, or inside a later frame
+    if (off_crossings == 0 && !silent) begin
+      write_register_next(AK_REG_LINK_ENABLE, 32'(enable));
+    end else begin
+      read_register_next(AK_REG_LINK_ENABLE, value);
+      if (value != 32'(enable & ~(16'h1 << link)))
+        problem($sformatf("LINK_ENABLE reads 0x%04x in the first cycle after the disable of link %0d", value, link));
+      crossing_wait(off_crossings);
+      mixed_wait_midframe(link, 6);
+      write_register(AK_REG_LINK_ENABLE, 32'(enable));
+    end
+    left = mixed_frame_left(link);
+    mixed_note($sformatf("ENABLE %0d %0d %0d", link, now(), left));
+    if (left == 0) problem($sformatf("link %0d was not inside a frame at the enable", link));
+
+    // Enable read back in the first cycle after, then the link sends again
+    read_register_next(AK_REG_LINK_ENABLE, value);
+    if (silent) begin
+      @(negedge clk);
+      link_drive[link] = 1'b1;
+    end
+    $display("[tb] link %0d disabled and enabled in mid-frame, %s, %0d crossings off", link,
+             silent ? "silent while off" : "sending while off", off_crossings);
+    if (value != 32'(enable)) problem($sformatf("LINK_ENABLE reads 0x%04x in the first cycle after the enable", value));
+    crossing_wait(window + 4);
+  endtask
 
   // Counter and error-log clears, with the reads that follow them
   task automatic mixed_clear_first(bit quiet);
@@ -485,7 +584,7 @@
     write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_COUNTER_CLEAR);
     cleared = now();
     accepts_base = timing.accepts;
-    read_register(AK_REG_CLOSED, value);
+    read_register_next(AK_REG_CLOSED, value);
     if (value > timing.strobes - strobes + 1)
       problem($sformatf("%s: CLOSED %0d, %0d strobes since the clear", what, value, timing.strobes - strobes));
     read_register(AK_REG_EVENTS, value);
@@ -509,7 +608,7 @@
 
       // Error log emptied, the next read finds no entry
       write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_ERRLOG_CLEAR);
-      read_register(AK_REG_ERRLOG0, value);
+      read_register_next(AK_REG_ERRLOG0, value);
       if (value[31]) problem($sformatf("%s: ERRLOG0 0x%08x valid after ERRLOG_CLEAR", what, value));
       read_register(AK_REG_ERRLOG_STATUS, value);
       if (value[5:0] != 0) problem($sformatf("%s: ERRLOG_STATUS.FILL %0d after ERRLOG_CLEAR", what, value[5:0]));
@@ -518,8 +617,50 @@
       $display("[tb] %s: counters and error log empty", what);
       mixed_traffic(0.5625, 25000);
     end else begin
+      mixed_errlog_clear_traffic(what);
       timing.accept_per_million = 25000;
     end
+  endtask
+
+  // Error-log clear while entries keep arriving, then the log read from the first cycle after
+  task automatic mixed_errlog_clear_traffic(string what);
+    logic [31:0] value, first, detail;
+    longint cleared;
+    int entries = 0;
+    int crossing_at_clear;
+
+    // Fill the log with the incomplete crossings of a silent link
+    @(negedge clk);
+    link_drive[2] = 1'b0;
+    crossing_wait(window + 40);
+    read_register(AK_REG_ERRLOG_STATUS, value);
+    $display("[tb] %s: error log holds %0d entries, %0d lost, before ERRLOG_CLEAR", what, value[5:0], value[31:16]);
+    if (value[5:0] != 32) problem($sformatf("%s: error log holds %0d entries, expected it full", what, value[5:0]));
+
+    // Clear, then the fill in the first cycle after: one entry a cycle enters the log
+    read_register(AK_REG_CROSSING, value);
+    crossing_at_clear = value[11:0];
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_ERRLOG_CLEAR);
+    cleared = now();
+    read_register_next(AK_REG_ERRLOG_STATUS, value);
+    mixed_note($sformatf("ERRLOG_CLEAR %0d %0d %0d", cleared, now(), value[5:0]));
+    if (value[5:0] > now() - cleared + 1)
+      problem($sformatf("%s: ERRLOG_STATUS.FILL %0d %0d cycles after ERRLOG_CLEAR", what, value[5:0],
+                        now() - cleared));
+
+    // The full log took no entry for 40 crossings, so an entry kept through the clear is older than 3 W
+    do begin
+      read_register(AK_REG_ERRLOG0, first);
+      if (!first[31]) break;
+      read_register(AK_REG_ERRLOG1, detail);
+      entries++;
+      if (((crossing_at_clear - first[11:0]) & 12'hFFF) > 3 * window && ((first[11:0] - crossing_at_clear) & 12'hFFF) > 64)
+        problem($sformatf("%s: error-log entry of crossing %0d read after ERRLOG_CLEAR at crossing %0d", what,
+                          first[11:0], crossing_at_clear));
+    end while (entries < 40);
+    $display("[tb] %s: ERRLOG_CLEAR at cycle %0d, %0d entries read after it", what, cleared, entries);
+    @(negedge clk);
+    link_drive[2] = 1'b1;
   endtask
 
   // Reads of the mixed run, logged for the checker
@@ -613,6 +754,10 @@
         if (crossing == 150) mixed_link_restart(2, 1'b1);
         if (crossing == 400) mixed_link_restart(5, 1'b0);
       end
+      "top_link_midframe": begin
+        if (crossing >= 100 && crossing <= 200 && crossing % 50 == 0)
+          for (int round = 0; round < 6; round++) mixed_midframe((crossing / 50 + round) % 4, round);
+      end
       "top_clear_first": begin
         if (crossing == 150) mixed_clear_first(1'b1);
         if (crossing == 400) mixed_clear_first(1'b0);
@@ -651,6 +796,10 @@
   endtask
 
   task automatic mixed_check();
+    if (test == "top_link_midframe")
+      run_python("counters of the mid-frame run", $sformatf(
+                 "python3 dv/e2e/ak_e2e_mixed_check.py %s --counters-only > %s/mixed_check.log 2>&1", folder, folder),
+                 {folder, "/mixed_check.log"}, "^\\[mixed\\]");
     if (test != "top_mixed") return;
     run_python("checks of the mixed run", $sformatf(
                "python3 dv/e2e/ak_e2e_mixed_check.py %s --window %0d --period %0d --latency %0d > %s/mixed_check.log 2>&1",

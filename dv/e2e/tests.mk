@@ -43,7 +43,7 @@ top_reset_traffic_ARGS := $(call E2E_ARGS,top_reset_traffic) +seed=38 +crossings
 
 # Trigger, store and table cases, on the backdoor build of e2e_upsets
 TRIG_TESTS := top_accept_open top_expiry top_expiry_short top_two_accepts top_overflow top_store_full \
-              top_resync_event top_desc_table top_upsets
+              top_resync_event top_desc_table top_upsets top_expired_read
 TESTS += $(TRIG_TESTS)
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
@@ -55,12 +55,13 @@ top_overflow_ARGS := $(call E2E_ARGS,top_overflow) +seed=35 +crossings=140 +late
 top_store_full_ARGS := $(call E2E_ARGS,top_store_full) +seed=36 +crossings=1100 +period=64
 top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=200 +period=64
 top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +latency=100
+top_expired_read_ARGS := $(call E2E_ARGS,top_expired_read) +seed=40 +crossings=60 +latency=100
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
                    +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 
 # Reset, resync and link-restart cases, and the mixed random run (dv/e2e/ak_e2e_mixed_cases.svh)
-MIXED_TESTS := top_reset_first top_resync_first top_link_restart top_clear_first top_mixed
+MIXED_TESTS := top_reset_first top_resync_first top_link_restart top_link_midframe top_clear_first top_mixed
 TESTS += $(MIXED_TESTS)
 $(foreach test,$(MIXED_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(MIXED_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
@@ -68,6 +69,7 @@ top_reset_first_ARGS := $(call E2E_ARGS,top_reset_first) +seed=41 +crossings=500
 top_resync_first_ARGS := $(call E2E_ARGS,top_resync_first) +seed=42 +crossings=600
 top_link_restart_ARGS := $(call E2E_ARGS,top_link_restart) +seed=43 +crossings=700
 top_clear_first_ARGS := $(call E2E_ARGS,top_clear_first) +seed=45 +crossings=600
+top_link_midframe_ARGS := $(call E2E_ARGS,top_link_midframe) +seed=46 +crossings=400 +period=24
 top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
 
 # Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build
@@ -79,3 +81,13 @@ ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_des
              +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
 top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
+
+# Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
+# checker file carries its own bind to its unit, so the list follows the checker files by name.
+E2E_SVA_FILES := $(E2E_FILES) -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
+E2E_SVA_TESTS := top_mixed_sva e2e_load_sva
+TESTS += $(E2E_SVA_TESTS)
+$(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
+top_mixed_sva_ARGS := +test=top_mixed +dir=$(BUILD)/tests/top_mixed_sva +seed=44 +crossings=5000
+e2e_load_sva_ARGS := +test=e2e_load +dir=$(BUILD)/tests/e2e_load_sva +seed=12 +crossings=2000

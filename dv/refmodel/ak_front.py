@@ -232,6 +232,9 @@ class Parser:
         self.pending = 0
         self.out = []
         self.wild = set()
+        self.unsure = []
+        self.mask_words = []        # (commit cycle, mask words of the frame's pixels in order, decoded surely)
+        self.trace = []
 
     def restart(self):
         self.adopt = True
@@ -250,14 +253,18 @@ class Parser:
     # Committed frame
     def frame(self, item):
         before = (self.adopt, self.expected, self.pending)
+        self.trace = []
         now = self._parse(item, item.cycle)
+        trace, sure = self.trace, True
         after = (self.adopt, self.expected, self.pending)
         later_cycle = item.cycle + self.slack
         if self.timeline.current(later_cycle) != self.timeline.current(item.cycle) \
                 or self._setting(later_cycle) != self._setting(item.cycle):
             counts = (self.counters.malformed, self.counters.timestamp, self.counters.masked)
             self.adopt, self.expected, self.pending = before
+            self.trace = []
             later = self._parse(item, later_cycle)
+            sure = self.trace == trace
             if _signature(later) != _signature(now) or after != (self.adopt, self.expected, self.pending):
                 crossings = {entry.crossing for entry in now + later if isinstance(entry, Cluster)}
                 for entry in now + later:
@@ -269,6 +276,15 @@ class Parser:
                                   f"crossings {sorted(crossings)} are tolerated")
             self.adopt, self.expected, self.pending = after
             self.counters.malformed, self.counters.timestamp, self.counters.masked = counts
+        self.mask_words.append((item.cycle, trace, sure and item.cycle not in self.unsure))
+        if item.cycle in self.unsure:
+            crossings = {entry.crossing for entry in now if isinstance(entry, Cluster)}
+            for entry in now:
+                if isinstance(entry, Token):
+                    crossings.update(range(entry.first, entry.last + 1))
+            self.wild.update(crossings)
+            self.notes.append(f"TIMING: link {self.link} frame committed at cycle {item.cycle} may be emptied from "
+                              f"its FIFO by the disable that follows; crossings {sorted(crossings)} are tolerated")
         self.out.extend(now)
 
     # Format and hit mode of the link; a write that lands while a frame waits for its parser may or may
@@ -316,6 +332,7 @@ class Parser:
 
         def single_hit(crossing, device, column, row, pulse):
             nonlocal open_cluster
+            self.trace.append((device << 7) | (column << 2) | (row >> 6))
             masked, must, may = self.tables.mask_lookup(device, column, row, item.cycle)
             if masked:
                 self.counters.masked += 1
@@ -344,6 +361,7 @@ class Parser:
             must = may = 0
             for slot in range(4):
                 if pulses[slot]:
+                    self.trace.append((device << 7) | (column << 2) | ((4 * number + slot) >> 6))
                     masked, pixel_must, pixel_may = self.tables.mask_lookup(
                         device, column, 4 * number + slot, item.cycle)
                     must |= pixel_must
@@ -501,17 +519,34 @@ def run_link(link, stim, timeline, config, tables, hunt_back, parse_slack, notes
     for low, release in timeline.reset_windows:
         active &= ~((cycles >= low) & (cycles <= release))
     enable = config["enable"]
+    disables = []
     for index, when in enumerate(enable.cycles):
         value = enable.values[index]
         until = enable.cycles[index + 1] if index + 1 < len(enable.cycles) else NEVER
+        if not value >> link & 1 and (index == 0 or enable.values[index - 1] >> link & 1):
+            disables.append(when)
         if not value >> link & 1:
             active &= ~((cycles >= when) & (cycles < until))
+
+    # A disabled link is held in Hunt even when it sends no word while disabled, so a disabled word
+    # is placed at every disable for the receiver to see
+    if disables:
+        marks = np.array([when for when in disables if when > -NEVER], dtype=np.int64)
+        at = np.searchsorted(cycles, marks, side="left")
+        cycles = np.insert(cycles, at, marks)
+        words = np.insert(words, at, np.zeros(len(marks), dtype=np.uint64))
+        active = np.insert(active, at, np.zeros(len(marks), dtype=bool))
 
     def committing(cycle):
         era = timeline.era_at(cycle)
         return era is not None and cycle < era.resync_write
 
     items = receive(cycles, words, active, committing, hunt_back, counters)
+
+    # A disable empties the frame FIFO, so a frame committed shortly before it may never reach the parser
+    for item in items:
+        if isinstance(item, Frame) and any(when - parse_slack <= item.cycle < when for when in disables):
+            parser.unsure.append(item.cycle)
 
     # Restarts of the parser: eras and link enables
     restarts = [era.start for era in timeline.eras]
