@@ -18,6 +18,7 @@ module ak_csr (
     ak_bx_mark_i,
     ak_strobe,
     ak_cn,
+    ak_cn_next,
     ak_ready,
     ak_sweep_done,
     ak_cfg_link_enable,
@@ -38,6 +39,9 @@ module ak_csr (
     ak_resync_close,
     ak_resync_rebuild,
     ak_resync_restart,
+    ak_resync_hold_next,
+    ak_resync_close_next,
+    ak_resync_rebuild_next,
     ak_front_idle,
     ak_wr_idle,
     ak_zrd_idle,
@@ -114,6 +118,7 @@ module ak_csr (
   input wire ak_bx_mark_i;
   output wire ak_strobe;
   output wire [AK_CN_W-1:0] ak_cn;
+  output wire [AK_CN_W-1:0] ak_cn_next;
   output reg ak_ready;
   input wire [SWEEP_UNITS-1:0] ak_sweep_done;
   output wire [AK_LINKS-1:0] ak_cfg_link_enable;
@@ -134,6 +139,9 @@ module ak_csr (
   output wire ak_resync_close;
   output wire ak_resync_rebuild;
   output wire ak_resync_restart;
+  output wire ak_resync_hold_next;
+  output wire ak_resync_close_next;
+  output wire ak_resync_rebuild_next;
   input wire ak_front_idle;
   input wire ak_wr_idle;
   input wire ak_zrd_idle;
@@ -363,10 +371,14 @@ module ak_csr (
       .ak_rebuild_done(ak_rebuild_done),
       .ak_strobe(ak_strobe),
       .ak_cn(ak_cn),
+      .ak_cn_next(ak_cn_next),
       .ak_resync_hold(ak_resync_hold),
       .ak_resync_close(ak_resync_close),
       .ak_resync_rebuild(ak_resync_rebuild),
       .ak_resync_restart(ak_resync_restart),
+      .ak_hold_next(ak_resync_hold_next),
+      .ak_close_next(ak_resync_close_next),
+      .ak_rebuild_next(ak_resync_rebuild_next),
       .ak_busy(resync_busy),
       .ak_wait_mark(resync_wait_mark),
       .ak_state_mismatch(state_mismatch),

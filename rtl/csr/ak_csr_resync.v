@@ -12,10 +12,14 @@ module ak_csr_resync (
     ak_rebuild_done,
     ak_strobe,
     ak_cn,
+    ak_cn_next,
     ak_resync_hold,
     ak_resync_close,
     ak_resync_rebuild,
     ak_resync_restart,
+    ak_hold_next,
+    ak_close_next,
+    ak_rebuild_next,
     ak_busy,
     ak_wait_mark,
     ak_state_mismatch,
@@ -52,10 +56,14 @@ module ak_csr_resync (
   input wire ak_rebuild_done;
   output reg ak_strobe;
   output wire [AK_CN_W-1:0] ak_cn;
+  output wire [AK_CN_W-1:0] ak_cn_next;
   output wire ak_resync_hold;
   output wire ak_resync_close;
   output wire ak_resync_rebuild;
   output reg ak_resync_restart;
+  output wire ak_hold_next;
+  output wire ak_close_next;
+  output wire ak_rebuild_next;
   output wire ak_busy;
   output wire ak_wait_mark;
   output wire ak_state_mismatch;
@@ -148,5 +156,12 @@ module ak_csr_resync (
       (state == ST_REBUILD) || (state == ST_MARK);
   assign ak_resync_rebuild = (state == ST_REBUILD);
   assign ak_wait_mark = (state == ST_MARK);
+
+  // Offer the next values to the copies of the consumer groups
+  assign ak_cn_next = cn_next;
+  assign ak_hold_next = (state_next != ST_IDLE);
+  assign ak_close_next = (state_next == ST_CLOSE) || (state_next == ST_FINISH) ||
+      (state_next == ST_REBUILD) || (state_next == ST_MARK);
+  assign ak_rebuild_next = (state_next == ST_REBUILD);
 
 endmodule

@@ -107,7 +107,7 @@ module ak_pdc (
 
   // Shared inputs
   wire ak_strobe;
-  wire [AK_CN_W-1:0] ak_cn;
+  wire [AK_CN_W-1:0] ak_cn_next;
   wire ak_ready;
   reg ak_link_open;
   wire [SWEEP_UNITS-1:0] ak_sweep_done;
@@ -127,9 +127,9 @@ module ak_pdc (
   wire ak_swap_req;
   wire [AK_CN_W-1:0] ak_swap_cn;
   wire ak_swap_done;
-  wire ak_resync_hold;
-  wire ak_resync_close;
-  wire ak_resync_rebuild;
+  wire ak_resync_hold_next;
+  wire ak_resync_close_next;
+  wire ak_resync_rebuild_next;
   wire ak_resync_restart;
   wire ak_front_idle;
   wire ak_wr_idle;
@@ -355,7 +355,81 @@ module ak_pdc (
   wire [AK_LINKS-1:0] ak_rx_locked;
   wire ak_swap_pending;
   wire [USED_W-1:0] ak_store_peak;
+  wire [AK_CN_W-1:0] ak_cn;
+  wire ak_resync_hold;
+  wire ak_resync_close;
+  wire ak_resync_rebuild;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Copies of the crossing and the resync levels
+  // Each consumer group reads its own copy, loaded with the next value of the voted register in
+  // the control unit, so a copy changes in the same cycle as the voted value and no voter drives
+  // the logic of more than one unit. The keep stops synthesis from merging the copies.
+  (* keep *) reg [AK_CN_W-1:0] mon_cn_q;
+  (* keep *) reg [AK_CN_W-1:0] mrg_cn_q;
+  (* keep *) reg [AK_CN_W-1:0] xlt_cn_q;
+  (* keep *) reg [AK_CN_W-1:0] sto_cn_q;
+  (* keep *) reg [AK_CN_W-1:0] l1_cn_q;
+  (* keep *) reg mrg_hold_q;
+  (* keep *) reg xlt_hold_q;
+  (* keep *) reg com_hold_q;
+  (* keep *) reg l1_hold_q;
+  (* keep *) reg wr_close_q;
+  (* keep *) reg wr_rebuild_q;
+  (* keep *) reg zrd_close_q;
+  wire [AK_LINKS*AK_CN_W-1:0] link_cn;
+  wire [AK_LINKS-1:0] link_hold;
+
+  (* keep *) always @(posedge ak_clk or negedge ak_core_rst_n) begin
+    if (!ak_core_rst_n) begin
+      mon_cn_q <= {AK_CN_W{1'b0}};
+      mrg_cn_q <= {AK_CN_W{1'b0}};
+      xlt_cn_q <= {AK_CN_W{1'b0}};
+      sto_cn_q <= {AK_CN_W{1'b0}};
+      l1_cn_q <= {AK_CN_W{1'b0}};
+      mrg_hold_q <= 1'b0;
+      xlt_hold_q <= 1'b0;
+      com_hold_q <= 1'b0;
+      l1_hold_q <= 1'b0;
+      wr_close_q <= 1'b0;
+      wr_rebuild_q <= 1'b0;
+      zrd_close_q <= 1'b0;
+    end else begin
+      mon_cn_q <= ak_cn_next;
+      mrg_cn_q <= ak_cn_next;
+      xlt_cn_q <= ak_cn_next;
+      sto_cn_q <= ak_cn_next;
+      l1_cn_q <= ak_cn_next;
+      mrg_hold_q <= ak_resync_hold_next;
+      xlt_hold_q <= ak_resync_hold_next;
+      com_hold_q <= ak_resync_hold_next;
+      l1_hold_q <= ak_resync_hold_next;
+      wr_close_q <= ak_resync_close_next;
+      wr_rebuild_q <= ak_resync_rebuild_next;
+      zrd_close_q <= ak_resync_close_next;
+    end
+  end
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < AK_LINKS; copy = copy + 1) begin : g_link_copy
+      (* keep *) reg [AK_CN_W-1:0] cn_q;
+      (* keep *) reg hold_q;
+
+      (* keep *) always @(posedge ak_clk or negedge ak_core_rst_n) begin
+        if (!ak_core_rst_n) begin
+          cn_q <= {AK_CN_W{1'b0}};
+          hold_q <= 1'b0;
+        end else begin
+          cn_q <= ak_cn_next;
+          hold_q <= ak_resync_hold_next;
+        end
+      end
+
+      assign link_cn[copy*AK_CN_W+:AK_CN_W] = cn_q;
+      assign link_hold[copy] = hold_q;
+    end
+  endgenerate
 
   // Synchronize the reset release
   ak_rst_sync u_rst_sync (
@@ -386,6 +460,7 @@ module ak_pdc (
       .ak_bx_mark_i(ak_bx_mark_i),
       .ak_strobe(ak_strobe),
       .ak_cn(ak_cn),
+      .ak_cn_next(ak_cn_next),
       .ak_ready(ak_ready),
       .ak_sweep_done(ak_sweep_done),
       .ak_cfg_link_enable(ak_cfg_link_enable),
@@ -406,6 +481,9 @@ module ak_pdc (
       .ak_resync_close(ak_resync_close),
       .ak_resync_rebuild(ak_resync_rebuild),
       .ak_resync_restart(ak_resync_restart),
+      .ak_resync_hold_next(ak_resync_hold_next),
+      .ak_resync_close_next(ak_resync_close_next),
+      .ak_resync_rebuild_next(ak_resync_rebuild_next),
       .ak_front_idle(ak_front_idle),
       .ak_wr_idle(ak_wr_idle),
       .ak_zrd_idle(ak_zrd_idle),
@@ -447,14 +525,14 @@ module ak_pdc (
       ) u_link (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_core_rst_n),
-          .ak_cn(ak_cn),
+          .ak_cn(link_cn[link*AK_CN_W+:AK_CN_W]),
           .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
           .ak_link_valid(ak_link_valid_i[link]),
           .ak_cfg_enable(ak_cfg_link_enable[link]),
           .ak_cfg_format(ak_cfg_link_format[link]),
           .ak_cfg_group(ak_cfg_hit_mode[link]),
           .ak_ready(ak_link_open),
-          .ak_resync_hold(ak_resync_hold),
+          .ak_resync_hold(link_hold[link]),
           .ak_resync_restart(ak_resync_restart),
           .ak_mask_req(ak_mask_req[link]),
           .ak_mask_addr(ak_mask_addr[link*AK_MASK_PORT_ADDR_W+:AK_MASK_PORT_ADDR_W]),
@@ -484,7 +562,7 @@ module ak_pdc (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_core_rst_n),
       .ak_strobe(ak_strobe),
-      .ak_cn(ak_cn),
+      .ak_cn(mon_cn_q),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
       .ak_cfg_mon_period(ak_cfg_mon_period),
@@ -529,11 +607,11 @@ module ak_pdc (
       .ak_lb_ready(ak_lb_ready),
       .ak_lb_data(ak_lb_data),
       .ak_strobe(ak_strobe),
-      .ak_cn(ak_cn),
+      .ak_cn(mrg_cn_q),
       .ak_cfg_window(ak_cfg_window),
       .ak_cfg_link_enable(ak_cfg_link_enable),
       .ak_resync_restart(ak_resync_restart),
-      .ak_resync_hold(ak_resync_hold),
+      .ak_resync_hold(mrg_hold_q),
       .ak_rx_fill(ak_rx_fill),
       .ak_cfg_mrg_busy(ak_cfg_mrg_busy),
       .ak_mrg_busy(ak_mrg_busy),
@@ -555,10 +633,10 @@ module ak_pdc (
   ak_xlt u_xlt (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_core_rst_n),
-      .ak_cn(ak_cn),
+      .ak_cn(xlt_cn_q),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
-      .ak_resync_hold(ak_resync_hold),
+      .ak_resync_hold(xlt_hold_q),
       .ak_mrg_valid(ak_mrg_valid),
       .ak_mrg_ready(ak_mrg_ready),
       .ak_mrg_clu_valid(ak_mrg_clu_valid),
@@ -610,7 +688,7 @@ module ak_pdc (
   ak_com u_com (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_core_rst_n),
-      .ak_resync_hold(ak_resync_hold),
+      .ak_resync_hold(com_hold_q),
       .ak_xlt_valid(ak_xlt_valid),
       .ak_xlt_ready(ak_xlt_ready),
       .ak_xlt_clu_valid(ak_xlt_clu_valid),
@@ -708,8 +786,8 @@ module ak_pdc (
       .ak_tbl_rdata(ak_tbl_rdata[OWNER_DESC*TBL_DATA_W+:TBL_DATA_W]),
       .ak_tbl_corr(ak_tbl_corr[OWNER_DESC]),
       .ak_tbl_unc(ak_tbl_unc[OWNER_DESC]),
-      .ak_resync_close(ak_resync_close),
-      .ak_resync_rebuild(ak_resync_rebuild),
+      .ak_resync_close(wr_close_q),
+      .ak_resync_rebuild(wr_rebuild_q),
       .ak_resync_restart(ak_resync_restart),
       .ak_rebuild_done(ak_rebuild_done),
       .ak_wr_idle(ak_wr_idle),
@@ -738,7 +816,7 @@ module ak_pdc (
   ak_sto u_sto (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_core_rst_n),
-      .ak_cn(ak_cn),
+      .ak_cn(sto_cn_q),
       .ak_cfg_starve(ak_cfg_starve),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
@@ -814,7 +892,7 @@ module ak_pdc (
       .ak_zrd_ecc_unc(ak_zrd_ecc_unc),
       .ak_zrd_log_valid(ak_zrd_log_valid),
       .ak_zrd_log(ak_zrd_log),
-      .ak_resync_close(ak_resync_close),
+      .ak_resync_close(zrd_close_q),
       .ak_zrd_idle(ak_zrd_idle)
   );
 
@@ -824,12 +902,12 @@ module ak_pdc (
       .ak_rst_n(ak_core_rst_n),
       .ak_l1a_valid(ak_l1a_valid_i),
       .ak_l1a_crossing(ak_l1a_crossing_i),
-      .ak_cn(ak_cn),
+      .ak_cn(l1_cn_q),
       .ak_strobe(ak_strobe),
       .ak_ready(ak_ready),
       .ak_cfg_latency(ak_cfg_latency),
       .ak_cfg_l1_busy(ak_cfg_l1_busy),
-      .ak_resync_hold(ak_resync_hold),
+      .ak_resync_hold(l1_hold_q),
       .ak_resync_restart(ak_resync_restart),
       .ak_wr_cn(ak_wr_cn),
       .ak_wr_closed_valid(ak_wr_closed_valid),
@@ -917,7 +995,7 @@ module ak_pdc (
   assign ak_store_peak_reset = 1'b0;
 
   // Front end drain, from the units' own idle states
-  assign ak_front_idle = ak_resync_hold && (&ak_link_idle) && ak_mrg_idle && ak_xlt_idle &&
+  assign ak_front_idle = mrg_hold_q && (&ak_link_idle) && ak_mrg_idle && ak_xlt_idle &&
       ak_com_idle;
 
   // Collect the global counters, the control unit adding up several sources
