@@ -286,6 +286,7 @@ module ak_wr (
   wire desc_log_valid;
   wire [LOG_W-1:0] desc_log;
   wire [AK_BANKS-1:0] qfull;
+  wire [AK_BANKS-1:0] qroom;
   wire [AK_BANKS-1:0] qempty;
   wire [AK_BANKS-1:0] qmatch;
   wire [AK_BANKS-1:0] queue_req;
@@ -466,6 +467,7 @@ module ak_wr (
           .ak_push_data(s2_record),
           .ak_push_entry(s2_entry),
           .ak_full(qfull[g]),
+          .ak_room(qroom[g]),
           .ak_empty(qempty[g]),
           .ak_req(queue_req[g]),
           .ak_addr(ak_wrq_addr[g*ADDR_W+:ADDR_W]),
@@ -510,7 +512,7 @@ module ak_wr (
       .ak_fl_rdata(ak_fl_rdata),
       .ak_fl_corr(ak_fl_corr),
       .ak_fl_unc(ak_fl_unc),
-      .ak_qfull(qfull),
+      .ak_qroom(qroom),
       .ak_busy(busy_q),
       .ak_pick_valid(pick_valid),
       .ak_pick_page(pick_page),

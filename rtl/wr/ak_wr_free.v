@@ -16,7 +16,7 @@ module ak_wr_free (
     ak_fl_rdata,
     ak_fl_corr,
     ak_fl_unc,
-    ak_qfull,
+    ak_qroom,
     ak_busy,
     ak_pick_valid,
     ak_pick_page,
@@ -57,6 +57,7 @@ module ak_wr_free (
   localparam integer LIST_W = 2;
   localparam integer LISTS_USED = (PAGES_PER_BANK < LISTS) ? PAGES_PER_BANK : LISTS;
   localparam integer LIST_PAGES = PAGES / LISTS_USED;
+  localparam integer LIST_BITS = $clog2(LISTS_USED);
   localparam integer SLOTS_PER_LIST = AK_FREE_BUFFER_DEPTH / LISTS;
   localparam integer SLOTS = AK_FREE_BUFFER_DEPTH;
   localparam integer SLOT_W = $clog2(SLOTS);
@@ -90,10 +91,10 @@ module ak_wr_free (
   input wire [AK_BANKS*AK_REC_W-1:0] ak_fl_rdata;
   input wire [AK_BANKS-1:0] ak_fl_corr;
   input wire [AK_BANKS-1:0] ak_fl_unc;
-  input wire [AK_BANKS-1:0] ak_qfull;
+  input wire [AK_BANKS-1:0] ak_qroom;
   input wire [AK_BANKS-1:0] ak_busy;
   output wire ak_pick_valid;
-  output reg [PAGE_W-1:0] ak_pick_page;
+  output wire [PAGE_W-1:0] ak_pick_page;
   input wire ak_take;
   output wire ak_store_full;
   input wire ak_free_valid;
@@ -105,7 +106,7 @@ module ak_wr_free (
   output wire [AK_BANKS-1:0] ak_pop_first;
   input wire ak_peak_reset;
   output wire [USED_W-1:0] ak_used;
-  output reg [USED_W-1:0] ak_peak;
+  output wire [USED_W-1:0] ak_peak;
   output reg [USED_W-1:0] ak_retired;
   output reg [LISTS-1:0] ak_ecc_corr;
   output reg [LISTS-1:0] ak_ecc_unc;
@@ -122,7 +123,7 @@ module ak_wr_free (
   reg [USED_W-1:0] count_q[0:LISTS-1];
   reg [LIST_W-1:0] pop_turn_q;
   reg [LIST_W-1:0] splice_turn_q;
-  reg [LISTS-1:0] take_ahead_q;
+  reg [LIST_W-1:0] take_turn_q;
 
   // Page buffer, two slots per list
   reg [SLOTS-1:0] buf_valid_q;
@@ -146,8 +147,15 @@ module ak_wr_free (
   reg [AK_BANKS-1:0] sweep_done_q;
   reg [ADDR_W-1:0] sweep_addr_q[0:AK_BANKS-1];
 
+  // Pick register
+  reg pick_valid_q;
+  reg [LIST_W-1:0] pick_list_q;
+  reg pick_half_q;
+  reg [PAGE_W-1:0] pick_page_q;
+
   // Counts
   reg [USED_W-1:0] free_total_q;
+  reg [USED_W-1:0] peak_q;
 
   // Pending log entries, one slot per list and one for retired chains
   reg [LISTS-1:0] log_ecc_q;
@@ -180,6 +188,9 @@ module ak_wr_free (
   assign ak_used = ALL_PAGES - free_total_q;
   assign ak_idle = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
 
+  // Report the peak with the current count included, so it never reads below the count
+  assign ak_peak = (ak_used > peak_q) ? ak_used : peak_q;
+
   // Pops that go ahead of the record writes of their bank
   assign ak_pop_first = req_q & ~we_q & {AK_BANKS{buf_low_q}};
 
@@ -198,68 +209,66 @@ module ak_wr_free (
     end
   endgenerate
 
-  // Lowest set bit of a slot mask, with a found flag on top
-  function [SLOT_W:0] first_slot;
-    input [SLOTS-1:0] mask;
+  // First list in turn from start whose bit is set, with a found flag on top
+  function [LIST_W:0] first_list;
+    input [LISTS-1:0] mask;
+    input [LIST_W-1:0] start;
     integer n;
+    reg [LIST_W-1:0] list;
     begin
-      first_slot = {1'b0, {SLOT_W{1'b0}}};
-      for (n = SLOTS - 1; n >= 0; n = n - 1) begin
-        if (mask[n]) first_slot = {1'b1, n[SLOT_W-1:0]};
+      first_list = {1'b0, {LIST_W{1'b0}}};
+      for (n = LISTS - 1; n >= 0; n = n - 1) begin
+        list = start + n[LIST_W-1:0];
+        if (mask[list]) first_list = {1'b1, list};
       end
     end
   endfunction
 
-  // Order each list's slots with the page popped first ahead
-  wire [SLOTS-1:0] ord_valid;
-  wire [SLOTS-1:0] ord_ahead;
-  wire [PAGE_W-1:0] ord_page[0:SLOTS-1];
-  wire [AK_BANK_W-1:0] ord_bank[0:SLOTS-1];
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_ord
-      localparam integer LIST_I = g / SLOTS_PER_LIST;
-      localparam integer HALF_I = g % SLOTS_PER_LIST;
-      wire [LIST_W-1:0] list = LIST_I[LIST_W-1:0];
-      wire [SLOT_W-1:0] slot = {list, buf_older_q[LIST_I] ^ HALF_I[0]};
-      assign ord_valid[g] = buf_valid_q[slot];
-      assign ord_page[g]  = buf_page_q[slot];
-      assign ord_bank[g]  = ord_page[g][PAGE_W-1-:AK_BANK_W];
-      assign ord_ahead[g] = take_ahead_q[LIST_I];
-    end
-  endgenerate
-
-  // Pick a buffered page in turn over the lists, preferring a bank that no reader holds.
-  // The turn masks come from registers, so the turn costs one select after the encoders.
-  reg [SLOTS-1:0] cand;
-  reg [SLOTS-1:0] pref;
-  reg [SLOT_W:0] pref_ahead_first;
-  reg [SLOT_W:0] pref_first;
-  reg [SLOT_W:0] cand_ahead_first;
-  reg [SLOT_W:0] cand_first;
-  reg [SLOT_W-1:0] pick_ord;
-  reg [SLOT_W-1:0] pick_slot;
-  reg [LIST_W-1:0] pick_list;
-  reg pick_found;
+  // Candidate of each list: the buffered page popped first, or the only one
+  reg [LISTS-1:0] cand_valid;
+  reg [LISTS-1:0] cand_half;
+  reg [LISTS-1:0] cand_room;
+  reg [LISTS-1:0] cand_clear;
+  reg [AK_BANK_W-1:0] cand_bank;
   always @(*) begin
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      cand[i] = ord_valid[i] && !ak_qfull[ord_bank[i]];
-      pref[i] = cand[i] && !ak_busy[ord_bank[i]];
+    for (i = 0; i < LISTS; i = i + 1) begin
+      cand_valid[i] = buf_valid_q[i*SLOTS_PER_LIST] || buf_valid_q[i*SLOTS_PER_LIST+1];
+      cand_half[i] = buf_valid_q[i*SLOTS_PER_LIST+buf_older_q[i]] ? buf_older_q[i] : !buf_older_q[i];
+      cand_bank = buf_page_q[i*SLOTS_PER_LIST+cand_half[i]][PAGE_W-1-:AK_BANK_W];
+      cand_room[i] = cand_valid[i] && ak_qroom[cand_bank];
+      cand_clear[i] = cand_room[i] && !ak_busy[cand_bank];
     end
-    pref_ahead_first = first_slot(pref & ord_ahead);
-    pref_first = first_slot(pref);
-    cand_ahead_first = first_slot(cand & ord_ahead);
-    cand_first = first_slot(cand);
-
-    if (pref_ahead_first[SLOT_W]) pick_ord = pref_ahead_first[SLOT_W-1:0];
-    else if (pref_first[SLOT_W]) pick_ord = pref_first[SLOT_W-1:0];
-    else if (cand_ahead_first[SLOT_W]) pick_ord = cand_ahead_first[SLOT_W-1:0];
-    else pick_ord = cand_first[SLOT_W-1:0];
-    pick_found = cand_first[SLOT_W];
-    pick_list = pick_ord[SLOT_W-1:1];
-    pick_slot = {pick_list, buf_older_q[pick_list] ^ pick_ord[0]};
-    ak_pick_page = ord_page[pick_ord];
   end
-  assign ak_pick_valid = pick_found && ak_ready;
+
+  // Candidate of the picked list once the pick is taken: its other page
+  wire [SLOT_W-1:0] rest_slot = {pick_list_q, !pick_half_q};
+  wire [AK_BANK_W-1:0] rest_bank = buf_page_q[rest_slot][PAGE_W-1-:AK_BANK_W];
+  wire rest_room = buf_valid_q[rest_slot] && ak_qroom[rest_bank];
+  wire rest_clear = rest_room && !ak_busy[rest_bank];
+  wire [LISTS-1:0] pick_one = {{(LISTS - 1) {1'b0}}, 1'b1} << pick_list_q;
+  wire [LISTS-1:0] after_room = (cand_room & ~pick_one) | (rest_room ? pick_one : {LISTS{1'b0}});
+  wire [LISTS-1:0] after_clear = (cand_clear & ~pick_one) |
+      (rest_clear ? pick_one : {LISTS{1'b0}});
+
+  // Choose the next pick one cycle ahead, with and without a take of the current one
+  // Both choices come from registered state only, and the take just selects between them, so a
+  // page taken in this cycle is never picked again for the next.
+  wire [LIST_W:0] keep_clear_first = first_list(cand_clear, take_turn_q);
+  wire [LIST_W:0] keep_room_first = first_list(cand_room, take_turn_q);
+  wire [LIST_W:0] after_clear_first = first_list(after_clear, pick_list_q + 1'b1);
+  wire [LIST_W:0] after_room_first = first_list(after_room, pick_list_q + 1'b1);
+  wire [LIST_W:0] keep_first = keep_clear_first[LIST_W] ? keep_clear_first : keep_room_first;
+  wire [LIST_W:0] after_first = after_clear_first[LIST_W] ? after_clear_first : after_room_first;
+
+  wire take_fire = ak_take && ak_pick_valid;
+  wire [LIST_W:0] next_first = take_fire ? after_first : keep_first;
+  wire [LIST_W-1:0] next_list = next_first[LIST_W-1:0];
+  wire next_half = (take_fire && next_list == pick_list_q) ? !pick_half_q : cand_half[next_list];
+  wire [PAGE_W-1:0] next_page = buf_page_q[{next_list, next_half}];
+
+  wire [SLOT_W-1:0] pick_slot = {pick_list_q, pick_half_q};
+  assign ak_pick_valid = pick_valid_q && ak_ready;
+  assign ak_pick_page = pick_page_q;
 
   // Drop only when every list is down to its last page
   reg lists_low;
@@ -360,42 +369,47 @@ module ak_wr_free (
     end
   end
 
+  wire [LISTS-1:0] list_ecc = list_ret & (list_ret_corr | list_ret_unc);
+  wire [LISTS-1:0] list_retire = list_ret & list_ret_unc;
+
   // Count each list's pages, merging a splice and a pop return of one cycle
+  // The splice settles last, so it only selects between two sums.
   reg [ LISTS-1:0] list_splice;
+  reg [USED_W-1:0] list_count_kept[0:LISTS-1];
+  reg [USED_W-1:0] list_count_grown[0:LISTS-1];
   reg [USED_W-1:0] list_count_next[0:LISTS-1];
   always @(*) begin
     for (j = 0; j < LISTS; j = j + 1) begin
       list_splice[j] = splice_fire && splice_list == j[LIST_W-1:0];
-      list_count_next[j] = count_q[j] + (list_splice[j] ? chain_pages : {USED_W{1'b0}})
-          - {{(USED_W - 1) {1'b0}}, list_ret[j]};
+      list_count_kept[j] = count_q[j] - {{(USED_W - 1) {1'b0}}, list_ret[j]};
+      list_count_grown[j] = list_count_kept[j] + chain_pages;
+      list_count_next[j] = list_splice[j] ? list_count_grown[j] : list_count_kept[j];
     end
   end
+
+  // Pages that retiring lists keep, less the page that each return moves into the buffer
+  reg [USED_W-1:0] retire_pages[0:LISTS-1];
+  always @(*) begin
+    for (j = 0; j < LISTS; j = j + 1) begin
+      retire_pages[j] = list_retire[j] ? count_q[j] - 1'b1 : {USED_W{1'b0}};
+    end
+  end
+  wire [USED_W-1:0] retire_sum = (retire_pages[0] + retire_pages[1]) +
+      (retire_pages[2] + retire_pages[3]);
 
   // Count free and retired pages
+  // Everything but the chain of this cycle's free is summed first, and the free only decides
+  // whether its pages go to the free or the retired count. A chain spliced onto a list that
+  // retires in the same cycle is retired with the list.
   wire rebuild_start = rebuild_pend_q && !(|popping_q) && !(|req_q) && !sweep_q;
-  wire take_fire = ak_take && ak_pick_valid;
-  reg [USED_W-1:0] free_next;
-  reg [USED_W-1:0] retired_next;
-  always @(*) begin
-    free_next = free_total_q;
-    retired_next = ak_retired;
-    if (take_fire) free_next = free_next - 1'b1;
-    if (splice_fire) free_next = free_next + chain_pages;
-    if (retire_fire) retired_next = retired_next + chain_pages;
-    for (j = LISTS - 1; j >= 0; j = j - 1) begin
-      if (list_ret[j] && list_ret_unc[j]) begin
-        free_next = free_next - list_count_next[j];
-        retired_next = retired_next + list_count_next[j];
-      end
-    end
-    if (rebuild_start) begin
-      free_next = ALL_PAGES;
-      retired_next = {USED_W{1'b0}};
-    end
-  end
-
-  wire [LISTS-1:0] list_ecc = list_ret & (list_ret_corr | list_ret_unc);
-  wire [LISTS-1:0] list_retire = list_ret & list_ret_unc;
+  wire [USED_W-1:0] free_base = free_total_q - {{(USED_W - 1) {1'b0}}, take_fire} - retire_sum;
+  wire [USED_W-1:0] retired_base = ak_retired + retire_sum;
+  wire free_gains = splice_fire && !list_retire[splice_list];
+  wire retired_gains = retire_fire || (splice_fire && list_retire[splice_list]);
+  wire [USED_W-1:0] free_next = rebuild_start ? ALL_PAGES :
+      free_base + (free_gains ? chain_pages : {USED_W{1'b0}});
+  wire [USED_W-1:0] retired_next = rebuild_start ? {USED_W{1'b0}} :
+      retired_base + (retired_gains ? chain_pages : {USED_W{1'b0}});
 
   // Offer one pending entry, retired chains after the lists
   reg log_sel_chain;
@@ -437,14 +451,27 @@ module ak_wr_free (
   end
   wire log_take = ak_log_valid && ak_log_ready;
 
+  // Bank that starts the pages of an index in its list
+  function [AK_BANK_W-1:0] first_bank;
+    input [IDX_W-1:0] index;
+    integer n;
+    begin
+      first_bank = {AK_BANK_W{1'b0}};
+      for (n = 0; n < LIST_BITS; n = n + 1) first_bank[n] = index[n];
+    end
+  endfunction
+
   // Link of each page in the initial lists
+  // List j takes the indexes equal to j modulo the lists and, within an index, the banks from j
+  // up, so the heads lie in different banks and a list never has two pages in a row in one bank.
   wire [PAGE_W-1:0] sweep_next[0:AK_BANKS-1];
   generate
     for (g = 0; g < AK_BANKS; g = g + 1) begin : g_sweep_next
       wire [IDX_W-1:0] index = sweep_addr_q[g][ADDR_W-1-:IDX_W];
       wire [AK_BANK_W-1:0] bank = g;
-      assign sweep_next[g] = (bank == BANK_LAST) ? {{AK_BANK_W{1'b0}}, index + IDX_STEP} :
-          {bank + 1'b1, index};
+      wire [AK_BANK_W-1:0] next_bank = bank + 1'b1;
+      assign sweep_next[g] = (next_bank == first_bank(index)) ? {next_bank, index + IDX_STEP} :
+          {next_bank, index};
     end
   endgenerate
 
@@ -478,7 +505,11 @@ module ak_wr_free (
       end
       pop_turn_q <= {LIST_W{1'b0}};
       splice_turn_q <= {LIST_W{1'b0}};
-      take_ahead_q <= {LISTS{1'b1}};
+      take_turn_q <= {LIST_W{1'b0}};
+      pick_valid_q <= 1'b0;
+      pick_list_q <= {LIST_W{1'b0}};
+      pick_half_q <= 1'b0;
+      pick_page_q <= {PAGE_W{1'b0}};
       buf_valid_q <= {SLOTS{1'b0}};
       buf_older_q <= {LISTS{1'b0}};
       buf_low_q <= 1'b1;
@@ -498,7 +529,7 @@ module ak_wr_free (
       rebuild_pend_q <= 1'b0;
       sweep_done_q <= {AK_BANKS{1'b0}};
       free_total_q <= ALL_PAGES;
-      ak_peak <= {USED_W{1'b0}};
+      peak_q <= {USED_W{1'b0}};
       ak_retired <= {USED_W{1'b0}};
       ak_rebuild_done <= 1'b0;
       ak_ecc_corr <= {LISTS{1'b0}};
@@ -547,13 +578,13 @@ module ak_wr_free (
         ak_rebuild_done <= rebuild_q;
         for (j = 0; j < LISTS; j = j + 1) begin
           live_q[j]  <= (j < LISTS_USED);
-          head_q[j]  <= {{AK_BANK_W{1'b0}}, j[IDX_W-1:0]};
-          tail_q[j]  <= {BANK_LAST, IDX_LAST - IDX_STEP + 1'b1 + j[IDX_W-1:0]};
+          head_q[j]  <= {j[AK_BANK_W-1:0], j[IDX_W-1:0]};
+          tail_q[j]  <= {j[AK_BANK_W-1:0] + BANK_LAST, IDX_LAST - IDX_STEP + 1'b1 + j[IDX_W-1:0]};
           count_q[j] <= (j < LISTS_USED) ? PAGES_OF_LIST : {USED_W{1'b0}};
         end
         pop_turn_q <= {LIST_W{1'b0}};
         splice_turn_q <= {LIST_W{1'b0}};
-        take_ahead_q <= {LISTS{1'b1}};
+        take_turn_q <= {LIST_W{1'b0}};
       end
 
       // Start a rebuild once the port is quiet
@@ -568,11 +599,15 @@ module ak_wr_free (
         buf_valid_q <= {SLOTS{1'b0}};
       end
 
-      // Take a page for a record
+      // Take the picked page for a record, and load the next pick
       if (take_fire) begin
         buf_valid_q[pick_slot] <= 1'b0;
-        take_ahead_q <= {LISTS{1'b1}} << pick_list << 1;
+        take_turn_q <= pick_list_q + 1'b1;
       end
+      pick_valid_q <= next_first[LIST_W] && ak_ready;
+      pick_list_q <= next_list;
+      pick_half_q <= next_half;
+      pick_page_q <= next_page;
 
       // Note which slot of a list holds the page popped first
       for (j = 0; j < LISTS; j = j + 1) begin
@@ -648,8 +683,9 @@ module ak_wr_free (
       ak_ecc_unc <= list_ret & list_ret_unc;
       ak_irq_retired <= retire_fire || (|list_retire);
 
-      // Track the peak of pages in use
-      if (ak_peak_reset || (ALL_PAGES - free_next) > ak_peak) ak_peak <= ALL_PAGES - free_next;
+      // Track the peak of pages in use from the registered count
+      if (ak_peak_reset) peak_q <= {USED_W{1'b0}};
+      else if (ak_used > peak_q) peak_q <= ak_used;
     end
   end
 

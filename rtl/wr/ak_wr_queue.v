@@ -7,6 +7,7 @@ module ak_wr_queue (
     ak_push_data,
     ak_push_entry,
     ak_full,
+    ak_room,
     ak_empty,
     ak_req,
     ak_addr,
@@ -27,6 +28,8 @@ module ak_wr_queue (
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = $clog2(DEPTH + 1);
   localparam [CNT_W-1:0] FULL_COUNT = DEPTH[CNT_W-1:0];
+  localparam integer ROOM_COUNT_I = DEPTH - 2;
+  localparam [CNT_W-1:0] ROOM_COUNT = ROOM_COUNT_I[CNT_W-1:0];
   localparam integer LAST_SLOT_I = DEPTH - 1;
   localparam [PTR_W-1:0] LAST_SLOT = LAST_SLOT_I[PTR_W-1:0];
 
@@ -37,6 +40,7 @@ module ak_wr_queue (
   input wire [AK_REC_W-1:0] ak_push_data;
   input wire [ENTRY_W-1:0] ak_push_entry;
   output reg ak_full;
+  output reg ak_room;
   output wire ak_empty;
   output wire ak_req;
   output wire [ADDR_W-1:0] ak_addr;
@@ -82,6 +86,7 @@ module ak_wr_queue (
       rd_ptr_q <= {PTR_W{1'b0}};
       count_q  <= {CNT_W{1'b0}};
       ak_full  <= 1'b0;
+      ak_room  <= 1'b1;
     end else begin
       if (ak_push) begin
         used_q[wr_ptr_q] <= 1'b1;
@@ -93,6 +98,7 @@ module ak_wr_queue (
       end
       count_q <= count_next;
       ak_full <= (count_next == FULL_COUNT);
+      ak_room <= (count_next <= ROOM_COUNT);
     end
   end
 
