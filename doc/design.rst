@@ -114,6 +114,20 @@ Signal                    Width  Meaning
 ``ak_resync_restart``     1      one-cycle pulse at the restart strobe
 ========================= ====== ====================================================
 
+The crossing counter and the resync sequencer's state are triplicated
+registers in ``ak_csr``. So that no voter drives the logic of more than one
+unit, ``ak_pdc`` gives each consumer group its own register copy of ``ak_cn``
+and of the resync levels it uses. The groups are each link front end, the
+monitor, the merger, the translator, the centroid, the writer, the store, the
+zone reader and the trigger unit. A copy loads the value that the voted
+register loads (``ak_cn_next``, ``ak_resync_hold_next``,
+``ak_resync_close_next`` and ``ak_resync_rebuild_next`` from ``ak_csr``), so
+it changes in the same cycle as the voted value and every unit sees the timing
+of the table above. An upset copy is corrected at the next clock edge. The
+copies carry the ``keep`` attribute, so that synthesis does not merge them.
+``ak_csr`` itself, for its registers and the error log, reads the voted
+values.
+
 Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
 ``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
 unit has seen its level and has nothing in flight. The sequencer in ``ak_csr``
@@ -211,6 +225,16 @@ Signal                    Width  From, to             Meaning
                                                       the close of that crossing plus 1,024
 ``ak_l1_expiry_frozen``   1      ak_l1, ak_wr         the expiry engine is frozen by a resync
 ========================= ====== ==================== ===============================================
+
+Inside the writer, the free-list manager chooses the next page one cycle
+ahead and holds it in a pick register (interface reference, Free lists). The
+choice reads registered state only: the page buffer, a flag per record queue
+that at least two entries are free (``ak_room`` of ``ak_wr_queue``) and the
+banks that the readers held in the previous cycle (``busy_q``). Two choices
+are made in every cycle, one as if the current pick were taken and one as if
+it were not, and the take selects between them. The writer's peak of pages in
+use is a register that follows the registered count, and the port reports the
+larger of the two, so it never reads below the count.
 
 Events to the control unit
 ==========================

@@ -12,8 +12,11 @@ R21). Three later changes (shadow-copy writes beside the translator's lookups,
 free pages taken in turn over the lists, and pops ahead of record writes while
 the page buffer is low) were reviewed after their RTL had been written, by a
 reviewer with only the requirements and the changed sections (R22 to R29).
-Those cases are not yet answered in the interface reference, and the fix column
-says what the design does today, from a reading of its RTL. Every earlier case
+Except for R27 and R28, those cases are not yet answered in the interface
+reference, and the fix column says what the design does today, from a reading
+of its RTL. The pipelined descriptor table port and the page pick one cycle
+ahead were reviewed from their changed sections before their RTL was written
+(R30 to R36). Every earlier case
 held for the plan, and the plan and the interface reference were changed as
 stated, except where the fix column says otherwise. The last column names the tests and runs
 that cover the case, and says where a covering test still fails.
@@ -160,15 +163,25 @@ that cover the case, and says where a covering test still fails.
    * - R27
      - The take rule can be read two ways when a list's oldest page is in a bank whose queue is full or that a reader holds.
      - medium
-     - Open in the reference. The design takes from the first list after the last one that has a usable page, the one popped first within that list.
-     - ``wr_turns`` checks the design's reading.
+     - The interface reference (Free lists) now gives the rule. Only the page popped first of each list is a candidate. It qualifies when its bank's record queue had at least two free entries and no reader held the bank, and the reader condition is dropped when no candidate qualifies. A list whose candidate lacks room is passed over with its second page.
+     - ``wr_pick_full`` (a zone reader holds a bank until its queue fills), ``wr_pick_read`` (reads on sets of banks, all four at times), and the testbench's prediction of the pick register in every cycle of every ``wr_*`` test.
    * - R28
      - After the sweep every list head is in bank 0, so taking the lists in turn puts four consecutive pages, 16 records, into one bank until the buffer refills from later pages. The text also does not say that pops in flight return before the rebuild after a resync.
      - medium
-     - Open for the bank spread. The design waits for every pop and splice in flight before it rebuilds the lists.
-     - The target-load runs meet their latency bounds with this order. No test measures the bank spread of record writes.
+     - The sweep and every rebuild build list j from the banks j, j + 1, j + 2 and j + 3 within each index, so the four heads lie in four banks and consecutive pages of a list in different banks. The rebuild waits for every pop and splice in flight, as step 7 of the Resync section states.
+     - ``wr_spread`` checks that the first four pages taken lie in four banks and that no bank gets more than 8 of the first 16 records, after the sweep and after a resync.
    * - R29
      - Several requesters can be starved on one bank at once, and only one takes the next grant, so the others wait past ``STARVE_LIMIT``. A checker written from the words on the boosted pop would fire when a starved requester takes the grant.
      - medium
      - Open in the reference. Among starved requesters the design grants the one refused longest.
      - ``store_sto_arb`` and the store checker bound the waits that the unit tests provoke. No test places five starved requesters on one bank.
+   * - R30
+     - Two takes in consecutive cycles. The pick for cycle t + 1 is made in cycle t from state that does not yet show the take of cycle t, so the same page is picked again and heads two chains.
+     - high
+     - The interface reference (Free lists) states that a take is applied to the pick made in the same cycle, so the taken page leaves the candidates and the turn moves past its list. The writer makes two picks from registered state, one with and one without the current pick taken, and the take selects between them.
+     - ``wr_take_burst`` (runs of 2, 3 and 4 consecutive takes), in which, as in every ``wr_*`` test, the testbench checks that each taken page was popped since its last take and that the pick register holds the predicted page.
+   * - R36
+     - The pick text needs two free queue entries, but its summary passes over only a candidate whose queue is full, so a model written from the summary takes a candidate with one free entry.
+     - low
+     - The summary now says that a candidate whose queue has fewer than two free entries is passed over.
+     - ``wr_pick_full`` counts takes that passed over a candidate whose queue had exactly one free entry.

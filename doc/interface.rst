@@ -741,9 +741,19 @@ whose bank's record queue had at least two free entries and whose bank neither
 the zone reader nor the trigger unit was reading. When no candidate
 qualifies, the reader condition is dropped. When still none qualifies, the
 pick register stays empty and a record that needs a new page waits. A
-candidate whose bank's record queue is full is therefore passed over, together
-with the list's second page, and so is the list whose turn it is when its
-candidate's bank is being read and another candidate is not.
+candidate whose bank's record queue has fewer than two free entries is
+therefore passed over, together with the list's second page, and so is the
+list whose turn it is when its candidate's bank is being read and another
+candidate is not.
+
+A take in a cycle is already applied to the pick made in that cycle. The taken
+page is no longer a candidate, the other buffered page of its list (if any) becomes that
+list's candidate, and the count starts from the list after the one just taken.
+A page is therefore never picked again in the cycle after its take, and
+records can take new pages in consecutive cycles. The two free entries cover
+the record written in the cycle of the pick and the page's first record in the
+next. A page that a pop returns to the buffer becomes a candidate one cycle
+later.
 
 The turns of pops, takes and splices start at list 0 after the initialization
 sweep and after every resync.

@@ -328,11 +328,13 @@ module tb_wr;
 
   // Pending record writes of the record queues
   logic [3:0] q_used[NB];
+  logic [2:0] q_count[NB];
   logic [AW-1:0] q_addr[NB][4];
   logic [63:0] q_data[NB][4];
   for (genvar b = 0; b < NB; b++) begin : g_qview
     always_comb begin
       q_used[b] = dut.g_queue[b].u_queue.used_q;
+      q_count[b] = dut.g_queue[b].u_queue.count_q;
       for (int s = 0; s < 4; s++) begin
         q_addr[b][s] = dut.g_queue[b].u_queue.addr_q[s];
         q_data[b][s] = dut.g_queue[b].u_queue.data_q[s];
@@ -396,59 +398,110 @@ module tb_wr;
   endfunction
 
   // Takes and splices in turn over the lists. The model keeps the list and pop order of every page
-  // the manager pops, and judges each take against the buffer as this cycle's pick sees it.
+  // the manager pops. Each cycle it predicts the pick register of the next cycle from the state
+  // seen in this one, with this cycle's take applied, and checks the prediction a cycle later.
   int pop_list_of[PAGES];
   longint pop_order_of[PAGES];
+  bit popped_of[PAGES];
   longint n_pops = 0;
   int take_last = 3;
   int splice_last = 3;
   longint n_take_checks = 0;
   longint n_takes_wrapped = 0;
   longint n_takes_busy = 0;
+  longint n_takes_read = 0;
+  longint n_takes_passed_room = 0;
+  longint n_takes_passed_one = 0;
+  longint n_takes_rest = 0;
+  longint n_pick_checks = 0;
   longint n_splice_checks = 0;
   longint takes_of_list[4] = '{0, 0, 0, 0};
   longint splices_of_list[4] = '{0, 0, 0, 0};
+  int take_run = 0;
+  longint take_runs[5] = '{0, 0, 0, 0, 0};
 
-  // Page next in turn after list last: slots whose bank queue has room, and with prefer set only
-  // those whose bank no reader holds when there are any
-  function automatic int turn_page(int last, bit prefer);
-    bit tier[8];
-    bit any_pref;
+  // Prediction of the pick register, and how it was reached
+  bit pred_set = 1'b0;
+  int pred_page = -1;
+  bit pred_moved = 1'b0;
+  bit pred_read = 1'b0;
+  bit pred_passed_room = 1'b0;
+  bit pred_passed_one = 1'b0;
+  bit pred_rest = 1'b0;
+
+  // Free entries of a bank's record queue and whether a reader holds the bank
+  function automatic int queue_free(int b);
+    return 4 - int'(q_count[b]);
+  endfunction
+
+  function automatic bit bank_read(int b);
+    return dut.busy_q[b];
+  endfunction
+
+  // Buffered page of a list popped first, leaving out one page, or -1
+  function automatic int candidate(int list, int skip);
     int want;
     int page;
-    int b;
-    any_pref = 1'b0;
+    want = -1;
     for (int i = 0; i < n_slots; i++) begin
-      b = bank_of(int'(v_buf_page[i]));
-      tier[i] = v_buf_valid[i] && !dut.qfull[b];
-      if (tier[i] && !dut.busy_q[b]) any_pref = 1'b1;
+      page = int'(v_buf_page[i]);
+      if (v_buf_valid[i] && page != skip && pop_list_of[page] == list
+          && (want < 0 || pop_order_of[page] < pop_order_of[want]))
+        want = page;
     end
-    for (int i = 0; i < n_slots; i++) begin
-      if (prefer && any_pref && dut.busy_q[bank_of(int'(v_buf_page[i]))]) tier[i] = 1'b0;
-    end
-    for (int step = 1; step <= n_lists; step++) begin
-      want = -1;
-      for (int i = 0; i < n_slots; i++) begin
-        page = int'(v_buf_page[i]);
-        if (tier[i] && pop_list_of[page] == (last + step) % n_lists
-            && (want < 0 || pop_order_of[page] < pop_order_of[want]))
-          want = page;
-      end
-      if (want >= 0) return want;
+    return want;
+  endfunction
+
+  // Pick from start on: a candidate with two free queue entries in a bank no reader holds, else
+  // one with two free entries anywhere
+  function automatic int pick_from(int start, int skip, bit with_readers);
+    int page;
+    int list;
+    for (int step = 0; step < n_lists; step++) begin
+      list = (start + step) % n_lists;
+      page = candidate(list, skip);
+      if (page >= 0 && queue_free(bank_of(page)) >= 2
+          && !(with_readers && bank_read(bank_of(page))))
+        return page;
     end
     return -1;
   endfunction
 
+  task automatic predict_pick(int start, int skip);
+    int clear;
+    int any;
+    int page;
+    clear = pick_from(start, skip, 1'b1);
+    any = pick_from(start, skip, 1'b0);
+    pred_page = (clear >= 0) ? clear : any;
+    pred_moved = clear >= 0 && clear != any;
+    pred_read = clear < 0 && any >= 0;
+    pred_rest = skip >= 0 && pred_page >= 0 && pop_list_of[pred_page] == pop_list_of[skip];
+    pred_passed_room = 1'b0;
+    pred_passed_one = 1'b0;
+    for (int step = 0; step < n_lists; step++) begin
+      page = candidate((start + step) % n_lists, skip);
+      if (page == pred_page) break;
+      if (page >= 0 && queue_free(bank_of(page)) < 2) begin
+        pred_passed_room = 1'b1;
+        if (queue_free(bank_of(page)) == 1) pred_passed_one = 1'b1;
+      end
+    end
+    if (!dut.u_free.ak_ready) pred_page = -1;
+    pred_set = 1'b1;
+  endtask
+
   task automatic check_turns();
     int want_list;
-    int want_page;
     int page;
     int list;
+    int held_page;
 
     // Start both turns again with the lists of each sweep
     if (dut.u_free.sweep_q) begin
       take_last = n_lists - 1;
       splice_last = n_lists - 1;
+      pred_set = 1'b0;
       return;
     end
 
@@ -456,22 +509,39 @@ module tb_wr;
     if (dut.u_free.pop_fire) begin
       pop_list_of[dut.u_free.pop_page] = int'(dut.u_free.pop_list);
       pop_order_of[dut.u_free.pop_page] = n_pops++;
+      popped_of[dut.u_free.pop_page] = 1'b1;
     end
 
-    // Judge a take: the next list in turn with a page in the best tier, its page popped first
+    // Compare the pick register with the prediction of the previous cycle
+    held_page = dut.u_free.pick_valid_q ? int'(dut.u_free.ak_pick_page) : -1;
+    if (pred_set) begin
+      if (held_page != pred_page)
+        tb_fail($sformatf("pick register holds page %0d, expected %0d", held_page, pred_page));
+      n_pick_checks++;
+    end
+
+    // Judge a take: the page is the pick, and it has been popped since it was last taken
     if (dut.u_free.take_fire) begin
-      want_page = turn_page(take_last, 1'b1);
-      want_list = (want_page < 0) ? -1 : pop_list_of[want_page];
       page = int'(dut.u_free.ak_pick_page);
       list = pop_list_of[page];
-      if (page != want_page)
-        tb_fail($sformatf("took page %0d of list %0d after a page of list %0d, expected page %0d of list %0d",
-                          page, list, take_last, want_page, want_list));
+      if (!popped_of[page])
+        tb_fail($sformatf("page %0d taken again without a free and a pop in between", page));
+      popped_of[page] = 1'b0;
       if (list <= take_last) n_takes_wrapped++;
-      if (turn_page(take_last, 1'b0) != want_page) n_takes_busy++;
+      if (pred_moved) n_takes_busy++;
+      if (pred_read) n_takes_read++;
+      if (pred_passed_room) n_takes_passed_room++;
+      if (pred_passed_one) n_takes_passed_one++;
+      if (pred_rest) n_takes_rest++;
       takes_of_list[list]++;
       take_last = list;
       n_take_checks++;
+      take_run++;
+      predict_pick(list + 1, page);
+    end else begin
+      if (take_run > 0) take_runs[(take_run < 4) ? take_run : 4]++;
+      take_run = 0;
+      predict_pick(take_last + 1, -1);
     end
 
     // Judge a splice: the next live list in turn
@@ -519,6 +589,9 @@ module tb_wr;
   bit resync_mode = 1'b0;
   int resync_cycle = 0;
   int n_resync_closes = 0;
+  bit spread_on = 1'b0;
+  int spread_takes[$];
+  int spread_records[$];
 
   // Counts from the model and from the pulses
   longint n_sent = 0;
@@ -803,6 +876,10 @@ module tb_wr;
 
   real desc_ready_p = 0.8;
   real bank_busy_p = 0.03;
+  int zrd_hold_max = 40;
+  bit l1_pattern = 1'b0;
+  int l1_left = 0;
+  logic [NB-1:0] l1_mask = '0;
   int free_delay_min = 50;
   int free_delay_max = 400;
   real quarantine_p = 0.0;
@@ -1088,13 +1165,24 @@ module tb_wr;
     for (int b = 0; b < NB; b++) begin
       if (zrd_req[b] && zrd_gnt_seen[b]) zrd_req[b] = 1'b0;
       if (zrd_hold[b] > 0) zrd_hold[b]--;
-      else if (wr_ready && chance(bank_busy_p)) zrd_hold[b] = $urandom_range(1, 40);
+      else if (wr_ready && chance(bank_busy_p)) zrd_hold[b] = $urandom_range(1, zrd_hold_max);
       zrd_bank[b] = zrd_hold[b] > 0;
       if (zrd_hold[b] > 0 && !zrd_req[b]) begin
         zrd_req[b] = 1'b1;
         zrd_addr[b*AW+:AW] = AW'($urandom);
       end
       l1_bank[b] = wr_ready && chance(bank_busy_p / 2.0);
+    end
+
+    // Trigger-unit reads held on a set of banks for a while, all four banks at times
+    if (l1_pattern && wr_ready) begin
+      if (l1_left > 0) begin
+        l1_left--;
+      end else begin
+        l1_left = $urandom_range(4, 30);
+        l1_mask = chance(0.3) ? 4'b1111 : 4'($urandom);
+      end
+      l1_bank = l1_mask;
     end
 
     // Trigger unit: free held chains once due
@@ -1167,6 +1255,12 @@ module tb_wr;
     free_taken = free_valid && free_ready;
     zrd_gnt_seen = zrd_gnt;
     if (!ak_rst_n) return;
+
+    // Banks of the first pages and records after a sweep or a rebuild
+    if (spread_on && dut.u_free.take_fire && spread_takes.size() < 4)
+      spread_takes.push_back(bank_of(int'(dut.u_free.ak_pick_page)));
+    if (spread_on && dut.s2_store && spread_records.size() < 16)
+      spread_records.push_back(int'(dut.s2_bank));
 
     // Ownership, once the lists exist, before this cycle's handshakes
     if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0)) check_ownership();
@@ -1822,10 +1916,109 @@ module tb_wr;
     finish_checks("reset");
   endtask
 
+  // Records that need a new page in consecutive cycles: one hit per crossing, held back for one
+  // to five crossings and then sent back to back
+  task automatic test_take_burst();
+    int release_k;
+    bank_busy_p = 0.02;
+    hits_min = 1;
+    hits_max = 1;
+    hit_rate = 0.0;
+    release_k = $urandom_range(1, 5);
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 600) begin
+      step();
+      if (hit_rate == 0.0 && gen_k >= release_k) begin
+        hit_rate = 1.0;
+      end else if (hit_rate == 1.0 && pend_k.size() == 0) begin
+        hit_rate = 0.0;
+        release_k = gen_k + $urandom_range(1, 5);
+      end
+    end
+    hit_rate = 1.0;
+    drain();
+    $display("[tb_wr] take_burst: runs of consecutive takes: %0d of 1, %0d of 2, %0d of 3, %0d of 4 or more",
+             take_runs[1], take_runs[2], take_runs[3], take_runs[4]);
+    $display("[tb_wr] take_burst: %0d picks and %0d takes checked", n_pick_checks, n_take_checks);
+    for (int n = 2; n <= 4; n++)
+      if (take_runs[n] < 20) tb_fail($sformatf("only %0d runs of %0d consecutive takes", take_runs[n], n));
+    finish_checks("take_burst");
+  endtask
+
+  // A zone reader that holds a bank fills its record queue, so candidates in that bank are passed
+  // over, also with one free entry left
+  task automatic test_pick_full();
+    bank_busy_p = 0.01;
+    zrd_hold_max = 300;
+    hits_min = 8;
+    hits_max = 14;
+    run_crossings(800);
+    $display("[tb_wr] pick_full: %0d takes checked, %0d passed a candidate without two free entries, %0d with one",
+             n_take_checks, n_takes_passed_room, n_takes_passed_one);
+    $display("[tb_wr] pick_full: %0d takes of a list's second page right after its first", n_takes_rest);
+    if (n_takes_passed_room < 20) tb_fail("too few takes past a bank whose queue lacked room");
+    if (n_takes_passed_one == 0) tb_fail("no take past a bank queue with exactly one free entry");
+    finish_checks("pick_full");
+  endtask
+
+  // Trigger-unit reads held on sets of banks, all four at times, so takes move past read banks
+  // and drop the reader condition when every candidate is read
+  task automatic test_pick_read();
+    bank_busy_p = 0.0;
+    l1_pattern = 1'b1;
+    run_crossings(600);
+    $display("[tb_wr] pick_read: %0d takes checked, %0d moved past a read bank, %0d into a read bank with every candidate read",
+             n_take_checks, n_takes_busy, n_takes_read);
+    if (n_takes_busy < 20) tb_fail("too few takes moved past a read bank");
+    if (n_takes_read < 20) tb_fail("too few takes with the reader condition dropped");
+    finish_checks("pick_read");
+  endtask
+
+  // Banks of the first four pages and the first 16 records after the sweep or a rebuild
+  task automatic check_spread(string label);
+    int records[4];
+    int distinct;
+    bit seen[4];
+    records = '{0, 0, 0, 0};
+    seen = '{0, 0, 0, 0};
+    distinct = 0;
+    if (spread_takes.size() < 4 || spread_records.size() < 16)
+      tb_fail($sformatf("%s: only %0d takes and %0d records seen", label, spread_takes.size(),
+                        spread_records.size()));
+    foreach (spread_takes[i]) begin
+      if (!seen[spread_takes[i]]) distinct++;
+      seen[spread_takes[i]] = 1'b1;
+    end
+    foreach (spread_records[i]) records[spread_records[i]]++;
+    $display("[tb_wr] %s: first pages in banks %0d %0d %0d %0d, first 16 records per bank %0d %0d %0d %0d",
+             label, spread_takes[0], spread_takes[1], spread_takes[2], spread_takes[3], records[0],
+             records[1], records[2], records[3]);
+    if (distinct != 4) tb_fail($sformatf("%s: the first four pages lie in %0d banks", label, distinct));
+    for (int b = 0; b < NB; b++)
+      if (records[b] > 8) tb_fail($sformatf("%s: %0d of the first 16 records in bank %0d", label, records[b], b));
+  endtask
+
+  task automatic test_spread();
+    bank_busy_p = 0.0;
+    spread_on = 1'b1;
+    run_crossings(40);
+    spread_on = 1'b0;
+    check_spread("spread after the sweep");
+    spread_takes.delete();
+    spread_records.delete();
+    resync_rebuild_restart();
+    hits_min = 4;
+    hits_max = 14;
+    spread_on = 1'b1;
+    run_crossings(40);
+    spread_on = 1'b0;
+    check_spread("spread after the resync");
+    finish_checks("spread");
+  endtask
+
   // Resync: close everything, rebuild the lists, restart at crossing 0
   task automatic test_resync();
-    int start;
-    int old_k;
     bank_busy_p = 0.03;
     run_crossings(100);
     gen_on = 1'b1;
@@ -1833,6 +2026,18 @@ module tb_wr;
     hits_min = 4;
     hits_max = 14;
     repeat (200) step();
+    resync_rebuild_restart();
+    hits_min = 4;
+    hits_max = 14;
+    run_crossings(200);
+    finish_checks("resync");
+  endtask
+
+  // Close every crossing, rebuild the lists and restart at crossing 0, with a stale tick and
+  // progress of the old era still in the stream
+  task automatic resync_rebuild_restart();
+    int start;
+    int old_k;
     gen_on = 1'b0;
     while (beats.size() > 0) step();
     resync_close = 1'b1;
@@ -1895,10 +2100,6 @@ module tb_wr;
       b.tick_k = 0;
       beats.push_back(b);
     end
-    hits_min = 4;
-    hits_max = 14;
-    run_crossings(200);
-    finish_checks("resync");
   endtask
 
   initial begin
@@ -1931,6 +2132,10 @@ module tb_wr;
       "quarantine": test_quarantine();
       "reset": test_reset();
       "resync": test_resync();
+      "take_burst": test_take_burst();
+      "pick_full": test_pick_full();
+      "pick_read": test_pick_read();
+      "spread": test_spread();
       default: tb_fail({"unknown test ", name});
     endcase
     $display("[tb_wr] %0d cycles, %0d stalled, peak %0d pages in use", cycle, n_stall, max_used);

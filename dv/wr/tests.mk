@@ -7,3 +7,10 @@ TESTS += $(addprefix wr_,$(WR_TESTS))
 $(foreach t,$(WR_TESTS),$(eval wr_$(t)_TOP := tb_wr))
 $(foreach t,$(WR_TESTS),$(eval wr_$(t)_FILES := $(WR_FILES)))
 $(foreach t,$(WR_TESTS),$(eval wr_$(t)_ARGS := +test=$(t)))
+
+# Page pick and list spread cases of the design review
+WR_PICK_TESTS := take_burst pick_full pick_read spread
+TESTS += $(addprefix wr_,$(WR_PICK_TESTS))
+$(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_TOP := tb_wr))
+$(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_FILES := $(WR_FILES)))
+$(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_ARGS := +test=$(t)))
