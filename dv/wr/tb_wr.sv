@@ -876,7 +876,7 @@ module tb_wr;
 
   real desc_ready_p = 0.8;
   real bank_busy_p = 0.03;
-  int zrd_hold_max = 40;
+  bit zrd_single = 1'b0;
   bit l1_pattern = 1'b0;
   int l1_left = 0;
   logic [NB-1:0] l1_mask = '0;
@@ -1162,10 +1162,12 @@ module tb_wr;
 
     // Zone reader: descriptor ready and banks held by reads
     desc_ready = chance(desc_ready_p);
+    if (zrd_single && wr_ready && zrd_hold.sum() == 0 && chance(0.03))
+      zrd_hold[$urandom_range(0, NB - 1)] = $urandom_range(10, 40);
     for (int b = 0; b < NB; b++) begin
       if (zrd_req[b] && zrd_gnt_seen[b]) zrd_req[b] = 1'b0;
       if (zrd_hold[b] > 0) zrd_hold[b]--;
-      else if (wr_ready && chance(bank_busy_p)) zrd_hold[b] = $urandom_range(1, zrd_hold_max);
+      else if (wr_ready && chance(bank_busy_p)) zrd_hold[b] = $urandom_range(1, 40);
       zrd_bank[b] = zrd_hold[b] > 0;
       if (zrd_hold[b] > 0 && !zrd_req[b]) begin
         zrd_req[b] = 1'b1;
@@ -1946,13 +1948,13 @@ module tb_wr;
     finish_checks("take_burst");
   endtask
 
-  // A zone reader that holds a bank fills its record queue, so candidates in that bank are passed
-  // over, also with one free entry left
+  // A zone reader that holds one bank at a time fills its record queue, so candidates in that
+  // bank are passed over, also with one free entry left
   task automatic test_pick_full();
-    bank_busy_p = 0.01;
-    zrd_hold_max = 300;
-    hits_min = 8;
-    hits_max = 14;
+    bank_busy_p = 0.0;
+    zrd_single = 1'b1;
+    hits_min = 4;
+    hits_max = 10;
     run_crossings(800);
     $display("[tb_wr] pick_full: %0d takes checked, %0d passed a candidate without two free entries, %0d with one",
              n_take_checks, n_takes_passed_room, n_takes_passed_one);

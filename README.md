@@ -139,5 +139,5 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Top-level checks | The unit checkers in `dv/sva` are not bound in the top-level builds, so their assertions run only in the unit tests. One run of `e2e_load` with every unit checker but the FIFO and register-slice ones bound into the block passed, on the tree before the free-list turn, log and pop-order changes; it is not in CI because its build took 28 minutes on the loaded machine. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (about 28 % of them); 8 is the testbench's own figure, not the reference's. The equality checks of `top_reset_first` and `top_resync_first` have not been shown to fail on a planted fault. The splice check of `top_upsets_free` assumes that a splice onto a chain's head page changes its word 0 and that no spliced page is popped again before the run ends, which holds in that run. The reference model keeps a receiver locked across a link disable, while the interface reference holds a disabled link in Hunt, so the two agree only when a link is enabled again between frames. |
 | Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
 | Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
-| Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). Open: a shadow write held while a swap is pending can hang APB until crossing S - 1 closes (R22, high); table reads have no rate bound (R26); after the sweep the list heads all lie in bank 0, so the first takes put 16 records in a row into one bank (R28); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the copy of a late cluster after a swap, the take rule at a full or read bank and the order of starved requesters open (R25, R27, R29). None of these is tested. |
+| Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). Open: a shadow write held while a swap is pending can hang APB until crossing S - 1 closes (R22, high); table reads have no rate bound (R26); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the copy of a late cluster after a swap and the order of starved requesters open (R25, R29). None of these is tested. The take rule at a full or read bank (R27) and the spread of the list heads over the banks (R28) are now stated in the reference and tested (`wr_pick_full`, `wr_pick_read`, `wr_spread`). |
 | Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
