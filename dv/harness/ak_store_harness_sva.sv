@@ -126,9 +126,18 @@ module ak_store_harness_sva #(
   logic err_pop_data;
   logic err_used;
 
-  // Layout that the sweep builds: list j holds the pages of index j mod 4, by index, then bank
+  // Layout that the sweep builds: list j holds the pages of index j mod 4, by index, and within an
+  // index the banks from j mod 4 up
   function automatic logic [PAGE_W-1:0] page_of(input integer bank, input integer index);
     page_of = PAGE_W'((bank << IDX_W) | index);
+  endfunction
+
+  function automatic integer first_bank(input integer index);
+    first_bank = index % LISTS;
+  endfunction
+
+  function automatic integer last_bank(input integer index);
+    last_bank = (first_bank(index) + BANKS - 1) % BANKS;
   endfunction
 
   function automatic logic [PAGE_W-1:0] sweep_link(input integer page);
@@ -136,20 +145,20 @@ module ak_store_harness_sva #(
     integer index;
     bank = page >> IDX_W;
     index = page % PER_BANK;
-    if (bank < BANKS - 1) sweep_link = page_of(bank + 1, index);
-    else if (index + LISTS < PER_BANK) sweep_link = page_of(0, index + LISTS);
+    if (bank != last_bank(index)) sweep_link = page_of((bank + 1) % BANKS, index);
+    else if (index + LISTS < PER_BANK) sweep_link = page_of(first_bank(index), index + LISTS);
     else sweep_link = PAGE_W'(page);
   endfunction
 
   function automatic logic sweep_tail(input integer page);
-    sweep_tail = (page >> IDX_W) == BANKS - 1 && (page % PER_BANK) + LISTS >= PER_BANK;
+    sweep_tail = (page >> IDX_W) == last_bank(page % PER_BANK) && (page % PER_BANK) + LISTS >= PER_BANK;
   endfunction
 
   function automatic logic [PAGE_W-1:0] list_tail(input integer list);
     integer index;
     index = list;
     while (index + LISTS < PER_BANK) index = index + LISTS;
-    list_tail = page_of(BANKS - 1, index);
+    list_tail = page_of(last_bank(index), index);
   endfunction
 
   // Apply this cycle's moves: sweep and splice writes, pops, record writes, close, free
@@ -349,7 +358,7 @@ module ak_store_harness_sva #(
         spl_tail_q[i] <= '0;
       end
       for (int j = 0; j < LISTS; j++) begin
-        lhead_q[j] <= page_of(0, j % PER_BANK);
+        lhead_q[j] <= page_of(first_bank(j % PER_BANK), j % PER_BANK);
         ltail_q[j] <= list_tail(j);
         llive_q[j] <= j < PER_BANK;
       end
