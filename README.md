@@ -122,7 +122,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 |---|---|
 | Page waits | Records still wait for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, although pops go ahead of record writes while the buffer holds fewer than four pages. At the target load, 55 of the 128 find pages in the buffer whose banks' record queues are all full, and the rest find the buffer empty with pops in flight or refused by the zone reader or the trigger unit. The end-marker bounds are met with these waits. |
 | Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties and the coverage target. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
-| Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The worst path (+70.9 ps) runs 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter start most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers, so a layout will eat into the margin. |
+| Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The block figures above were taken on the tree before the page pick moved into a pick register and before the crossing counter and resync levels got a register copy per unit, and a block run of this tree has not finished yet. On that tree the worst path (+70.9 ps) ran 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter started most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers. With the unit port budget, `make synth SYNTH_TOP=ak_wr` now gives a worst slack of +452.3 ps (22 levels from a free-list read return to the retired count), against -241.6 ps before. |
 | Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 200,079 of the 848,890 cells, and the hit map's update queues and interleaving take 163,952. `make synth` takes about an hour. |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
 | Writer log port | The close, the descriptor table and tokens of closed crossings each keep one pending entry in front of the writer's log port, in that priority. A table or token entry that arrives while the previous one of its kind still waits is dropped and counted in `ERRLOG_STATUS.LOST`. In `wr_tok_burst`, 192 of 2,192 tokens of closed crossings are dropped behind 193 incomplete closes. No test makes the table drop an entry. Free-list entries are held instead, so a long stream of such tokens delays the next pop of a list whose entry waits. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. `ERRLOG_STATUS.LOST` takes drops one cycle late, so a drop in the cycle before `ERRLOG_CLEAR` is lost with the clear, and no test places one there. |
