@@ -16,3 +16,10 @@ TESTS += $(addprefix wr_desc_,$(WR_DESC_TESTS))
 $(foreach t,$(WR_DESC_TESTS),$(eval wr_desc_$(t)_TOP := tb_wr_desc))
 $(foreach t,$(WR_DESC_TESTS),$(eval wr_desc_$(t)_FILES := $(WR_DESC_FILES)))
 $(foreach t,$(WR_DESC_TESTS),$(eval wr_desc_$(t)_ARGS := +test=$(t)))
+
+# Page pick and list spread cases of the design review
+WR_PICK_TESTS := take_burst pick_full pick_read spread
+TESTS += $(addprefix wr_,$(WR_PICK_TESTS))
+$(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_TOP := tb_wr))
+$(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_FILES := $(WR_FILES)))
+$(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_ARGS := +test=$(t)))
