@@ -292,8 +292,12 @@ link's format and hit mode.
 Time-stamp extension
 --------------------
 
-An 8-bit time stamp is extended to the latest crossing, not after the current
-one, whose low 8 bits match it. Its age is therefore 0 to 255.
+The receiver stores with every word the crossing in which it wrote the word
+into its frame FIFO. An 8-bit time stamp is extended to the latest crossing,
+not after that one, whose low 8 bits match it, so a word keeps its crossing
+however long it waits in the FIFO. The age of a crossing ``c`` is the current
+crossing minus ``c``, taken modulo 4,096. It is 0 to 255 for a word that has
+not waited, and larger for a link whose frames wait.
 
 Expected crossing
 -----------------
@@ -313,6 +317,8 @@ adopt mode, other age                time-stamp error counted, no crossing flagg
 ``m = e``                            frame end ``m``, ``e = m + 1``, clear pending
 pending, ``m - e`` in 1 to 2,047     range token ``[e, m - 1]`` with the pending causes, then frame
                                      end ``m``, ``e = m + 1``, clear pending
+pending, age of ``e`` 2,048 or more  range token ``[m - 32, m - 1]`` with the pending causes, then
+and above the age of ``m``           frame end ``m``, ``e = m + 1``, clear pending
 any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
                                      32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
 ==================================== ===============================================================
@@ -325,6 +331,17 @@ such a link in the last row, and the tokens of every frame would slow it
 further, so it could never catch up. The ``m - e`` bound of the range row is
 half the crossing range for the same reason, so that a link that has lost a
 long run of frames while it was behind resumes at its next good marker.
+
+The second range row takes a link that has lost more than 2,047 frames in a
+row. Its ``e`` is then more than half the crossing range old, where ``m - e``
+no longer tells a loss from a slip backward and the units after the parser
+could not tell a range that long from a backward one. The range therefore
+covers only the 32 crossings before ``m``. Every older crossing has already
+closed with the link's incomplete flag, because the link's completion pointer
+had not reached it. A slip backward leaves ``e`` younger than ``m`` and still
+falls to the last row. Losses are seen modulo 4,096 frames, so a loss of 4,096
+frames or more takes the row that its remainder selects. Neither range row
+counts a time-stamp error.
 
 The last row is a link whose time stamps have slipped. Because ``e`` advances
 by one per frame and is reloaded only in adopt mode or by a range, a lasting
@@ -347,9 +364,10 @@ pending state, a hit is out of range when ``e - h``, taken modulo 4,096 as a
 signed number, is below 0 or above 31. In adopt mode, where the frame's own
 crossing is not known yet, a hit is out of range when the age of ``h`` is 0 or
 above 32. In the pending state the frame's crossing is ``e`` or later, so a hit
-is out of range when the age of ``h`` is 0 or ``e - h``, taken as above, is
-above 31. An out-of-range hit is dropped and raises an error token with cause
-time stamp on ``e`` (on no crossing in adopt mode).
+is out of range when the age of ``h`` is 0 or, while the age of ``e`` is below
+2,048, ``e - h``, taken as above, is above 31. An out-of-range hit is dropped
+and raises an error token with cause time stamp on ``e`` (on no crossing in
+adopt mode).
 
 Malformed sequences
 -------------------
@@ -1133,10 +1151,25 @@ a source and 16 bits of detail:
 * source 0 to 15 is a link, 16 the merger, 17 the translator, 18 the writer,
   19 the store, 20 the zone reader, 21 the trigger unit, 22 the monitor, 23 the
   control unit;
-* detail is the incomplete mask for cause 5, zero for cause 17, and the memory
-  address otherwise: ``{bank, word}`` in the store, ``{copy, index}`` in the
-  translator, the table index in the mask, and the crossing id in the
-  descriptor table.
+* detail is the incomplete mask for cause 5, zero for cause 17 and for every
+  entry of a link (source 0 to 15), and the memory address otherwise:
+  ``{bank, word}`` in the store, ``{copy, index}`` in the translator, the
+  table index in the mask, and the crossing id in the descriptor table.
+
+The receivers and parsers report the errors of a link as tokens (see
+`Tokens`_), and the writer logs every token alike, whether its causes come
+from the receiver (CRC error, lost alignment, overflow) or from the parser
+(malformed sequence, time stamp). A token whose first crossing has already
+closed is logged once, with the link as source, the lowest cause bit of the
+token as cause, that crossing and zero detail. While the writer still holds
+the entry of an earlier such token, a new one is dropped and counted in
+``ERRLOG_STATUS.LOST``. A token whose first crossing is open sets its flags
+on the crossings it names and leaves no log entry, so the errors of a link on
+open crossings are seen in the crossing flags and the per-link counters only.
+Logging them too would add an entry for every frame of a link that keeps
+failing, while the flags already name each crossing. The receiver itself logs
+only a frame too long (cause 17), on the crossing current when the frame is
+cut.
 
 Entries that several sources send in one cycle are all kept. Each source has a
 two-entry queue in front of the log, and the queues enter the log in turn, one
@@ -1332,8 +1365,11 @@ cluster of a late link can fall into the period after the one its crossing
 ended in.
 
 Each buffer is interleaved over eight RAMs by ``col[2:0] ^ dev[2:0]``, and each
-RAM has its own queue of six words, where updates of one word are merged. At
-the target load (see `Budgets`_) no update is dropped. The hit map never stalls
+RAM has its own queue of six entries. An entry holds the updates of one quarter
+of a word, and a cluster belongs to the quarter of its first row (rows ``64q``
+to ``64q + 63``, with ``q`` = ``row[7:6]``). An update is merged into a queued
+entry of its word and quarter, and otherwise takes a new entry. At the target
+load (see `Budgets`_) no update is dropped. The hit map never stalls
 the data path, and an update that finds its queue full is dropped and counted
 (``HMAP_DROPS``). Updates of the period just finished are written within 15
 cycles of the swap, and a table 3 read waits for them. Because a period of one
