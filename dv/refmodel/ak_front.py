@@ -452,6 +452,13 @@ class Parser:
             out.append(Token("range", expected, last, self.pending, self.link, item.cycle))
             out.append(Token("end", last + 1, last + 1, 0, self.link, item.cycle))
             self.expected, self.pending = last + 2, 0
+        elif self.pending and past and (marker + age - expected) % 4096 >= 2048 \
+                and (marker + age - expected) % 4096 > age:
+            # A loss of more than 2,047 frames is flagged only over the 32 crossings before m
+            close()
+            out.append(Token("range", marker - 32, marker - 1, self.pending, self.link, item.cycle))
+            out.append(Token("end", marker, marker, 0, self.link, item.cycle))
+            self.expected, self.pending = marker + 1, 0
         else:
             self.counters.timestamp += 1
             close(cut=True)

@@ -9,7 +9,7 @@ import sys
 from dataclasses import dataclass, field
 
 from ak_front import (F_CORR, F_EXPIRED, F_FULL, F_INCOMPLETE, F_LATE, F_RESYNC, F_TRIG_OVERFLOW,
-                      F_UNC, Cluster, run_link)
+                      F_UNC, Cluster, Token, run_link)
 from ak_stim import (CID_MOD, CN_MOD, DEFAULTS, NEVER, REG_CTRL, REG_HIT_MODE, REG_LATENCY,
                      REG_LINK_ENABLE, REG_LINK_FORMAT, REG_SWAP_CN, REG_TBL_ADDR, REG_TBL_HI,
                      REG_TBL_LO, REG_WINDOW, RESYNC_MAX, History, Timeline, read_log)
@@ -21,6 +21,8 @@ FREE_LISTS = 4
 QUEUE_DEPTH = 32
 TICK_DELAY = 16
 OVERFLOW_CID = 0x3FF
+LAG_LIMIT = 1984
+LAG_BUSY = 992
 DESC_FLAGS = 0x3FF
 
 # Registers by access type
@@ -37,6 +39,8 @@ class Options:
     readout_factor: int = 4     # cycles per event beat allowed for a slow readout
     event_latency: int = 64     # descriptor read and first beat of an event
     zone_slack: int = 256       # time for the zone reader to finish a crossing at the end of the log
+    lag_slack: int = 64         # crossings the writer can still close once a zone output stops
+    catch_up: int = 16          # cycles per crossing for the writer to catch up after a stall
 
 
 # Centroid and translation
@@ -415,6 +419,15 @@ class Model:
                 crossing.optional = True
             if absolute in self.wild:
                 crossing.wild = True
+
+            # A stalled zone output holds the writer, which then closes late, and a link held back by it
+            # loses frames to overflow, so crossings open in a stall or ticked before the writer caught up
+            # are not predicted
+            for begin, caught_up in self.stall_windows():
+                if crossing.latest >= begin and crossing.tick <= caught_up:
+                    crossing.wild = True
+                    crossing.hi = max(crossing.hi, caught_up)
+                    crossing.notes.append("open while a zone output was stalled")
         self.progress(f"[model] close windows: {len(self.crossings)} crossings, "
                       f"{sum(c.closing == 'early' for c in self.crossings.values())} early, "
                       f"{sum(c.closing == 'latest' for c in self.crossings.values())} at the latest, "
@@ -494,6 +507,40 @@ class Model:
         self.counters["late_hits"] = late
         self.progress(f"[model] writer: {stored} hits stored, {late} late, {ambiguous} timing-dependent")
 
+    # Stalls of the zone outputs, each as its start and the cycle by which the writer has caught up
+    def stall_windows(self):
+        strobes = [when for when, _ in self.stim.strobes]
+        windows, begin = [], None
+        for when, mask in sorted(self.stim.zone_ready) + [(NEVER, 0xFF)]:
+            if mask != 0xFF and begin is None:
+                begin = when
+            elif mask == 0xFF and begin is not None:
+                held = bisect.bisect_right(strobes, when) - bisect.bisect_right(strobes, begin)
+                windows.append((begin, when + self.options.catch_up * (held + 2) if when < NEVER else NEVER))
+                begin = None
+        return windows
+
+    # Bounds of the writer lag from the stalls of the zone outputs that the testbench logged
+    def writer_lag(self, cycle):
+        strobes = [when for when, _ in self.stim.strobes]
+        stall = None
+        for when, mask in sorted(self.stim.zone_ready):
+            if when > cycle:
+                break
+            if mask != 0xFF and stall is None:
+                stall = (when, NEVER)
+            elif mask == 0xFF and stall is not None:
+                stall = (stall[0], when)
+        if stall is None:
+            return 0, 2
+        start, end = stall
+        held = bisect.bisect_right(strobes, min(cycle, end)) - bisect.bisect_right(strobes, start)
+        if cycle <= end:
+            return max(0, held - self.options.lag_slack), held + 2
+        if cycle > end + self.options.catch_up * (held + 2):
+            return 0, 2
+        return 0, held + 2 + bisect.bisect_right(strobes, cycle) - bisect.bisect_right(strobes, end)
+
     # Event timing bounds for the store and the queue
     def trigger_timing(self):
         timeline = self.timeline
@@ -535,6 +582,16 @@ class Model:
                         entry["alternatives"].append(alternative)
                 if era.resync_write < NEVER:
                     entry["alternatives"].append(("resync", None))
+
+            # An accept at the writer lag limit takes no entry, live or not
+            if not any(kind == "resync" for kind, _ in entry["alternatives"]):
+                lag_lo, lag_hi = self.writer_lag(cycle + 1)
+                entry["lag"] = (lag_lo, lag_hi)
+                if lag_lo >= LAG_LIMIT:
+                    entry["alternatives"] = [("overflow", None)]
+                    continue
+                if lag_hi >= LAG_LIMIT:
+                    entry["alternatives"].append(("overflow", None))
 
             # Queue occupancy and departure bounds
             records_hi = records_lo = 0
@@ -693,7 +750,7 @@ class Model:
                 else:
                     flag = F_EXPIRED if kind == "expired" else F_RESYNC
                     alternatives.append({"kind": kind, "cid": entry["cid"], "must": flag, "may": flag})
-            self.events.append({"cycle": entry["cycle"], "number": entry["number"],
+            self.events.append({"cycle": entry["cycle"], "number": entry["number"], "lag": entry.get("lag"),
                                 "optional": entry["optional"], "alternatives": alternatives})
         self.progress("[model] events: " + ", ".join(f"{count} {kind}" for kind, count in sorted(kinds.items())))
 
@@ -754,7 +811,9 @@ class Model:
                 "lo": crossing.lo, "hi": crossing.hi})
         clusters = [[item.cycle, item.link, item.crossing, item.device, item.column, item.row, item.hitmask,
                      int(item.cut)] for item in self.items if isinstance(item, Cluster)]
-        return {"notes": self.notes, "apb": self.apb, "counters": self.counters,
+        ranges = [[item.cycle, item.link, item.first, item.last, item.flags] for item in self.items
+                  if isinstance(item, Token) and item.kind == "range"]
+        return {"notes": self.notes, "apb": self.apb, "counters": self.counters, "ranges": ranges,
                 "links": self.link_counters, "crossings": crossings, "events": self.events,
                 "clusters": clusters}
 

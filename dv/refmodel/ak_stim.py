@@ -34,6 +34,7 @@ class Stimulus:
     writes: list = field(default_factory=list)     # (cycle, addr, data, strb, slverr)
     upsets: list = field(default_factory=list)     # (cycle, memory, index, flips, data)
     links: dict = field(default_factory=dict)      # link -> ([cycles], [words])
+    zone_ready: list = field(default_factory=list)  # (cycle, ready mask set by the testbench)
     end: int = 0
 
 
@@ -63,6 +64,8 @@ def read_log(path, progress=print):
             elif kind == "U":
                 stim.upsets.append((cycle, fields[2], int(fields[3]), int(fields[4], 16),
                                     int(fields[5], 16)))
+            elif kind == "Z":
+                stim.zone_ready.append((cycle, int(fields[2], 16)))
             elif kind == "E":
                 pass
             else:
