@@ -28,6 +28,13 @@
     trig_busy_seen <= busy;
   end
 
+  // Log the readout ready, so that the readout bound counts only ready cycles
+  logic trig_ro_ready_seen = 1'b1;
+  always @(posedge clk) begin
+    if (trig_fd != 0 && ro_tready !== trig_ro_ready_seen) trig_note($sformatf("R %0d %0d", now(), ro_tready));
+    trig_ro_ready_seen <= ro_tready;
+  end
+
   task automatic trig_links(int count, real mean);
     for (int link = 0; link < count; link++) begin
       link_drive[link] = 1'b1;

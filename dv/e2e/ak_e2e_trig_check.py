@@ -17,6 +17,9 @@ F_LATE, F_FULL, F_CORR, F_UNC = 1 << 6, 1 << 7, 1 << 8, 1 << 9
 F_OVERFLOW, F_EXPIRED, F_RESYNC = 1 << 10, 1 << 11, 1 << 12
 TICK_DELAY = 16
 SLACK = 64
+READOUT_BASE = 96
+STARVE_DEFAULT = 16
+REG_STARVE = 0x02C
 
 
 def report(text):
@@ -99,6 +102,64 @@ def kind(event):
     if final & F_RESYNC:
         return "resync"
     return "full"
+
+
+def starve_limit(writes, cycle):
+    """STARVE_LIMIT in force at a cycle, from the logged APB writes."""
+    value = STARVE_DEFAULT
+    for when, address, data, slverr in sorted(writes):
+        if when < cycle and address == REG_STARVE and not slverr:
+            value = data & 0xFF
+    return value
+
+
+def readout_bound(events, expected, zones, writes, ready_changes, skip, fail):
+    """Trailer of every event within 96 + (STARVE_LIMIT + 1) N ready cycles of its start."""
+    first_end = {}
+    for zone, entry, cycle, end, records in align(zones, expected["crossings"]):
+        first_end[entry["crossing"]] = min(first_end.get(entry["crossing"], cycle), cycle)
+
+    # Ready-low stretches of the readout, from the logged changes of ak_ro_tready
+    low, since = [], None
+    for cycle, value in sorted(ready_changes):
+        if not value and since is None:
+            since = cycle
+        elif value and since is not None:
+            low.append((since, cycle))
+            since = None
+    if since is not None:
+        low.append((since, 1 << 60))
+
+    def ready_cycles(begin, end):
+        stalled = sum(max(0, min(end, b) - max(begin, a)) for a, b in low)
+        return end - begin - stalled
+
+    previous = None
+    checked = worst_slack = 0
+    over = []
+    for index, (event, wanted) in enumerate(zip(events, expected["events"])):
+        start = wanted["cycle"]
+        if previous is not None:
+            start = max(start, previous)
+        previous = event[4]
+        if kind(event) == "full":
+            ends = [first_end[a["crossing"]] for a in wanted["alternatives"]
+                    if a["kind"] == "full" and a["crossing"] in first_end]
+            if ends and min(ends) > start:
+                start = min(ends)
+        if skip(index, event):
+            continue
+        bound = READOUT_BASE + (starve_limit(writes, start) + 1) * len(event[2])
+        took = ready_cycles(start, event[4])
+        checked += 1
+        worst_slack = max(worst_slack, took - bound)
+        if took > bound:
+            over.append((index, took, bound))
+    report(f"readout bound: {checked} events checked, {len(over)} over the bound, worst margin "
+           f"{-worst_slack if checked else 0} cycles")
+    for index, took, bound in over[:3]:
+        fail(f"event {index} ended {took} ready cycles after its start, bound 96 + (STARVE_LIMIT + 1) N = {bound}")
+    return checked
 
 
 def check_accept_open(run, args):
@@ -478,6 +539,19 @@ def main():
     run = Run(args)
     report(f"{args.case}: {len(run.accepts)} accepts, {len(run.events)} events")
     CASES[args.case](run, args)
+
+    # The readout bound holds outside a resync and while no ECC error is reported
+    if args.case not in ("top_upsets", "top_resync_event"):
+        readout_bound(run.events, run.expected, run.zones, run.writes,
+                      [(int(c), int(v)) for c, v in run.notes["R"]],
+                      lambda index, event: kind(event) == "resync" or (event[3] >> 32) & (F_CORR | F_UNC),
+                      run.fail)
+    elif args.case == "top_resync_event":
+        resync = min((c for c, a, d, e in run.writes if a == 0x008 and d & 1 and not e), default=None)
+        readout_bound(run.events, run.expected, run.zones, run.writes,
+                      [(int(c), int(v)) for c, v in run.notes["R"]],
+                      lambda index, event: kind(event) == "resync" or resync is None or event[4] >= resync,
+                      run.fail)
     if run.errors:
         print(f"TEST FAILED: {len(run.errors)} check failures")
         return 1
