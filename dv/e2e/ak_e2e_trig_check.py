@@ -135,7 +135,8 @@ def readout_bound(events, expected, zones, writes, ready_changes, skip, fail):
         return end - begin - stalled
 
     previous = None
-    checked = worst_slack = 0
+    checked = 0
+    worst_slack = None
     over = []
     for index, (event, wanted) in enumerate(zip(events, expected["events"])):
         start = wanted["cycle"]
@@ -152,7 +153,7 @@ def readout_bound(events, expected, zones, writes, ready_changes, skip, fail):
         bound = READOUT_BASE + (starve_limit(writes, start) + 1) * len(event[2])
         took = ready_cycles(start, event[4])
         checked += 1
-        worst_slack = max(worst_slack, took - bound)
+        worst_slack = took - bound if worst_slack is None else max(worst_slack, took - bound)
         if took > bound:
             over.append((index, took, bound))
     report(f"readout bound: {checked} events checked, {len(over)} over the bound, worst margin "
