@@ -66,6 +66,12 @@ Record                                      Meaning
 ``U cycle memory index flips original``     backdoor upset: ``store``, ``desc``, ``mask``, ``xlt0`` or
                                             ``xlt1``, the word index, the flipped bits and the word
                                             before the flip (hex)
+``M cycle``                                 ``STATUS.RESYNC_WAIT_MARK`` read as 1, which settles the
+                                            restart at the next marked strobe
+``C cycle``                                 zone outputs quiet for 400 cycles after a stall, with the
+                                            strobe held, so the writer has caught up
+``Z cycle mask``                            ready mask that the testbench sets on the zone outputs (hex),
+                                            ``00`` for a stall and ``FF`` at its end
 ``E cycle``                                 end of stimulus
 =========================================== ==========================================================
 
@@ -296,6 +302,31 @@ Test                Stimulus                                       Cover points 
                                                                                                                   never falling, descriptors read in traffic as the
                                                                                                                   model predicts, every disturbance present
 =================== ============================================== ============================================== ==================================================
+
+Bus, readback, writer lag and long backlogs
+===========================================
+
+These cases live in ``dv/e2e/ak_e2e_bus_cases.svh`` and are checked by
+``dv/e2e/ak_e2e_bus_check.py`` after the model and the comparison. The model
+bounds the writer lag from the logged zone stalls: during a stall it lies
+between the strobes since the stall began less 64 and those strobes plus 2,
+and after the stall it falls back to 0 by the ``C`` record, or else within 16
+cycles per lagging crossing.
+An accept whose lower bound is at the limit (1,984) must be a trigger overflow,
+one whose upper bound is below it is judged as usual, and crossings open during
+a stall or before the writer has caught up are not compared. Every case with
+accepts also runs the readout bound of the trigger checker.
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_swap_no_wait``   Swap named 2,000 crossings ahead, strobe       shadow write while a swap is pending, second   every shadow write refused with PSLVERR and no
+                       stopped, resync written over APB, restart at   swap request, table reads with the strobe      wait state, ``TBL_ADDR`` and the entry unchanged,
+                       a marked strobe, period 8                      stopped, resync with a pending swap            resync waits for the mark, swap still pending
+``top_swap_restart``   As ``top_swap_no_wait``, with the marked       restart as soon as the resync waits for its    the same, and every end marker after the restart
+                       strobe sent as soon as ``RESYNC_WAIT_MARK``    mark                                           within ``(W + 1) P + 64``
+                       reads 1
+====================== ============================================== ============================================== ==================================================
 
 Component self-tests
 ====================

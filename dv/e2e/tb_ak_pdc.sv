@@ -225,6 +225,8 @@ module tb_ak_pdc;
   endfunction
 
   // Translator for the devices of the driven links, then a swap from crossing 1
+  logic [63:0] translator_written[int];
+
   task automatic program_translator();
     int entries = 0;
     logic [31:0] status;
@@ -233,6 +235,7 @@ module tb_ak_pdc;
       write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(link * 128)});
       for (int index = 0; index < 128; index++) begin
         logic [63:0] entry = translator_entry(link * 128 + index);
+        translator_written[link * 128 + index] = entry;
         write_register(AK_REG_TBL_WDATA_LO, entry[31:0]);
         write_register(AK_REG_TBL_WDATA_HI, entry[63:32]);
         entries++;
@@ -527,6 +530,7 @@ module tb_ak_pdc;
 `include "dv/e2e/ak_e2e_trig_cases.svh"
 `include "dv/e2e/ak_e2e_mixed_cases.svh"
 `include "dv/e2e/ak_e2e_ecc_cases.svh"
+`include "dv/e2e/ak_e2e_bus_cases.svh"
 
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
@@ -692,6 +696,8 @@ module tb_ak_pdc;
           mixed_setup();
         end else if (ecc_case(test)) begin
           ecc_setup();
+        end else if (bus_case(test)) begin
+          bus_setup();
         end else begin
           front_configure();
           if (!front_cases) fail($sformatf("unknown test %s", test));
@@ -703,7 +709,7 @@ module tb_ak_pdc;
              latency);
     limit = 200000 + longint'(crossings + (quiet_tail ? latency + 40 : 0)) * period + 50000
             + (translator ? 20000 : 0) + (test == "e2e_resync" ? 50000 : 0) + (test == "e2e_accepts" ? (latency + 1300) * period : 0);
-    limit += trig_cycles + ecc_cycles;
+    limit += trig_cycles + ecc_cycles + bus_cycles;
 
     // Logs
     logger.open_log({folder, "/stim.log"});
@@ -743,6 +749,7 @@ module tb_ak_pdc;
       if (trig_case(test)) trig_crossing(crossing);
       if (mixed_case(test)) mixed_crossing(crossing);
       if (ecc_case(test)) ecc_crossing(crossing);
+      if (bus_case(test)) bus_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -770,6 +777,7 @@ module tb_ak_pdc;
     if (trig_case(test)) trig_finish();
     if (mixed_case(test)) mixed_finish();
     if (ecc_case(test)) ecc_finish();
+    if (bus_case(test)) bus_finish();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);
@@ -818,6 +826,7 @@ module tb_ak_pdc;
     if (trig_case(test)) trig_check();
     if (mixed_case(test)) mixed_check();
     if (ecc_case(test)) ecc_check();
+    if (bus_case(test)) bus_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));
     $display("TEST PASSED");
     $finish;

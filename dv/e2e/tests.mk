@@ -79,3 +79,11 @@ ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_des
              +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
 top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
+
+# Bus, table-readback, writer-lag and backlog cases (dv/e2e/ak_e2e_bus_cases.svh)
+BUS_TESTS := top_swap_no_wait top_swap_restart
+TESTS += $(BUS_TESTS)
+$(foreach test,$(BUS_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(BUS_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_swap_no_wait_ARGS := $(call E2E_ARGS,top_swap_no_wait) +seed=51 +crossings=200 +period=8
+top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon

@@ -35,6 +35,8 @@ class Stimulus:
     upsets: list = field(default_factory=list)     # (cycle, memory, index, flips, data)
     links: dict = field(default_factory=dict)      # link -> ([cycles], [words])
     zone_ready: list = field(default_factory=list)  # (cycle, ready mask set by the testbench)
+    wait_marks: list = field(default_factory=list)  # cycles at which STATUS.RESYNC_WAIT_MARK read 1
+    caught_up: list = field(default_factory=list)   # cycles by which the writer had caught up after a stall
     end: int = 0
 
 
@@ -64,6 +66,10 @@ def read_log(path, progress=print):
             elif kind == "U":
                 stim.upsets.append((cycle, fields[2], int(fields[3]), int(fields[4], 16),
                                     int(fields[5], 16)))
+            elif kind == "C":
+                stim.caught_up.append(cycle)
+            elif kind == "M":
+                stim.wait_marks.append(cycle)
             elif kind == "Z":
                 stim.zone_ready.append((cycle, int(fields[2], 16)))
             elif kind == "E":
@@ -146,12 +152,14 @@ class Timeline:
         events += [(low, 1, "assert") for low, _ in self.reset_windows if low > -NEVER]
         events += [(cycle, 2, "resync") for cycle in resync_writes]
         events += [(cycle, 3, ("strobe", mark)) for cycle, mark in stim.strobes]
+        events += [(cycle, 4, "waiting") for cycle in stim.wait_marks]
         events.sort(key=lambda item: (item[0], item[1]))
 
         current = -1
         era = None
         in_reset = True
         waiting_mark = False
+        seen_waiting = False
         for cycle, _, what in events:
             if what == "assert":
                 in_reset = True
@@ -164,7 +172,10 @@ class Timeline:
                 era = Era(cycle, cycle + SWEEP_CYCLES, current, "reset")
                 self.eras.append(era)
                 self._add(current, None, era)
+            elif what == "waiting":
+                seen_waiting = waiting_mark
             elif what == "resync":
+                seen_waiting = False
                 if era is not None and not waiting_mark and cycle >= era.ready:
                     era.end = cycle
                     era.resync_write = cycle
@@ -176,7 +187,8 @@ class Timeline:
                     continue
                 if waiting_mark:
                     last = self.eras[-1]
-                    if mark and cycle > last.resync_write + RESYNC_MAX:
+                    # A status read that showed the resync waiting for its mark settles the restart
+                    if mark and (cycle > last.resync_write + RESYNC_MAX or seen_waiting):
                         current += 1
                         era = Era(cycle, cycle, current, "resync")
                         self.eras.append(era)

@@ -1,0 +1,186 @@
+// Bus, table-readback, writer-lag and backlog cases of tb_ak_pdc
+
+  int     bus_fd = 0;
+  longint bus_cycles = 0;
+  bit     bus_reading = 1'b0;
+  bit     bus_stop_reading = 1'b0;
+
+  function automatic bit bus_case(string name);
+    case (name)
+      "top_swap_no_wait", "top_swap_restart":
+        return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void bus_note(string text);
+    if (bus_fd != 0) $fwrite(bus_fd, "%s\n", text);
+  endfunction
+
+  // Log the readout ready, so that the readout bound counts only ready cycles
+  logic bus_ro_ready_seen = 1'b1;
+  always @(posedge clk) begin
+    if (bus_fd != 0 && ro_tready !== bus_ro_ready_seen) bus_note($sformatf("R %0d %0d", now(), ro_tready));
+    bus_ro_ready_seen <= ro_tready;
+  end
+
+  task automatic bus_setup();
+    bus_fd = $fopen({folder, "/bus.log"}, "w");
+    if (bus_fd == 0) fail($sformatf("cannot write %s/bus.log", folder));
+    case (test)
+      "top_swap_no_wait", "top_swap_restart": begin
+        for (int link = 0; link < 2; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_offset[link] = 4 + 9 * link;
+        end
+        timing.accept_per_million = 0;
+        latency_bound = 1'b1;
+        bus_cycles = 120000;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Shadow-copy write of one entry, which must be refused at once while the swap is pending
+  task automatic bus_refused_write(string when, int index);
+    logic [31:0] address, low, high, before_low, before_high;
+    int held;
+    longint started;
+    bit error;
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(index)});
+    read_register(AK_REG_TBL_RDATA_LO, before_low);
+    read_register(AK_REG_TBL_RDATA_HI, before_high);
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(index)});
+    write_register(AK_REG_TBL_WDATA_LO, ~before_low);
+    held = apb.waits;
+    started = now();
+    apb.write(AK_REG_TBL_WDATA_HI, ~before_high & 32'h0001_FFFF, error);
+    held = apb.waits - held;
+    bus_note($sformatf("X %0d %s %0d %0d %0d", now(), when, error, held, now() - started));
+    $display("[tb] shadow write %s: PSLVERR %0d, %0d wait cycles", when, error, held);
+    if (!error) problem($sformatf("shadow write %s completed without PSLVERR while the swap is pending", when));
+    if (held != 0) problem($sformatf("shadow write %s held %0d wait cycles, the reference gives none", when, held));
+    read_register(AK_REG_TBL_ADDR, address);
+    if (address[23:0] != 24'(index))
+      problem($sformatf("TBL_ADDR index %0d after the refused write %s, expected %0d", address[23:0], when, index));
+    write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(index)});
+    read_register(AK_REG_TBL_RDATA_LO, low);
+    read_register(AK_REG_TBL_RDATA_HI, high);
+    if ({high, low} != {before_high, before_low})
+      problem($sformatf("shadow entry %0d reads 0x%08x%08x after the refused write %s, 0x%08x%08x before", index,
+                        high, low, when, before_high, before_low));
+  endtask
+
+  // Read of one entry of a copy, with its wait checked
+  task automatic bus_table_read(int copy, int index, output logic [63:0] value, output int held);
+    logic [31:0] low, high;
+    write_register(AK_REG_TBL_ADDR, {4'(copy), 4'h0, 24'(index)});
+    held = apb.waits;
+    read_register(AK_REG_TBL_RDATA_LO, low);
+    held = apb.waits - held;
+    read_register(AK_REG_TBL_RDATA_HI, high);
+    value = {high, low};
+  endtask
+
+  task automatic bus_arm_links();
+    for (int link = 0; link < 16; link++) begin
+      case (link)
+        0: g_link[0].model.arm_restart();   1: g_link[1].model.arm_restart();
+        2: g_link[2].model.arm_restart();   3: g_link[3].model.arm_restart();
+        4: g_link[4].model.arm_restart();   5: g_link[5].model.arm_restart();
+        6: g_link[6].model.arm_restart();   7: g_link[7].model.arm_restart();
+        8: g_link[8].model.arm_restart();   9: g_link[9].model.arm_restart();
+        10: g_link[10].model.arm_restart(); 11: g_link[11].model.arm_restart();
+        12: g_link[12].model.arm_restart(); 13: g_link[13].model.arm_restart();
+        14: g_link[14].model.arm_restart(); default: g_link[15].model.arm_restart();
+      endcase
+    end
+    timing.arm_restart();
+  endtask
+
+  // Swap far ahead, strobe stopped, then a resync written over APB while the swap is pending
+  task automatic bus_swap_no_wait();
+    logic [31:0] value;
+    logic [63:0] entry;
+    int held, first;
+    bit error;
+    longint started;
+
+    read_register(AK_REG_CROSSING, value);
+    first = (value + 2000) % 4096;
+    write_register(AK_REG_XLT_SWAP_CN, 32'(first));
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_SWAP);
+    read_register(AK_REG_STATUS, value);
+    if (!value[AK_STATUS_SWAP_PENDING]) problem("STATUS.SWAP_PENDING clear after CTRL.SWAP");
+    $display("[tb] swap requested from crossing %0d, 2,000 crossings ahead", first);
+    bus_refused_write("strobe running", 300);
+
+    // Stop the strobe and try again
+    timing.running = 1'b0;
+    repeat (20 * period) @(posedge clk);
+    bus_note($sformatf("P %0d strobe stopped", now()));
+    bus_refused_write("strobe stopped", 301);
+
+    // Reads of both copies go ahead
+    for (int copy = 0; copy < 2; copy++) begin
+      bus_table_read(copy, 302, entry, held);
+      bus_note($sformatf("Q %0d %0d %0d", now(), copy, held));
+      if (held > 18) problem($sformatf("read of copy %0d waited %0d cycles with the strobe stopped", copy, held));
+    end
+
+    // A second swap request is refused
+    apb.write(AK_REG_CTRL, 32'h1 << AK_CTRL_SWAP, error);
+    if (!error) problem("second CTRL.SWAP while a swap is pending completed without PSLVERR");
+
+    // Resync over APB, with the strobe still stopped
+    started = now();
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
+    if (now() - started > 8) problem($sformatf("resync write took %0d cycles", now() - started));
+    bus_note($sformatf("P %0d resync", now()));
+    bus_arm_links();
+    bus_refused_write("during the resync", 303);
+    do begin
+      repeat (200) @(posedge clk);
+      read_register(AK_REG_STATUS, value);
+    end while (!value[AK_STATUS_RESYNC_WAIT_MARK] && now() - started < 45000);
+    $display("[tb] resync waits for the mark %0d cycles after its write, strobe stopped", now() - started);
+    if (!value[AK_STATUS_RESYNC_WAIT_MARK])
+      problem("STATUS.RESYNC_WAIT_MARK clear 45,000 cycles after the resync write with the strobe stopped");
+    if (!value[AK_STATUS_SWAP_PENDING]) problem("the resync cancelled the pending swap");
+    if (value[AK_STATUS_RESYNC_WAIT_MARK] && stim_fd != 0) $fwrite(stim_fd, "M %0d\n", now());
+    bus_refused_write("waiting for the mark", 304);
+
+    // Mark at once, or only once the resync has had its full budget
+    if (!$test$plusargs("mark_soon")) while (now() - started < 41000) repeat (100) @(posedge clk);
+
+    // Marked strobe
+    timing.mark_every = 1;
+    timing.running = 1'b1;
+    wait_strobe();
+    timing.mark_every = 0;
+    repeat (40) @(posedge clk);
+    bus_note($sformatf("P %0d restart", now()));
+    read_register(AK_REG_STATUS, value);
+    if (value[AK_STATUS_RESYNC_BUSY]) problem("STATUS.RESYNC_BUSY set after the marked strobe");
+    if (!value[AK_STATUS_SWAP_PENDING]) problem("SWAP_PENDING clear after the restart, S is 2,000 crossings ahead");
+    read_register(AK_REG_IRQ_STATUS, value);
+    if (!value[AK_IRQ_RESYNC_DONE]) problem("IRQ_STATUS.RESYNC_DONE clear after the restart");
+    crossing_wait(20);
+    bus_refused_write("after the restart", 305);
+  endtask
+
+  task automatic bus_crossing(int crossing);
+    if ((test == "top_swap_no_wait" || test == "top_swap_restart") && crossing == 60) bus_swap_no_wait();
+  endtask
+
+  task automatic bus_finish();
+    $fclose(bus_fd);
+    bus_fd = 0;
+  endtask
+
+  task automatic bus_check();
+    run_python("checks of the case", $sformatf(
+               "python3 dv/e2e/ak_e2e_bus_check.py %s --case %s --window %0d --period %0d --latency %0d > %s/bus_check.log 2>&1",
+               folder, test, window, period, latency, folder), {folder, "/bus_check.log"}, "^\\[bus\\]");
+  endtask

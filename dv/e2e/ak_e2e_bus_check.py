@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Ackee-PDC checks of the bus, table-readback, writer-lag and backlog cases"""
+
+import argparse
+import json
+import os
+import sys
+from collections import defaultdict
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ak_compare import read_streams                        # noqa: E402
+from ak_e2e_trig_check import F_CORR, F_UNC, kind, readout_bound   # noqa: E402
+
+LAG_BUSY = 992
+LAG_LIMIT = 1984
+QUEUE_BUSY = 24
+READ_WAIT_MAX = 18
+READBACK_CROSSINGS = 2000
+READ_CYCLES_MAX = 24
+
+
+def report(text):
+    print(f"[bus] {text}", flush=True)
+
+
+class Run:
+    def __init__(self, folder):
+        with open(os.path.join(folder, "expected.json")) as source:
+            self.expected = json.load(source)
+        self.zones, readout = read_streams(os.path.join(folder, "streams.log"))
+        self.strobes, self.writes, self.accepts = [], [], []
+        with open(os.path.join(folder, "stim.log")) as log:
+            for line in log:
+                fields = line.split()
+                if not fields or fields[0] not in ("S", "W", "A"):
+                    continue
+                if fields[0] == "S":
+                    self.strobes.append(int(fields[1]))
+                elif fields[0] == "A":
+                    self.accepts.append(int(fields[1]))
+                else:
+                    self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[5])))
+        self.notes = defaultdict(list)
+        self.values = {}
+        with open(os.path.join(folder, "bus.log")) as log:
+            for line in log:
+                fields = line.split()
+                if fields and fields[0] == "V":
+                    self.values[fields[1]] = int(fields[2])
+                elif fields:
+                    self.notes[fields[0]].append(fields[1:])
+        self.events, current = [], []
+        for cycle, beat, last in readout:
+            current.append((cycle, beat))
+            if last:
+                self.events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
+                                    current[-1][0]))
+                current = []
+        self.errors = []
+
+    def fail(self, text):
+        self.errors.append(text)
+        report(f"FAIL: {text}")
+
+    def marker(self, name):
+        return [int(fields[0]) for fields in self.notes["P"] if " ".join(fields[1:]).startswith(name)]
+
+    def strobes_between(self, first, last):
+        return sum(1 for cycle in self.strobes if first < cycle <= last)
+
+
+def check_swap_no_wait(run, args):
+    refused = run.notes["X"]
+    report(f"{len(refused)} shadow writes while the swap is pending: "
+           + ", ".join(f"{' '.join(f[1:-3])} PSLVERR {f[-3]} waits {f[-2]}" for f in refused))
+    if len(refused) < 5:
+        run.fail(f"{len(refused)} shadow writes made, the case makes 5")
+    for fields in refused:
+        if fields[-3] != "1" or fields[-2] != "0":
+            run.fail(f"shadow write {' '.join(fields[1:-3])}: PSLVERR {fields[-3]} after {fields[-2]} wait cycles, "
+                     "expected PSLVERR with no wait state")
+    for cycle, copy, held in run.notes["Q"]:
+        if int(held) > READ_WAIT_MAX:
+            run.fail(f"read of copy {copy} at cycle {cycle} waited {held} cycles")
+    stopped, resync, restart = run.marker("strobe stopped"), run.marker("resync"), run.marker("restart")
+    if not (stopped and resync and restart):
+        run.fail("the case did not reach the resync and the restart")
+        return
+    quiet = run.strobes_between(stopped[0], restart[0] - 60)
+    report(f"strobes between the stop and the marked strobe: {quiet}; resync written at {resync[0]}, restart "
+           f"seen at {restart[0]}")
+    if quiet:
+        run.fail(f"{quiet} strobes while the strobe should be stopped")
+
+
+CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--window", type=int, default=8)
+    parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--latency", type=int, default=1000)
+    args = parser.parse_args()
+    run = Run(args.folder)
+    report(f"{args.case}: {len(run.accepts)} accepts, {len(run.events)} events")
+    CASES[args.case](run, args)
+    if run.accepts:
+        readout_bound(run.events, run.expected, run.zones, run.writes,
+                      [(int(c), int(v)) for c, v in run.notes["R"]],
+                      lambda index, event: kind(event) == "resync" or (event[3] >> 32) & (F_CORR | F_UNC),
+                      run.fail)
+    if run.errors:
+        print(f"TEST FAILED: {len(run.errors)} check failures")
+        return 1
+    report("all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
