@@ -326,6 +326,9 @@ Test                   Stimulus                                       Cover poin
 ``top_swap_restart``   As ``top_swap_no_wait``, with the marked       restart as soon as the resync waits for its    the same, and every end marker after the restart
                        strobe sent as soon as ``RESYNC_WAIT_MARK``    mark                                           within ``(W + 1) P + 64``
                        reads 1
+``top_xlt_readback``   Target load, 2,200 crossings, both translator  continuous table reads beside full lookups     comparison passes, no late hit or drop, end
+                       copies read in turn throughout                                                                markers within ``(W + 1) P + 64``, every entry
+                                                                                                                     read as written, at least 2,000 crossings read
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests

@@ -7,7 +7,7 @@
 
   function automatic bit bus_case(string name);
     case (name)
-      "top_swap_no_wait", "top_swap_restart":
+      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -37,6 +37,12 @@
         timing.accept_per_million = 0;
         latency_bound = 1'b1;
         bus_cycles = 120000;
+      end
+      "top_xlt_readback": begin
+        target_load(1.0);
+        for (int sink = 0; sink < 9; sink++) sink_ready[sink] = 900000;
+        latency_bound = 1'b1;
+        check_args = "--healthy";
       end
       default: ;
     endcase
@@ -170,8 +176,44 @@
     bus_refused_write("after the restart", 305);
   endtask
 
+  // Both copies read back in turn, beside the target load
+  task automatic bus_readback();
+    logic [31:0] status;
+    logic [63:0] entry, expected;
+    int held, worst = 0, reads = 0, errors = 0, index = 0;
+    do begin
+      crossing_wait(1);
+      read_register(AK_REG_STATUS, status);
+    end while (status[AK_STATUS_SWAP_PENDING]);
+    bus_reading = 1'b1;
+    bus_note($sformatf("P %0d readback", now()));
+    while (!bus_stop_reading) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        bus_table_read(copy, index, entry, held);
+        expected = copy == AK_TBL_XLT_ACTIVE && translator_written.exists(index) ? translator_written[index] : 64'h0;
+        if (entry != expected && errors++ < 5)
+          problem($sformatf("copy %0d entry %0d reads 0x%016x, expected 0x%016x", copy, index, entry, expected));
+        worst = held > worst ? held : worst;
+        reads++;
+      end
+      index = (index + 1) % 2048;
+    end
+    bus_note($sformatf("P %0d readback end", now()));
+    bus_note($sformatf("V reads %0d", reads));
+    bus_note($sformatf("V worst_wait %0d", worst));
+    $display("[tb] readback: %0d table reads, longest wait %0d cycles", reads, worst);
+    bus_reading = 1'b0;
+  endtask
+
   task automatic bus_crossing(int crossing);
     if ((test == "top_swap_no_wait" || test == "top_swap_restart") && crossing == 60) bus_swap_no_wait();
+    if (test == "top_xlt_readback") begin
+      if (crossing == 0) fork bus_readback(); join_none
+      if (crossing == crossings - 20) begin
+        bus_stop_reading = 1'b1;
+        wait (!bus_reading);
+      end
+    end
   endtask
 
   task automatic bus_finish();

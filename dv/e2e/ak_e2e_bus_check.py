@@ -95,7 +95,19 @@ def check_swap_no_wait(run, args):
         run.fail(f"{quiet} strobes while the strobe should be stopped")
 
 
-CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait}
+def check_xlt_readback(run, args):
+    begin, end = run.marker("readback"), run.marker("readback end")
+    reads, worst = run.values.get("reads", 0), run.values.get("worst_wait", -1)
+    crossings = run.strobes_between(begin[0], end[0]) if begin and end else 0
+    report(f"readback of both copies over {crossings} crossings: {reads} table reads, longest wait {worst} cycles")
+    if crossings < READBACK_CROSSINGS:
+        run.fail(f"readback ran over {crossings} crossings, at least {READBACK_CROSSINGS} required")
+    # A read takes three transfers of at least 3 cycles each, so a continuous readback leaves no stretch idle
+    if begin and end and reads * READ_CYCLES_MAX < end[0] - begin[0]:
+        run.fail(f"{reads} table reads in {end[0] - begin[0]} cycles is not a continuous readback")
+
+
+CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait, "top_xlt_readback": check_xlt_readback}
 
 
 def main():
