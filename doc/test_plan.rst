@@ -329,6 +329,9 @@ Test                   Stimulus                                       Cover poin
 ``top_xlt_readback``   Target load, 2,200 crossings, both translator  continuous table reads beside full lookups     comparison passes, no late hit or drop, end
                        copies read in turn throughout                                                                markers within ``(W + 1) P + 64``, every entry
                                                                                                                      read as written, at least 2,000 crossings read
+``top_writer_lag``     Zone outputs stalled for 2,200 crossings with  live accepts ahead of the writer, lag beyond   no live accept answered expired, overflow events
+                       the links disabled, accepts at lags 200 to     the busy level and at the limit                at the limit, ``STATUS.L1_BUSY`` against the lag,
+                       2,100, period 8                                                                               readout bound
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests

@@ -7,7 +7,7 @@
 
   function automatic bit bus_case(string name);
     case (name)
-      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback":
+      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback", "top_writer_lag":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -43,6 +43,15 @@
         for (int sink = 0; sink < 9; sink++) sink_ready[sink] = 900000;
         latency_bound = 1'b1;
         check_args = "--healthy";
+      end
+      "top_writer_lag": begin
+        for (int link = 0; link < 4; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_offset[link] = 2 + 7 * link;
+        end
+        timing.accept_per_million = 0;
+        bus_cycles = 2400 * period;
       end
       default: ;
     endcase
@@ -205,6 +214,60 @@
     bus_reading = 1'b0;
   endtask
 
+  // Zone outputs stalled for a stretch, with the links disabled so that nothing overflows
+  task automatic bus_zone_stall(bit stall);
+    logic [31:0] value;
+    if (stall) write_register(AK_REG_LINK_ENABLE, 32'h0);
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = stall ? 0 : 1000000;
+    ->configure_sinks;
+    if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), stall ? 8'h00 : 8'hFF);
+    bus_note($sformatf("P %0d %s", now(), stall ? "stall" : "release"));
+    if (!stall) begin
+      // Hold the strobe until the zone outputs have been quiet for 400 cycles. The reference bounds
+      // the catch-up only by the expiry engine's 72 cycles per crossing, so the model is told when
+      // the writer has caught up instead of guessing it.
+      int quiet = 0;
+      timing.running = 1'b0;
+      while (quiet < 400) begin
+        @(posedge clk);
+        quiet = zone_tvalid != 0 ? 0 : quiet + 1;
+      end
+      if (stim_fd != 0) $fwrite(stim_fd, "C %0d\n", now());
+      bus_note($sformatf("P %0d caught up", now()));
+      timing.running = 1'b1;
+      crossing_wait(40);
+      write_register(AK_REG_LINK_ENABLE, 32'hF);
+    end
+  endtask
+
+  task automatic bus_status_sample();
+    logic [31:0] value;
+    read_register(AK_REG_STATUS, value);
+    bus_note($sformatf("L %0d %0d %0d", now(), value[AK_STATUS_L1_BUSY], busy));
+  endtask
+
+  // Accepts of several ages while the writer lags, below and at the limit
+  task automatic bus_writer_lag();
+    int ages[] = '{2, 30, 300, 700, 990, 1010};
+    bus_zone_stall(1'b1);
+    for (int step = 1; step <= 2200; step++) begin
+      wait_strobe();
+      if (step % 10 == 0) bus_status_sample();
+      if (step == 200 || step == 1200 || step == 1850) begin
+        foreach (ages[i]) if (ages[i] < timing.crossing - 50) accept_age(ages[i]);
+        bus_note($sformatf("P %0d accepts %0d", now(), step));
+      end
+      if (step == 2100) begin
+        for (int i = 0; i < 4; i++) accept_age(i * 100);
+        bus_note($sformatf("P %0d accepts %0d", now(), step));
+      end
+    end
+    bus_zone_stall(1'b0);
+    crossing_wait(60);
+    accept_age(5);
+    bus_note($sformatf("P %0d accepts after", now()));
+  endtask
+
   task automatic bus_crossing(int crossing);
     if ((test == "top_swap_no_wait" || test == "top_swap_restart") && crossing == 60) bus_swap_no_wait();
     if (test == "top_xlt_readback") begin
@@ -214,6 +277,7 @@
         wait (!bus_reading);
       end
     end
+    if (test == "top_writer_lag" && crossing == 40) bus_writer_lag();
   endtask
 
   task automatic bus_finish();

@@ -107,7 +107,63 @@ def check_xlt_readback(run, args):
         run.fail(f"{reads} table reads in {end[0] - begin[0]} cycles is not a continuous readback")
 
 
-CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait, "top_xlt_readback": check_xlt_readback}
+def check_writer_lag(run, args):
+    stall, release = run.marker("stall"), run.marker("release")
+    if not stall or not release:
+        run.fail("no zone stall in the log")
+        return
+    held_crossings = run.strobes_between(stall[0], release[0])
+    report(f"zone outputs stalled from cycle {stall[0]} to {release[0]}, {held_crossings} strobes")
+
+    def lag(cycle):
+        if not stall[0] < cycle:
+            return 0, 2
+        held = run.strobes_between(stall[0], min(cycle, release[0]))
+        if cycle <= release[0]:
+            return max(0, held - 64), held + 2
+        return 0, held + 2 + run.strobes_between(release[0], cycle)
+
+    # Liveness and overflow of every accept, as the model states them
+    deep_live = limit_overflow = 0
+    for index, wanted in enumerate(run.expected["events"]):
+        lo, hi = wanted.get("lag") or (0, 2)
+        kinds = sorted({a["kind"] for a in wanted["alternatives"]})
+        seen = kind(run.events[index]) if index < len(run.events) else None
+        cid = wanted["alternatives"][0]["cid"] if wanted["alternatives"] else "?"
+        report(f"accept {index} at cycle {wanted['cycle']}, id {cid}: lag {lo} to {hi}, model {kinds}, seen {seen}")
+        if seen is None:
+            run.fail(f"no event for accept {index}")
+            continue
+        if seen not in kinds:
+            run.fail(f"accept {index} at lag {lo} to {hi} answered {seen}, the model allows {kinds}")
+        if kinds == ["full"] and lo >= LAG_BUSY:
+            deep_live += 1
+        if kinds == ["overflow"] and lo >= LAG_LIMIT:
+            limit_overflow += 1
+            event = run.events[index]
+            if (event[1] >> 50) & 0x3FF != 0x3FF or event[2] or (event[3] >> 32) & 0xFFFF != 1 << 10:
+                run.fail(f"accept {index} at the lag limit: event is not empty with id 0x3FF and flag 10 only")
+    report(f"{deep_live} live accepts beyond the busy level, {limit_overflow} accepts at the limit")
+    if deep_live < 4 or limit_overflow < 4:
+        run.fail("the case did not place live accepts beyond the busy level and accepts at the limit")
+
+    # STATUS.L1_BUSY against the lag, with fewer entries held than L1_BUSY_THRESH
+    checked = 0
+    for cycle, status, busy in run.notes["L"]:
+        cycle, status, busy = int(cycle), int(status), int(busy)
+        lo, hi = lag(cycle - 2)
+        held = sum(1 for accept in run.accepts if accept < cycle)
+        if lo >= LAG_BUSY and not (status and busy):
+            run.fail(f"lag at least {lo} at cycle {cycle}: STATUS.L1_BUSY {status}, ak_busy_o {busy}")
+        if hi < LAG_BUSY and held <= QUEUE_BUSY and status:
+            run.fail(f"lag at most {hi} at cycle {cycle} with {held} accepts: STATUS.L1_BUSY set")
+        checked += 1
+    report(f"STATUS.L1_BUSY: {checked} samples checked against the busy level {LAG_BUSY}")
+    if checked < 100:
+        run.fail(f"only {checked} samples of STATUS.L1_BUSY")
+
+
+CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait, "top_xlt_readback": check_xlt_readback, "top_writer_lag": check_writer_lag}
 
 
 def main():

@@ -427,6 +427,8 @@ class Model:
                 if crossing.latest >= begin and crossing.tick <= caught_up:
                     crossing.wild = True
                     crossing.hi = max(crossing.hi, caught_up)
+                    if crossing.hi + options.zone_slack > timeline.end:
+                        crossing.optional = True
                     crossing.notes.append("open while a zone output was stalled")
         self.progress(f"[model] close windows: {len(self.crossings)} crossings, "
                       f"{sum(c.closing == 'early' for c in self.crossings.values())} early, "
@@ -516,7 +518,11 @@ class Model:
                 begin = when
             elif mask == 0xFF and begin is not None:
                 held = bisect.bisect_right(strobes, when) - bisect.bisect_right(strobes, begin)
-                windows.append((begin, when + self.options.catch_up * (held + 2) if when < NEVER else NEVER))
+                caught_up = when + self.options.catch_up * (held + 2) if when < NEVER else NEVER
+                logged = [cycle for cycle in self.stim.caught_up if cycle >= when]
+                if logged and when < NEVER:
+                    caught_up = min(logged)
+                windows.append((begin, caught_up))
                 begin = None
         return windows
 
@@ -527,7 +533,7 @@ class Model:
         for when, mask in sorted(self.stim.zone_ready):
             if when > cycle:
                 break
-            if mask != 0xFF and stall is None:
+            if mask != 0xFF and (stall is None or stall[1] < NEVER):
                 stall = (when, NEVER)
             elif mask == 0xFF and stall is not None:
                 stall = (stall[0], when)
@@ -537,7 +543,8 @@ class Model:
         held = bisect.bisect_right(strobes, min(cycle, end)) - bisect.bisect_right(strobes, start)
         if cycle <= end:
             return max(0, held - self.options.lag_slack), held + 2
-        if cycle > end + self.options.catch_up * (held + 2):
+        caught_up = [after for before, after in self.stall_windows() if before == start]
+        if caught_up and cycle > caught_up[0]:
             return 0, 2
         return 0, held + 2 + bisect.bisect_right(strobes, cycle) - bisect.bisect_right(strobes, end)
 
