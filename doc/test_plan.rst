@@ -332,6 +332,10 @@ Test                   Stimulus                                       Cover poin
 ``top_writer_lag``     Zone outputs stalled for 2,200 crossings with  live accepts ahead of the writer, lag beyond   no live accept answered expired, overflow events
                        the links disabled, accepts at lags 200 to     the busy level and at the limit                at the limit, ``STATUS.L1_BUSY`` against the lag,
                        2,100, period 8                                                                               readout bound
+``top_link_backlog``   Zone outputs stalled for 300 crossings with    frames that wait more than 255 crossings,      overflows and no time-stamp error on either link,
+                       two links running, then every word of link 1   a loss of more than 2,047 frames, error-log    one log entry of link 1 on the first crossing of
+                       corrupted for 2,100 crossings, period 8        entries of a link                              the model's 32-crossing range and none for open
+                                                                                                                     crossings, comparison after the recovery
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests

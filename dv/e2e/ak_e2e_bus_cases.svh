@@ -7,7 +7,7 @@
 
   function automatic bit bus_case(string name);
     case (name)
-      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback", "top_writer_lag":
+      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback", "top_writer_lag", "top_link_backlog":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -52,6 +52,16 @@
         end
         timing.accept_per_million = 0;
         bus_cycles = 2400 * period;
+      end
+      "top_link_backlog": begin
+        for (int link = 0; link < 2; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_offset[link] = 6 + 11 * link;
+          link_mean[link] = 0.3;
+        end
+        timing.accept_per_million = 0;
+        bus_cycles = 400 * period;
       end
       default: ;
     endcase
@@ -268,6 +278,37 @@
     bus_note($sformatf("P %0d accepts after", now()));
   endtask
 
+  // Pop the error log while the case runs, noting every entry
+  task automatic bus_drain_log();
+    logic [31:0] first, detail, status;
+    bus_reading = 1'b1;
+    while (!bus_stop_reading) begin
+      read_register(AK_REG_ERRLOG0, first);
+      if (first[31]) begin
+        read_register(AK_REG_ERRLOG1, detail);
+        bus_note($sformatf("E %0d %0d %0d %0d %0d", now(), first[30:26], first[25:21], first[11:0], detail[15:0]));
+      end else begin
+        repeat (4) @(posedge clk);
+      end
+    end
+    read_register(AK_REG_ERRLOG_STATUS, status);
+    bus_note($sformatf("V lost %0d", status[31:16]));
+    bus_reading = 1'b0;
+  endtask
+
+  // Zone outputs stalled with the links running, so that their frames wait and then overflow
+  task automatic bus_backlog_stall(int count);
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = 0;
+    ->configure_sinks;
+    if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), 8'h00);
+    bus_note($sformatf("P %0d stall", now()));
+    crossing_wait(count);
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = 1000000;
+    ->configure_sinks;
+    if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), 8'hFF);
+    bus_note($sformatf("P %0d release", now()));
+  endtask
+
   task automatic bus_crossing(int crossing);
     if ((test == "top_swap_no_wait" || test == "top_swap_restart") && crossing == 60) bus_swap_no_wait();
     if (test == "top_xlt_readback") begin
@@ -278,9 +319,30 @@
       end
     end
     if (test == "top_writer_lag" && crossing == 40) bus_writer_lag();
+    if (test == "top_link_backlog") begin
+      if (crossing == 30) fork bus_drain_log(); join_none
+      if (crossing == 40) bus_backlog_stall(300);
+      if (crossing == 400 || crossing == 2500) begin
+        link_corrupt[1] = crossing == 400 ? 1000000 : 0;
+        ->configure_links;
+        bus_note($sformatf("P %0d %s", now(), crossing == 400 ? "corrupt" : "clean"));
+      end
+      if (crossing == crossings - 20) begin
+        bus_stop_reading = 1'b1;
+        wait (!bus_reading);
+      end
+    end
   endtask
 
   task automatic bus_finish();
+    logic [31:0] value;
+    for (int link = 0; link < 16; link++) begin
+      if (!link_drive[link]) continue;
+      for (int offset = 0; offset < 8; offset++) begin
+        read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * link + 4 * offset, value);
+        bus_note($sformatf("V link%0d_%0d %0d", link, offset, value));
+      end
+    end
     $fclose(bus_fd);
     bus_fd = 0;
   endtask

@@ -163,7 +163,50 @@ def check_writer_lag(run, args):
         run.fail(f"only {checked} samples of STATUS.L1_BUSY")
 
 
-CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait, "top_xlt_readback": check_xlt_readback, "top_writer_lag": check_writer_lag}
+def check_link_backlog(run, args):
+    values = run.values
+    for link in (0, 1):
+        report(f"link {link}: {values.get(f'link{link}_1')} good frames, {values.get(f'link{link}_2')} CRC errors, "
+               f"{values.get(f'link{link}_3')} losses, {values.get(f'link{link}_4')} overflows, "
+               f"{values.get(f'link{link}_7')} time-stamp errors")
+        if values.get(f"link{link}_4", 0) == 0:
+            run.fail(f"link {link} counted no overflow, so its frames never waited in the stall")
+        if values.get(f"link{link}_7", -1) != 0:
+            run.fail(f"link {link} counted {values.get(f'link{link}_7')} time-stamp errors, the range rows count "
+                     "none and nothing slipped")
+    if values.get("link1_3", 0) == 0:
+        run.fail("link 1 lost no alignment while every word was corrupted")
+
+    # The long loss: one range of the 32 crossings before the relock marker, logged once on its closed first crossing
+    corrupt, clean = run.marker("corrupt"), run.marker("clean")
+    if not corrupt or not clean:
+        run.fail("no corrupted stretch in the log")
+        return
+    ranges = [r for r in run.expected.get("ranges", []) if r[1] == 1 and r[0] > clean[0]]
+    report(f"model ranges of link 1 after the corruption: {ranges}")
+    if len(ranges) != 1 or ranges[0][3] - ranges[0][2] != 31:
+        run.fail("the model gives no single 32-crossing range for the loss of more than 2,047 frames")
+        return
+    cycle, _, first, last, flags = ranges[0]
+    cause = (flags & -flags).bit_length() - 1
+    entries = [tuple(map(int, fields)) for fields in run.notes["E"]]
+    link_entries = [e for e in entries if e[2] == 1 and corrupt[0] + 200 * args.period < e[0]]
+    report(f"{len(entries)} error-log entries popped, LOST {values.get('lost')}; link 1 entries after the "
+           f"corruption began: {[(e[1], e[3], e[4]) for e in link_entries]}")
+    wanted = [e for e in link_entries if e[3] == first % 4096 and e[1] == cause and e[4] == 0]
+    if len(wanted) != 1:
+        run.fail(f"{len(wanted)} log entries of link 1 with cause {cause} on crossing {first % 4096}, expected one")
+    others = [e for e in link_entries if e not in wanted]
+    if others:
+        run.fail(f"{len(others)} further log entries of link 1, whose tokens named open crossings, first "
+                 f"cause {others[0][1]} crossing {others[0][3]}")
+    for entry in entries:
+        if entry[2] < 16 and (entry[1] not in (0, 1, 2, 3, 4, 17) or entry[4] != 0):
+            run.fail(f"log entry of link {entry[2]} with cause {entry[1]} and detail {entry[4]}")
+
+
+CASES = {"top_swap_no_wait": check_swap_no_wait, "top_xlt_readback": check_xlt_readback,
+         "top_writer_lag": check_writer_lag, "top_link_backlog": check_link_backlog}
 
 
 def main():

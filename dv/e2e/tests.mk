@@ -81,11 +81,12 @@ top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $
 top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
 
 # Bus, table-readback, writer-lag and backlog cases (dv/e2e/ak_e2e_bus_cases.svh)
-BUS_TESTS := top_swap_no_wait top_swap_restart top_xlt_readback top_writer_lag
+BUS_TESTS := top_swap_no_wait top_swap_restart top_xlt_readback top_writer_lag top_link_backlog
 TESTS += $(BUS_TESTS)
 $(foreach test,$(BUS_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(BUS_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_swap_no_wait_ARGS := $(call E2E_ARGS,top_swap_no_wait) +seed=51 +crossings=200 +period=8
 top_xlt_readback_ARGS := $(call E2E_ARGS,top_xlt_readback) +seed=52 +crossings=2200
 top_writer_lag_ARGS := $(call E2E_ARGS,top_writer_lag) +seed=53 +crossings=5000 +period=8
+top_link_backlog_ARGS := $(call E2E_ARGS,top_link_backlog) +seed=54 +crossings=2800 +period=8
 top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon

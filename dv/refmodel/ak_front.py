@@ -306,7 +306,9 @@ class Parser:
             if self.adopt:
                 good = 1 <= age <= 32 and valid
             elif self.pending:
-                good = age >= 1 and valid and difference <= 31
+                # Past half the crossing range e no longer bounds the hits of the frame
+                stale = expected is not None and (crossing + age - expected) % 4096 >= 2048
+                good = age >= 1 and valid and (stale or difference <= 31)
             else:
                 good = 0 <= difference <= 31
             if not good:
