@@ -205,7 +205,8 @@ def check_link_backlog(run, args):
             run.fail(f"log entry of link {entry[2]} with cause {entry[1]} and detail {entry[4]}")
 
 
-CASES = {"top_swap_no_wait": check_swap_no_wait, "top_xlt_readback": check_xlt_readback,
+CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait,
+         "top_xlt_readback": check_xlt_readback,
          "top_writer_lag": check_writer_lag, "top_link_backlog": check_link_backlog}
 
 
