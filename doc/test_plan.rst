@@ -311,7 +311,9 @@ These cases live in ``dv/e2e/ak_e2e_bus_cases.svh`` and are checked by
 bounds the writer lag from the logged zone stalls: during a stall it lies
 between the strobes since the stall began less 64 and those strobes plus 2,
 and after the stall it falls back to 0 by the ``C`` record, or else within 16
-cycles per lagging crossing.
+cycles per lagging crossing. After a stall of more than 992 crossings the
+expiry engine can still hold the writer, so the model adds 72 cycles per
+lagging crossing to the ``C`` record.
 An accept whose lower bound is at the limit (1,984) must be a trigger overflow,
 one whose upper bound is below it is judged as usual, and crossings open during
 a stall or before the writer has caught up are not compared. Every case with

@@ -23,6 +23,7 @@ TICK_DELAY = 16
 OVERFLOW_CID = 0x3FF
 LAG_LIMIT = 1984
 LAG_BUSY = 992
+EXPIRY_PASS_MAX = 72
 DESC_FLAGS = 0x3FF
 
 # Registers by access type
@@ -519,9 +520,14 @@ class Model:
             elif mask == 0xFF and begin is not None:
                 held = bisect.bisect_right(strobes, when) - bisect.bisect_right(strobes, begin)
                 caught_up = when + self.options.catch_up * (held + 2) if when < NEVER else NEVER
+                # The writer closes crossing n only once the expiry engine has passed n - 1024, and the
+                # engine passes a due crossing within 72 cycles, so after a long stall it may hold the
+                # writer again long after the writer itself caught up
                 logged = [cycle for cycle in self.stim.caught_up if cycle >= when]
                 if logged and when < NEVER:
                     caught_up = min(logged)
+                    if held > 1024 - 32:
+                        caught_up += EXPIRY_PASS_MAX * (held + 2)
                 windows.append((begin, caught_up))
                 begin = None
         return windows
