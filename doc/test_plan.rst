@@ -67,6 +67,12 @@ Record                                      Meaning
 ``U cycle memory index flips original``     backdoor upset: ``store``, ``desc``, ``mask``, ``xlt0`` or
                                             ``xlt1``, the word index, the flipped bits and the word
                                             before the flip (hex)
+``M cycle``                                 ``STATUS.RESYNC_WAIT_MARK`` read as 1, which settles the
+                                            restart at the next marked strobe
+``C cycle``                                 zone outputs quiet for 400 cycles after a stall, with the
+                                            strobe held, so the writer has caught up
+``Z cycle mask``                            ready mask that the testbench sets on the zone outputs (hex),
+                                            ``00`` for a stall and ``FF`` at its end
 ``E cycle``                                 end of stimulus
 =========================================== ==========================================================
 
@@ -318,7 +324,7 @@ Test                Stimulus                                       Cover points 
 =================== ============================================== ============================================== ==================================================
 
 Formal proofs
-======
+=============
 
 The SymbiYosys proofs in ``dv/formal`` check the properties that simulation
 misses most easily. Each proof reads the RTL with the slang front end of Yosys
@@ -382,7 +388,7 @@ out of them rather than passed without being tested.
 
 Every property also runs as a concurrent assertion in simulation, in the tests
 named in the last column.
-=======
+
 Unit checkers at the top level
 ==============================
 
@@ -392,6 +398,43 @@ so the checkers see the mixed disturbances and the target load together:
 ``top_mixed_sva`` is ``top_mixed`` with its seed, and ``e2e_load_sva`` is the
 target load of ``e2e_load`` over 2,000 crossings. Both have the pass criteria
 of the runs they repeat, and a checker that fires fails the run.
+
+Bus, readback, writer lag and long backlogs
+===========================================
+
+These cases live in ``dv/e2e/ak_e2e_bus_cases.svh`` and are checked by
+``dv/e2e/ak_e2e_bus_check.py`` after the model and the comparison. The model
+bounds the writer lag from the logged zone stalls: during a stall it lies
+between the strobes since the stall began less 64 and those strobes plus 2,
+and after the stall it falls back to 0 by the ``C`` record, or else within 16
+cycles per lagging crossing. After a stall of more than 992 crossings the
+expiry engine can still hold the writer, so the model adds 72 cycles per
+lagging crossing to the ``C`` record.
+An accept whose lower bound is at the limit (1,984) must be a trigger overflow,
+one whose upper bound is below it is judged as usual, and crossings open during
+a stall or before the writer has caught up are not compared. Every case with
+accepts also runs the readout bound of the trigger checker.
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_swap_no_wait``   Swap named 2,000 crossings ahead, strobe       shadow write while a swap is pending, second   every shadow write refused with PSLVERR and no
+                       stopped, resync written over APB, restart at   swap request, table reads with the strobe      wait state, ``TBL_ADDR`` and the entry unchanged,
+                       a marked strobe, period 8                      stopped, resync with a pending swap            resync waits for the mark, swap still pending
+``top_swap_restart``   As ``top_swap_no_wait``, with the marked       restart as soon as the resync waits for its    the same, and every end marker after the restart
+                       strobe sent as soon as ``RESYNC_WAIT_MARK``    mark                                           within ``(W + 1) P + 64``
+                       reads 1
+``top_xlt_readback``   Target load, 2,200 crossings, both translator  continuous table reads beside full lookups     comparison passes, no late hit or drop, end
+                       copies read in turn throughout                                                                markers within ``(W + 1) P + 64``, every entry
+                                                                                                                     read as written, at least 2,000 crossings read
+``top_writer_lag``     Zone outputs stalled for 2,200 crossings with  live accepts ahead of the writer, lag beyond   no live accept answered expired, overflow events
+                       the links disabled, accepts at lags 200 to     the busy level and at the limit                at the limit, ``STATUS.L1_BUSY`` against the lag,
+                       2,100, period 8                                                                               readout bound
+``top_link_backlog``   Zone outputs stalled for 300 crossings with    frames that wait more than 255 crossings,      overflows and no time-stamp error on either link,
+                       two links running, then every word of link 1   a loss of more than 2,047 frames, error-log    one log entry of link 1 on the first crossing of
+                       corrupted for 2,100 crossings, period 8        entries of a link                              the model's 32-crossing range and none for open
+                                                                                                                     crossings, comparison after the recovery
+====================== ============================================== ============================================== ==================================================
 
 Component self-tests
 ====================

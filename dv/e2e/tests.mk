@@ -91,3 +91,14 @@ $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
 top_mixed_sva_ARGS := +test=top_mixed +dir=$(BUILD)/tests/top_mixed_sva +seed=44 +crossings=5000
 e2e_load_sva_ARGS := +test=e2e_load +dir=$(BUILD)/tests/e2e_load_sva +seed=12 +crossings=2000
+
+# Bus, table-readback, writer-lag and backlog cases (dv/e2e/ak_e2e_bus_cases.svh)
+BUS_TESTS := top_swap_no_wait top_swap_restart top_xlt_readback top_writer_lag top_link_backlog
+TESTS += $(BUS_TESTS)
+$(foreach test,$(BUS_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(BUS_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_swap_no_wait_ARGS := $(call E2E_ARGS,top_swap_no_wait) +seed=51 +crossings=200 +period=8
+top_xlt_readback_ARGS := $(call E2E_ARGS,top_xlt_readback) +seed=52 +crossings=2200
+top_writer_lag_ARGS := $(call E2E_ARGS,top_writer_lag) +seed=53 +crossings=5000 +period=8
+top_link_backlog_ARGS := $(call E2E_ARGS,top_link_backlog) +seed=54 +crossings=2800 +period=8
+top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon

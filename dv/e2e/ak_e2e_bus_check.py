@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+"""Ackee-PDC checks of the bus, table-readback, writer-lag and backlog cases"""
+
+import argparse
+import json
+import os
+import sys
+from collections import defaultdict
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ak_compare import read_streams                        # noqa: E402
+from ak_e2e_trig_check import F_CORR, F_UNC, kind, readout_bound   # noqa: E402
+
+LAG_BUSY = 992
+LAG_LIMIT = 1984
+QUEUE_BUSY = 24
+READ_WAIT_MAX = 18
+READBACK_CROSSINGS = 2000
+READ_CYCLES_MAX = 24
+
+
+def report(text):
+    print(f"[bus] {text}", flush=True)
+
+
+class Run:
+    def __init__(self, folder):
+        with open(os.path.join(folder, "expected.json")) as source:
+            self.expected = json.load(source)
+        self.zones, readout = read_streams(os.path.join(folder, "streams.log"))
+        self.strobes, self.writes, self.accepts = [], [], []
+        with open(os.path.join(folder, "stim.log")) as log:
+            for line in log:
+                fields = line.split()
+                if not fields or fields[0] not in ("S", "W", "A"):
+                    continue
+                if fields[0] == "S":
+                    self.strobes.append(int(fields[1]))
+                elif fields[0] == "A":
+                    self.accepts.append(int(fields[1]))
+                else:
+                    self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[5])))
+        self.notes = defaultdict(list)
+        self.values = {}
+        with open(os.path.join(folder, "bus.log")) as log:
+            for line in log:
+                fields = line.split()
+                if fields and fields[0] == "V":
+                    self.values[fields[1]] = int(fields[2])
+                elif fields:
+                    self.notes[fields[0]].append(fields[1:])
+        self.events, current = [], []
+        for cycle, beat, last in readout:
+            current.append((cycle, beat))
+            if last:
+                self.events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
+                                    current[-1][0]))
+                current = []
+        self.errors = []
+
+    def fail(self, text):
+        self.errors.append(text)
+        report(f"FAIL: {text}")
+
+    def marker(self, name):
+        return [int(fields[0]) for fields in self.notes["P"] if " ".join(fields[1:]).startswith(name)]
+
+    def strobes_between(self, first, last):
+        return sum(1 for cycle in self.strobes if first < cycle <= last)
+
+
+def check_swap_no_wait(run, args):
+    refused = run.notes["X"]
+    report(f"{len(refused)} shadow writes while the swap is pending: "
+           + ", ".join(f"{' '.join(f[1:-3])} PSLVERR {f[-3]} waits {f[-2]}" for f in refused))
+    if len(refused) < 5:
+        run.fail(f"{len(refused)} shadow writes made, the case makes 5")
+    for fields in refused:
+        if fields[-3] != "1" or fields[-2] != "0":
+            run.fail(f"shadow write {' '.join(fields[1:-3])}: PSLVERR {fields[-3]} after {fields[-2]} wait cycles, "
+                     "expected PSLVERR with no wait state")
+    for cycle, copy, held in run.notes["Q"]:
+        if int(held) > READ_WAIT_MAX:
+            run.fail(f"read of copy {copy} at cycle {cycle} waited {held} cycles")
+    stopped, resync, restart = run.marker("strobe stopped"), run.marker("resync"), run.marker("restart")
+    if not (stopped and resync and restart):
+        run.fail("the case did not reach the resync and the restart")
+        return
+    quiet = run.strobes_between(stopped[0], restart[0] - 60)
+    report(f"strobes between the stop and the marked strobe: {quiet}; resync written at {resync[0]}, restart "
+           f"seen at {restart[0]}")
+    if quiet:
+        run.fail(f"{quiet} strobes while the strobe should be stopped")
+
+
+def check_xlt_readback(run, args):
+    begin, end = run.marker("readback"), run.marker("readback end")
+    reads, worst = run.values.get("reads", 0), run.values.get("worst_wait", -1)
+    crossings = run.strobes_between(begin[0], end[0]) if begin and end else 0
+    report(f"readback of both copies over {crossings} crossings: {reads} table reads, longest wait {worst} cycles")
+    if crossings < READBACK_CROSSINGS:
+        run.fail(f"readback ran over {crossings} crossings, at least {READBACK_CROSSINGS} required")
+    # A read takes three transfers of at least 3 cycles each, so a continuous readback leaves no stretch idle
+    if begin and end and reads * READ_CYCLES_MAX < end[0] - begin[0]:
+        run.fail(f"{reads} table reads in {end[0] - begin[0]} cycles is not a continuous readback")
+
+
+def check_writer_lag(run, args):
+    stall, release = run.marker("stall"), run.marker("release")
+    if not stall or not release:
+        run.fail("no zone stall in the log")
+        return
+    held_crossings = run.strobes_between(stall[0], release[0])
+    report(f"zone outputs stalled from cycle {stall[0]} to {release[0]}, {held_crossings} strobes")
+
+    def lag(cycle):
+        if not stall[0] < cycle:
+            return 0, 2
+        held = run.strobes_between(stall[0], min(cycle, release[0]))
+        if cycle <= release[0]:
+            return max(0, held - 64), held + 2
+        return 0, held + 2 + run.strobes_between(release[0], cycle)
+
+    # Liveness and overflow of every accept, as the model states them
+    deep_live = limit_overflow = 0
+    for index, wanted in enumerate(run.expected["events"]):
+        lo, hi = wanted.get("lag") or (0, 2)
+        kinds = sorted({a["kind"] for a in wanted["alternatives"]})
+        seen = kind(run.events[index]) if index < len(run.events) else None
+        cid = wanted["alternatives"][0]["cid"] if wanted["alternatives"] else "?"
+        report(f"accept {index} at cycle {wanted['cycle']}, id {cid}: lag {lo} to {hi}, model {kinds}, seen {seen}")
+        if seen is None:
+            run.fail(f"no event for accept {index}")
+            continue
+        if seen not in kinds:
+            run.fail(f"accept {index} at lag {lo} to {hi} answered {seen}, the model allows {kinds}")
+        if kinds == ["full"] and lo >= LAG_BUSY:
+            deep_live += 1
+        if kinds == ["overflow"] and lo >= LAG_LIMIT:
+            limit_overflow += 1
+            event = run.events[index]
+            if (event[1] >> 50) & 0x3FF != 0x3FF or event[2] or (event[3] >> 32) & 0xFFFF != 1 << 10:
+                run.fail(f"accept {index} at the lag limit: event is not empty with id 0x3FF and flag 10 only")
+    report(f"{deep_live} live accepts beyond the busy level, {limit_overflow} accepts at the limit")
+    if deep_live < 4 or limit_overflow < 4:
+        run.fail("the case did not place live accepts beyond the busy level and accepts at the limit")
+
+    # STATUS.L1_BUSY against the lag, with fewer entries held than L1_BUSY_THRESH
+    checked = 0
+    for cycle, status, busy in run.notes["L"]:
+        cycle, status, busy = int(cycle), int(status), int(busy)
+        lo, hi = lag(cycle - 2)
+        held = sum(1 for accept in run.accepts if accept < cycle)
+        if lo >= LAG_BUSY and not (status and busy):
+            run.fail(f"lag at least {lo} at cycle {cycle}: STATUS.L1_BUSY {status}, ak_busy_o {busy}")
+        if hi < LAG_BUSY and held <= QUEUE_BUSY and status:
+            run.fail(f"lag at most {hi} at cycle {cycle} with {held} accepts: STATUS.L1_BUSY set")
+        checked += 1
+    report(f"STATUS.L1_BUSY: {checked} samples checked against the busy level {LAG_BUSY}")
+    if checked < 100:
+        run.fail(f"only {checked} samples of STATUS.L1_BUSY")
+
+
+def check_link_backlog(run, args):
+    values = run.values
+    for link in (0, 1):
+        report(f"link {link}: {values.get(f'link{link}_1')} good frames, {values.get(f'link{link}_2')} CRC errors, "
+               f"{values.get(f'link{link}_3')} losses, {values.get(f'link{link}_4')} overflows, "
+               f"{values.get(f'link{link}_7')} time-stamp errors")
+        if values.get(f"link{link}_4", 0) == 0:
+            run.fail(f"link {link} counted no overflow, so its frames never waited in the stall")
+        if values.get(f"link{link}_7", -1) != 0:
+            run.fail(f"link {link} counted {values.get(f'link{link}_7')} time-stamp errors, the range rows count "
+                     "none and nothing slipped")
+    if values.get("link1_3", 0) == 0:
+        run.fail("link 1 lost no alignment while every word was corrupted")
+
+    # The long loss: one range of the 32 crossings before the relock marker, logged once on its closed first crossing
+    corrupt, clean = run.marker("corrupt"), run.marker("clean")
+    if not corrupt or not clean:
+        run.fail("no corrupted stretch in the log")
+        return
+    ranges = [r for r in run.expected.get("ranges", []) if r[1] == 1 and r[0] > clean[0]]
+    report(f"model ranges of link 1 after the corruption: {ranges}")
+    if len(ranges) != 1 or ranges[0][3] - ranges[0][2] != 31:
+        run.fail("the model gives no single 32-crossing range for the loss of more than 2,047 frames")
+        return
+    cycle, _, first, last, flags = ranges[0]
+    cause = (flags & -flags).bit_length() - 1
+    entries = [tuple(map(int, fields)) for fields in run.notes["E"]]
+    link_entries = [e for e in entries if e[2] == 1 and corrupt[0] + 200 * args.period < e[0]]
+    report(f"{len(entries)} error-log entries popped, LOST {values.get('lost')}; link 1 entries after the "
+           f"corruption began: {[(e[1], e[3], e[4]) for e in link_entries]}")
+    wanted = [e for e in link_entries if e[3] == first % 4096 and e[1] == cause and e[4] == 0]
+    if len(wanted) != 1:
+        run.fail(f"{len(wanted)} log entries of link 1 with cause {cause} on crossing {first % 4096}, expected one")
+    others = [e for e in link_entries if e not in wanted]
+    if others:
+        run.fail(f"{len(others)} further log entries of link 1, whose tokens named open crossings, first "
+                 f"cause {others[0][1]} crossing {others[0][3]}")
+    for entry in entries:
+        if entry[2] < 16 and (entry[1] not in (0, 1, 2, 3, 4, 17) or entry[4] != 0):
+            run.fail(f"log entry of link {entry[2]} with cause {entry[1]} and detail {entry[4]}")
+
+
+CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait,
+         "top_xlt_readback": check_xlt_readback,
+         "top_writer_lag": check_writer_lag, "top_link_backlog": check_link_backlog}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--window", type=int, default=8)
+    parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--latency", type=int, default=1000)
+    args = parser.parse_args()
+    run = Run(args.folder)
+    report(f"{args.case}: {len(run.accepts)} accepts, {len(run.events)} events")
+    CASES[args.case](run, args)
+    if run.accepts:
+        readout_bound(run.events, run.expected, run.zones, run.writes,
+                      [(int(c), int(v)) for c, v in run.notes["R"]],
+                      lambda index, event: kind(event) == "resync" or (event[3] >> 32) & (F_CORR | F_UNC),
+                      run.fail)
+    if run.errors:
+        print(f"TEST FAILED: {len(run.errors)} check failures")
+        return 1
+    report("all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
