@@ -318,3 +318,45 @@ Test              What it checks
 
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all
 with ``make BUILD=build-tb test``.
+
+Netlist checks
+==============
+
+The netlist checks run the synthesized ``ak_pdc`` with the ASAP7 cell models of
+the flow and the macro models of ``dv/models``. They are not part of CI. You run
+them after ``make synth`` with ``make netlist``, or on another netlist with
+``make netlist NETLIST=<path>``. A missing netlist or simulator fails every
+check, and the run ends with ``netlist: N passed, N failed``.
+
+================== ========= =====================================================================
+Check              Simulator What it checks
+================== ========= =====================================================================
+``netlist_e2e``    Verilator ``e2e_one_link`` on the netlist for 300 crossings at L = 100, compared
+                             with the transaction model as in the top-level tests. The stall
+                             monitor is left out, because the netlist has none of its nets.
+``netlist_xreset`` Icarus    Every flip-flop and macro word starts unknown. Reset is asserted for 8
+                             cycles and released, and at every falling edge from the first one in
+                             reset to the end of the run ``ak_pready_o``, ``ak_pslverr_o``,
+                             ``ak_busy_o``, ``ak_irq_o``, ``ak_zone_tvalid_o`` and
+                             ``ak_ro_tvalid_o`` must be 0 or 1. In reset, at the two edges of the
+                             synchronizer and after the release edge they must hold the values of
+                             the reset table in the interface reference. The run reads ID in the
+                             first cycle after the release edge, sends strobes, accepts and link
+                             words, and ends 4,400 cycles after the release edge, past the sweep.
+``netlist_tmr``    Icarus    The output of one flip-flop of one copy of a triplicated register is
+                             forced to its inverse, the flip-flop being found by instance name in
+                             the netlist. With ``IRQ_ENABLE.TMR`` upset in one copy, ``IRQ_ENABLE``
+                             must read and take writes correctly and ``ak_irq_o`` stay low, while
+                             ``IRQ_STATUS.TMR`` and ``TMR_ERRORS`` record the mismatch. With a
+                             ``LATENCY`` bit upset in one copy, ``LATENCY`` must read 12 and a
+                             ``WINDOW`` write of 10 must pass its range check. The same bit forced
+                             in two copies must then raise ``ak_irq_o``, change ``LATENCY`` and
+                             refuse that write, which shows that the forced flip-flops drive the
+                             voter.
+================== ========= =====================================================================
+
+``make netlist-csr`` runs ``netlist_xreset`` and ``netlist_tmr`` on a netlist of
+``ak_csr`` alone (``make synth SYNTH_TOP=ak_csr``), in which the unit's own
+control outputs (strobe, ready, swap and resync requests, table requests) must
+also be known. It takes a few minutes, so you can use it to try the checks
+before a synthesis of the block.

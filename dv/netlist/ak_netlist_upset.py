@@ -77,7 +77,7 @@ def main(netlist, top, output):
                 print(f"{label}: {modules[0]} not instantiated under {top}")
                 return 1
             flops = [(kind, name, pins) for kind, name, pins in instances[modules[0]]
-                     if kind.startswith("DFF") and re.match(rf"q(\[{bit}\])?\$", name)]
+                     if kind.startswith("DFF") and re.match(rf"(ak_)?q(\[{bit}\])?\$", name)]
             width = sum(1 for kind, _, _ in instances[modules[0]] if kind.startswith("DFF"))
             if width <= bit or len(flops) != 1:
                 print(f"{label}: {len(flops)} flip-flops for bit {bit} in {modules[0]} ({width} in all)")
