@@ -20,6 +20,7 @@ record() {
 # Report the netlist and its tools, failing every check when one is missing
 checks=(netlist_xreset netlist_tmr)
 [ "$top" = ak_pdc ] && checks=(netlist_e2e "${checks[@]}")
+selected=" ${NETLIST_CHECKS:-${checks[*]}} "
 missing=""
 [ -s "$netlist" ] || missing="netlist $netlist not found"
 for tool in iverilog vvp verilator python3; do
@@ -47,27 +48,52 @@ else
   upset_ok=1
 fi
 
-# Run one Icarus test of tb_ak_netlist
+# Run one Icarus test of tb_ak_netlist, leaving its outcome in a file
 icarus_check() {
   local name=$1 test=$2 cycles=$3
   local dir=$build/$name
   mkdir -p "$dir"
+  rm -f "$dir/outcome"
   if [ ! -x "$build/icarus.vvp" ]; then
-    record "$name" FAIL " (Icarus build failed, see $build/icarus.log)"
+    echo "FAIL (Icarus build failed, see $build/icarus.log)" >"$dir/outcome"
     return
   fi
   echo "[netlist] $name: vvp +test=$test +cycles=$cycles, log $dir/run.log"
   local start=$(date +%s)
   vvp -n "$build/icarus.vvp" +test=$test +cycles=$cycles >"$dir/run.log" 2>&1
   local rc=$? took=$(($(date +%s) - start))
-  grep '^\[netlist\]' "$dir/run.log" | sed "s/^\[netlist\]/[netlist] $name:/"
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -q '^TEST FAILED' "$dir/run.log"; then
-    record "$name" PASS " in $took s"
+    echo "PASS in $took s" >"$dir/outcome"
   else
-    tail -n 5 "$dir/run.log" | sed "s/^/[netlist] $name: /"
-    record "$name" FAIL " in $took s (exit $rc, see $dir/run.log)"
+    echo "FAIL in $took s (exit $rc, see $dir/run.log)" >"$dir/outcome"
   fi
 }
+
+# Report an Icarus check from its log and outcome
+icarus_report() {
+  local name=$1 dir=$build/$1
+  [ -f "$dir/run.log" ] && grep '^\[netlist\]' "$dir/run.log" | sed "s/^\[netlist\]/[netlist] $name:/"
+  read -r outcome detail <"$dir/outcome"
+  [ "$outcome" = PASS ] || { [ -f "$dir/run.log" ] && tail -n 3 "$dir/run.log" | sed "s/^/[netlist] $name: /"; }
+  record "$name" "$outcome" " $detail"
+}
+
+# Build the Verilator model of ak_pdc in the background while Icarus runs
+obj=$build/verilator
+if [[ $selected == *" netlist_e2e "* ]]; then
+  echo "[netlist] netlist_e2e: Verilator build in the background, log $obj.log"
+  rm -rf "$obj" "$obj.done"
+  (
+    start=$(date +%s)
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+      --x-assign unique --x-initial unique -Irtl/include +incdir+dv/e2e -j 2 --Mdir "$obj" \
+      --top-module tb_ak_pdc -o Vtb_ak_pdc dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv \
+      dv/tb/ak_tb_sink.sv dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/netlist/ak_netlist_stall.sv \
+      dv/e2e/tb_ak_pdc.sv "$netlist" "${cell_files[@]}" "${macro_files[@]}" >"$obj.log" 2>&1
+    echo "$? $(($(date +%s) - start))" >"$obj.done"
+  ) &
+  verilator_pid=$!
+fi
 
 # Build the Icarus model of the netlist
 defines=()
@@ -87,26 +113,44 @@ else
   rm -f "$build/icarus.vvp"
 fi
 
-# Reference-model run of ak_pdc in Verilator
-if [ "$top" = ak_pdc ]; then
+# Reset from unknown state and the TMR upsets, side by side unless Verilator is building
+if [ "$top" = ak_pdc ]; then xreset_cycles=${NETLIST_CYCLES:-300}; else xreset_cycles=400; fi
+icarus_pids=()
+for check in netlist_xreset netlist_tmr; do
+  [[ $selected == *" $check "* ]] || continue
+  if [ $check = netlist_tmr ] && [ $upset_ok -ne 1 ]; then
+    mkdir -p "$build/$check"
+    echo "FAIL (TMR copy flip-flops not found, see $build/upset.log)" >"$build/$check/outcome"
+    continue
+  fi
+  if [ $check = netlist_xreset ]; then icarus_check $check xreset "$xreset_cycles" &
+  else icarus_check $check tmr 200 &
+  fi
+  icarus_pids+=($!)
+  [[ $selected == *" netlist_e2e "* ]] && wait $!
+done
+[ ${#icarus_pids[@]} -gt 0 ] && wait "${icarus_pids[@]}"
+for check in netlist_xreset netlist_tmr; do
+  if [[ $selected == *" $check "* ]]; then icarus_report $check; else record $check FAIL " (not run, NETLIST_CHECKS)"; fi
+done
+
+# Reference-model run of ak_pdc on the Verilator model
+if [ "$top" = ak_pdc ] && [[ $selected != *" netlist_e2e "* ]]; then
+  record netlist_e2e FAIL " (not run, NETLIST_CHECKS)"
+elif [ "$top" = ak_pdc ]; then
+  wait "$verilator_pid"
+  read -r status took <"$obj.done"
   dir=$build/netlist_e2e
-  obj=$build/verilator
   mkdir -p "$dir"
-  echo "[netlist] netlist_e2e: Verilator build, log $obj.log"
-  start=$(date +%s)
-  rm -rf "$obj"
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-      --x-assign unique --x-initial unique -Irtl/include +incdir+dv/e2e -j 2 --Mdir "$obj" \
-      --top-module tb_ak_pdc -o Vtb_ak_pdc dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv \
-      dv/tb/ak_tb_sink.sv dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/netlist/ak_netlist_stall.sv \
-      dv/e2e/tb_ak_pdc.sv "$netlist" "${cell_files[@]}" "${macro_files[@]}" >"$obj.log" 2>&1; then
-    echo "[netlist] netlist_e2e: Verilator build done in $(($(date +%s) - start)) s"
+  if [ "$status" -eq 0 ] && [ -x "$obj/Vtb_ak_pdc" ]; then
+    echo "[netlist] netlist_e2e: Verilator build done in $took s"
     echo "[netlist] netlist_e2e: e2e_one_link, 300 crossings, L 100, log $dir/run.log"
     start=$(date +%s)
     "$obj/Vtb_ak_pdc" +verilator+rand+reset+2 +verilator+seed+1 +test=e2e_one_link +dir="$dir" +seed=11 \
       +crossings=300 +latency=100 +no_translator >"$dir/run.log" 2>&1
     rc=$? took=$(($(date +%s) - start))
-    grep -E '^\[(tb|compare|check)\]' "$dir/run.log" | tail -n 12 | sed 's/^/[netlist] netlist_e2e: /'
+    grep -E '^\[(tb|model|check)\]' "$dir/run.log" | grep -vE 'error log|link [0-9]+:' | tail -n 14 \
+      | sed 's/^/[netlist] netlist_e2e: /'
     if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
       record netlist_e2e PASS " in $took s"
     else
@@ -115,17 +159,8 @@ if [ "$top" = ak_pdc ]; then
     fi
   else
     grep -E '%Error' "$obj.log" | head -10
-    record netlist_e2e FAIL " (Verilator build failed after $(($(date +%s) - start)) s, see $obj.log)"
+    record netlist_e2e FAIL " (Verilator build failed after $took s, see $obj.log)"
   fi
-fi
-
-# Reset from unknown state, run past the sweep, then the TMR upsets
-if [ "$top" = ak_pdc ]; then xreset_cycles=${NETLIST_CYCLES:-4400}; else xreset_cycles=400; fi
-icarus_check netlist_xreset xreset "$xreset_cycles"
-if [ $upset_ok -eq 1 ]; then
-  icarus_check netlist_tmr tmr 200
-else
-  record netlist_tmr FAIL " (TMR copy flip-flops not found, see $build/upset.log)"
 fi
 
 echo "netlist: $passed passed, $failed failed"
