@@ -327,6 +327,10 @@ the flow and the macro models of ``dv/models``. They are not part of CI. You run
 them after ``make synth`` with ``make netlist``, or on another netlist with
 ``make netlist NETLIST=<path>``. A missing netlist or simulator fails every
 check, and the run ends with ``netlist: N passed, N failed``.
+``NETLIST_CHECKS`` names the checks to run (for example
+``NETLIST_CHECKS="netlist_xreset netlist_tmr"``), and every other check is
+counted as failed. The two Icarus checks run side by side unless the Verilator
+model is being built.
 
 ================== ========= =====================================================================
 Check              Simulator What it checks
@@ -342,7 +346,8 @@ Check              Simulator What it checks
                              synchronizer and after the release edge they must hold the values of
                              the reset table in the interface reference. The run reads ID in the
                              first cycle after the release edge, sends strobes, accepts and link
-                             words, and ends 4,400 cycles after the release edge, past the sweep.
+                             words, and ends 300 cycles after the release edge, inside the sweep
+                             (``NETLIST_CYCLES`` sets another length).
 ``netlist_tmr``    Icarus    The output of one flip-flop of one copy of a triplicated register is
                              forced to its inverse, the flip-flop being found by instance name in
                              the netlist. With ``IRQ_ENABLE.TMR`` upset in one copy, ``IRQ_ENABLE``
