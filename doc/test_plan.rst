@@ -330,7 +330,8 @@ check, and the run ends with ``netlist: N passed, N failed``.
 ``NETLIST_CHECKS`` names the checks to run (for example
 ``NETLIST_CHECKS="netlist_xreset netlist_tmr"``), and every other check is
 counted as failed. The two Icarus checks run side by side unless the Verilator
-model is being built.
+model is being built. ``NETLIST_MEMORY_KB`` caps the memory of the Verilator
+build, which is large for the whole block.
 
 ================== ========= =====================================================================
 Check              Simulator What it checks

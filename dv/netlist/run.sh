@@ -84,6 +84,8 @@ if [[ $selected == *" netlist_e2e "* ]]; then
   echo "[netlist] netlist_e2e: Verilator build in the background, log $obj.log"
   rm -rf "$obj" "$obj.done"
   (
+    # Cap the build's memory where asked, so that it fails instead of starving a shared machine
+    [ -n "${NETLIST_MEMORY_KB:-}" ] && ulimit -v "$NETLIST_MEMORY_KB"
     start=$(date +%s)
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
       --x-assign unique --x-initial unique -Irtl/include +incdir+dv/e2e -j 2 --Mdir "$obj" \
