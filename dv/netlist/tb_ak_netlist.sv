@@ -123,6 +123,14 @@ module tb_ak_netlist;
 
   always @(posedge ak_clk) cycle <= cycle + 1;
 
+  // Count the cycles in which each stream was valid
+  integer zone_valid_cycles = 0;
+  integer readout_valid_cycles = 0;
+  always @(negedge ak_clk) begin
+    if (zone_tvalid !== 8'h00 && zone_tvalid !== 8'hxx) zone_valid_cycles = zone_valid_cycles + 1;
+    if (ro_tvalid === 1'b1) readout_valid_cycles = readout_valid_cycles + 1;
+  end
+
   task fail(input string reason);
     begin
       errors = errors + 1;
@@ -401,6 +409,8 @@ module tb_ak_netlist;
     end
     $display("[netlist] %0s: %0d falling edges checked, %0d strobes, %0d accepts, %0d errors", test, checked,
              strobes, accepts, errors);
+    $display("[netlist] %0s: a zone valid in %0d cycles, readout valid in %0d cycles", test, zone_valid_cycles,
+             readout_valid_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks failed", errors);
     $finish;
