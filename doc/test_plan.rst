@@ -336,9 +336,13 @@ and binds the same checker that the unit tests bind. You run them all with::
 The target runs at most four proofs at a time (``FORMAL_JOBS``), prints a line
 as each starts and ends, and finishes with ``formal: N proved, N failed``. A
 proof counts as proved only when SymbiYosys reports PASS. A failed or
-undecided proof, a time-out (``FORMAL_TIMEOUT``, 420 s by default), a missing
+undecided proof, a time-out (``FORMAL_TIMEOUT``, 1,560 s by default), a missing
 tool or a crash counts as failed, and the target then exits non-zero. ``make
 formal-<name>`` runs one proof, and its log is ``build/formal/<name>.log``.
+
+The time-out catches a solver that hangs, not a slow one. The proofs run beside
+the test builds of ``make check``, and ``mrg_oldest``, which took 271 s in the
+run of the table below, ran past an earlier limit of 420 s there.
 
 The frame FIFO proof runs ``ak_lrx_fifo`` at a depth of 4 behind the
 behavioural model of its two-port RAM, under the rules of the frame stage (a

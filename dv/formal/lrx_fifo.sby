@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 400
+timeout 1500
 
 [engines]
 abc pdr

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 10
-timeout 400
+timeout 1500
 
 [engines]
 abc bmc3

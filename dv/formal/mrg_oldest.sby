@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 3
-timeout 400
+timeout 1500
 
 [engines]
 smtbmc yices

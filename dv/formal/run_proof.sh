@@ -7,7 +7,7 @@ mkdir -p "$build/formal"
 build=$(cd "$build" && pwd)
 work=$build/formal/$name
 result=$build/formal/$name.result
-limit=${FORMAL_TIMEOUT:-420}
+limit=${FORMAL_TIMEOUT:-1560}
 rm -f "$result"
 
 # Read the proof kind and depth from the task

@@ -1,13 +1,13 @@
 [options]
 mode bmc
 depth 15
-timeout 400
+timeout 1500
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DFORMAL -I. ak_rst_sync.v ak_pipe_reg.v ak_fifo.v ak_rr_arb.v ak_ram_sp.v ak_secded_enc.v ak_secded_dec.v ak_crc32.v ak_scrub.v ak_wr_queue.v ak_wr_late.v ak_wr_free.v ak_wr_desc.v ak_wr_cache.v ak_wr.v ak_sto_arb.v ak_sto.v ak_zrd_fifo.v ak_zrd.v ak_l1_queue.v ak_l1_expiry.v ak_l1_reader.v ak_l1.v ak_store_harness.v ak_store_harness_sva.sv ak_store_formal.sv --top ak_store_formal
+read_slang -DFORMAL -I. ak_rst_sync.v ak_pipe_reg.v ak_fifo.v ak_rr_arb.v ak_ram_sp.v ak_secded_enc.v ak_secded_dec.v ak_crc32.v ak_scrub.v ak_wr_queue.v ak_wr_late.v ak_wr_free.v ak_wr_desc_pipe.v ak_wr_desc.v ak_wr_log.v ak_wr_cache.v ak_wr.v ak_sto_arb.v ak_sto.v ak_zrd_fifo.v ak_zrd.v ak_l1_queue.v ak_l1_expiry.v ak_l1_reader.v ak_l1.v ak_store_harness.v ak_store_harness_sva.sv ak_store_formal.sv --top ak_store_formal
 prep -top ak_store_formal
 chformal -assert -remove */*u_ak_store_harness_sva.a_own_* */*u_ak_store_harness_sva.a_no_late_* */*u_ak_store_harness_sva.a_event_bound
 memory_map
@@ -30,7 +30,9 @@ setundef -zero -init
 ../../rtl/wr/ak_wr_queue.v
 ../../rtl/wr/ak_wr_late.v
 ../../rtl/wr/ak_wr_free.v
+../../rtl/wr/ak_wr_desc_pipe.v
 ../../rtl/wr/ak_wr_desc.v
+../../rtl/wr/ak_wr_log.v
 ../../rtl/wr/ak_wr_cache.v
 ../../rtl/wr/ak_wr.v
 ../../rtl/store/ak_sto_arb.v
