@@ -32,7 +32,7 @@ its checkers are described in `doc/store_harness.rst`.
 | `rtl/` | RTL by unit, shared includes in `rtl/include/`, file lists `rtl/<unit>.f` |
 | `dv/` | unit testbenches, bound checkers (`dv/sva/`), protocol models, reference model, test inputs (`dv/tests/cases/`) |
 | `doc/` | interface reference, unit plan, review table, protocol models, test plan, store harness |
-| `syn/` | synthesis config, constraints and report script, TMR keep check |
+| `syn/` | synthesis and layout config, constraints, report scripts and the layout check, TMR keep check |
 | `sw/` | register header `ak_pdc_regs.h` |
 
 ## Running
@@ -47,6 +47,9 @@ its checkers are described in `doc/store_harness.rst`.
 | `make test-<name>` | one test, for example `make test-common_fifo` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, and `NUM_CORES` sets the flow's threads |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (frame FIFO, merger, store subsystem at reduced sizes), ending with `formal: N proved, N failed`; an undecided proof or a time-out fails |
+| `make pnr` | the layout of every unit of `PNR_UNITS` on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, outside CI, each followed by `syn/pnr_check.py`, which fails on a missing report or section, an unparsed line, a negative setup or hold slack at either corner, an unrouted net or a DRC violation. `make pnr-<unit>` lays out one unit |
+| `make netlist` | the netlist checks of the synthesized `ak_pdc` (a reference-model run in Verilator, leaving reset from unknown values in Icarus, a TMR upset), outside CI; `make netlist-csr` runs the last two on a netlist of `ak_csr` alone |
 
 The test command for CI is `make check`, called by `.ci/run`.
 
@@ -71,7 +74,8 @@ each link's receiver, parser and clusterizer form one link module (`ak_link`):
   code with overlap, pipelined centroid divider;
 - `ak_wr`, `ak_sto`, `ak_zrd`, `ak_l1`: window and early close, pointer cache,
   a set of late crossings that takes a late hit per cycle, four-record pages
-  from four free lists used in turn, per-bank record queues, a descriptor table
+  from four free lists used in turn through a pick register chosen a cycle
+  ahead, a writer lag limit, per-bank record queues, a descriptor table
   whose port takes a read per cycle and forwards between accesses in flight,
   four SECDED banks with arbitration and scrubbing, zone walk at one
   record per cycle, accept queue with expiry hand-over and framed events with
@@ -123,26 +127,26 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Page waits | Records still wait for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, although pops go ahead of record writes while the buffer holds fewer than four pages. At the target load, 55 of the 128 find pages in the buffer whose banks' record queues are all full, and the rest find the buffer empty with pops in flight or refused by the zone reader or the trigger unit. The end-marker bounds are met with these waits. |
-| Not built | `make pnr` and timing after placement and at the fast corner, the netlist test from unknown values, SymbiYosys proofs of the design's properties. The store harness carries its properties in the one-expression form that a proof takes, but no proof is run on it. The only SymbiYosys proof is the mutant miter of row 30. |
-| Synthesis figures | `make synth` times the netlist with ideal clocks and no wires. The worst path (+70.9 ps) runs 43 levels from a record-queue full flag of the writer to its free-list peak register, and the voted resync state and crossing counter start most of the next worst paths, into `ak_l1` (+234.3 ps), `ak_mrg` and the parsers, so a layout will eat into the margin. |
-| Size | The sixteen 64-word frame FIFOs are flip-flop arrays (below the 4,096-bit macro threshold) and take 200,079 of the 848,890 cells, and the hit map's update queues and interleaving take 163,952. `make synth` takes about an hour. |
-| Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) is proved equivalent at the `ak_l1` ports by k-induction in SymbiYosys on a miter of the gold and the mutated unit. The reset value does reach the reader's `ak_ecc_cn` port while its valid is low, which `ak_l1` never reads. The mutant runner runs each proof again when its row survives, and a failed proof counts as a failure. |
-| Writer log port | The close, the descriptor table and tokens of closed crossings each keep one pending entry in front of the writer's log port, in that priority. A table or token entry that arrives while the previous one of its kind still waits is dropped and counted in `ERRLOG_STATUS.LOST`. In `wr_tok_burst`, 192 of 2,192 tokens of closed crossings are dropped behind 193 incomplete closes. No test makes the table drop an entry. Free-list entries are held instead, so a long stream of such tokens delays the next pop of a list whose entry waits. `top_upsets` checks `ECC_CORRECTED` and `ECC_UNCORRECTABLE` against lower bounds only. `ERRLOG_STATUS.LOST` takes drops one cycle late, so a drop in the cycle before `ERRLOG_CLEAR` is lost with the clear, and no test places one there. |
-| Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. The interface reference and the reference model agree with this. |
-| Descriptor table | The table serves one access at a time, and every read holds its port for three cycles until the decoded word is back. At period 8 the expiry loop leaves about 2 cycles per crossing for late flags, event reads and scrub reads, which is why the scrubber takes only turns that no other requester wants. It does not meet the read figure of the interface reference (granted within `AK_DT_WAIT_MAX`, returned 3 cycles later): in `harness_stall` a read of the trigger unit is first returned more than 15 cycles after its request at cycle 7,760, which `a_dt_read_bound` of `ak_l1_sva` reports, so `harness_stall` fails and is listed in `dv/known_failures.txt`. |
+| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. All five are listed in `dv/known_failures.txt`. |
+| Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. The per-unit port budget (30 % of the period outside each unit port) is stated in the SDC and not yet in the unit plan. No unit has been laid out at reduced parameters. |
+| Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
+| Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
+| Size | Unit synthesis puts the saving of the frame FIFOs in `fakeregfile_64x64` macros and of the quarter-word hit-map queue entries at about 254,000 cells for 16 more macros (unit plan, Macros). The block count has not been taken. With the smaller queue entries, `csr_hmap_drops` drops 13,313 updates of hot words instead of 12,755; `csr_hmap_rate` still drops none at the target load. |
+| Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
+| Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's oldest-first rule by induction. The merger's flow (nothing lost or duplicated, order) is proved only to a depth of 10, and the store subsystem's ownership, event order and window properties only to depths of 15 to 22 cycles, in which the sweep takes about 12, so the proofs see 3 to 10 cycles of traffic and not a page's whole life (more than 40 cycles). The event bound is not proved: it fails only after 770 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
+| Coverage | See the results table for the figures of the CI run. Cover points of the test plan that are not written as cover properties: two accepts sharing a descriptor, a live accept waiting at the head, edge 4,090, the idle hit-map buffer read, the wrap window and retired-list skips. Scrubber cover points are counted over all four memories together. |
+| Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bug that should make the equality checks of `top_reset_first` and `top_resync_first` fail is written (`dv/mutants/planted_tests.patch`) but has not been run. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one; 8 is the testbench's own figure. The in-traffic `ERRLOG_CLEAR` read no entry after the clear, so only its fill check asserts. The bound from a crossing's expiry to the return of its chain is checked by `ak_l1_sva` in the unit and harness tests only. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
+| Trigger unit | The readout and expiry bounds of the reference assume no ECC error and no two starved requesters in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After a long zone stall the writer closes about one crossing per 7.2 cycles and the expiry engine's n - 1024 rule then holds it again, and the reference bounds neither. |
+| Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
+| Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log's own two-entry queue for the writer is served in turn with the other sources, so with several sources logging at once a writer entry can still be dropped there before the log is full. No test fills the writer's queue or sends a burst of table results. |
+| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
+| Untested paths | A scrub write-back dropped because a store word was written after the scrub read is not reached at the top level (`top_scrub` reaches it in the mask, and `wr_desc_scrub` in the descriptor table's unit test). |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
-| Long backlogs | A link whose frames wait more than 255 crossings has its 8-bit time stamps read as slipped until the wait shrinks, and a link that loses more than 2,047 frames in a row stays in the slip state until a resync. Neither is tested. |
-| Merger token rate | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. |
+| Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker still ends in the slip state. The receiver's frame-too-long log entry is not exercised at the top level. |
+| Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The reference reads the mask sharing both as once per cluster and as once per run of hits on one word. The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
+| Review cases | R29 (several starved requesters on one bank, and their order) is open in the reference and has no test with five starved requesters. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
+| Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. |
+| Merger | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
-| Merger order | Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree and may be passed more often. |
-| Harness sizes | The store harness runs at 1,024 crossing numbers and 256 descriptors. Its units elaborate down to 16 crossing numbers (`CN_W` 4, `CID_W` 2, `LATENCY_W` 2), but `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. The checker and testbench are not yet built at a reduced size. |
-| Trigger bounds | The readout latency and the expiry figures of the interface reference are checked by `ak_l1_sva` in the `l1_*` and `harness_*` tests only, where the descriptor table and the store are lightly loaded, so their worst cases (a 12-cycle table wait behind the expiry engine's read, a read starved for `STARVE_LIMIT` cycles per record) are not reached. They assume no ECC error and no two starved requesters in one bank. The writer lag is counted without wrapping up to 15 wraps of the crossing counter, and the limit has only been run in `l1_lag`, whose writer model jumps no crossing; how `ak_wr_cn` moves around a resync restart in the block has not been checked, so the wrap count is cleared there. |
-| Untested paths | A netlist TMR upset, and a scrub write-back dropped because a store or descriptor word was written after the scrub read (`top_scrub` reaches it only in the mask). The writer's trigger-unit write input is tied to zero in `ak_pdc`, because the trigger unit only reads descriptors and requests its expired marks through the free port, a command of count 0 for a handed-over chain (`l1_mark` and `l1_handover` check those against a table model). No test reads a handed-over descriptor from the real table, through APB or in the store harness. |
-| Top-level checks | The unit checkers in `dv/sva` are not bound in the top-level builds, so their assertions run only in the unit tests. One run of `e2e_load` with every unit checker but the FIFO and register-slice ones bound into the block passed, on the tree before the free-list turn, log and pop-order changes; it is not in CI because its build took 28 minutes on the loaded machine. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (about 28 % of them); 8 is the testbench's own figure, not the reference's. The equality checks of `top_reset_first` and `top_resync_first` have not been shown to fail on a planted fault. The splice check of `top_upsets_free` assumes that a splice onto a chain's head page changes its word 0 and that no spliced page is popped again before the run ends, which holds in that run. The reference model keeps a receiver locked across a link disable, while the interface reference holds a disabled link in Hunt, so the two agree only when a link is enabled again between frames. |
-| Reset coverage | An APB access in the first cycle after the sweep is run only with the block idle, and `ERRLOG_CLEAR` is not run in traffic. The testbench's APB driver leaves one idle cycle between its transfers, so an access after a link enable or a clear, which are APB writes themselves, starts in the second cycle after it. |
-| Store harness | In `harness_full`, 55,031 of 151,078 hits are late and the stream stalls in 17,935 cycles at W = 2 and period 8. This has not been analysed. The harness checker's cycle for an accept that finds the 32 entries held copies the trigger unit's behaviour. |
-| Review of the last changes | The shadow-copy writes, the free-list turns and the low-buffer pop order were reviewed after their RTL was written (design review R22 to R29). A shadow write while a swap is pending is refused with PSLVERR (R22). Table reads take a merger cycle at most once in 16 cycles (R26), and a late cluster of a crossing below S uses the new copy once the swap is done (R25). Open: after the sweep the list heads all lie in bank 0, so the first takes put 16 records in a row into one bank (R28); several starved requesters on one bank can wait past `STARVE_LIMIT` (R29); and the reference leaves the take rule at a full or read bank and the order of starved requesters open (R27, R29). None of the open points is tested, and no top-level run reads the translator table at the target load. |
-| Coverage | `make coverage` has been run on 119 of the 170 tests. The models of the 36 top-level tests on `tb_ak_pdc`, `top_smoke`, the store harness, `front_clu_load`, `front_prs` and the testbench self-tests were not built with coverage in the time of that run, so `ak_pdc.v` and `ak_mon.v` have no data and the cover points of `ak_pdc` are missing. On the 119, every unit is above 90 % (98.0 % of lines and 97.4 % of branches in total) and 10 of 95 cover points are not hit, among them the parser's malformed marker and TD cases, the context skip, lock offsets 17 and 31, and counter clears at a close or an event, which the top-level tests drive. A whole `make check` with coverage has not been run or timed. |
-| Open points of the interface reference | No bound is given on the time from an accept to its event or on when the expiry engine returns a chain. The reference does not say in which cycle an accept finds the 32 entries held (the store harness checker counts it one cycle after the accept, as the trigger unit does). It sets no limit on how far the writer may fall behind the crossing counter: in the store harness (256 descriptors), with the writer 337 crossings behind under zone stalls, a live accept of age 5 was answered with an empty event flagged expired. The reference does not say when the receivers' causes (CRC errors, lost alignment) on open crossings are logged: they leave no error-log entry, while the parser's time-stamp errors of the same link are logged. |
+| Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. |
