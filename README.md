@@ -110,14 +110,21 @@ Each figure comes from the make target named beside it, run on this tree.
 | Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, 203,224 records on the zones, no crossing away from a fault flagged, worst end marker 143 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
 | Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 354 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
-| Setup slack at 450 MHz, slow corner, before placement | worst +70.9 ps (`ak_wr` free-list peak register, 43 levels), no failing path | no negative slack | `make synth` |
+| Translator table readback at the target load, 2,178 crossings | 1,760 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 133 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
+| Formal proofs | frame FIFO count, order and RAM collision and merger oldest-first by induction; merger flow to depth 10 and store subsystem ownership, event order and window to depths 20, 15 and 22 (bounded) | proved | `make formal` |
+| Writer unit timing at 450 MHz, slow corner, before placement | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
+| Setup slack at 450 MHz, slow corner, before placement, on the tree before this release's writer, table, FIFO and hit-map changes | worst +70.9 ps (`ak_wr` free-list peak register, 43 levels), no failing path | no negative slack | `make synth` |
 | Size | 848,890 cells and 46 fakeram macros | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | CI time | 27 minutes 23 seconds on 8 cores (155 minutes of user time): 257 passed, 0 failed, no known failure, 25 mutants killed, 2 waived, 3 proved equivalent again | 30 minutes on 8 cores | `.ci/run` |
 
-The synthesis figures were taken on this tree's RTL, while the CI run shared
-the machine, in 56 minutes.
+The block synthesis figures were taken on the tree before the page pick
+register, the counter copies, the pipelined descriptor table, the frame-FIFO
+macros and the smaller hit-map queues, and have not been taken again. Every
+other figure, unless its row says otherwise, was measured by a branch of this
+release before the branches were merged, and the merged tree has not yet been
+measured as a whole.
 
 ## Known issues
 
@@ -127,7 +134,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. All five are listed in `dv/known_failures.txt`. |
+| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All eight are listed in `dv/known_failures.txt`. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. The per-unit port budget (30 % of the period outside each unit port) is stated in the SDC and not yet in the unit plan. No unit has been laid out at reduced parameters. |
 | Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
 | Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
