@@ -330,3 +330,18 @@ Input                   Sources                           Counter
 ``ak_discard_evt[16]``  link receivers                    ``SWEEP_DISCARDS``
 ``ak_masked_evt[16x3]`` clusterizers, pixels per beat     ``MASKED_HITS``
 ======================= ================================= =====================
+
+Layout
+======
+
+The block is too large for one layout on the available machines, so ``make
+pnr`` lays it out unit by unit (``PNR_UNITS`` in ``rtl/synth.mk``), each unit
+from its own file list with the one configuration of ``syn/config.mk`` and the
+one SDC of ``syn/constraints.sdc``. A unit meets other units at its ports, so
+every unit port gets the budget of an interface between units: the logic
+outside may take 30 % of the period at most (input and output delay, maximum)
+and 5 % at least (minimum, for hold). The unit then keeps 70 % of the period for
+a path from a port to its first register or from its last register to a port,
+and 40 % for a path through it. The block's own ports keep the budget of 20 %
+and 5 %. ``syn/pnr_units.sh`` sets the core utilization and placement density
+of each unit.
