@@ -103,12 +103,12 @@ Each figure comes from the make target named beside it, run on this tree.
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
 | Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 140 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Descriptor table scrub pass at period 8 | 10 passes, longest 17,032 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
-| Peak store occupancy at the target load | STORE_PEAK 2,968 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
-| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 121 cycles against 168, STORE_PEAK 2,122 pages (model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
-| Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, 203,224 records on the zones, no crossing away from a fault flagged, worst end marker 143 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
-| Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 354 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
+| End-marker latency at the target load | worst 149 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Descriptor table scrub pass at period 8 | 10 passes, longest 17,013 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
+| Peak store occupancy at the target load | STORE_PEAK 2,969 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
+| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 126 cycles against 168, STORE_PEAK 2,112 pages (testbench count 2,122, model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
+| Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, 203,224 records on the zones, no crossing away from a fault flagged, worst end marker 150 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
+| Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 363 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Translator table readback at the target load, 2,178 crossings | 1,760 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 133 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
 | Formal proofs | frame FIFO count, order and RAM collision and merger oldest-first by induction; merger flow to depth 10 and store subsystem ownership, event order and window to depths 20, 15 and 22 (bounded) | proved | `make formal` |
@@ -121,10 +121,11 @@ Each figure comes from the make target named beside it, run on this tree.
 
 The block synthesis figures were taken on the tree before the page pick
 register, the counter copies, the pipelined descriptor table, the frame-FIFO
-macros and the smaller hit-map queues, and have not been taken again. Every
-other figure, unless its row says otherwise, was measured by a branch of this
-release before the branches were merged, and the merged tree has not yet been
-measured as a whole.
+macros and the smaller hit-map queues, and have not been taken again. The
+figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` and `top_smoke` come
+from a local run of `make check` on the merged tree before the last five test
+branches and fixes of this release; the unit figures come from the branch that
+changed the unit.
 
 ## Known issues
 
