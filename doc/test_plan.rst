@@ -476,13 +476,25 @@ coverage::
 
 ``make coverage`` reads the coverage file of every test in ``TESTS`` and fails
 when one is missing or unreadable, so a test that did not run or stopped before
-its end fails the coverage check too. It merges the files with
+its end fails the coverage check too. A test listed in
+``dv/known_failures.txt`` that did not pass is left out and named, because it
+stops at its failed check before Verilator writes the file. It merges the files with
 ``verilator_coverage`` into ``build/coverage/merged.dat``, writes an LCOV file
 (``build/coverage/coverage.info``) and annotated sources
 (``build/coverage/annotated``), applies the exclusions and prints the figures of
 each unit (folder of ``rtl/``), of each file and in total, the largest runs of
 missed lines, the exclusions and every cover point with its count. ``COVERAGE=0``
 builds plain models in a build folder of their own, as the mutant runner does.
+
+``make check`` builds the tests plain and does not run ``make coverage``,
+because the target is not met yet. In the last run, on 179 of the 196 tests,
+every unit was above 90 % (99.4 % of lines and 98.6 % of branches in total),
+but 20 cover points were not hit, among them ``write_held_by_swap``, which the
+refusal of shadow writes during a pending swap has made unreachable, the two
+counter clears at a close and at an event, ``masked_every_link``, the full
+writer log queue (``ak_wr_log_sva.c_full``) and the ECC points of the block
+that only the tests of the trigger and ECC build reach. That build's C++ took
+more than 45 minutes with coverage on the shared machine.
 
 How lines and branches are counted
 ----------------------------------

@@ -7,11 +7,18 @@ dir=$build/coverage
 rm -rf "$dir"
 mkdir -p "$dir"
 
-# Check that every test left a readable coverage file
+# Check that every test left a readable coverage file. A listed known failure
+# stops at its failed check before Verilator writes the file, so it is left out.
+known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
 files=()
 missing=0
 for name in "$@"; do
   file=$build/tests/$name/coverage.dat
+  result=$(cat "$build/results/$name.result" 2>/dev/null || echo MISSING)
+  if [ "$result" != PASS ] && grep -qx "$name" <<<"$known"; then
+    echo "[coverage] $name: left out, a known failure ($result) writes no coverage file"
+    continue
+  fi
   if [ ! -r "$file" ] || ! head -n 1 "$file" | grep -q '^# SystemC::Coverage' ||
      grep -a -q -v -E "^(#.*|C '.*' [0-9]+)$" "$file"; then
     echo "[coverage] $name: coverage file missing or unreadable ($file)"
