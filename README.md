@@ -117,7 +117,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Size | 848,890 cells and 46 fakeram macros | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
-| CI time | 27 minutes 23 seconds on 8 cores (155 minutes of user time): 257 passed, 0 failed, no known failure, 25 mutants killed, 2 waived, 3 proved equivalent again | 30 minutes on 8 cores | `.ci/run` |
+| CI time | not measured on this tree alone. The local `make check` of the merged tree shared the machine with a layout and a synthesis and built the tests with coverage, and one top-level build took more than 45 minutes there | 30 minutes on 8 cores | `.ci/run` |
 
 The block synthesis figures were taken on the tree before the page pick
 register, the counter copies, the pipelined descriptor table, the frame-FIFO
