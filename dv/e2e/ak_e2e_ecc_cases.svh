@@ -39,7 +39,7 @@
 
   // Page at a position of a free list in the order the sweep builds it, as {bank, index}
   function automatic int ecc_list_page(int list, int position);
-    return (position % 4) * 1024 + 4 * (position / 4) + list;
+    return ((list + position % 4) % 4) * 1024 + 4 * (position / 4) + list;
   endfunction
 
   task automatic ecc_setup();
