@@ -123,9 +123,10 @@ The block synthesis figures were taken on the tree before the page pick
 register, the counter copies, the pipelined descriptor table, the frame-FIFO
 macros and the smaller hit-map queues, and have not been taken again. The
 figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` and `top_smoke` come
-from a local run of `make check` on the merged tree before the last five test
-branches and fixes of this release; the unit figures come from the branch that
-changed the unit.
+from a local run of `make check` on the merged tree, before the last two
+branches (top-level bus, lag and backlog tests, and the netlist checks) and the
+last fixes were merged; the unit figures come from the branch that changed the
+unit.
 
 ## Known issues
 
