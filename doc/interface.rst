@@ -653,7 +653,12 @@ most 14 cycles in which no descriptor is written by a close.
 
 An error or range token sets its cause flags on every open crossing that it
 names. A crossing that it names and that has already closed was closed with
-the link's incomplete flag, and the token is only counted and logged.
+the link's incomplete flag, and the token is only counted and logged. The
+writer judges a token in stream order, as it judges a hit. The token flags
+exactly the crossings in which a hit of its beat would be stored, and a
+crossing counts as closed for it from the tick ``n + W + 1`` on, although the
+close itself can follow a few cycles later. A token and a tick in one beat are
+judged in the order token, then tick.
 
 The writer accepts one hit or token per cycle and keeps the open crossings in a
 32-entry pointer cache indexed by the low five bits of the crossing. A cluster

@@ -712,23 +712,22 @@ module tb_wr;
       end
     end
     if (b.tok_valid) begin
-      bit any_open;
-      any_open = 1'b0;
+      bit first_closed;
       for (int k = b.tok_first; k <= b.tok_last; k++) begin
         ensure(k);
-        if (x[k].accepting) begin
-          x[k].flags |= b.tok[AK_TOK_CAUSE_LSB+:10];
-          any_open = 1'b1;
-        end
+        if (x[k].accepting) x[k].flags |= b.tok[AK_TOK_CAUSE_LSB+:10];
       end
-      if (!any_open) exp_tok_logs++;
+
+      // Expect an entry when the first crossing has closed, even if later ones are open
+      first_closed = !x[b.tok_first].accepting;
+      if (first_closed) exp_tok_logs++;
 
       // Expect one entry per token on closed crossings, with the link and the lowest cause
       if (tok_cause_check) begin
         int cause;
         cause = 0;
         for (int i = 15; i >= 0; i--) if (b.tok[AK_TOK_CAUSE_LSB+i]) cause = i;
-        if (any_open) open_tok_causes[cause]++;
+        if (!first_closed) open_tok_causes[cause]++;
         else begin
           closed_tok_causes[cause]++;
           exp_tok_entries.push_back({16'd0, 1'b0, b.tok[AK_TOK_LINK_LSB+:4], 5'(cause),

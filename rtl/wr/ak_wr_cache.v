@@ -130,6 +130,8 @@ module ak_wr_cache (
   // Token stage
   reg tok_valid_q;
   reg [AK_TOK_W-1:0] tok_q;
+  reg tok_closed_q;
+  reg [ENTRIES-1:0] tok_hit_q;
 
   // Side bands of the beats still in flight from before the restart name old crossings,
   // so ticks, progress and tokens are ignored after the restart until tick 0 arrives.
@@ -165,23 +167,33 @@ module ak_wr_cache (
   wire [CN_W-1:0] latest_cn = ak_tick_cn - window - 1'b1;
   wire [ENTRY_W-1:0] latest_entry = latest_cn[ENTRY_W-1:0];
 
-  // Flag the open crossings that a token names
-  wire [CN_W-1:0] tok_first = tok_q[AK_TOK_FIRST_LSB+:CN_W];
-  wire [CN_W-1:0] tok_last = tok_q[AK_TOK_LAST_LSB+:CN_W];
-  wire [FLAGS_W-1:0] tok_flags = tok_q[AK_TOK_CAUSE_LSB+:FLAGS_W];
-  wire [AK_LINK_W-1:0] tok_link = tok_q[AK_TOK_LINK_LSB+:AK_LINK_W];
-  wire unused_tok = ^tok_q[AK_TOK_CAUSE_LSB+FLAGS_W+:AK_FLAGS_W-FLAGS_W];
-  wire [CN_W-1:0] tok_span = tok_last - tok_first;
-  wire [CN_W-1:0] tok_before_open = close_cn_q - tok_first;
-  assign ak_tok_closed = tok_valid_q && tok_before_open != {CN_W{1'b0}} && !tok_before_open[CN_W-1];
-  reg [ENTRIES-1:0] tok_hit;
-  reg [CN_W-1:0] tok_offset;
+  // Judge a token against the crossings that take hits when it is taken
+  // A crossing cut by a tick stops taking hits at once but closes a few cycles later. Judging
+  // the token at its take, before the tick of its own beat, puts it in stream order with the
+  // hits: it flags only crossings that still take hits, and its first crossing counts as closed
+  // from the cut on.
+  wire [CN_W-1:0] take_first = ak_tok[AK_TOK_FIRST_LSB+:CN_W];
+  wire [CN_W-1:0] take_span = ak_tok[AK_TOK_LAST_LSB+:CN_W] - take_first;
+  wire [ENTRY_W-1:0] take_entry = take_first[ENTRY_W-1:0];
+  wire [CN_W-1:0] take_before_open = close_cn_q - take_first;
+  wire take_closed = (take_before_open != {CN_W{1'b0}} && !take_before_open[CN_W-1])
+      || (open_q[take_entry] && !accept_q[take_entry] && entry_cn_q[take_entry] == take_first);
+  reg [ENTRIES-1:0] take_hit;
+  reg [CN_W-1:0] take_offset;
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      tok_offset = entry_cn_q[i] - tok_first;
-      tok_hit[i] = tok_valid_q && open_q[i] && tok_offset <= tok_span;
+      take_offset = entry_cn_q[i] - take_first;
+      take_hit[i] = accept_q[i] && take_offset <= take_span;
     end
   end
+
+  // Flag the crossings that the token names, one cycle after its take
+  wire [CN_W-1:0] tok_first = tok_q[AK_TOK_FIRST_LSB+:CN_W];
+  wire [FLAGS_W-1:0] tok_flags = tok_q[AK_TOK_CAUSE_LSB+:FLAGS_W];
+  wire [AK_LINK_W-1:0] tok_link = tok_q[AK_TOK_LINK_LSB+:AK_LINK_W];
+  wire unused_tok = ^{tok_q[AK_TOK_LAST_LSB+:CN_W], tok_q[AK_TOK_CAUSE_LSB+FLAGS_W+:AK_FLAGS_W-FLAGS_W]};
+  assign ak_tok_closed = tok_valid_q && tok_closed_q;
+  wire [ENTRIES-1:0] tok_hit = tok_valid_q ? tok_hit_q : {ENTRIES{1'b0}};
   reg [AK_CAUSE_W-1:0] tok_cause;
   always @(*) begin
     tok_cause = {AK_CAUSE_W{1'b0}};
@@ -327,6 +339,8 @@ module ak_wr_cache (
     if (!ak_rst_n) begin
       tok_valid_q <= 1'b0;
       tok_q <= {AK_TOK_W{1'b0}};
+      tok_closed_q <= 1'b0;
+      tok_hit_q <= {ENTRIES{1'b0}};
       ak_close_valid <= 1'b0;
       ak_close_write <= 1'b0;
       ak_close_resync <= 1'b0;
@@ -335,7 +349,11 @@ module ak_wr_cache (
       ak_close_mask <= {AK_LINKS{1'b0}};
     end else begin
       tok_valid_q <= ak_beat_take && tok_valid;
-      if (ak_beat_take && tok_valid) tok_q <= ak_tok;
+      if (ak_beat_take && tok_valid) begin
+        tok_q <= ak_tok;
+        tok_closed_q <= take_closed;
+        tok_hit_q <= take_hit;
+      end
       ak_close_valid <= close_go;
       if (close_go) begin
         ak_close_write <= (!resync_q || !close_empty) && entry_free;
