@@ -10,6 +10,7 @@ module tb_wr;
   localparam int PAGES = AK_PAGES;
   localparam int CNS = 1 << AK_CN_W;
   localparam int ENTRIES = 32;
+  localparam int LOG_DEPTH = 16;
   localparam longint WATCHDOG = 3_000_000;
 
   logic ak_clk = 1'b0;
@@ -625,6 +626,11 @@ module tb_wr;
   int closed_tok_causes[16];
   int n_log_drops = 0;
   int log_fill_max = 0;
+
+  // Writer log queue model: fill, predicted drops and free-list entries held back
+  int lq_fill = 0;
+  int lq_drops = 0;
+  int lq_free_waits = 0;
   int quarantined_pages = 0;
   int max_used = 0;
   int cycle = 0;
@@ -1268,6 +1274,29 @@ module tb_wr;
     end
   endtask
 
+  // Step the log queue model with the entries offered this cycle
+  // The close, the table result and the token enter in that order while there is room, the
+  // oldest entry leaves in every cycle, and a free-list entry is taken only at a fill of two or less.
+  task automatic model_log_queue();
+    int pop;
+    int room;
+    int offered;
+    int taken;
+    int free_in;
+    if (int'(dut.u_log.fill_q) != lq_fill)
+      tb_fail($sformatf("writer log queue holds %0d entries, the model %0d", dut.u_log.fill_q, lq_fill));
+    if (dut.u_log.ak_free_ready != (lq_fill <= 2))
+      tb_fail($sformatf("free-list log entry ready %0d at a fill of %0d", dut.u_log.ak_free_ready, lq_fill));
+    pop = (lq_fill != 0);
+    room = LOG_DEPTH - lq_fill + pop;
+    offered = int'(dut.u_log.close_new) + int'(dut.u_log.ak_desc_valid) + int'(dut.u_log.ak_tok_valid);
+    taken = (offered < room) ? offered : room;
+    lq_drops += offered - taken;
+    if (dut.u_log.ak_free_valid && lq_fill > 2) lq_free_waits++;
+    free_in = int'(dut.u_log.ak_free_valid && lq_fill <= 2);
+    lq_fill = lq_fill + taken + free_in - pop;
+  endtask
+
   task automatic sample();
     cycle++;
     if (cycle > WATCHDOG) tb_fail("watchdog expired");
@@ -1280,6 +1309,7 @@ module tb_wr;
     desc_taken = desc_valid && desc_ready;
     free_taken = free_valid && free_ready;
     zrd_gnt_seen = zrd_gnt;
+    if (!ak_rst_n) lq_fill = 0;
     if (!ak_rst_n) return;
 
     // Banks of the first pages and records after a sweep or a rebuild
@@ -1358,6 +1388,7 @@ module tb_wr;
       n_ecc_logs++;
     n_log_drops += int'(log_drop);
     if (int'(dut.u_log.fill_q) > log_fill_max) log_fill_max = int'(dut.u_log.fill_q);
+    model_log_queue();
     if (log_valid) begin
       case (log_entry[16:12])
         5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
@@ -1426,6 +1457,7 @@ module tb_wr;
     exp_tok_logs = 0;
     n_closed_tok_logs = 0;
     n_log_drops = 0;
+    lq_drops = 0;
     n_ecc_results = 0;
     n_ecc_logs = 0;
     for (int f = 0; f < 10; f++) begin
@@ -1525,6 +1557,9 @@ module tb_wr;
                         n_ecc_results - n_ecc_logs, n_log_drops));
     $display("[tb_wr] %s: %0d token log entries sent, %0d log entries reported dropped, log queue peak %0d",
              label, n_closed_tok_logs, n_log_drops, log_fill_max);
+    if (n_log_drops != lq_drops)
+      tb_fail($sformatf("%s: %0d log entries reported dropped, the queue model drops %0d", label, n_log_drops,
+                        lq_drops));
     $display("[tb_wr] %s: %0d hits, %0d stored, %0d late, %0d dropped, %0d crossings closed, %0d ownership checks",
              label, n_sent, n_stored, n_late, n_drops, desc_k, own_checks);
   endtask
@@ -1841,14 +1876,7 @@ module tb_wr;
   // Flip one check bit in every descriptor entry and in the link word of every page on a live
   // list, so that pops and table reads both return corrected errors. The data bits stay intact,
   // so the model's view of links and descriptors holds.
-  task automatic check_ecc_together(string label);
-    longint corr_before[AK_WR_ECC_W];
-    longint unc_before[AK_WR_ECC_W];
-    longint both_before;
-    longint free_corr;
-    longint reads_before;
-    longint fl_corr_before;
-    longint pairs_before;
+  task automatic flip_check_bits(string label);
     int pages;
     pages = 0;
     for (int e = 0; e < AK_DESC_DEPTH; e++) begin
@@ -1870,6 +1898,17 @@ module tb_wr;
     end
     $display("[tb_wr] %s: check bit flipped in %0d descriptor entries and %0d list pages", label,
              AK_DESC_DEPTH, pages);
+  endtask
+
+  task automatic check_ecc_together(string label);
+    longint corr_before[AK_WR_ECC_W];
+    longint unc_before[AK_WR_ECC_W];
+    longint both_before;
+    longint free_corr;
+    longint reads_before;
+    longint fl_corr_before;
+    longint pairs_before;
+    flip_check_bits(label);
     for (int s = 0; s < AK_WR_ECC_W; s++) begin
       corr_before[s] = p_ecc_corr[s];
       unc_before[s] = p_ecc_unc[s];
@@ -1918,6 +1957,44 @@ module tb_wr;
     if (n_fl_corr_pairs == pairs_before) tb_fail("ecc_log: no cycle with two corrected free-list reads");
     if (n_dt_ecc == dt_before) tb_fail("ecc_log: no corrected descriptor read of the trigger unit");
     finish_checks("ecc_log");
+  endtask
+
+  // Tokens of closed crossings in every free beat, with a corrected result on every table read
+  // and every pop, so that the writer's log queue fills and drops
+  task automatic test_log_full();
+    int drops_before;
+    bank_busy_p = 0.02;
+    hits_min = 2;
+    hits_max = 6;
+    lag_p = 0.5;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 20) step();
+    flip_check_bits("log_full");
+
+    // Send the burst
+    drops_before = n_log_drops;
+    cfg_scrub_interval = 16'd1;
+    late_p = 0.3;
+    closed_tok_p = 1.0;
+    while (gen_k < 120) begin
+      step();
+      if (cycle % 500 == 0)
+        $display("[tb_wr] log_full: cycle %0d, crossing %0d, queue %0d, %0d dropped, %0d free-list waits",
+                 cycle, gen_k, dut.u_log.fill_q, n_log_drops - drops_before, lq_free_waits);
+    end
+    closed_tok_p = 0.0;
+    late_p = 0.0;
+    cfg_scrub_interval = 16'd8;
+    drain();
+    $display("[tb_wr] log_full: queue peak %0d of %0d, %0d dropped (model %0d), %0d cycles with a free-list entry held",
+             log_fill_max, LOG_DEPTH, n_log_drops, lq_drops, lq_free_waits);
+    finish_checks("log_full");
+
+    // Check that the burst filled the queue and held free-list entries back
+    if (log_fill_max != LOG_DEPTH) tb_fail($sformatf("log queue peak %0d, never full", log_fill_max));
+    if (n_log_drops == 0) tb_fail("no log entry dropped");
+    if (lq_free_waits == 0) tb_fail("no free-list entry waited for the log queue");
   endtask
 
   // Upset a list link after long traffic, so the list has taken splices next to its pops
@@ -2186,6 +2263,7 @@ module tb_wr;
       "tokens": test_tokens();
       "tok_burst": test_tok_burst();
       "tok_causes": test_tok_causes();
+      "log_full": test_log_full();
       "full": test_full(0.0);
       "full_busy": test_full(0.08);
       "upset": test_upset();
