@@ -291,7 +291,11 @@ one per counter, and error-log entries as ``ak_<unit>_log_valid`` with
 ``ak_<unit>_log[37:0]`` = ``{detail[15:0], source[4:0], cause[4:0],
 crossing[11:0]}``. There is no backpressure. ``ak_csr`` keeps a two-entry
 queue per source and counts the entries it has to drop. Each link receiver
-has its own log port (``ak_lrx_log``, source = link number).
+has its own log port (``ak_lrx_log``, source = link number). The queue of the
+writer's port (``LOG_WR_PORT``, behind the links, the mask, the hit map and
+the translator) is taken whenever it holds an entry, and the other queues in
+turn in the remaining cycles, so the writer's queue never holds more than one
+entry and never drops.
 
 A read of a SECDED memory is counted and logged once, by the unit that made
 it, because that unit knows the crossing. The store reports only its

@@ -1224,10 +1224,16 @@ only a frame too long (cause 17), on the crossing current when the frame is
 cut.
 
 Entries that several sources send in one cycle are all kept. Each source has a
-two-entry queue in front of the log, and the queues enter the log in turn, one
-entry per cycle. An entry that finds its source's queue full, or the log full,
-is dropped and counted in ``ERRLOG_STATUS.LOST``. A push and a pop in the same
-cycle both take place.
+two-entry queue in front of the log, and one entry per cycle enters the log.
+The writer's queue is taken whenever it holds an entry, and the other queues
+are taken in turn in the cycles that it leaves free. The writer sends at most
+one entry per cycle, so its queue never fills, and a writer entry that reaches
+the control unit is lost only when it finds the log full. An entry of another
+source that finds its queue full, and any entry that finds the log full, is
+dropped and counted in ``ERRLOG_STATUS.LOST``. A push and a pop in the same
+cycle both take place. Note that while the writer sends an entry in every
+cycle, the other sources wait, and a source that raises a third entry in that
+time loses it.
 
 The writer is one source with entries of several causes: incomplete closes,
 descriptor-table results, tokens of closed crossings and free-list results. It

@@ -8,6 +8,8 @@ module tb_ak_csr;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int LOG_PORTS = 24;
   localparam int LOG_W = 38;
+  // Writer port of ak_log, as ak_pdc packs the ports
+  localparam int LOG_WR_PORT = AK_LINKS + 3;
   localparam int GLOBAL_COUNTERS = 24;
   localparam int LINK_TOTAL = 128;
 
@@ -1140,6 +1142,87 @@ module tb_ak_csr;
     end
   endtask
 
+  // Writer entries at one per cycle while other sources log in the same cycles
+  // Sends a writer run beside two entries of each other source, then reads the log back and
+  // checks that the writer lost nothing while the log had room and that its entries kept order.
+  task automatic writer_run(input int run, input int serial_base, output int lost_want);
+    int others[$] = '{0, 3, 9, 15, 16, 18, 20, 22};
+    int pushed;
+    logic [LOG_W-1:0] entry;
+    logic [31:0] data;
+    bit valid;
+    int writer_next;
+    int writer_seen;
+    int other_seen;
+    logic [LOG_W-1:0] sent[$];
+
+    // Send the writer run, with the other sources in its first two cycles
+    write_reg(AK_REG_CTRL, 32'h4);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd0);
+    pushed = 0;
+    for (int i = 0; i < run; i++) begin
+      @(negedge ak_clk);
+      log_valid = '0;
+      log_valid[LOG_WR_PORT] = 1'b1;
+      log_data[LOG_WR_PORT*LOG_W+:LOG_W] = log_entry(LOG_WR_PORT, serial_base + i);
+      pushed++;
+      if (i < 2) begin
+        foreach (others[k]) begin
+          log_valid[others[k]] = 1'b1;
+          log_data[others[k]*LOG_W+:LOG_W] = log_entry(others[k], serial_base + 100 + i);
+          sent.push_back(log_entry(others[k], serial_base + 100 + i));
+          pushed++;
+        end
+      end
+    end
+    @(negedge ak_clk);
+    log_valid = '0;
+    repeat (60) @(negedge ak_clk);
+    lost_want = (pushed > AK_ERRLOG_DEPTH) ? pushed - AK_ERRLOG_DEPTH : 0;
+    $display("[%0d] writer run of %0d beside %0d other entries: %0d expected lost", cycle, run,
+             pushed - run, lost_want);
+    read_reg(AK_REG_ERRLOG_STATUS, data);
+    expect_eq("log fill", 32'(data[5:0]), 32'(pushed - lost_want));
+    expect_eq("entries lost", 32'(data[31:16]), 32'(lost_want));
+
+    // Read back: the writer's entries in order from its first, the others as sent
+    writer_next = serial_base;
+    writer_seen = 0;
+    other_seen = 0;
+    for (int i = 0; i < pushed - lost_want; i++) begin
+      int found;
+      read_log(entry, valid);
+      if (!valid) fail("log entry missing");
+      if (entry == log_entry(LOG_WR_PORT, writer_next)) begin
+        writer_next++;
+        writer_seen++;
+      end else begin
+        found = -1;
+        foreach (sent[k]) if (sent[k] == entry) found = k;
+        if (found < 0) fail($sformatf("log entry %h is neither the next writer entry nor a sent one", entry));
+        else sent.delete(found);
+        other_seen++;
+      end
+    end
+    $display("[%0d] %0d writer and %0d other entries read back", cycle, writer_seen, other_seen);
+    expect_eq("writer entries kept", 32'(writer_seen),
+              32'((run < AK_ERRLOG_DEPTH) ? run : AK_ERRLOG_DEPTH));
+    check_reg(AK_REG_ERRLOG_STATUS, 32'(lost_want) << 16);
+  endtask
+
+  task automatic test_errlog_sources();
+    int lost_want;
+    reset_dut(1'b1);
+
+    $display("[%0d] writer run that fits the log beside eight other sources", cycle);
+    writer_run(16, 0, lost_want);
+    if (lost_want != 0) fail("run meant to fit the log does not");
+
+    $display("[%0d] writer run past the log beside eight other sources", cycle);
+    writer_run(40, 1000, lost_want);
+    if (lost_want == 0) fail("run meant to overflow the log fits");
+  endtask
+
   task automatic test_irq();
     int latency;
     logic [31:0] data;
@@ -1644,6 +1727,7 @@ module tb_ak_csr;
       "regs": test_regs();
       "counters": test_counters();
       "errlog": test_errlog();
+      "errlog_sources": test_errlog_sources();
       "irq": test_irq();
       "tmr": test_tmr();
       "table": test_table();

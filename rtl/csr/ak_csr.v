@@ -80,6 +80,8 @@ module ak_csr (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LOG_PORTS = 24;
+  // Writer port of ak_log, behind the links, the mask, the hit map and the translator
+  parameter integer LOG_WR_PORT = AK_LINKS + 3;
 
   localparam integer LOG_W = 38;
   localparam integer LOG_QUEUES = LOG_PORTS + 1;
@@ -470,6 +472,7 @@ module ak_csr (
 
   ak_csr_errlog #(
       .PORTS(LOG_QUEUES),
+      .FIRST_PORT(LOG_WR_PORT),
       .DROP_IN_W(AK_WR_LOG_DROP_W)
   ) u_errlog (
       .ak_clk(ak_clk),

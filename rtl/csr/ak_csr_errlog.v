@@ -18,6 +18,8 @@ module ak_csr_errlog (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer PORTS = 25;
+  // Port taken ahead of the others whenever its queue holds an entry
+  parameter integer FIRST_PORT = 0;
   // Width of the count of entries that units dropped before their ports
   parameter integer DROP_IN_W = 2;
 
@@ -52,6 +54,7 @@ module ak_csr_errlog (
   wire [PORTS-1:0] queue_nonempty;
   wire [PORTS-1:0] queue_drop;
   wire [PORTS-1:0] grant;
+  wire [PORTS-1:0] turn_grant;
   wire [PORTS*ENTRY_W-1:0] queue_head;
 
   // Two-entry queue per source
@@ -94,16 +97,23 @@ module ak_csr_errlog (
     end
   endgenerate
 
-  // Take the queues in turn
+  // Take the first port whenever it waits, and the others in turn
+  // The first port pushes at most one entry per cycle and is popped in every cycle in which it
+  // holds one, so its queue never drops and its entries are lost only at a full log.
+  localparam [PORTS-1:0] FIRST_BIT = {{(PORTS - 1) {1'b0}}, 1'b1} << FIRST_PORT;
+  wire first_wait = queue_nonempty[FIRST_PORT];
+
   ak_rr_arb #(
       .N(PORTS)
   ) u_arb (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_req(queue_nonempty),
-      .ak_advance(1'b1),
-      .ak_gnt(grant)
+      .ak_req(queue_nonempty & ~FIRST_BIT),
+      .ak_advance(!first_wait),
+      .ak_gnt(turn_grant)
   );
+
+  assign grant = first_wait ? FIRST_BIT : turn_grant;
 
   reg [ENTRY_W-1:0] granted_entry;
   integer k;
