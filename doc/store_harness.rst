@@ -248,7 +248,7 @@ Test                     W       L     Period Stimulus
                                               late hits, tokens, accepts at ages 0 to L + 2
 ``harness_stall``        2       6     20     zone stalls and readout stalls of 200 to 2,000
                                               cycles, accept bursts
-``harness_full``         2       8     8      2 to 10 hits per crossing (0.75 per cycle), so
+``harness_full``         2       20    8      2 to 10 hits per crossing (0.75 per cycle), so
                                               the store stays full
 ``harness_full_paced``   2       8     16     4 to 14 hits per crossing within the writer's
                                               rate
@@ -275,26 +275,33 @@ The test requires all usable pages to be in use in at least half of the
 traffic cycles and at least 5 crossings to be flagged full. Chains are freed by
 expiry once the zone reader has sent them.
 
-Expect about a third of the hits of ``harness_full`` to be late and the stream
-to stall in about 9 % of the traffic cycles. Both are allowed by the interface
-reference and come from the full store. Every page that expiry returns is
+Every free leaves pages out of use until they are popped and taken again, so
+the share of cycles with a full store falls as chains come back sooner. The
+test therefore holds pages with a latency of 20 crossings. At ``L = 8`` the
+chains come back within the expiry bound of the interface reference, and with
+seed 1 the store is full in only 44,720 of the 200,000 cycles. With
+``L = 20`` it is full in 123,432 (seeds 2 and 3 give 124,884 and 122,194).
+
+Expect about 44 % of the hits of ``harness_full`` to be late and the stream to
+stall in about 10 % of the traffic cycles (66,247 of 151,363 hits and 20,376
+cycles with seed 1). Both are allowed by the interface reference and come from
+the full store. Every page that expiry returns is
 spliced onto a list and must be popped before a record can use it, and because
 the writer takes pages as fast as they come back, its buffer is empty when the
 next hit needs a page. The writer then holds the stream while the pop is in
-flight, as the reference states for an empty buffer. With seed 1 the writer
-waits about 4,000 times, mostly for 5 or 6 cycles (the pop is issued, granted,
-and its word returns 3 cycles after the grant), and no wait has another cause.
-The stream then carries at most 0.9 hit in each cycle that it moves, because
+flight, as the reference states for an empty buffer. A wait mostly lasts 5 or
+6 cycles (the pop is issued, granted, and its word returns 3 cycles after the
+grant). The stream then carries at most 0.9 hit in each cycle that it moves, because
 the testbench offers a hit in 90 % of its beats, so about 0.82 hit per cycle
 against the 0.75 offered. The hits queue up in the testbench, and those that
 reach the writer after the tick ``n + W + 1`` of their crossing, 16 to 24 cycles
 after they were queued at period 8, are late. The checker and the testbench
 judge them late by the same stream rule, so the test still compares every
-record. At 2 to 8 hits per crossing about 12 % of the hits are late, and at 2 to
-6 about 5 %, most of them the stray late hits of the stimulus.
+record.
 
-``+hits_min=N``, ``+hits_max=N``, ``+period=N``, ``+zone_stall_p=R``,
-``+stall_zones=N`` and ``+ro_stall_p=R`` change the stimulus of a test.
+``+hits_min=N``, ``+hits_max=N``, ``+period=N``, ``+latency=N``,
+``+zone_stall_p=R``, ``+stall_zones=N`` and ``+ro_stall_p=R`` change the
+stimulus of a test.
 
 Run a test with::
 

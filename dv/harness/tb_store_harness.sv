@@ -742,7 +742,7 @@ module tb_store_harness;
       end
       "full": begin
         window = 2;
-        latency = 8;
+        latency = 20;
         period = 8;
         hits_min = 2;
         hits_max = 10;
@@ -782,6 +782,7 @@ module tb_store_harness;
     void'($value$plusargs("stall_zones=%d", stall_zones_max));
     void'($value$plusargs("ro_stall_p=%f", ro_stall_p));
     void'($value$plusargs("period=%d", period));
+    void'($value$plusargs("latency=%d", latency));
     cfg_window = 5'(window);
     cfg_latency = 10'(latency);
     $display("[harness] test %s seed %0d: PAGES %0d, %0d crossing numbers, %0d descriptors, W %0d, L %0d, period %0d",
