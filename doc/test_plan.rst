@@ -463,6 +463,29 @@ Test              What it checks
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all
 with ``make BUILD=build-tb test``.
 
+Error-log queues
+================
+
+Two unit tests fill the queues in front of the error log, which no top-level
+test fills:
+
+========================== =========================================================================
+Test                       What it checks
+========================== =========================================================================
+``wr_log_full``            Tokens of closed crossings in every free beat of 100 crossings, late hits,
+                           and a flipped check bit in every descriptor entry and every list page read
+                           with a scrub interval of 1, so that the writer's 16-entry queue fills and
+                           free-list entries wait. A model of the queue, fed with the entries offered
+                           at its ports, must match its fill in every cycle and its drop count
+                           (``ak_wr_log_drop``) at the end. The test fails unless the queue was full,
+                           an entry was dropped and a free-list entry waited.
+``csr_errlog_sources``     A writer run of one entry per cycle beside two entries of each of eight
+                           other sources in the run's first cycles, once with 32 entries in all and
+                           once with 56. Nothing may be lost while the log has room, ``LOST`` must
+                           count exactly the entries beyond 32, and the writer's entries must be read
+                           back in order from its first.
+========================== =========================================================================
+
 Coverage
 ========
 
@@ -492,7 +515,8 @@ every unit was above 90 % (99.4 % of lines and 98.6 % of branches in total),
 but 20 cover points were not hit, among them ``write_held_by_swap``, which the
 refusal of shadow writes during a pending swap has made unreachable, the two
 counter clears at a close and at an event, ``masked_every_link``, the full
-writer log queue (``ak_wr_log_sva.c_full``) and the ECC points of the block
+writer log queue (``ak_wr_log_sva.c_full``, which ``wr_log_full`` was added to
+reach after that run) and the ECC points of the block
 that only the tests of the trigger and ECC build reach. That build's C++ took
 more than 45 minutes with coverage on the shared machine.
 
