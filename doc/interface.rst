@@ -1102,6 +1102,21 @@ correctly however far the writer falls behind afterwards. The expiry engine
 then pauses for ``L + 1`` crossings each time it falls a further 4,096
 crossings behind, so chains return later, but none is freed early.
 
+When the zone outputs are ready again, the writer closes the crossings that it
+lags behind in order. It closes crossing ``n`` only after the expiry engine has
+passed crossing ``n - 1024`` (see `Expiry`_), and after a stall of more than
+about ``1024 - L`` crossings the engine, which passes due crossings one at a
+time, sets the pace. While the lag is above 1 and every zone output is ready,
+consecutive end markers on a zone output are at most ``56 + 2 * STARVE_LIMIT``
+cycles apart (88 at the default), plus one cycle for each record that the later
+crossing sends to that output. Of this, ``40 + 2 * STARVE_LIMIT`` is the
+engine's pass and 16 is the close and the walk of the zone reader. The readout
+bound (see `Readout latency`_) holds throughout, because it counts from the
+close of a live accept's crossing. The end-marker bound (see `Latency`_)
+applies again to a crossing once the lag is back at 0 or 1 and the engine has
+passed every crossing of age ``1024 + W + 1`` or more, so that the close of
+the crossing does not wait for the engine.
+
 Expiry
 ------
 

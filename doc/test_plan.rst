@@ -403,6 +403,26 @@ so the checkers see the mixed disturbances and the target load together:
 target load of ``e2e_load`` over 2,000 crossings. Both have the pass criteria
 of the runs they repeat, and a checker that fires fails the run.
 
+The return of a chain after expiry runs through the trigger unit and the
+writer's free-list manager, so no unit checker sees all of it. The checker
+``ak_pdc_chain_sva`` is bound into ``ak_pdc`` and only the builds of the whole
+block compile it. It follows every chain from the due edge of its crossing, or
+from the transfer of the trailer of the event that owns it, through the free
+command to the grant of its splice write, and checks the two bounds of the
+interface reference (Expiry) at the ``STARVE_LIMIT`` in force:
+
+============================================ ==========================
+Chain                                        In a free list within
+============================================ ==========================
+taken by no accept, from the due edge        ``44 + 4 * STARVE_LIMIT``
+handed over, from its event's trailer        ``2 * STARVE_LIMIT + 3``
+============================================ ==========================
+
+Quarantined chains, chains on the way during a resync and every chain freed
+after the first ECC report of the run are left out, because the reference
+states the bounds only without them. The run prints how many chains of each
+kind were checked and the worst figure.
+
 Bus, readback, writer lag and long backlogs
 ===========================================
 
@@ -432,8 +452,10 @@ Test                   Stimulus                                       Cover poin
                        copies read in turn throughout                                                                markers within ``(W + 1) P + 64``, every entry
                                                                                                                      read as written, at least 2,000 crossings read
 ``top_writer_lag``     Zone outputs stalled for 2,200 crossings with  live accepts ahead of the writer, lag beyond   no live accept answered expired, overflow events
-                       the links disabled, accepts at lags 200 to     the busy level and at the limit                at the limit, ``STATUS.L1_BUSY`` against the lag,
-                       2,100, period 8                                                                               readout bound
+                       the links disabled, accepts at lags 200 to     the busy level and at the limit, the engine's  at the limit, ``STATUS.L1_BUSY`` against the lag,
+                       2,100, period 8                                hold on the writer in the catch-up             readout bound, end markers of the catch-up at
+                                                                                                                     most ``56 + 2 * STARVE_LIMIT`` cycles apart plus
+                                                                                                                     one per record
 ``top_link_backlog``   Zone outputs stalled for 300 crossings with    frames that wait more than 255 crossings,      overflows and no time-stamp error on either link,
                        two links running, then every word of link 1   a loss of more than 2,047 frames, error-log    one log entry of link 1 on the first crossing of
                        corrupted for 2,100 crossings, period 8        entries of a link                              the model's 32-crossing range and none for open

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams                        # noqa: E402
-from ak_e2e_trig_check import F_CORR, F_UNC, kind, readout_bound   # noqa: E402
+from ak_e2e_trig_check import F_CORR, F_UNC, kind, readout_bound, starve_limit   # noqa: E402
 
 LAG_BUSY = 992
 LAG_LIMIT = 1984
@@ -19,6 +19,7 @@ QUEUE_BUSY = 24
 READ_WAIT_MAX = 18
 READBACK_CROSSINGS = 2000
 READ_CYCLES_MAX = 24
+CATCH_UP_FIXED = 40 + 16
 
 
 def report(text):
@@ -122,6 +123,35 @@ def check_writer_lag(run, args):
         if cycle <= release[0]:
             return max(0, held - 64), held + 2
         return 0, held + 2 + run.strobes_between(release[0], cycle)
+
+    # Catch-up: consecutive end markers of every zone from the release until the zone outputs
+    # fall quiet before the C record, at most 40 + 2 STARVE_LIMIT + 16 cycles apart plus one
+    # cycle per record of the later crossing
+    caught = run.marker("caught up")
+    if not caught:
+        run.fail("no caught-up record in the log")
+    else:
+        bound_fixed = CATCH_UP_FIXED + 2 * starve_limit(run.writes, release[0])
+        worst, closes, over = 0, 0, []
+        for zone in range(8):
+            previous = release[0]
+            for cycle, beat, last in run.zones[zone]:
+                if not last or cycle <= release[0] or cycle > caught[0] - 400:
+                    continue
+                records = (beat >> 38) & 0x3FFF
+                gap = cycle - previous
+                worst = max(worst, gap - records)
+                closes += zone == 0
+                if gap > bound_fixed + records:
+                    over.append((zone, cycle, gap, records))
+                previous = cycle
+        report(f"catch-up: {closes} crossings closed between the release and cycle {caught[0] - 400}, worst gap "
+               f"between end markers {worst} cycles less records, bound {bound_fixed}")
+        if closes < held_crossings:
+            run.fail(f"only {closes} crossings closed in the catch-up after a stall of {held_crossings} strobes")
+        for zone, cycle, gap, records in over[:3]:
+            run.fail(f"zone {zone}: end marker at cycle {cycle} came {gap} cycles after the one before, with "
+                     f"{records} records, bound {bound_fixed} plus one per record")
 
     # Liveness and overflow of every accept, as the model states them
     deep_live = limit_overflow = 0
