@@ -8,7 +8,9 @@ together at a reduced size. The units are wired in ``ak_store_harness`` exactly
 as in ``ak_pdc``, with a small stand-in for the shared inputs of ``ak_csr``: a
 register for the crossing strobe, the crossing counter, which changes in the
 cycle after a strobe, and a ready flag set once the writer's sweep is done.
-Configuration comes in on ports. Resync and the table port are tied off.
+Configuration comes in on ports. The resync hold and close levels come in on
+ports too, and the idle outputs of the writer, the zone reader and the trigger
+unit go out, while the rebuild, the restart and the table port are tied off.
 
 The checker ``ak_store_harness_sva`` is bound into ``ak_store_harness`` and
 reads only unit ports. Its tracking registers follow the page lifecycle of the
@@ -167,7 +169,11 @@ rule and checks:
   events;
 * at the end, after a drain with every sink ready, that every accept was
   answered, every closed crossing has its end marker on all zones, no page is
-  in use and none retired.
+  in use and none retired;
+* last, that the zone reader and the trigger unit report idle only once their
+  resync levels are raised, in the order of the block's sequencer (hold, then
+  close after ``AK_RESYNC_SETTLE`` cycles), and that all three units report
+  idle within 1,000 cycles of the close.
 
 The hits of a crossing are queued in the testbench when its frame starts and
 leave at most one per beat, so a slow stream makes them wait. A link's 8-bit

@@ -183,7 +183,10 @@ module ak_store_formal #(
       .ak_ready(ak_ready),
       .ak_cn(ak_cn),
       .ak_store_used(ak_store_used),
-      .ak_store_retired(ak_store_retired)
+      .ak_store_retired(ak_store_retired),
+      .ak_resync_hold(1'b0),
+      .ak_resync_close(1'b0),
+      .ak_unit_idle()
   );
 
 `ifdef AK_LIFE_PROBE

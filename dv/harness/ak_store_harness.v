@@ -33,7 +33,10 @@ module ak_store_harness (
     ak_ready,
     ak_cn,
     ak_store_used,
-    ak_store_retired
+    ak_store_retired,
+    ak_resync_hold,
+    ak_resync_close,
+    ak_unit_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -86,6 +89,9 @@ module ak_store_harness (
   output reg [CN_W-1:0] ak_cn;
   output wire [USED_W-1:0] ak_store_used;
   output wire [USED_W-1:0] ak_store_retired;
+  input wire ak_resync_hold;
+  input wire ak_resync_close;
+  output wire [2:0] ak_unit_idle;
 
   // Shared inputs that ak_csr drives in the block
   reg  ak_strobe;
@@ -203,6 +209,7 @@ module ak_store_harness (
   wire [LOG_W-1:0] ak_zrd_log;
   wire ak_l1_busy;
   wire ak_l1_idle;
+  wire ak_zrd_idle;
   wire ak_l1_cnt_accept;
   wire ak_l1_cnt_event;
   wire [2:0] ak_l1_cnt_flag;
@@ -285,7 +292,7 @@ module ak_store_harness (
       .ak_tbl_rdata(ak_tbl_rdata),
       .ak_tbl_corr(ak_tbl_corr),
       .ak_tbl_unc(ak_tbl_unc),
-      .ak_resync_close(1'b0),
+      .ak_resync_close(ak_resync_close),
       .ak_resync_rebuild(1'b0),
       .ak_resync_restart(1'b0),
       .ak_rebuild_done(ak_rebuild_done),
@@ -376,7 +383,7 @@ module ak_store_harness (
       .ak_desc(ak_desc),
       .ak_desc_cn(ak_desc_cn_full),
       .ak_desc_resync(ak_desc_resync),
-      .ak_resync_close(1'b0),
+      .ak_resync_close(ak_resync_close),
       .ak_zrd_req(ak_zrd_req),
       .ak_zrd_we(ak_zrd_we),
       .ak_zrd_addr(ak_zrd_addr),
@@ -398,7 +405,7 @@ module ak_store_harness (
       .ak_zrd_ecc_unc(ak_zrd_ecc_unc),
       .ak_zrd_log_valid(ak_zrd_log_valid),
       .ak_zrd_log(ak_zrd_log),
-      .ak_zrd_idle()
+      .ak_zrd_idle(ak_zrd_idle)
   );
 
   // Trigger unit
@@ -418,7 +425,7 @@ module ak_store_harness (
       .ak_ready(ak_ready),
       .ak_cfg_latency(ak_cfg_latency),
       .ak_cfg_l1_busy(ak_cfg_l1_busy),
-      .ak_resync_hold(1'b0),
+      .ak_resync_hold(ak_resync_hold),
       .ak_resync_restart(1'b0),
       .ak_wr_cn(ak_wr_cn),
       .ak_wr_closed_valid(ak_wr_closed_valid),
@@ -466,5 +473,8 @@ module ak_store_harness (
       .ak_l1_log_valid(ak_l1_log_valid),
       .ak_l1_log(ak_l1_log)
   );
+
+  // Report the idle outputs that the resync sequencer waits for
+  assign ak_unit_idle = {ak_l1_idle, ak_zrd_idle, ak_wr_idle};
 
 endmodule

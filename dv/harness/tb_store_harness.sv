@@ -73,6 +73,9 @@ module tb_store_harness;
   wire [CN_W-1:0] cn;
   wire [$clog2(PAGES):0] store_used;
   wire [$clog2(PAGES):0] store_retired;
+  logic resync_hold = 1'b0;
+  logic resync_close = 1'b0;
+  wire [2:0] unit_idle;
   logic [4:0] cfg_window;
   logic [9:0] cfg_latency;
 
@@ -114,7 +117,10 @@ module tb_store_harness;
       .ak_ready(ready),
       .ak_cn(cn),
       .ak_store_used(store_used),
-      .ak_store_retired(store_retired)
+      .ak_store_retired(store_retired),
+      .ak_resync_hold(resync_hold),
+      .ak_resync_close(resync_close),
+      .ak_unit_idle(unit_idle)
   );
 
   task automatic fail(input string reason);
@@ -396,6 +402,7 @@ module tb_store_harness;
     int k;
     int count;
     logic [9:0] flags;
+    logic resync;
   } desc_t;
 
   desc_t descs[$];
@@ -417,6 +424,8 @@ module tb_store_harness;
         d.k = desc_k;
         d.count = int'(dut.ak_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W]);
         d.flags = dut.ak_desc[AK_DESC_FLAGS_LSB+:10];
+        d.resync = dut.ak_desc_resync;
+        if (d.resync && !resync_close) fail($sformatf("crossing %0d closed with the resync flag outside a resync", desc_k));
         if (dut.ak_desc_cn != CN_W'(cn_of(desc_k)))
           fail($sformatf("descriptor for crossing %0d, expected %0d", dut.ak_desc_cn, cn_of(desc_k)));
         ensure(desc_k);
@@ -489,9 +498,9 @@ module tb_store_harness;
     if (int'(beat[AK_ZEND_COUNT_LSB+:14]) != zone_got[z].size())
       fail($sformatf("zone %0d crossing %0d: end marker counts %0d, %0d records sent", z, d.k,
                      beat[AK_ZEND_COUNT_LSB+:14], zone_got[z].size()));
-    if (beat[AK_ZEND_FLAGS_LSB+:16] != {6'h0, d.flags})
-      fail($sformatf("zone %0d crossing %0d: end flags %h, descriptor %h", z, d.k,
-                     beat[AK_ZEND_FLAGS_LSB+:16], d.flags));
+    if (beat[AK_ZEND_FLAGS_LSB+:16] != 16'({d.resync, 2'b00, d.flags}))
+      fail($sformatf("zone %0d crossing %0d: end flags %h, descriptor %h, resync %0d", z, d.k,
+                     beat[AK_ZEND_FLAGS_LSB+:16], d.flags, d.resync));
     foreach (x[d.k].ontime[i]) if (in_zone(x[d.k].ontime[i], z)) want.push_back(zone_key_of_hit(x[d.k].ontime[i]));
     got = zone_got[z];
     want.sort();
@@ -719,6 +728,32 @@ module tb_store_harness;
 
   // Run
 
+  // Raise the resync levels in the order of the block's sequencer, after the drain, and wait
+  // for the idle outputs that it waits on. Each unit must report idle only at its own level.
+  task automatic resync_idle();
+    int waited;
+    if (unit_idle != 3'b000) fail($sformatf("idle outputs %b before any resync level", unit_idle));
+    resync_hold <= 1'b1;
+    repeat (AK_RESYNC_SETTLE) @(posedge ak_clk);
+    if (unit_idle[1:0] != 2'b00) fail($sformatf("writer or zone reader idle (%b) before the close level", unit_idle));
+    resync_close <= 1'b1;
+    waited = 0;
+    while (unit_idle != 3'b111 && waited < 1000) begin
+      @(posedge ak_clk);
+      waited++;
+    end
+    if (unit_idle != 3'b111) fail($sformatf("idle outputs %b 1,000 cycles after the resync levels", unit_idle));
+    $display("[harness] resync levels: writer, zone reader and trigger unit idle %0d cycles after the close, %0d crossings closed",
+             waited, close_k);
+
+    // Check that the crossings closed by the resync reached every zone
+    repeat (4) @(posedge ak_clk);
+    for (int z = 0; z < ZONES; z++)
+      if (zone_next[z] != close_k)
+        fail($sformatf("zone %0d sent %0d end markers for %0d closed crossings after the resync close", z,
+                       zone_next[z], close_k));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -845,6 +880,7 @@ module tb_store_harness;
     if (n_close_blocked < min_close_waits) fail("the writer never waited for the zone reader");
     if (n_overflow < min_overflow) fail("no trigger overflow");
     if (n_live < min_live) fail($sformatf("only %0d live events", n_live));
+    resync_idle();
     $display("TEST PASSED");
     $finish;
   end
