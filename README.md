@@ -145,7 +145,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's oldest-first rule by induction. The merger's flow (nothing lost or duplicated, order) is proved only to a depth of 10, and the store subsystem's ownership, event order and window properties only to depths of 15 to 22 cycles, in which the sweep takes about 12, so the proofs see 3 to 10 cycles of traffic and not a page's whole life (more than 40 cycles). The event bound is not proved: it fails only after 770 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make coverage` is built, but its target is not met and `make check` does not run it. On 179 of the 196 tests (the rest stopped early or were still building in that run), every unit is above 90 % (99.4 % of lines and 98.6 % of branches in total), but 20 cover points are not hit: `write_held_by_swap`, which the refusal of shadow writes during a pending swap has made unreachable, the counter clears at a close and at an event, `masked_every_link`, the full writer log queue, the idle points of the trigger-unit, zone-reader and writer checkers in the store harness, and the block's ECC and quarantine points, which only the tests of the trigger and ECC build reach. The three idle points are hit now that the harness tests raise the resync levels after their drain (`harness_random` built with coverage hits them 20, 7 and 13 times), but the full coverage run has not been repeated. Building every test with coverage made the C++ of one top-level build take more than 45 minutes. Cover points of the test plan that are not written as cover properties: two accepts sharing a descriptor, a live accept waiting at the head, edge 4,090, the idle hit-map buffer read, the wrap window and retired-list skips. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bug that should make the equality checks of `top_reset_first` and `top_resync_first` fail is written (`dv/mutants/planted_tests.patch`) but has not been run. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one; 8 is the testbench's own figure. The in-traffic `ERRLOG_CLEAR` read no entry after the clear, so only its fill check asserts. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
-| Trigger unit | The readout and expiry bounds of the reference assume no ECC error and no two starved requesters in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records. The bound was only run with crossings without records. |
+| Trigger unit | The readout and expiry bounds of the reference assume no ECC error and no two starved requesters in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log's own two-entry queue for the writer is served in turn with the other sources, so with several sources logging at once a writer entry can still be dropped there before the log is full. No test fills the writer's queue or sends a burst of table results. |
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
