@@ -42,3 +42,4 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
+export AK_CLOCK_LATENCY ?= 0

@@ -13,14 +13,30 @@ create_clock -name ak_clk -period $clock_period [get_ports $clock_port]
 # most and 5% at least.
 if {$::env(DESIGN_NAME) eq "ak_pdc"} {
   set io_share 0.20
+  set io_clock ak_clk
 } else {
   set io_share 0.30
+
+  # Take unit port delays from a virtual clock late by the unit's own tree
+  # Inside ak_pdc the register on the far side of a unit port hangs off the
+  # same balanced clock tree as the unit's own registers. Taken from the clock
+  # port, every input of a unit layout would arrive early by the whole
+  # insertion delay, and hold repair would buffer every input path. The
+  # insertion delay (AK_CLOCK_LATENCY, ps) is set per unit by
+  # syn/pnr_units.sh and is 0 for make synth, which times an ideal clock.
+  set latency 0
+  if {[info exists ::env(AK_CLOCK_LATENCY)]} {
+    set latency $::env(AK_CLOCK_LATENCY)
+  }
+  create_clock -name ak_clk_unit -period $clock_period
+  set_clock_latency -source $latency [get_clocks ak_clk_unit]
+  set io_clock ak_clk_unit
 }
 set io_max [expr {$clock_period * $io_share}]
 set io_min [expr {$clock_period * 0.05}]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max -clock ak_clk $data_inputs
-set_input_delay -min $io_min -clock ak_clk $data_inputs
-set_output_delay -max $io_max -clock ak_clk [all_outputs]
-set_output_delay -min $io_min -clock ak_clk [all_outputs]
+set_input_delay -max $io_max -clock $io_clock $data_inputs
+set_input_delay -min $io_min -clock $io_clock $data_inputs
+set_output_delay -max $io_max -clock $io_clock [all_outputs]
+set_output_delay -min $io_min -clock $io_clock [all_outputs]
