@@ -28,12 +28,16 @@ module ak_lrx_fifo_sva #(
   (* anyseq *) wire track;
 `else
   // Draw from an own LFSR, because $urandom here would shift the testbench's stream
-  logic [15:0] pick_q = 16'hACE1;
+  logic [15:0] pick;
   logic track;
-  always @(posedge ak_clk) begin
-    pick_q <= {pick_q[14:0], pick_q[15] ^ pick_q[13] ^ pick_q[12] ^ pick_q[10]};
-    track <= pick_q[2:0] == 3'd0;
-  end
+  ak_lfsr_sva #(
+      .SEED(16'hACE1)
+  ) u_pick (
+      .ak_clk (ak_clk),
+      .ak_lfsr(pick)
+  );
+
+  always @(posedge ak_clk) track <= pick[2:0] == 3'd0;
 `endif
 
   // Entries as the commit and rollback rules leave them: committed, then the open frame

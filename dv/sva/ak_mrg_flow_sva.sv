@@ -39,13 +39,19 @@ module ak_mrg_flow_sva #(
   (* anyseq *) wire [LINK_W-1:0] track_link;
 `else
   // Draw from an own LFSR, because $urandom here would shift the testbench's stream
-  logic [15:0] pick_q = 16'hACE1;
+  logic [15:0] pick;
   logic track;
   logic [LINK_W-1:0] track_link;
+  ak_lfsr_sva #(
+      .SEED(16'hACE1)
+  ) u_pick (
+      .ak_clk (ak_clk),
+      .ak_lfsr(pick)
+  );
+
   always @(posedge ak_clk) begin
-    pick_q <= {pick_q[14:0], pick_q[15] ^ pick_q[13] ^ pick_q[12] ^ pick_q[10]};
-    track <= pick_q[1:0] == 2'd0;
-    track_link <= LINK_W'(pick_q[15:8]);
+    track <= pick[1:0] == 2'd0;
+    track_link <= LINK_W'(pick[15:8]);
   end
 `endif
 
