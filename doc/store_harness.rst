@@ -133,11 +133,14 @@ carry the id of the oldest held entry and no trigger-overflow flag.
 ``a_event_bound`` counts the cycles in which ``ak_ro_tready`` is high while
 the oldest unanswered accept can be answered: it overflowed, or its crossing
 has closed (an accept in the cycle of a strobe must see both readings closed),
-and the event before it has ended. The count must stay at or below 770 cycles,
-a bound built from the arbitration figures before the interface reference gave
-its readout latency. At 32 records (4 records in each of 8 pages) that latency
-is 640 cycles, and ``ak_l1_sva``, which is bound in the harness as well,
-checks it per event with the record count of each.
+and the event before it has ended. When the trailer is sent, the count must be
+at most the readout latency of the interface reference,
+``96 + (STARVE_LIMIT + 1) * N`` for an event of ``N`` records, with
+``STARVE_LIMIT`` taken from ``ak_cfg_starve``. Between trailers the count must
+stay within the figure for the largest event the store can hold (32 records at
+8 pages), so an event that never ends fails too. ``ak_l1_sva``, which is bound
+in the harness as well, checks the same figure from the trigger unit's own view
+of the start.
 
 Late hits
 ---------

@@ -4,7 +4,6 @@ module ak_store_harness_sva #(
     parameter integer CN_W = 10,
     parameter integer CID_W = 8,
     parameter integer QUEUE_DEPTH = 32,
-    parameter integer STARVE_MAX = 16,
     parameter integer LAG_MAX = CN_W > 7 ? (1 << (CN_W - 1)) - 64 : 1 << (CN_W - 2)
 ) (
     input logic ak_clk,
@@ -13,6 +12,7 @@ module ak_store_harness_sva #(
     input logic [CN_W-1:0] ak_cn,
     input logic [CN_W-1:0] ak_wr_cn,
     input logic [4:0] ak_cfg_window,
+    input logic [7:0] ak_cfg_starve,
     input logic ak_com_valid,
     input logic ak_com_ready,
     input logic ak_com_hit_valid,
@@ -72,10 +72,8 @@ module ak_store_harness_sva #(
   localparam integer SPL_W = $clog2(PAGES);
   localparam integer RECORDS_MAX = SLOTS * PAGES;
 
-  // Readout bound: the descriptor read and the free hand-over of the event before it take at
-  // most 64 cycles, and each record read waits at most STARVE_MAX refusals, one grant cycle
-  // and 4 cycles of read latency, then leaves as one beat
-  localparam integer EVENT_BOUND = 64 + RECORDS_MAX * (STARVE_MAX + 1 + 4) + RECORDS_MAX + 2;
+  // Readout latency of the interface reference: a fixed part and STARVE_LIMIT + 1 per record
+  localparam integer EVENT_FIXED = 96;
 
   localparam logic [2:0] PG_FREE = 3'd0;
   localparam logic [2:0] PG_BUF = 3'd1;
@@ -481,6 +479,8 @@ module ak_store_harness_sva #(
   logic in_event_q;
   integer bound_q;
   integer bound_max_q;
+  integer records_q;
+  integer margin_min_q;
 
   function automatic logic [CN_W-1:0] extend(input logic [CID_W-1:0] id, input logic [CN_W-1:0] cn);
     logic [CN_W-1:0] n;
@@ -539,6 +539,11 @@ module ak_store_harness_sva #(
   wire answer_due = ovf_due_q != 0 || held_q != 0;
   wire head_armed = ovf_due_q != 0 || (held_q != 0 && ent_ready_a_q[ent_rd_q] && ent_ready_b_q[ent_rd_q]);
 
+  // Bound of the event under way from its records so far, and of any event
+  wire integer starve = int'(ak_cfg_starve);
+  wire integer event_bound = EVENT_FIXED + (starve + 1) * records_q;
+  wire integer event_bound_max = EVENT_FIXED + (starve + 1) * RECORDS_MAX;
+
   logic err_order;
   logic err_capacity;
   logic err_bound;
@@ -554,7 +559,7 @@ module ak_store_harness_sva #(
     end
     err_capacity = (acc_counted && ent_ovf_q[ent_newest] == {OVF_W{1'b1}})
         || (acc_orphan && ovf_due_q == {OVF_W{1'b1}});
-    err_bound = bound_q > EVENT_BOUND;
+    err_bound = (trl_fire && bound_q > event_bound) || bound_q > event_bound_max;
   end
 
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
@@ -575,6 +580,8 @@ module ak_store_harness_sva #(
       in_event_q <= 1'b0;
       bound_q <= 0;
       bound_max_q <= 0;
+      records_q <= 0;
+      margin_min_q <= EVENT_FIXED;
     end else begin
       logic [QUEUE_DEPTH-1:0] ready_a;
       logic [QUEUE_DEPTH-1:0] ready_b;
@@ -630,6 +637,9 @@ module ak_store_harness_sva #(
       if (trl_fire || !head_armed) bound_q <= 0;
       else if (ak_ro_tready) bound_q <= bound_q + 1;
       if (bound_q > bound_max_q) bound_max_q <= bound_q;
+      if (trl_fire) records_q <= 0;
+      else if (ro_fire && in_event_q) records_q <= records_q + 1;
+      if (trl_fire && event_bound - bound_q < margin_min_q) margin_min_q <= event_bound - bound_q;
     end
   end
 
@@ -725,8 +735,8 @@ module ak_store_harness_sva #(
 
   a_event_bound :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_bound)
-  else $error("harness: event for accept %0d open for %0d ready cycles, bound %0d", answer_num_q, bound_q,
-              EVENT_BOUND);
+  else $error("harness: event for accept %0d with %0d records open for %0d ready cycles, bound %0d",
+              answer_num_q, records_q, bound_q, trl_fire ? event_bound : event_bound_max);
 
   a_no_late_store :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_late)
@@ -778,6 +788,7 @@ bind ak_store_harness ak_store_harness_sva #(
     .ak_cn(ak_cn),
     .ak_wr_cn(ak_wr_cn),
     .ak_cfg_window(ak_cfg_window),
+    .ak_cfg_starve(ak_cfg_starve),
     .ak_com_valid(ak_com_valid),
     .ak_com_ready(ak_com_ready),
     .ak_com_hit_valid(ak_com_hit_valid),

@@ -819,9 +819,9 @@ module tb_store_harness;
              close_k, n_full, n_incomplete, n_markers, n_zone_records);
     $display("[harness] %0d accepts, %0d events: %0d live (%0d records), %0d expired, %0d overflow, %0d resync",
              n_accepts, n_events, n_live, n_live_records, n_expired, n_overflow, n_resync);
-    $display("[harness] peak pages in use %0d of %0d, %0d cycles with all %0d usable pages in use, longest event wait %0d ready cycles (bound %0d)",
+    $display("[harness] peak pages in use %0d of %0d, %0d cycles with all %0d usable pages in use, longest event wait %0d ready cycles, smallest margin to its bound %0d",
              max_used, PAGES, n_full_cycles, PAGES_USABLE, dut.u_ak_store_harness_sva.bound_max_q,
-             dut.u_ak_store_harness_sva.EVENT_BOUND);
+             dut.u_ak_store_harness_sva.margin_min_q);
     $display("[harness] stream stalled %0d cycles (%0d with a descriptor waiting for the zone reader), zone stalls %0d cycles, readout stalls %0d cycles",
              n_stream_stalled, n_close_blocked, n_zone_blocked, n_ro_blocked);
     $display("[harness] %0d chains freed during traffic, ticks up to %0d crossings behind the counter", n_frees, max_lag);
