@@ -350,8 +350,12 @@ marker is written with its commit, and a drop writes nothing). The merger
 proofs run ``ak_mrg`` at its full size, with the crossing counter stepping by
 at most one per cycle. The flow checker follows one cluster that the solver
 picks and compares its crossing and four more of its bits, which is enough to
-tell two clusters apart because the merger never reads the others. The
-oldest-first property holds for ages up to ``LEVELS`` (31), above which all
+tell two clusters apart because the merger never reads the others. The flow
+proof is a k-induction of depth 4. Its step is closed by a helper assertion in
+the wrapper (``a_helper``), which is proved with it: the checker's count of
+clusters of each link equals the clusters of that link held in its queue, its
+head, the grant stage and the output slice, and the followed cluster sits at
+its counted place among them. The oldest-first property holds for ages up to ``LEVELS`` (31), above which all
 heads share the top class and the slower tree orders them. The store proofs
 and their input rules are described in the store harness guide.
 

@@ -187,7 +187,7 @@ module ak_store_formal #(
   );
 
 `ifdef AK_LIFE_PROBE
-  // Find the shortest page life: a splice after an event sent a record
+  // Find the shortest page lives: any splice, and a splice after an event sent a record
   logic record_sent_q;
   wire splice_write = |(u_harness.ak_fl_req & u_harness.ak_fl_gnt & u_harness.ak_fl_we)
       && u_harness.u_ak_store_harness_sva.popped_q;
@@ -198,7 +198,10 @@ module ak_store_formal #(
   end
 
   always @(*) begin
-    if (ak_rst_n) a_life_probe: assert (!(splice_write && record_sent_q));
+    if (ak_rst_n) begin
+      a_life_splice: assert (!splice_write);
+      a_life_probe: assert (!(splice_write && record_sent_q));
+    end
   end
 `endif
 

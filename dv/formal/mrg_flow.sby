@@ -1,15 +1,15 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 4
 timeout 1500
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -I. ak_rr_arb.v ak_fifo.v ak_pipe_reg.v ak_mrg_oldest.v ak_mrg_link.v ak_mrg.v ak_mrg_flow_sva.sv ak_mrg_formal.sv --top ak_mrg_formal
 prep -top ak_mrg_formal
-chformal -assert -remove */*.a_mrg_oldest */a_helper
+chformal -assert -remove */*.a_mrg_oldest
 memory_map
 opt -fast
 setundef -undriven -anyseq
