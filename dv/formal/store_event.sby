@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 15
+depth 22
 timeout 1500
 
 [engines]

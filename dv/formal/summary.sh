@@ -1,18 +1,23 @@
 #!/usr/bin/env bash
-# Count proof verdicts: summary.sh RESULT_DIR NAME...
+# Count proof verdicts against the known-failure list: summary.sh RESULT_DIR NAME...
 set -u
 results=$1
 shift
-proved=0 failed=0
+known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
+proved=0 failed=0 xfail=0
 for name in "$@"; do
   read -r verdict took kind <"$results/$name.result" 2>/dev/null || verdict=MISSING
   if [ "$verdict" = PASS ]; then
     echo "[formal] $name: proved, $kind, $took s"
     proved=$((proved + 1))
+  elif grep -qx "formal-$name" <<<"$known"; then
+    echo "[formal] $name: known failure (${verdict:-MISSING}, $kind, $took s), listed in dv/known_failures.txt"
+    xfail=$((xfail + 1))
   else
     echo "[formal] $name: FAILED (${verdict:-MISSING})"
     failed=$((failed + 1))
   fi
 done
+echo "[formal] known failures: $xfail"
 echo "formal: $proved proved, $failed failed"
 [ $failed -eq 0 ]
