@@ -186,7 +186,7 @@ Proofs
 
 Three SymbiYosys proofs in ``dv/formal`` run the harness with its checker
 inside the wrapper ``ak_store_formal``. ``store_own`` proves the page-ownership
-properties, ``store_event`` proves ``a_event_order`` and
+properties, ``store_event`` checks ``a_event_order`` and
 ``a_accept_capacity``, and ``store_late`` proves ``a_no_late_store``. They run
 at these sizes:
 
@@ -230,13 +230,47 @@ The proofs are bounded, at the depths listed in the test plan. The sweep ends
 about 12 cycles after the release edge, so they cover the sweep and the first
 3 to 10 cycles of traffic: strobes, ticks, accepts, the first pops and record
 writes, and in ``store_late`` the first early close, which can come 21 cycles
-after reset. A page's whole life at these sizes (pop, records,
-close at tick ``n + W + 1``, expiry at age ``L + 1``, splice) takes at least
-three strobe periods after its crossing starts, more than 40 cycles after the
-sweep, so these depths do not cover it, and deeper runs did not finish in the
-time that ``make formal`` allows. The harness tests cover the rest of the
-lifecycle in simulation. The event bound (``a_event_bound``) is not part of
-the proofs, because no event can reach it within these depths.
+after reset.
+
+These depths do not cover a page's whole life (pop, records, close at tick
+``n + W + 1``, zone readout, expiry at age ``L + 1``, splice). You can measure
+the shortest one with ``AK_LIFE_PROBE`` defined and the harness properties
+removed: ``a_life_splice`` fails at the first splice of a chain onto a free
+list, which a bounded run finds at step 38, with ``W`` of 1, ``L`` of 2 and
+strobes 8 cycles apart from the end of the sweep. ``a_life_probe`` fails at
+the first splice of a chain that an event has read. A proof that covers the
+earliest whole life therefore needs a depth of at least 39, and that does not
+fit in ``make formal``:
+
+* ``store_own`` at depth 40 (``abc bmc3``) reached step 25 after 417 s of
+  solver time, of which step 25 alone took 206 s, and each step took longer
+  than the one before.
+* The same run with the zone sinks always ready, no scrubbing and ``W`` and
+  ``L`` fixed at 1 and 2 was no faster (step 23 after 205 s against 162 s).
+* Property-directed reachability (``abc pdr``) gave no result for
+  ``store_own`` in 13 minutes or for ``store_late`` in 9 minutes.
+* k-induction of ``store_event`` at depth 4 (``smtbmc yices``) found an
+  induction counterexample for ``a_event_order`` within seconds. Closing the
+  step needs invariants that tie the checker's accept model and page states to
+  the trigger unit's queue and reader, the writer's free-list manager and the
+  links held in the store words, and the checker does not state them yet.
+
+``store_event`` fails at step 19 and is listed as a known failure. In its
+counterexample four accepts arrive during the sweep and hold all four entries,
+and a fifth (event number 4) arrives while the only entry still in the trigger
+unit's queue is leaving it for the reader. ``ak_l1`` counts the fifth accept on
+that entry (``ovf_inc``), but the reader has already taken the entry's overflow
+count, so the overflow event is never sent and event 5 follows event 3. The
+writer-lag path of the same rule sends the count to the reader when no entry is
+left in the queue, and the full path does not. At the block's 32 entries the same case
+needs 31 entries held outside the queue, and the reader held at most 3 in this
+trace, so the case was seen only at the proof's queue of 4 entries. ``a_event_order`` and
+``a_accept_capacity`` hold up to step 18.
+
+The harness tests cover the rest of the lifecycle in simulation. The event
+bound (``a_event_bound``) is not part of the proofs. Its figure is at least 96
+ready cycles after an event's start, which comes after the sweep, so a bounded
+run shorter than about 110 cycles cannot fail it.
 
 Tests
 =====

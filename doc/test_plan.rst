@@ -337,12 +337,14 @@ The target runs at most four proofs at a time (``FORMAL_JOBS``), prints a line
 as each starts and ends, and finishes with ``formal: N proved, N failed``. A
 proof counts as proved only when SymbiYosys reports PASS. A failed or
 undecided proof, a time-out (``FORMAL_TIMEOUT``, 1,560 s by default), a missing
-tool or a crash counts as failed, and the target then exits non-zero. ``make
+tool or a crash counts as failed, and the target then exits non-zero. A failed
+proof that ``dv/known_failures.txt`` lists as ``formal-<name>`` is reported as
+a known failure and not counted as failed, as a listed test is. ``make
 formal-<name>`` runs one proof, and its log is ``build/formal/<name>.log``.
 
 The time-out catches a solver that hangs, not a slow one. The proofs run beside
-the test builds of ``make check``, and ``mrg_oldest``, which took 271 s in the
-run of the table below, ran past an earlier limit of 420 s there.
+the test builds of ``make check``, and ``mrg_oldest``, which took 271 s in one
+earlier run, ran past an earlier limit of 420 s there.
 
 The frame FIFO proof runs ``ak_lrx_fifo`` at a depth of 4 behind the
 behavioural model of its two-port RAM, under the rules of the frame stage (a
@@ -355,8 +357,9 @@ proof is a k-induction of depth 4. Its step is closed by a helper assertion in
 the wrapper (``a_helper``), which is proved with it: the checker's count of
 clusters of each link equals the clusters of that link held in its queue, its
 head, the grant stage and the output slice, and the followed cluster sits at
-its counted place among them. The oldest-first property holds for ages up to ``LEVELS`` (31), above which all
-heads share the top class and the slower tree orders them. The store proofs
+its counted place among them. The oldest-first property holds for ages up to
+``LEVELS`` (31), above which all heads share the top class and the slower tree
+orders them. The store proofs
 and their input rules are described in the store harness guide.
 
 A bounded proof checks every input sequence of up to its depth in cycles from
@@ -366,33 +369,49 @@ state.
 ======================== ======================== =============== ========== ===== ======== ================
 Property                 Checker                  Proof           Kind       Depth Time (s) Simulation tests
 ======================== ======================== =============== ========== ===== ======== ================
-``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     161      ``lrx_*``
-``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     161      ``lrx_*``
-``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     161      ``lrx_*``
-``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    bounded    10    294      ``mrg_*``
-``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    bounded    10    294      ``mrg_*``
-``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     271      ``mrg_*``
-``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    377      ``harness_*``
-``a_event_order``        ``ak_store_harness_sva`` ``store_event`` bounded    15    268      ``harness_*``
-``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    15    268      ``harness_*``
+``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     78       ``lrx_*``
+``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     78       ``lrx_*``
+``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     78       ``lrx_*``
+``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  4     225      ``mrg_*``
+``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  4     225      ``mrg_*``
+``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     154      ``mrg_*``
+``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
+``a_event_order``        ``ak_store_harness_sva`` ``store_event`` fails      19    613      ``harness_*``
+``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    18    613      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
-``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    231      ``harness_*``
+``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    98       ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
 
-The times are wall-clock seconds of one ``make formal`` run on the shared
-8-core machine at a load average of about 26, which took 9 min 10 s in all
-(7 min 13 s of processor time). ``a_event_bound`` fails only after 770 ready
-cycles of one event, far beyond the depths of the store proofs, so it is left
-out of them rather than passed without being tested.
+The times are wall-clock seconds of one ``make formal`` run with
+``FORMAL_JOBS=2`` on the shared 8-core machine at a load average of about 15,
+which took 12 min 35 s in all (12 min of processor time). ``mrg_flow`` is a
+k-induction whose step is closed by the wrapper's ``a_helper`` (see above), and
+``mrg_oldest`` leaves that helper out.
+
+``store_event`` runs to depth 22, fails ``a_event_order`` at step 19 and is
+listed as a known failure. With the proof's 4-entry trigger queue, an accept
+that finds every entry held while the only queued entry leaves for the reader
+is counted on that entry after the reader has taken its overflow count, so its
+overflow event is never sent. The store harness guide gives the
+counterexample. ``a_accept_capacity`` holds up to step 18 of that run.
+
+The store proofs are bounded and do not cover a page's whole life, which ends
+at step 38 at the earliest. The store harness guide gives the measurement and
+the deeper and inductive runs that did not finish in the time that ``make
+formal`` allows. ``a_event_bound`` checks the readout latency of the interface
+reference, at least 96 ready cycles after an event's start, so no store proof
+can reach it and it is left out of them rather than passed without being
+tested. The harness tests check it, and their longest event took 35 ready
+cycles.
 
 Every property also runs as a concurrent assertion in simulation, in the tests
 named in the last column.

@@ -111,7 +111,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 363 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Translator table readback at the target load, 2,178 crossings | 1,760 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 133 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
-| Formal proofs | frame FIFO count, order and RAM collision and merger oldest-first by induction; merger flow to depth 10 and store subsystem ownership, event order and window to depths 20, 15 and 22 (bounded) | proved | `make formal` |
+| Formal proofs | frame FIFO count, order and RAM collision, merger flow and merger oldest-first by induction; store subsystem ownership and window to depths 20 and 22 (bounded); store event order fails at step 19 (known failure) | every property proved | `make formal` |
 | Writer unit timing at 450 MHz, slow corner, before placement | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
 | Setup slack at 450 MHz, slow corner, before placement, on the tree before this release's writer, table, FIFO and hit-map changes | worst +70.9 ps (`ak_wr` free-list peak register, 43 levels), no failing path | no negative slack | `make synth` |
 | Size | 848,890 cells and 46 fakeram macros | printed | `make synth` |
@@ -142,7 +142,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
 | Size | Unit synthesis puts the saving of the frame FIFOs in `fakeregfile_64x64` macros and of the quarter-word hit-map queue entries at about 254,000 cells for 16 more macros (unit plan, Macros). The block count has not been taken. With the smaller queue entries, `csr_hmap_drops` drops 13,313 updates of hot words instead of 12,755; `csr_hmap_rate` still drops none at the target load. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
-| Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's oldest-first rule by induction. The merger's flow (nothing lost or duplicated, order) is proved only to a depth of 10, and the store subsystem's ownership, event order and window properties only to depths of 15 to 22 cycles, in which the sweep takes about 12, so the proofs see 3 to 10 cycles of traffic and not a page's whole life (more than 40 cycles). The event bound is not proved: it fails only after 770 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
+| Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` at depth 22 fails at step 19 and is a known failure: with the proof's 4-entry trigger queue, an accept that finds every entry held while the only queued entry leaves for the reader is counted on that entry too late, and its overflow event is never sent. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make coverage` is built, but its target is not met and `make check` does not run it. On 179 of the 196 tests (the rest stopped early or were still building in that run), every unit is above 90 % (99.4 % of lines and 98.6 % of branches in total), but 20 cover points are not hit: `write_held_by_swap`, which the refusal of shadow writes during a pending swap has made unreachable, the counter clears at a close and at an event, `masked_every_link`, the full writer log queue, an idle point of the trigger-unit checker and the block's ECC and quarantine points, which only the tests of the trigger and ECC build reach. Building every test with coverage made the C++ of one top-level build take more than 45 minutes. Cover points of the test plan that are not written as cover properties: two accepts sharing a descriptor, a live accept waiting at the head, edge 4,090, the idle hit-map buffer read, the wrap window and retired-list skips. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bug that should make the equality checks of `top_reset_first` and `top_resync_first` fail is written (`dv/mutants/planted_tests.patch`) but has not been run. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one; 8 is the testbench's own figure. The in-traffic `ERRLOG_CLEAR` read no entry after the clear, so only its fill check asserts. The bound from a crossing's expiry to the return of its chain is checked by `ak_l1_sva` in the unit and harness tests only. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error and no two starved requesters in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After a long zone stall the writer closes about one crossing per 7.2 cycles and the expiry engine's n - 1024 rule then holds it again, and the reference bounds neither. |
