@@ -266,6 +266,9 @@ left in the queue, and the full path does not. At the block's 32 entries the sam
 needs 31 entries held outside the queue, and the reader held at most 3 in this
 trace, so the case was seen only at the proof's queue of 4 entries. ``a_event_order`` and
 ``a_accept_capacity`` hold up to step 18.
+``harness_overflow_q4`` meets the same rule in simulation at cycle 2,145, where
+an accept overflows while all 4 held entries are with the reader, and
+``a_overflow_full`` of ``ak_l1_sva`` fails. Both are listed as known failures.
 
 The harness tests cover the rest of the lifecycle in simulation. The event
 bound (``a_event_bound``) is not part of the proofs. Its figure is at least 96
@@ -291,6 +294,8 @@ Test                     W       L     Period Stimulus
                                               rate
 ``harness_overflow``     1       4     12     readout stalls of 200 to 2,000 cycles with
                                               accept bursts, no zone stall
+``harness_overflow_q4``  1       4     12     as ``harness_overflow``, with the trigger queue
+                                              at 4 entries (``L1_QUEUE_DEPTH``)
 ``harness_window``       30      34    8      0 to 2 hits per crossing, lagging links
 ======================== ======= ===== ====== ================================================
 

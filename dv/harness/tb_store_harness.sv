@@ -1,5 +1,7 @@
 // Store subsystem testbench
-module tb_store_harness;
+module tb_store_harness #(
+    parameter int L1_QUEUE_DEPTH = 32
+);
 
   `include "ak_pdc_defs.vh"
 
@@ -79,7 +81,8 @@ module tb_store_harness;
   ak_store_harness #(
       .PAGES(PAGES),
       .CN_W (CN_W),
-      .CID_W(CID_W)
+      .CID_W(CID_W),
+      .L1_QUEUE_DEPTH(L1_QUEUE_DEPTH)
   ) dut (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),

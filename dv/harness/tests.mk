@@ -9,3 +9,9 @@ TESTS += $(addprefix harness_,$(HARNESS_TESTS))
 $(foreach t,$(HARNESS_TESTS),$(eval harness_$(t)_TOP := tb_store_harness))
 $(foreach t,$(HARNESS_TESTS),$(eval harness_$(t)_FILES := $(HARNESS_FILES)))
 $(foreach t,$(HARNESS_TESTS),$(eval harness_$(t)_ARGS := +test=$(t)))
+
+# The overflow case again with the trigger queue of the store proofs
+TESTS += harness_overflow_q4
+harness_overflow_q4_TOP := tb_store_harness
+harness_overflow_q4_FILES := $(HARNESS_FILES) -GL1_QUEUE_DEPTH=4
+harness_overflow_q4_ARGS := +test=overflow

@@ -136,13 +136,13 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All eight are listed in `dv/known_failures.txt`. |
+| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. `harness_overflow_q4` runs `harness_overflow` with a 4-entry trigger queue and fails on the overflow case of the formal proofs row below. All nine are listed in `dv/known_failures.txt`, with the `store_event` proof. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. No unit has been laid out at reduced parameters. |
 | Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
 | Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
 | Size | Unit synthesis puts the saving of the frame FIFOs in `fakeregfile_64x64` macros and of the quarter-word hit-map queue entries at about 254,000 cells for 16 more macros (unit plan, Macros). The block count has not been taken. With the smaller queue entries, `csr_hmap_drops` drops 13,313 updates of hot words instead of 12,755; `csr_hmap_rate` still drops none at the target load. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
-| Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` at depth 22 fails at step 19 and is a known failure: with the proof's 4-entry trigger queue, an accept that finds every entry held while the only queued entry leaves for the reader is counted on that entry too late, and its overflow event is never sent. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
+| Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` at depth 22 fails at step 19 and is a known failure: with the proof's 4-entry trigger queue, an accept that finds every entry held while the only queued entry leaves for the reader is counted on that entry too late, and its overflow event is never sent. `harness_overflow_q4` meets the same case in simulation (known failure). The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make coverage` is built, but its target is not met and `make check` does not run it. On 179 of the 196 tests (the rest stopped early or were still building in that run), every unit is above 90 % (99.4 % of lines and 98.6 % of branches in total), but 20 cover points are not hit: `write_held_by_swap`, which the refusal of shadow writes during a pending swap has made unreachable, the counter clears at a close and at an event, `masked_every_link`, the full writer log queue, an idle point of the trigger-unit checker and the block's ECC and quarantine points, which only the tests of the trigger and ECC build reach. Building every test with coverage made the C++ of one top-level build take more than 45 minutes. Cover points of the test plan that are not written as cover properties: two accepts sharing a descriptor, a live accept waiting at the head, edge 4,090, the idle hit-map buffer read, the wrap window and retired-list skips. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bug that should make the equality checks of `top_reset_first` and `top_resync_first` fail is written (`dv/mutants/planted_tests.patch`) but has not been run. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one; 8 is the testbench's own figure. The in-traffic `ERRLOG_CLEAR` read no entry after the clear, so only its fill check asserts. The bound from a crossing's expiry to the return of its chain is checked by `ak_l1_sva` in the unit and harness tests only. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error and no two starved requesters in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After a long zone stall the writer closes about one crossing per 7.2 cycles and the expiry engine's n - 1024 rule then holds it again, and the reference bounds neither. |
