@@ -255,20 +255,20 @@ fit in ``make formal``:
   the trigger unit's queue and reader, the writer's free-list manager and the
   links held in the store words, and the checker does not state them yet.
 
-``store_event`` fails at step 19 and is listed as a known failure. In its
-counterexample four accepts arrive during the sweep and hold all four entries,
-and a fifth (event number 4) arrives while the only entry still in the trigger
-unit's queue is leaving it for the reader. ``ak_l1`` counts the fifth accept on
-that entry (``ovf_inc``), but the reader has already taken the entry's overflow
-count, so the overflow event is never sent and event 5 follows event 3. The
-writer-lag path of the same rule sends the count to the reader when no entry is
-left in the queue, and the full path does not. At the block's 32 entries the same case
-needs 31 entries held outside the queue, and the reader held at most 3 in this
-trace, so the case was seen only at the proof's queue of 4 entries. ``a_event_order`` and
-``a_accept_capacity`` hold up to step 18.
-``harness_overflow_q4`` meets the same rule in simulation at cycle 2,145, where
-an accept overflows while all 4 held entries are with the reader, and
-``a_overflow_full`` of ``ak_l1_sva`` fails. Both are listed as known failures.
+``store_event`` fails at step 19. In its counterexample four accepts arrive
+during the sweep and hold all four entries, and a fifth (event number 4)
+arrives while the only entry still in the trigger unit's queue is leaving it
+for the reader. ``ak_l1`` counts the fifth accept on that entry (``ovf_inc``),
+but the reader has already taken the entry's overflow count, so the overflow
+event is never sent and event 5 follows event 3. The writer-lag path of the
+same rule sends the count to the reader when no entry is left in the queue,
+and the full path does not. ``a_event_order`` and ``a_accept_capacity`` hold
+up to step 18. ``harness_overflow_q4`` meets the same rule in simulation at
+cycle 2,145, where an accept overflows while all 4 held entries are with the
+reader and ``a_overflow_full`` of ``ak_l1_sva`` fails. Both are listed as known
+failures. At the block's 32 entries the case needs 31 held entries outside the
+queue, and the reader held at most 3 in the proof's trace, so it has been seen
+only with a queue of 4 entries.
 
 The harness tests cover the rest of the lifecycle in simulation. The event
 bound (``a_event_bound``) is not part of the proofs. Its figure is at least 96
