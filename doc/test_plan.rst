@@ -353,7 +353,7 @@ proofs run ``ak_mrg`` at its full size, with the crossing counter stepping by
 at most one per cycle. The flow checker follows one cluster that the solver
 picks and compares its crossing and four more of its bits, which is enough to
 tell two clusters apart because the merger never reads the others. The flow
-proof is a k-induction of depth 4. Its step is closed by a helper assertion in
+proof is a k-induction of depth 3. Its step is closed by a helper assertion in
 the wrapper (``a_helper``), which is proved with it: the checker's count of
 clusters of each link equals the clusters of that link held in its queue, its
 head, the grant stage and the output slice, and the followed cluster sits at
@@ -369,31 +369,31 @@ state.
 ======================== ======================== =============== ========== ===== ======== ================
 Property                 Checker                  Proof           Kind       Depth Time (s) Simulation tests
 ======================== ======================== =============== ========== ===== ======== ================
-``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     78       ``lrx_*``
-``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     78       ``lrx_*``
-``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     78       ``lrx_*``
-``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  4     225      ``mrg_*``
-``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  4     225      ``mrg_*``
-``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     154      ``mrg_*``
-``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    189      ``harness_*``
-``a_event_order``        ``ak_store_harness_sva`` ``store_event`` fails      19    613      ``harness_*``
-``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    18    613      ``harness_*``
+``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
+``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
+``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
+``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  3     230      ``mrg_*``
+``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  3     230      ``mrg_*``
+``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     171      ``mrg_*``
+``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
+``a_event_order``        ``ak_store_harness_sva`` ``store_event`` fails      19    616      ``harness_*``
+``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    18    616      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
-``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    98       ``harness_*``
+``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    114      ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
 
 The times are wall-clock seconds of one ``make formal`` run with
-``FORMAL_JOBS=2`` on the shared 8-core machine at a load average of about 15,
-which took 12 min 35 s in all (12 min of processor time). ``mrg_flow`` is a
+``FORMAL_JOBS=2`` on the shared 8-core machine at a load average of about 13,
+which took 12 min 24 s in all (12 min 47 s of processor time). ``mrg_flow`` is a
 k-induction whose step is closed by the wrapper's ``a_helper`` (see above), and
 ``mrg_oldest`` leaves that helper out.
 

@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 4
+depth 3
 timeout 1500
 
 [engines]
