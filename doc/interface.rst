@@ -317,8 +317,8 @@ adopt mode, other age                time-stamp error counted, no crossing flagg
 ``m = e``                            frame end ``m``, ``e = m + 1``, clear pending
 pending, ``m - e`` in 1 to 2,047     range token ``[e, m - 1]`` with the pending causes, then frame
                                      end ``m``, ``e = m + 1``, clear pending
-pending, age of ``e`` 2,048 or more  range token ``[m - 32, m - 1]`` with the pending causes, then
-and above the age of ``m``           frame end ``m``, ``e = m + 1``, clear pending
+pending, ``e`` stale                 range token ``[m - 32, m - 1]`` with the pending causes, then
+                                     frame end ``m``, ``e = m + 1``, clear pending
 any other marker                     error tokens with cause time stamp on ``m`` (if its age is 1 to
                                      32) and on ``e``, frame end ``e``, ``e = e + 1``, clear pending
 ==================================== ===============================================================
@@ -338,10 +338,18 @@ no longer tells a loss from a slip backward and the units after the parser
 could not tell a range that long from a backward one. The range therefore
 covers only the 32 crossings before ``m``. Every older crossing has already
 closed with the link's incomplete flag, because the link's completion pointer
-had not reached it. A slip backward leaves ``e`` younger than ``m`` and still
-falls to the last row. Losses are seen modulo 4,096 frames, so a loss of 4,096
-frames or more takes the row that its remainder selects. Neither range row
-counts a time-stamp error.
+had not reached it. Neither range row counts a time-stamp error.
+
+In the pending state ``e`` becomes stale when its age reaches 2,048, and it
+stays stale until the pending state ends, even after its age wraps past 4,095.
+In the first cycle of that age a marker takes the row only if its own age is
+below that of ``e``, and from the next cycle on any marker does. The stale
+state is kept because the age alone is seen modulo 4,096. A loss that falls
+short of a multiple of 4,096 frames by less than the age of the next marker
+would otherwise leave ``e`` younger than ``m``, like a slip backward, and keep
+the link in the last row. A slip backward without a long loss leaves ``e`` fresh
+and still falls to the last row. A loss of 4,096 frames or more whose
+remainder is 0 or 1 to 2,047 takes the ``m = e`` or the first range row.
 
 The last row is a link whose time stamps have slipped. Because ``e`` advances
 by one per frame and is reloaded only in adopt mode or by a range, a lasting
@@ -364,8 +372,8 @@ pending state, a hit is out of range when ``e - h``, taken modulo 4,096 as a
 signed number, is below 0 or above 31. In adopt mode, where the frame's own
 crossing is not known yet, a hit is out of range when the age of ``h`` is 0 or
 above 32. In the pending state the frame's crossing is ``e`` or later, so a hit
-is out of range when the age of ``h`` is 0 or, while the age of ``e`` is below
-2,048, ``e - h``, taken as above, is above 31. An out-of-range hit is dropped
+is out of range when the age of ``h`` is 0 or, while ``e`` is not stale (see
+`Expected crossing`_), ``e - h``, taken as above, is above 31. An out-of-range hit is dropped
 and raises an error token with cause time stamp on ``e`` (on no crossing in
 adopt mode).
 

@@ -123,6 +123,7 @@ module tb_ak_prs;
   bit m_adopt;
   logic [11:0] m_e;
   bit m_pend;
+  bit m_stale;
   logic [15:0] m_cause;
   bit f_ctx;
   logic [11:0] f_ctx_cn;
@@ -162,7 +163,7 @@ module tb_ak_prs;
   endfunction
 
   function automatic void model_reset();
-    m_adopt = 1; m_pend = 0; m_cause = 0;
+    m_adopt = 1; m_pend = 0; m_cause = 0; m_stale = 0;
     f_ctx = 0; f_drop = 0; f_td = 0;
   endfunction
 
@@ -175,7 +176,7 @@ module tb_ak_prs;
     logic [AK_PITEM_W-1:0] it = '0;
     int lag = int'(12'(m_e - h));
     bit ok = m_adopt ? (age(h) >= 1 && age(h) <= 32) :
-        m_pend ? (age(h) >= 1 && (lag <= 31 || lag >= 2048 || age(m_e) >= 2048)) : (lag <= 31);
+        m_pend ? (age(h) >= 1 && (lag <= 31 || lag >= 2048 || age(m_e) >= 2048 || m_stale)) : (lag <= 31);
     if (!ok) begin
       exp_ts++;
       model_error(AK_FLAG_TIMESTAMP);
@@ -213,27 +214,27 @@ module tb_ak_prs;
     if (m_adopt) begin
       if (age_ok) begin
         expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
-        m_e = m + 1; m_adopt = 0; m_pend = 0; m_cause = 0;
+        m_e = m + 1; m_adopt = 0; m_pend = 0; m_cause = 0; m_stale = 0;
       end else begin
         exp_ts++;
       end
     end else if (m == m_e && am >= 1) begin
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
-      m_e = m + 1; m_pend = 0; m_cause = 0;
+      m_e = m + 1; m_pend = 0; m_cause = 0; m_stale = 0;
     end else if (m_pend && am >= 1 && ahead >= 1 && ahead <= 2047) begin
       expq.push_back(tok(AK_LBEAT_RANGE, m_e, m - 1, m_cause));
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
-      m_e = m + 1; m_pend = 0; m_cause = 0;
-    end else if (m_pend && am >= 1 && ae >= 2048 && am < ae) begin
+      m_e = m + 1; m_pend = 0; m_cause = 0; m_stale = 0;
+    end else if (m_pend && am >= 1 && (m_stale || (ae >= 2048 && am < ae))) begin
       expq.push_back(tok(AK_LBEAT_RANGE, m - 12'd32, m - 1, m_cause));
       expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
-      m_e = m + 1; m_pend = 0; m_cause = 0;
+      m_e = m + 1; m_pend = 0; m_cause = 0; m_stale = 0;
     end else begin
       exp_ts++;
       if (age_ok) expq.push_back(tok(AK_LBEAT_ERROR, m, m, 16'(1 << AK_FLAG_TIMESTAMP)));
       expq.push_back(tok(AK_LBEAT_ERROR, m_e, m_e, 16'(1 << AK_FLAG_TIMESTAMP)));
       expq.push_back(tok(AK_LBEAT_FRAME_END, m_e, m_e, 0));
-      m_e = m_e + 1; m_pend = 0; m_cause = 0;
+      m_e = m_e + 1; m_pend = 0; m_cause = 0; m_stale = 0;
     end
   endfunction
 
@@ -385,10 +386,22 @@ module tb_ak_prs;
     repeat (8) @(posedge clk);
   endtask
 
+  // Step a long run of crossings in parts, so that the parser sees every age of e on the way
   task automatic strobe(input int n);
     drain();
+    while (n > 1024) begin
+      cn = cn + 12'd1024;
+      n -= 1024;
+      model_age();
+      repeat (2) @(posedge clk);
+    end
     cn = cn + 12'(n);
+    model_age();
   endtask
+
+  function automatic void model_age();
+    if (m_pend && age(m_e) >= 2048) m_stale = 1;
+  endfunction
 
   task automatic do_reset();
     rst_n = 1'b0;
@@ -716,6 +729,52 @@ module tb_ak_prs;
       if (hits_checked - hits_before != 30 || tokens_checked - ends_before != 10)
         fail("hits or frame ends lost after the loss");
     end
+    lagging_loss(20, 4090);
+  endtask
+
+  // A link whose frames wait in the FIFO loses a run just short of 4,096 frames, so that e ends up
+  // younger than the next marker
+  task automatic lagging_loss(input int lag, input int lost);
+    int errors_before, ranges_before, hits_before, ends_before, ts_before;
+    logic [11:0] first;
+
+    // Fall behind, then keep the lag
+    strobe(lag);
+    for (int i = 0; i < 10; i++) begin
+      wait_crossings = age(m_e) - 1;
+      backlog_frame(m_e);
+      strobe(1);
+    end
+    check_counts($sformatf("lag of %0d before the loss", age(m_e)));
+
+    // Lose the run, then resume at the lag
+    errors_before = errors_checked;
+    ranges_before = ranges_checked;
+    hits_before = hits_checked;
+    ends_before = tokens_checked;
+    ts_before = exp_ts;
+    first = m_e + 12'(lost);
+    token(4'b0100);
+    strobe(lost);
+    $display("[prs] lagging loss of %0d: e %0d at age %0d, next marker %0d at age %0d", lost, m_e, age(m_e), first,
+             age(first));
+    if (age(first) <= age(m_e)) fail("the lagging loss does not leave e younger than the next marker");
+    for (int i = 0; i < 10; i++) begin
+      wait_crossings = age(i == 0 ? first : m_e) - 1;
+      backlog_frame(i == 0 ? first : m_e);
+      strobe(1);
+    end
+    wait_crossings = 0;
+    check_counts($sformatf("lagging loss of %0d frames", lost));
+    $display("[prs] lagging loss of %0d: %0d errors, %0d ranges, %0d frame ends, %0d hits, e %0d at age %0d", lost,
+             errors_checked - errors_before, ranges_checked - ranges_before, tokens_checked - ends_before,
+             hits_checked - hits_before, m_e, age(m_e));
+    if (m_e != first + 12'd10) fail("the link is not in step after the lagging loss");
+    if (exp_ts != ts_before) fail("frames after the lagging loss counted time-stamp errors");
+    if (ranges_checked - ranges_before != 1 || errors_checked - errors_before != 1)
+      fail("the lagging loss was not flagged by one error and one range");
+    if (hits_checked - hits_before != 30 || tokens_checked - ends_before != 10)
+      fail("hits or frame ends lost after the lagging loss");
   endtask
 
   // Idle only in the hold and with nothing held

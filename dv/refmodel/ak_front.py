@@ -322,8 +322,10 @@ class Parser:
             if self.adopt:
                 good = 1 <= age <= 32 and valid
             elif self.pending:
-                # Past half the crossing range e no longer bounds the hits of the frame
-                stale = expected is not None and (crossing + age - expected) % 4096 >= 2048
+                # Past half the crossing range e no longer bounds the hits of the frame, and it stays
+                # so for the rest of the pending state
+                waited = crossing + age - expected if expected is not None else 0
+                stale = expected is not None and (waited % 4096 >= 2048 or waited >= 2048)
                 good = age >= 1 and valid and (stale or difference <= 31)
             else:
                 good = 0 <= difference <= 31
@@ -472,8 +474,9 @@ class Parser:
             out.append(Token("range", expected, last, self.pending, self.link, item.cycle))
             out.append(Token("end", last + 1, last + 1, 0, self.link, item.cycle))
             self.expected, self.pending = last + 2, 0
-        elif self.pending and past and (marker + age - expected) % 4096 >= 2048 \
-                and (marker + age - expected) % 4096 > age:
+        elif self.pending and past and ((marker + age - expected) % 4096 >= 2048
+                                        and (marker + age - expected) % 4096 > age
+                                        or marker + age - expected >= 2048):
             # A loss of more than 2,047 frames is flagged only over the 32 crossings before m
             close()
             out.append(Token("range", marker - 32, marker - 1, self.pending, self.link, item.cycle))

@@ -21,6 +21,7 @@ module ak_prs_sva (
     input logic out_valid_s1,
     input logic out_free,
     input logic [49:0] out_item,
+    input logic restart_src,
     input logic adopt_q
 );
 
@@ -60,7 +61,8 @@ module ak_prs_sva (
   a_idle_empty: assert property (ak_prs_idle |-> $past(ak_resync_hold) && !ak_prs_valid && !busy && !rx_valid_s1);
   a_idle_reached: assert property ($past(ak_resync_hold) && !ak_prs_valid && !busy && !rx_valid_s1 |-> ak_prs_idle);
 
-  // Frame ends advance by one, or jump to the end of a range token
+  // Frame ends advance by one, or jump to the end of a range token. A range after a loss too long
+  // for e covers the 32 crossings before the marker instead.
   logic have_end;
   logic [11:0] next_end;
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -70,8 +72,12 @@ module ak_prs_sva (
       have_end <= 1'b0;
     end else if (out_valid_s1 && out_free) begin
       if (out_item[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_RANGE) begin
-        a_range_from_next: assert (!have_end || out_item[AK_TOK_FIRST_LSB+:12] == next_end)
+        a_range_from_next: assert (!have_end || restart_src || out_item[AK_TOK_FIRST_LSB+:12] == next_end)
           else $error("ak_prs_sva: range from %0d, expected %0d", out_item[AK_TOK_FIRST_LSB+:12], next_end);
+        a_restart_span: assert (!restart_src ||
+                                12'(out_item[AK_TOK_LAST_LSB+:12] - out_item[AK_TOK_FIRST_LSB+:12]) == 12'd31)
+          else $error("ak_prs_sva: range after a long loss from %0d to %0d", out_item[AK_TOK_FIRST_LSB+:12],
+                      out_item[AK_TOK_LAST_LSB+:12]);
         next_end <= out_item[AK_TOK_LAST_LSB+:12] + 12'd1;
       end
       if (out_item[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_FRAME_END) begin
@@ -107,5 +113,6 @@ bind ak_prs ak_prs_sva u_ak_prs_sva (
     .out_valid_s1(out_valid_s1),
     .out_free(out_free),
     .out_item(out_item),
+    .restart_src(restart_src),
     .adopt_q(adopt_q)
 );

@@ -95,6 +95,7 @@ module ak_prs (
   reg [AK_CN_W-1:0] expect_q;
   reg pending_q;
   reg [AK_FLAGS_W-1:0] pending_cause_q;
+  reg stale_q;
 
   reg ctx_valid_q;
   reg [AK_CN_W-1:0] ctx_cn_q;
@@ -153,6 +154,10 @@ module ak_prs (
   wire [AK_CN_W-1:0] expect_age = ak_cn - expect_q;
   wire expect_stale = expect_age[AK_CN_W-1];
 
+  // Keep the mark for the rest of the pending state. The age of e wraps again after 4,096
+  // crossings, and a loss just short of a multiple of that would otherwise look like a slip.
+  wire stale_seen = stale_q || (pending_q && expect_stale);
+
   // Assemble the pixel hit or group
   reg [AK_CN_W-1:0] hit_cn_s1;
   reg [AK_DEV_W-1:0] hit_dev_s1;
@@ -191,7 +196,8 @@ module ak_prs (
   wire [AK_CN_W-1:0] hit_lag_s1 = expect_q - hit_cn_s1;
   wire hit_past_s1 = (hit_age_s1 != {AK_CN_W{1'b0}});
   wire hit_in_range_s1 = adopt_q ? (hit_past_s1 && (hit_age_s1 <= AGE_VALID_MAX)) :
-      pending_q ? (hit_past_s1 && ((hit_lag_s1 < AGE_WINDOW) || hit_lag_s1[AK_CN_W-1] || expect_stale)) :
+      pending_q ? (hit_past_s1 && ((hit_lag_s1 < AGE_WINDOW) || hit_lag_s1[AK_CN_W-1] || expect_stale ||
+      stale_q)) :
       (hit_lag_s1 < AGE_WINDOW);
 
   // Check the word against the frame format
@@ -260,7 +266,7 @@ module ak_prs (
 
   // Resume after a loss too long for a range from e, flagging only crossings that can be open
   wire marker_restart_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1 && pending_q &&
-      marker_past_s1 && expect_stale && (marker_age_s1 < expect_age);
+      marker_past_s1 && (stale_q || (expect_stale && (marker_age_s1 < expect_age)));
   wire marker_slip_s1 = !adopt_q && !marker_expected_s1 && !marker_range_s1 && !marker_restart_s1;
 
   wire [SLOTS-1:0] marker_slots_s1;
@@ -362,7 +368,9 @@ module ak_prs (
       expect_q <= {AK_CN_W{1'b0}};
       pending_q <= 1'b0;
       pending_cause_q <= NO_CAUSE;
+      stale_q <= 1'b0;
     end else begin
+      stale_q <= stale_seen;
       if (rx_take_s1 && token_s1) begin
         pending_q <= 1'b1;
         pending_cause_q <= pending_cause_q | rx_cause_s1;
@@ -377,12 +385,14 @@ module ak_prs (
         if (!adopt_q || marker_adopt_s1) begin
           pending_q <= 1'b0;
           pending_cause_q <= NO_CAUSE;
+          stale_q <= 1'b0;
         end
       end
       if (leave_adopt) begin
         adopt_q <= 1'b1;
         pending_q <= 1'b0;
         pending_cause_q <= NO_CAUSE;
+        stale_q <= 1'b0;
       end
     end
   end
