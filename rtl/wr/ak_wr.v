@@ -277,6 +277,8 @@ module ak_wr (
   wire [LOG_W-1:0] free_log;
   wire desc_ready_init;
   wire desc_idle;
+  wire free_rebuilt;
+  reg free_rebuilt_q;
   wire close_room;
   wire late_ready;
   wire exp_ready;
@@ -500,7 +502,7 @@ module ak_wr (
       .ak_rst_n(ak_rst_n),
       .ak_cn(cur_cn),
       .ak_rebuild(ak_resync_rebuild),
-      .ak_rebuild_done(ak_rebuild_done),
+      .ak_rebuild_done(free_rebuilt),
       .ak_ready(free_ready),
       .ak_idle(free_idle),
       .ak_fl_req(ak_fl_req),
@@ -538,6 +540,15 @@ module ak_wr (
   );
 
   assign ak_l1_free_ready = free_mark ? exp_ready : free_port_ready && free_fire_ok;
+
+  // Report the rebuild done once the lists are rebuilt and the descriptor sweep has ended
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) free_rebuilt_q <= 1'b0;
+    else if (!ak_resync_rebuild) free_rebuilt_q <= 1'b0;
+    else if (free_rebuilt) free_rebuilt_q <= 1'b1;
+  end
+
+  assign ak_rebuild_done = free_rebuilt_q && desc_ready_init;
 
   // Late crossings on their way to the descriptor table
   wire late_idle;

@@ -138,6 +138,7 @@ module ak_wr_desc (
   // Sweep
   reg sweep_q;
   reg [CID_W-1:0] sweep_idx_q;
+  reg rebuild_seen_q;
 
   // Scrubber
   reg [15:0] scrub_count_q;
@@ -344,6 +345,7 @@ module ak_wr_desc (
       apb_write_ack_q <= 1'b0;
       sweep_q <= 1'b1;
       sweep_idx_q <= {CID_W{1'b0}};
+      rebuild_seen_q <= 1'b0;
       scrub_count_q <= 16'd0;
       scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       scrub_addr_q <= {CID_W{1'b0}};
@@ -374,9 +376,13 @@ module ak_wr_desc (
         sweep_idx_q <= sweep_idx_q + 1'b1;
         if (sweep_idx_q == IDX_LAST) sweep_q <= 1'b0;
       end
+      // Start the sweep in the first rebuild cycle, so that it ends inside the rebuild
+      rebuild_seen_q <= ak_rebuild;
       if (ak_rebuild) begin
         late_q <= 1'b0;
         exp_q <= 1'b0;
+      end
+      if (ak_rebuild && !rebuild_seen_q) begin
         sweep_q <= 1'b1;
         sweep_idx_q <= {CID_W{1'b0}};
       end

@@ -144,6 +144,7 @@ module ak_wr_free (
   reg sweep_q;
   reg rebuild_q;
   reg rebuild_pend_q;
+  reg rebuild_seen_q;
   reg [AK_BANKS-1:0] sweep_done_q;
   reg [ADDR_W-1:0] sweep_addr_q[0:AK_BANKS-1];
 
@@ -527,6 +528,7 @@ module ak_wr_free (
       sweep_q <= 1'b1;
       rebuild_q <= 1'b0;
       rebuild_pend_q <= 1'b0;
+      rebuild_seen_q <= 1'b0;
       sweep_done_q <= {AK_BANKS{1'b0}};
       free_total_q <= ALL_PAGES;
       peak_q <= {USED_W{1'b0}};
@@ -587,8 +589,10 @@ module ak_wr_free (
         take_turn_q <= {LIST_W{1'b0}};
       end
 
-      // Start a rebuild once the port is quiet
-      if (ak_rebuild) rebuild_pend_q <= 1'b1;
+      // Start one rebuild per resync once the port is quiet. The request is a level that lasts
+      // past the end of the rebuild, so only its first cycle is taken.
+      rebuild_seen_q <= ak_rebuild;
+      if (ak_rebuild && !rebuild_seen_q) rebuild_pend_q <= 1'b1;
       if (rebuild_start) begin
         rebuild_pend_q <= 1'b0;
         sweep_q <= 1'b1;
