@@ -473,7 +473,10 @@ class Model:
                     self.notes.append(f"link {item.link} hit for crossing {item.crossing} at cycle "
                                       f"{item.cycle} names no ticked crossing of the era")
                     continue
-                completing = self.complete[item.link].get(item.crossing, NEVER) >= item.cycle
+                # A disable takes the link out of the progress at once, while its hits still in the
+                # pipeline may reach the writer after the close
+                completing = self.complete[item.link].get(item.crossing, NEVER) >= item.cycle \
+                    and disabled(self.config["enable"], item.link, item.cycle) >= item.cycle + options.slack
                 low = crossing.latest if completing else crossing.lo
                 high = crossing.latest + 2 if completing else crossing.hi
                 entry, must, may, uncorrectable = self.tables.xlt_lookup(
