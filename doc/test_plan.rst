@@ -191,7 +191,10 @@ Test                   Stimulus                                       Cover poin
                        again                                                                                         passes from the new era
 ``top_counters``       Sixteen links in group mode sending the same   masked pixels of one group word and of every   every counter within the model's bounds, event
                        frames, a fully masked group on every link     link in one cycle, sweep discards of every     counters equal to the events seen on the
-                       every 8 crossings, accepts at random           link in one cycle                              readout port
+                       every 8 crossings, accepts at random, one      link in one cycle, receiver log entry of a     readout port, one log entry of cause 17 with
+                       frame of 64 body words on links 6 and 11 at    frame too long                                 zero detail per link for each frame that the
+                       crossing 200, error log drained 60 crossings                                                  model counts as too long, on the crossing current
+                       later                                                                                         within 24 cycles of the cut, nothing lost
 ``top_cut_frame_end``  A four-row run split over two frames of one    cluster cut by the frame end                   comparison passes, the model sends both halves
                        link every 20 crossings                                                                       uncut
 ``top_cut_crc``        The same split with the second frame           frame lost to a CRC error after a split run    comparison passes, the first half uncut, the

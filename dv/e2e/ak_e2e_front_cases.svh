@@ -8,6 +8,7 @@
   int  front_ts_slip[16];
   int  front_ts_slip_from[16];
   int  front_corrupt_frame[16];
+  int  front_long_frame[16];
   int  front_extra_cycles = 0;
   int  front_fd = 0;
   int  front_splits = 0;
@@ -29,6 +30,7 @@
         g_link[link].model.ts_slip = front_ts_slip[link];
         g_link[link].model.ts_slip_from = front_ts_slip_from[link];
         g_link[link].model.corrupt_frame = front_corrupt_frame[link];
+        g_link[link].model.long_frame = front_long_frame[link];
       end
       if (front_add[link]) begin
         g_link[link].model.add_cluster(front_add_crossing[link], front_add_device[link], front_add_column[link],
@@ -71,6 +73,7 @@
       front_ts_slip[link] = 0;
       front_ts_slip_from[link] = -1;
       front_corrupt_frame[link] = -1;
+      front_long_frame[link] = -1;
       front_add[link] = 1'b0;
     end
     case (test)
@@ -192,6 +195,30 @@
       write_register(AK_REG_TBL_WDATA_HI, 32'hFFFF_FFFF);
     end
     $display("[tb] mask: rows 0 to 63 of column 0 of device 4l masked on every link l");
+  endtask
+
+  // One frame past the body limit on each of two links
+  task automatic long_frames();
+    for (int link = 6; link <= 11; link += 5) begin
+      front_long_frame[link] = link_crossing(link) + 2;
+      $display("[tb] link %0d: frame of crossing %0d sent too long", link, front_long_frame[link]);
+    end
+  endtask
+
+  // Pop every error-log entry, noting each for the checker
+  task automatic drain_error_log();
+    logic [31:0] first, detail, status;
+    int entries = 0;
+    forever begin
+      read_register(AK_REG_ERRLOG0, first);
+      if (!first[31]) break;
+      read_register(AK_REG_ERRLOG1, detail);
+      front_note($sformatf("E %0d %0d %0d %0d %0d", now(), first[30:26], first[25:21], first[11:0], detail[15:0]));
+      entries++;
+    end
+    read_register(AK_REG_ERRLOG_STATUS, status);
+    front_note($sformatf("LOST %0d", status[31:16]));
+    $display("[tb] error log: %0d entries popped, %0d lost", entries, status[31:16]);
   endtask
 
   // Split a four-row run of one crossing over two frames of a link
@@ -439,6 +466,8 @@
       "top_counters": begin
         if (crossing == 0) counters_setup();
         if (crossing >= 40 && crossing < crossings - 60 && crossing % 8 == 0) mask_storm();
+        if (crossing == 200) long_frames();
+        if (crossing == 260) drain_error_log();
       end
       "top_cut_frame_end", "top_cut_crc": begin
         if (crossing >= 40 && crossing < crossings - 60 && crossing % 20 == 0)

@@ -168,6 +168,54 @@ def malformed(notes, folder, expected, report):
     return errors
 
 
+def crossing_at(expected, cycle):
+    """Crossing number current at a cycle, from the model's ticks."""
+    ticked = [(e["tick"], e["cn"]) for e in expected["crossings"] if e["tick"] is not None and e["tick"] <= cycle]
+    return max(ticked)[1] if ticked else None
+
+
+def long_frames(notes, folder, expected, report):
+    """Every frame cut as too long leaves one receiver entry (cause 17, zero detail) on the crossing of the cut."""
+    errors = []
+    cuts = defaultdict(list)
+    with open(os.path.join(folder, "intent.log")) as intent:
+        for line in intent:
+            fields = line.split()
+            if fields and fields[0] == "X" and fields[3] == "long":
+                cuts[int(fields[1])].append(int(fields[4]))
+    if not cuts:
+        return ["no frame sent too long"]
+    if not notes["LOST"]:
+        return ["the error log was not drained"]
+    lost = int(notes["LOST"][0][0])
+    entries = [tuple(int(v) for v in fields) for fields in notes["E"]]
+    if lost:
+        errors.append(f"ERRLOG_STATUS.LOST {lost}, so the receiver entries cannot be counted")
+    for link in range(16):
+        logged = [e for e in entries if e[1] == 17 and e[2] == link]
+        predicted = expected["links"].get(str(link), {}).get("long", 0)
+        # The receiver cuts the frame a few cycles after the link model sends its 63rd body word
+        allowed = sorted({crossing_at(expected, cycle + delay) for cycle in cuts[link] for delay in range(0, 25)}
+                         - {None})
+        if cuts[link] or logged or predicted:
+            report(f"link {link}: {len(cuts[link])} frames sent too long, model counts {predicted}, "
+                   f"{len(logged)} log entries of cause 17 on crossings {[e[3] for e in logged]}, "
+                   f"crossings of the cut {allowed}")
+        if predicted != len(cuts[link]):
+            errors.append(f"link {link}: model counts {predicted} frames too long for {len(cuts[link])} sent")
+        if len(logged) != predicted:
+            errors.append(f"link {link}: {len(logged)} log entries of a frame too long, model counts {predicted}")
+        for entry in logged:
+            if entry[4] != 0:
+                errors.append(f"link {link}: frame-too-long entry with detail {entry[4]}")
+            if entry[3] not in [cn % 4096 for cn in allowed]:
+                errors.append(f"link {link}: frame-too-long entry on crossing {entry[3]}, the cut was in {allowed}")
+    stray = [e for e in entries if e[1] == 17 and e[2] >= 16]
+    if stray:
+        errors.append(f"{len(stray)} frame-too-long entries with source {stray[0][2]}, not a link")
+    return errors
+
+
 def ts_slip(notes, expected, flagged, report):
     errors = []
     link, start, _ = (int(value) for value in notes["TS_SLIP"][0])
@@ -238,6 +286,7 @@ def front_checks(folder, expected, readout, flagged, report):
     case = notes["CASE"][0][0]
     if case == "top_counters":
         errors += counters(notes, folder, expected, readout, report)
+        errors += long_frames(notes, folder, expected, report)
     if case == "top_malformed":
         errors += malformed(notes, folder, expected, report)
     if case == "top_ts_slip":

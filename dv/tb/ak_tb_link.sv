@@ -29,6 +29,7 @@ module ak_tb_link #(
   int  ts_slip_from = -1;
   int  device_base = LINK * 4;
   int  corrupt_frame = -1;
+  int  long_frame = -1;
   int  intent_fd = 0;
 
   // Counts for the test
@@ -63,6 +64,8 @@ module ak_tb_link #(
   int           slip_bits = 0;
   bit           fault_open = 1'b0;
   bit           slip_cleared = 1'b0;
+  int           long_countdown = 0;
+  int           long_crossing = 0;
 
   // Directed controls
   task automatic slip(int count);
@@ -219,6 +222,12 @@ module ak_tb_link #(
       words_corrupted++;
       if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d corrupt %0d\n", LINK, n, now());
     end
+    // Pad one chosen frame past the 62-word body limit, and note when its 63rd body word leaves
+    if (n == long_frame) begin
+      while (body.size() < 64) body.push_back(32'h4000_0000);
+      long_countdown = words.size() + 64;
+      long_crossing = n;
+    end
     words.push_back(SYNC_WORD);
     word_crossing.push_back(n);
     foreach (body[i]) begin
@@ -292,6 +301,8 @@ module ak_tb_link #(
         owner = word_crossing.size() ? word_crossing[0] : crossing;
         word = words.size() ? words.pop_front() : 32'h0;
         if (word_crossing.size()) void'(word_crossing.pop_front());
+        if (long_countdown > 0 && --long_countdown == 0 && intent_fd != 0)
+          $fwrite(intent_fd, "X %0d %0d long %0d\n", LINK, long_crossing, now());
 
         // Record the first sync word sent after a fault
         if (fault_open && word == SYNC_WORD) begin
