@@ -281,7 +281,11 @@ frames, CRC errors, losses of alignment, overflows and frames too long (see
 `Per-link counters`_).
 
 A disabled link (``LINK_ENABLE`` bit clear) is held in Hunt with an empty FIFO
-and sends nothing downstream.
+and sends nothing downstream. Items that the parser has already taken from the
+FIFO still pass, but the disable takes the link out of the progress and the
+incomplete mask at once (see `Merger`_). A crossing can therefore close before
+hits of the link committed shortly before the disable reach the writer, and
+those hits are late.
 
 Parser
 ======

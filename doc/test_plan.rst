@@ -37,6 +37,8 @@ event as timing-dependent and the comparison accepts every allowed outcome:
   crossing's close may be stored or late;
 * a link that completes a crossing within the slack of its latest close may
   or may not be in the incomplete mask;
+* a hit of a link that is disabled within the slack after the hit's commit
+  may be stored or late;
 * an accept in the same cycle as a strobe may see either crossing as current;
 * a frame committed within 64 cycles before a ``LINK_FORMAT`` or
   ``HIT_MODE`` write may be decoded in either setting;

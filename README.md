@@ -136,7 +136,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All eight are listed in `dv/known_failures.txt`. |
+| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All six are listed in `dv/known_failures.txt`. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. No unit has been laid out at reduced parameters. |
 | Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
 | Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
@@ -151,7 +151,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
 | Untested paths | A scrub write-back dropped because a store word was written after the scrub read is not reached at the top level (`top_scrub` reaches it in the mask, and `wr_desc_scrub` in the descriptor table's unit test). |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
-| Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker still ends in the slip state. The receiver's frame-too-long log entry is not exercised at the top level. |
+| Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker recovers too, because the parser keeps `e` stale for the rest of the pending state; `front_prs_long_loss` runs it for a link 21 crossings behind that loses 4,090 frames, and no top-level test does. The receiver's frame-too-long log entry is checked in `top_counters`. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The reference reads the mask sharing both as once per cluster and as once per run of hits on one word. The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
 | Review cases | R29 (several starved requesters on one bank, and their order) is open in the reference and has no test with five starved requesters. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. |
