@@ -144,11 +144,11 @@ and ``ak_link`` ANDs the three into ``ak_link_idle``. ``ak_front_idle`` is
 formed in ``ak_pdc`` from the sixteen ``ak_link_idle`` bits and
 ``ak_mrg_idle``.
 ``ak_wr`` raises ``ak_rebuild_done`` only when the free lists have been
-rebuilt and the descriptor sweep has ended. The sweep starts in the first
-cycle of ``ak_resync_rebuild`` and the rebuild as soon as no list access is in
-flight, so the two run side by side, and each runs once per resync however
-long the level is held. The restart can therefore follow the first
-marked strobe after ``STATUS.RESYNC_WAIT_MARK`` is set.
+rebuilt and the descriptor sweep has ended, and holds it until the restart.
+The sweep starts in the first cycle of ``ak_resync_rebuild`` and the rebuild
+as soon as no list access is in flight, so the two run side by side, and each
+runs once per resync however long the level is held. The restart can therefore
+follow the first marked strobe after ``STATUS.RESYNC_WAIT_MARK`` is set.
 Inside the front end the
 translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``. Each is
 high in every cycle that follows a cycle of ``ak_resync_hold`` and in which the

@@ -544,7 +544,7 @@ module ak_wr (
   // Report the rebuild done once the lists are rebuilt and the descriptor sweep has ended
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) free_rebuilt_q <= 1'b0;
-    else if (!ak_resync_rebuild) free_rebuilt_q <= 1'b0;
+    else if (ak_resync_restart) free_rebuilt_q <= 1'b0;
     else if (free_rebuilt) free_rebuilt_q <= 1'b1;
   end
 
