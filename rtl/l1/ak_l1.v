@@ -315,13 +315,16 @@ module ak_l1 (
   wire unused_pad = ^{acc_wrap_pad[CNHI_W], acc_age_pad[AGE_W+:CID_W], latency_pad[AGE_W+:LATENCY_W]};
   wire acc_live = acc_age_pad[AGE_W-1:0] <= latency_pad[AGE_W-1:0] && !acc_passed;
   wire [1:0] acc_kind = acc_resync_s2 ? KIND_RESYNC : (acc_live ? KIND_LIVE : KIND_EXPIRED);
-  // Take no entry while the writer lags at its limit: count the accept on the newest
-  // queued entry, or with none left in the queue, on the reader's pending overflow events
+  // Take no entry when every entry is held or the writer lags at its limit
+  // The accept is counted on the newest queued entry, or with none left in the queue, on the
+  // reader's pending overflow events. Held entries can all be with the reader while the only
+  // queued one leaves, so a full queue needs the second case as well.
   wire [FILL_W-1:0] fill;
   wire queued = fill > 1 || (fill == 1 && !pop);
-  wire push = acc_valid_s2 && !full && !lag_block_q;
-  wire ovf_inc = acc_valid_s2 && (full || (lag_block_q && queued));
-  wire ovf_add = acc_valid_s2 && !full && lag_block_q && !queued;
+  wire no_entry = full || lag_block_q;
+  wire push = acc_valid_s2 && !no_entry;
+  wire ovf_inc = acc_valid_s2 && no_entry && queued;
+  wire ovf_add = acc_valid_s2 && no_entry && !queued;
 
   ak_l1_queue #(
       .DEPTH(QUEUE_DEPTH),

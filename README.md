@@ -133,7 +133,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `harness_overflow_q4` runs `harness_overflow` with a 4-entry trigger queue and fails on the overflow case of the formal proofs row below. Both are listed in `dv/known_failures.txt`, with the `store_event` proof. |
+| Failing tests | `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. It is listed in `dv/known_failures.txt`, with the `store_event` proof. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. No unit has been laid out at reduced parameters. |
 | Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
 | Synthesis figures | The block synthesis of this tree meets the 333 ps margin before placement (results table). Timing after placement and routing is known only from the unit layouts. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
