@@ -19,15 +19,15 @@ record() {
 
 # Report the netlist and its tools, failing every check when one is missing
 checks=(netlist_xreset netlist_tmr)
-[ "$top" = ak_pdc ] && checks=(netlist_e2e "${checks[@]}")
+[ "$top" = ak_pdc ] && checks=(netlist_model "${checks[@]}")
 selected=" ${NETLIST_CHECKS:-${checks[*]}} "
 missing=""
 [ -s "$netlist" ] || missing="netlist $netlist not found"
-for tool in iverilog vvp verilator python3; do
+for tool in iverilog vvp python3; do
   command -v $tool >/dev/null 2>&1 || missing="${missing:+$missing, }$tool not installed"
 done
-for file in "${cell_files[@]}"; do
-  [ -f "$file" ] || missing="${missing:+$missing, }cell model $file not found"
+for file in "${cell_files[@]}" "${macro_files[@]}"; do
+  [ -f "$file" ] || missing="${missing:+$missing, }model $file not found"
 done
 if [ -n "$missing" ]; then
   for check in "${checks[@]}"; do record "$check" FAIL " ($missing)"; done
@@ -78,25 +78,6 @@ icarus_report() {
   record "$name" "$outcome" " $detail"
 }
 
-# Build the Verilator model of ak_pdc in the background while Icarus runs
-obj=$build/verilator
-if [[ $selected == *" netlist_e2e "* ]]; then
-  echo "[netlist] netlist_e2e: Verilator build in the background, log $obj.log"
-  rm -rf "$obj" "$obj.done"
-  (
-    # Cap the build's memory where asked, so that it fails instead of starving a shared machine
-    [ -n "${NETLIST_MEMORY_KB:-}" ] && ulimit -v "$NETLIST_MEMORY_KB"
-    start=$(date +%s)
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-      --x-assign unique --x-initial unique -Irtl/include +incdir+dv/e2e -j 2 --Mdir "$obj" \
-      --top-module tb_ak_pdc -o Vtb_ak_pdc dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv \
-      dv/tb/ak_tb_sink.sv dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/netlist/ak_netlist_stall.sv \
-      dv/e2e/tb_ak_pdc.sv "$netlist" "${cell_files[@]}" "${macro_files[@]}" >"$obj.log" 2>&1
-    echo "$? $(($(date +%s) - start))" >"$obj.done"
-  ) &
-  verilator_pid=$!
-fi
-
 # Build the Icarus model of the netlist
 defines=()
 [ "$top" = ak_csr ] && defines=(-DAK_NETLIST_CSR)
@@ -115,9 +96,60 @@ else
   rm -f "$build/icarus.vvp"
 fi
 
-# Reset from unknown state and the TMR upsets, side by side unless Verilator is building
+# Replay the vectors, then run the reference model on what was driven and compare the streams
+model_check() {
+  local dir=$build/netlist_model
+  mkdir -p "$dir"
+  rm -f "$dir/outcome" "$dir"/{stim,streams,intent}.log "$dir/expected.json"
+  if [ ! -x "$build/icarus.vvp" ]; then
+    echo "FAIL (Icarus build failed, see $build/icarus.log)" >"$dir/outcome"
+    return
+  fi
+  if ! python3 dv/netlist/ak_netlist_stim.py "$dir/vectors.hex" --crossings "$model_crossings" >"$dir/stim.out" 2>&1; then
+    echo "FAIL (vectors not written, see $dir/stim.out)" >"$dir/outcome"
+    return
+  fi
+  local cycles=$(wc -l <"$dir/vectors.hex")
+  echo "[netlist] netlist_model: vvp +test=model, $model_crossings crossings in $cycles cycles, log $dir/run.log"
+  local start=$(date +%s)
+  vvp -n "$build/icarus.vvp" +test=model +vectors="$dir/vectors.hex" +vector_cycles="$cycles" +dir="$dir" \
+    >"$dir/run.log" 2>&1
+  local rc=$? took=$(($(date +%s) - start))
+  touch "$dir/intent.log"
+  python3 dv/refmodel/ak_model.py "$dir/stim.log" -o "$dir/expected.json" >"$dir/model.log" 2>&1
+  local model_rc=$?
+  python3 dv/e2e/ak_e2e_check.py "$dir" --latency-bound >"$dir/check.log" 2>&1
+  local check_rc=$?
+  if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && [ $model_rc -eq 0 ] && [ $check_rc -eq 0 ] \
+      && grep -q 'comparison: 0 mismatches' "$dir/check.log"; then
+    echo "PASS in $took s" >"$dir/outcome"
+  else
+    echo "FAIL in $took s (simulation exit $rc, model exit $model_rc, comparison exit $check_rc, see $dir)" >"$dir/outcome"
+  fi
+}
+
+# Report the model check from its logs
+model_report() {
+  local dir=$build/netlist_model
+  [ -f "$dir/stim.out" ] && sed 's/^/[netlist] netlist_model: /' "$dir/stim.out" | sed 's/: \[netlist\]/:/'
+  [ -f "$dir/run.log" ] && grep -E '^\[netlist\] (model: [0-9]+ falling|check failed)' "$dir/run.log" \
+    | sed 's/^\[netlist\]/[netlist] netlist_model:/'
+  [ -f "$dir/model.log" ] && grep -E '^\[model\] (writer|trigger|events|[0-9]+ crossings expected)' "$dir/model.log" \
+    | sed 's/^/[netlist] netlist_model: /'
+  [ -f "$dir/check.log" ] && grep -E '^\[(compare|check)\] (readout|comparison|end-marker|events|FAIL)|^TEST FAILED' \
+    "$dir/check.log" | head -n 12 | sed 's/^/[netlist] netlist_model: /'
+  read -r outcome detail <"$dir/outcome"
+  record netlist_model "$outcome" " $detail"
+}
+
+# Run the checks two at a time, the long model run beside the two short ones
 if [ "$top" = ak_pdc ]; then xreset_cycles=${NETLIST_CYCLES:-300}; else xreset_cycles=400; fi
-icarus_pids=()
+model_crossings=${NETLIST_CROSSINGS:-60}
+model_pid=
+if [ "$top" = ak_pdc ] && [[ $selected == *" netlist_model "* ]]; then
+  model_check &
+  model_pid=$!
+fi
 for check in netlist_xreset netlist_tmr; do
   [[ $selected == *" $check "* ]] || continue
   if [ $check = netlist_tmr ] && [ $upset_ok -ne 1 ]; then
@@ -128,41 +160,15 @@ for check in netlist_xreset netlist_tmr; do
   if [ $check = netlist_xreset ]; then icarus_check $check xreset "$xreset_cycles" &
   else icarus_check $check tmr 200 &
   fi
-  icarus_pids+=($!)
-  [[ $selected == *" netlist_e2e "* ]] && wait $!
+  pid=$!
+  [ -n "$model_pid" ] && wait $pid
 done
-[ ${#icarus_pids[@]} -gt 0 ] && wait "${icarus_pids[@]}"
+wait
 for check in netlist_xreset netlist_tmr; do
   if [[ $selected == *" $check "* ]]; then icarus_report $check; else record $check FAIL " (not run, NETLIST_CHECKS)"; fi
 done
-
-# Reference-model run of ak_pdc on the Verilator model
-if [ "$top" = ak_pdc ] && [[ $selected != *" netlist_e2e "* ]]; then
-  record netlist_e2e FAIL " (not run, NETLIST_CHECKS)"
-elif [ "$top" = ak_pdc ]; then
-  wait "$verilator_pid"
-  read -r status took <"$obj.done"
-  dir=$build/netlist_e2e
-  mkdir -p "$dir"
-  if [ "$status" -eq 0 ] && [ -x "$obj/Vtb_ak_pdc" ]; then
-    echo "[netlist] netlist_e2e: Verilator build done in $took s"
-    echo "[netlist] netlist_e2e: e2e_one_link, 300 crossings, L 100, log $dir/run.log"
-    start=$(date +%s)
-    "$obj/Vtb_ak_pdc" +verilator+rand+reset+2 +verilator+seed+1 +test=e2e_one_link +dir="$dir" +seed=11 \
-      +crossings=300 +latency=100 +no_translator >"$dir/run.log" 2>&1
-    rc=$? took=$(($(date +%s) - start))
-    grep -E '^\[(tb|model|check)\]' "$dir/run.log" | grep -vE 'error log|link [0-9]+:' | tail -n 14 \
-      | sed 's/^/[netlist] netlist_e2e: /'
-    if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
-      record netlist_e2e PASS " in $took s"
-    else
-      tail -n 5 "$dir/run.log" | sed 's/^/[netlist] netlist_e2e: /'
-      record netlist_e2e FAIL " in $took s (exit $rc, see $dir/run.log)"
-    fi
-  else
-    grep -E '%Error' "$obj.log" | head -10
-    record netlist_e2e FAIL " (Verilator build failed after $took s, see $obj.log)"
-  fi
+if [ "$top" = ak_pdc ]; then
+  if [ -n "$model_pid" ]; then model_report; else record netlist_model FAIL " (not run, NETLIST_CHECKS)"; fi
 fi
 
 echo "netlist: $passed passed, $failed failed"

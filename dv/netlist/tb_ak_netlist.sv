@@ -30,6 +30,7 @@ module tb_ak_netlist;
   wire irq;
   wire busy;
   reg strobe = 1'b0;
+  reg mark = 1'b0;
   integer cycle = 0;
   integer release_cycle = 1 << 30;
 
@@ -98,7 +99,7 @@ module tb_ak_netlist;
   ak_pdc dut (
       .ak_clk(ak_clk), .ak_rst_n(ak_rst_n),
       .ak_link_data_i(link_data), .ak_link_valid_i(link_valid),
-      .ak_bx_strobe_i(strobe), .ak_bx_mark_i(1'b0), .ak_l1a_valid_i(l1a_valid), .ak_l1a_crossing_i(l1a_crossing),
+      .ak_bx_strobe_i(strobe), .ak_bx_mark_i(mark), .ak_l1a_valid_i(l1a_valid), .ak_l1a_crossing_i(l1a_crossing),
       .ak_busy_o(busy),
       .ak_zone_tvalid_o(zone_tvalid), .ak_zone_tready_i(8'hFF), .ak_zone_tdata_o(zone_tdata),
       .ak_zone_tlast_o(zone_tlast),
@@ -118,6 +119,7 @@ module tb_ak_netlist;
   reg checking = 1'b0;
   string test;
   integer run_cycles;
+  reg model_run = 1'b0;
   integer strobes = 0;
   integer accepts = 0;
 
@@ -180,18 +182,80 @@ module tb_ak_netlist;
 
   // Strobes every PERIOD cycles after the release edge
   always @(negedge ak_clk) begin
-    strobe <= cycle > release_cycle && (cycle - release_cycle) % PERIOD == 0;
-    if (cycle > release_cycle && (cycle - release_cycle) % PERIOD == 0) strobes = strobes + 1;
+    if (!model_run) begin
+      strobe <= cycle > release_cycle && (cycle - release_cycle) % PERIOD == 0;
+      if (cycle > release_cycle && (cycle - release_cycle) % PERIOD == 0) strobes = strobes + 1;
+    end
   end
 
 `ifndef AK_NETLIST_CSR
   // Accepts and discarded link words during the sweep
   always @(negedge ak_clk) begin
-    l1a_valid <= cycle > release_cycle + 40 && (cycle - release_cycle) % 97 == 0;
-    if (cycle > release_cycle + 40 && (cycle - release_cycle) % 97 == 0) accepts = accepts + 1;
-    l1a_crossing <= strobes[9:0];
-    link_valid <= cycle > release_cycle ? {16{cycle[0]}} : 16'h0;
-    link_data <= {16{32'h5A3C_96E1 ^ cycle}};
+    if (!model_run) begin
+      l1a_valid <= cycle > release_cycle + 40 && (cycle - release_cycle) % 97 == 0;
+      if (cycle > release_cycle + 40 && (cycle - release_cycle) % 97 == 0) accepts = accepts + 1;
+      l1a_crossing <= strobes[9:0];
+      link_valid <= cycle > release_cycle ? {16{cycle[0]}} : 16'h0;
+      link_data <= {16{32'h5A3C_96E1 ^ cycle}};
+    end
+  end
+
+  // Vectors of the reference-model run, one a cycle, applied at the falling edge before the rising edge
+  // that samples them. The stimulus and stream logs take the cycle number of that rising edge, as the
+  // logs of the top-level testbench do.
+  localparam integer VECTOR_DEPTH = 32768;
+  reg [543:0] vector [0:VECTOR_DEPTH-1];
+  reg [543:0] applied;
+  integer vector_cycles = 0;
+  integer stim_fd = 0;
+  integer stream_fd = 0;
+  integer link_index, zone_index;
+  integer beats = 0;
+  integer trailers = 0;
+  reg logged_rst_n = 1'b1;
+
+  always @(negedge ak_clk) begin
+    if (model_run && cycle < vector_cycles) begin
+      applied = vector[cycle];
+      if (^applied === 1'bx) fail($sformatf("vector %0d unknown", cycle));
+      ak_rst_n = applied[541];
+      strobe = applied[540];
+      mark = applied[539];
+      l1a_valid = applied[538];
+      l1a_crossing = applied[537:528];
+      link_valid = applied[527:512];
+      link_data = applied[511:0];
+      if (ak_rst_n !== logged_rst_n) $fwrite(stim_fd, "RST %0d %0d\n", cycle, ak_rst_n);
+      logged_rst_n = ak_rst_n;
+      if (strobe) begin
+        $fwrite(stim_fd, "S %0d %0d\n", cycle, mark);
+        strobes = strobes + 1;
+      end
+      if (l1a_valid) begin
+        $fwrite(stim_fd, "A %0d %0d\n", cycle, l1a_crossing);
+        accepts = accepts + 1;
+      end
+      for (link_index = 0; link_index < 16; link_index = link_index + 1)
+        if (link_valid[link_index])
+          $fwrite(stim_fd, "L %0d %0d %08x\n", cycle, link_index, link_data[32*link_index+:32]);
+    end
+  end
+
+  // Log every beat that the next rising edge takes, with tready held high
+  always @(negedge ak_clk) begin
+    if (model_run && stream_fd != 0) begin
+      for (zone_index = 0; zone_index < 8; zone_index = zone_index + 1)
+        if (zone_tvalid[zone_index] === 1'b1) begin
+          $fwrite(stream_fd, "Z %0d %0d %016x %0d\n", cycle, zone_index, zone_tdata[64*zone_index+:64],
+                  zone_tlast[zone_index]);
+          beats = beats + 1;
+        end
+      if (ro_tvalid === 1'b1) begin
+        $fwrite(stream_fd, "R %0d %016x %0d\n", cycle, ro_tdata, ro_tlast);
+        beats = beats + 1;
+        if (ro_tlast === 1'b1) trailers = trailers + 1;
+      end
+    end
   end
 `endif
 
@@ -215,6 +279,10 @@ module tb_ak_netlist;
       if (waits >= 1000) fail("APB access never completed");
       rdata = prdata;
       error = pslverr;
+`ifndef AK_NETLIST_CSR
+      if (model_run && write) $fwrite(stim_fd, "W %0d %x %x %x %0d\n", cycle, address, wdata, pstrb, error);
+      if (model_run && !write) $fwrite(stim_fd, "R %0d %x %x %0d\n", cycle, address, rdata, error);
+`endif
       @(negedge ak_clk);
       psel = 1'b0;
       penable = 1'b0;
@@ -385,9 +453,74 @@ module tb_ak_netlist;
     end
   endtask
 
+`ifndef AK_NETLIST_CSR
+  // Replay the vectors from unknown state, checking the registers the testbench can predict
+  task model_replay;
+    string vector_file, folder;
+    begin
+      if (!$value$plusargs("vectors=%s", vector_file) || !$value$plusargs("vector_cycles=%d", vector_cycles)
+          || vector_cycles > VECTOR_DEPTH)
+        $fatal(1, "model run needs +vectors=<file> and +vector_cycles=<count up to %0d>", VECTOR_DEPTH);
+      if (!$value$plusargs("dir=%s", folder)) folder = ".";
+      $readmemh(vector_file, vector, 0, vector_cycles - 1);
+      stim_fd = $fopen({folder, "/stim.log"}, "w");
+      stream_fd = $fopen({folder, "/streams.log"}, "w");
+      if (stim_fd == 0 || stream_fd == 0) $fatal(1, "cannot write the logs in %0s", folder);
+      $fwrite(stim_fd, "# ak_stim 1\n");
+      ak_rst_n = vector[0][541];
+      logged_rst_n = ak_rst_n;
+      $fwrite(stim_fd, "RST 0 %0d\n", ak_rst_n);
+      $display("[netlist] model: %0d cycles of %0s, logs in %0s", vector_cycles, vector_file, folder);
+      model_run = 1'b1;
+
+      // Check the control outputs from the third cycle of reset
+      repeat (3) @(negedge ak_clk);
+      checking = 1'b1;
+      wait (ak_rst_n === 1'b1);
+      release_cycle = cycle;
+      $display("[netlist] model: reset released at cycle %0d", release_cycle);
+      expect_read(AK_REG_ID, 32'hFFFF_FFFF, AK_ID_VALUE, "ID right after the release edge");
+
+      // Wait for the sweep, then read the settings the run uses
+      while (cycle < release_cycle + 4200) begin
+        repeat (500) @(negedge ak_clk);
+        $display("[netlist] model: cycle %0d, busy %b, %0d strobes", cycle, busy, strobes);
+        $fflush;
+      end
+      expect_read(AK_REG_STATUS, 32'h1 << AK_STATUS_READY, 32'h1 << AK_STATUS_READY, "STATUS.READY after the sweep");
+      expect_read(AK_REG_WINDOW, 32'hFFFF_FFFF, 32'd8, "WINDOW");
+      expect_read(AK_REG_LATENCY, 32'hFFFF_FFFF, 32'd1000, "LATENCY");
+
+      // Run to the end of the vectors and count the accepts
+      while (cycle < vector_cycles - 20) begin
+        repeat (100) @(negedge ak_clk);
+        $display("[netlist] model: cycle %0d, %0d strobes, %0d accepts, %0d beats, %0d events", cycle, strobes,
+                 accepts, beats, trailers);
+        $fflush;
+      end
+      expect_read(AK_REG_ACCEPTS, 32'hFFFF_FFFF, accepts, "ACCEPTS");
+      while (cycle < vector_cycles) @(negedge ak_clk);
+      model_run = 1'b0;
+      $fwrite(stim_fd, "E %0d\n", cycle);
+      $fclose(stim_fd);
+      $fclose(stream_fd);
+      $display("[netlist] model: %0d falling edges checked, %0d strobes, %0d accepts, %0d beats, %0d events, %0d errors",
+               checked, strobes, accepts, beats, trailers, errors);
+    end
+  endtask
+`endif
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "xreset";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 400;
+`ifndef AK_NETLIST_CSR
+    if (test == "model") begin
+      model_replay;
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d checks failed", errors);
+      $finish;
+    end
+`endif
     $display("[netlist] %0s: %0d cycles after the release edge", test, run_cycles);
     reset_from_unknown;
 

@@ -7,7 +7,7 @@ NETLIST_CSR ?= $(call netlist_of,ak_csr)
 
 .PHONY: netlist netlist-csr
 
-# ak_pdc: reference-model run in Verilator, reset from unknown state and TMR upsets in Icarus
+# ak_pdc: reference-model run, reset from unknown state and TMR upsets, all in Icarus
 netlist:
 	@BUILD=$(BUILD) dv/netlist/run.sh ak_pdc '$(NETLIST)'
 
