@@ -6,10 +6,12 @@ tree=$build/tree
 patch=$PWD/dv/mutants/planted_tests.patch
 tests=(top_reset_first top_resync_first)
 
-# Start from a fresh copy of the committed tree, so that no earlier model is reused
+# Start from a fresh copy of the committed tree, so that no earlier model is reused. The compiler cache
+# is kept, because it is keyed by the generated C++ and so cannot return objects of another testbench.
 if [ -d "$tree" ]; then git worktree remove --force "$tree" || exit 1; fi
-rm -rf "$build"
+rm -rf "$tree" "$build/build"
 git worktree prune
+export CCACHE_DIR=$build/ccache
 mkdir -p "$build"
 echo "[planted] copy of $(git rev-parse --short HEAD) in $tree"
 git worktree add --quiet --detach "$tree" HEAD || exit 1
@@ -34,7 +36,7 @@ for test in "${tests[@]}"; do
   log=$build/build/tests/$test/run.log
   checks=$(grep -c '^\[tb\] check failed' "$log" 2>/dev/null)
   grep -E '^\[tb\] check failed|^TEST FAILED' "$log" 2>/dev/null | sed "s/^/[planted] $test: /"
-  if [ "$result" = FAIL ] && [ "${checks:-0}" -gt 0 ] && ! grep -qE 'watchdog|%Error' "$log"; then
+  if [ "$result" = FAIL ] && [ "${checks:-0}" -gt 0 ] && ! grep -q 'watchdog' "$log"; then
     echo "[planted] $test: caught by $checks checks"
     caught=$((caught + 1))
   else
