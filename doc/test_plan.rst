@@ -296,6 +296,17 @@ Test                   Stimulus                                       Cover poin
                                                                                                                      passes
 ====================== ============================================== ============================================== ==================================================
 
+The equality checks of ``top_reset_first`` and ``top_resync_first`` are
+themselves checked with deliberate testbench bugs in
+``dv/mutants/planted_tests.patch``: the quiet reset is never asserted, and
+``CTRL`` is written with ``COUNTER_CLEAR`` instead of ``RESYNC``. You run them
+with ``BUILD=build dv/mutants/planted_tests.sh``, which applies the patch to a
+fresh worktree under the build folder, runs both tests there and fails unless
+both end in failed checks with no watchdog. In the last run both were caught,
+``top_reset_first`` by 30 checks (registers after the release edge, the sweep
+values and ``ACCEPTS``) and ``top_resync_first`` by 9 (``STATUS``, ``CROSSING``,
+the interrupt, ``ACCEPTS`` and the missing resync flag).
+
 Mixed traffic
 =============
 
@@ -589,23 +600,35 @@ in the report too and must be hit as well.
 Netlist checks
 ==============
 
-The netlist checks run the synthesized ``ak_pdc`` with the ASAP7 cell models of
-the flow and the macro models of ``dv/models``. They are not part of CI. You run
-them after ``make synth`` with ``make netlist``, or on another netlist with
-``make netlist NETLIST=<path>``. A missing netlist or simulator fails every
-check, and the run ends with ``netlist: N passed, N failed``.
-``NETLIST_CHECKS`` names the checks to run (for example
-``NETLIST_CHECKS="netlist_xreset netlist_tmr"``), and every other check is
-counted as failed. The two Icarus checks run side by side unless the Verilator
-model is being built. ``NETLIST_MEMORY_KB`` caps the memory of the Verilator
-build, which is large for the whole block.
+The netlist checks run the synthesized ``ak_pdc`` in Icarus with the ASAP7 cell
+models of the flow and the macro models of ``dv/models``. The macro models of
+the platform cannot be used, because their write ORs the new word into the old
+one. The checks are not part of CI. You run them after ``make synth`` with
+``make netlist``, or on another netlist with ``make netlist NETLIST=<path>``.
+A missing netlist, simulator or model fails every check, and the run ends with
+``netlist: N passed, N failed``. ``NETLIST_CHECKS`` names the checks to run
+(for example ``NETLIST_CHECKS="netlist_xreset netlist_tmr"``), and every other
+check is counted as failed. Two simulations run at a time, the reference-model
+run beside each of the two short checks in turn.
 
 ================== ========= =====================================================================
 Check              Simulator What it checks
 ================== ========= =====================================================================
-``netlist_e2e``    Verilator ``e2e_one_link`` on the netlist for 300 crossings at L = 100, compared
-                             with the transaction model as in the top-level tests. The stall
-                             monitor is left out, because the netlist has none of its nets.
+``netlist_model``  Icarus    ``dv/netlist/ak_netlist_stim.py`` writes input vectors: reset for 10
+                             cycles from unknown state, the sweep, and then 60 crossings at P = 12
+                             with one frame per link and crossing, each link at a random bit
+                             offset. Links 0 to 3 carry up to two hits a frame and the others send
+                             empty frames, and every fifth crossing is accepted. The testbench
+                             applies the vectors, logs what it drove and every beat of the zone
+                             and readout streams in the formats of the top-level testbench, and
+                             checks that the control outputs are known from the third cycle of
+                             reset. It reads ``ID`` right after the release edge,
+                             ``STATUS.READY``, ``WINDOW`` and ``LATENCY`` after the sweep and
+                             ``ACCEPTS`` at the end. The transaction model then runs on the logged
+                             stimulus, and the comparison of the top-level tests, with the
+                             end-marker latency bound, must find no mismatch. The translator
+                             tables keep their reset values, so every hit goes to zone 1.
+                             ``NETLIST_CROSSINGS`` sets the number of crossings.
 ``netlist_xreset`` Icarus    Every flip-flop and macro word starts unknown. Reset is asserted for 8
                              cycles and released, and at every falling edge from the first one in
                              reset to the end of the run ``ak_pready_o``, ``ak_pslverr_o``,
