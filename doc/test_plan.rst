@@ -302,10 +302,8 @@ themselves checked with deliberate testbench bugs in
 ``CTRL`` is written with ``COUNTER_CLEAR`` instead of ``RESYNC``. You run them
 with ``BUILD=build dv/mutants/planted_tests.sh``, which applies the patch to a
 fresh worktree under the build folder, runs both tests there and fails unless
-both end in failed checks with no watchdog. In the last run both were caught,
-``top_reset_first`` by 30 checks (registers after the release edge, the sweep
-values and ``ACCEPTS``) and ``top_resync_first`` by 9 (``STATUS``, ``CROSSING``,
-the interrupt, ``ACCEPTS`` and the missing resync flag).
+both end in failed checks with no watchdog. ``dv/mutants/planted_tests.txt``
+records the outcome of the last run.
 
 Mixed traffic
 =============

@@ -138,7 +138,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 |---|---|
 | Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_link_midframe`: `LATE_HITS` reads 3 after mid-frame disables and enables of links where the model counts none; the crossings are not identified. `top_upsets`: with the counters now compared exactly, `ECC_CORRECTED` reads 13 where the model counts 11 reads of upset words, and the model leaves `ECC_UNCORRECTABLE` open for crossings with a double store upset. `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All eight are listed in `dv/known_failures.txt`. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. No unit has been laid out at reduced parameters. |
-| Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
+| Netlist checks | `make netlist` was run in Icarus on the block netlist of `make synth` (594,308 standard cells and 62 macros), made from the RTL of the merged tree at the time of that synthesis. RTL merged later is not in it. Each check ran on its own with `NETLIST_CHECKS` on a machine at a load average of 12 to 25 on 8 cores. The Icarus build took 175 to 275 s and each simulation holds 2.5 GB. `netlist_xreset` passes in 507 s: from every flip-flop and macro word unknown, every control output is known from the first cycle in reset over 331 falling edges. `netlist_tmr` passes in 397 s: with one copy of `IRQ_ENABLE` or `LATENCY` upset by forcing a flip-flop output, the register reads and takes writes correctly and the `WINDOW` range check uses the right `LATENCY`, while two upset copies change the voted value. `netlist_model` passes in 4,338 s (5,532 cycles: reset from unknown values, the 4,096-cycle sweep, then 60 crossings with hits on four links and 9 accepts). The transaction model finds no mismatch in 488 end markers, 260 records and 9 events, the register reads are as expected, and the zone and readout streams are identical, cycle for cycle, to those of the RTL on the same vectors in Icarus. Every hit goes to zone 1, because the translator tables keep their reset values, so the other zones carry end markers only. The Verilator build of the netlist was replaced by the Icarus run and was not tried again on the block with `-O0`. The macro models are those of `dv/models`, because the platform models OR a write into the old word, and the cell models have no delays. |
 | Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
 | Size | Unit synthesis puts the saving of the frame FIFOs in `fakeregfile_64x64` macros and of the quarter-word hit-map queue entries at about 254,000 cells for 16 more macros (unit plan, Macros). The block count has not been taken. With the smaller queue entries, `csr_hmap_drops` drops 13,313 updates of hot words instead of 12,755; `csr_hmap_rate` still drops none at the target load. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
