@@ -554,16 +554,20 @@ File                         Bound to         Cover points
                                               an idle merger, ticks with an incomplete mask and with a
                                               disabled link, discards and masked pixels on every link in
                                               one cycle, late hits, a full store during a zone read with
-                                              a chain coming back, a full store with every page retired,
-                                              expired and quarantined chains, a cut zone walk, corrected
-                                              and uncorrectable words of the store, translator, mask,
-                                              descriptor table and free-list links, the swap, a table
-                                              write held by the swap, a descriptor read at a close, the
-                                              hit-map swap, reset during events, zone walks and frames,
-                                              an APB write after the release edge and in the sweep, a
-                                              resync during an event and the ``RESYNC_DONE`` interrupt
+                                              a chain coming back, expired and quarantined chains, a cut
+                                              zone walk, corrected and uncorrectable words of the store,
+                                              translator, mask, descriptor table and free-list links, the
+                                              swap, a descriptor read at a close, the hit-map swap, reset
+                                              during events, zone walks and frames, an APB write with its
+                                              setup phase in the cycle after the release edge and one in
+                                              the sweep, the first link words at edge 4,090 after the
+                                              release edge, a resync during an event and the
+                                              ``RESYNC_DONE`` interrupt
 ``dv/sva/ak_cover_pdc.sv``   ``ak_csr``       counter clear alone, at a close and at an event, error-log
                                               clear
+``dv/sva/ak_cover_pdc.sv``   ``ak_csr_apb``   shadow translator write refused with PSLVERR during a
+                                              pending swap
+``dv/sva/ak_cover_pdc.sv``   ``ak_mon_hmap``  table read of the idle hit-map buffer
 ``dv/sva/ak_cover_front.sv`` ``ak_lrx_frame`` lock offsets 0, 1, 17 and 31, CRC token, second bad frame
                                               in a row, alignment lost in a gap, relock at a new offset
 ``dv/sva/ak_cover_front.sv`` ``ak_prs``       every word kind in each format, tokens, each malformed
@@ -575,9 +579,16 @@ File                         Bound to         Cover points
                                               block of 100 cycles
 ``dv/sva/ak_cover_l1.sv``    ``ak_l1``        accept ages 0 to 4, live at age ``L``, expired at
                                               ``L + 1``, an accept in the expiry stage, an accept whose
-                                              id crosses 0, an accept during a resync, a full queue,
-                                              busy with room
-``dv/sva/ak_cover_store.sv`` ``ak_wr_cache``  31 open crossings, early close, close at the latest tick
+                                              extended crossing lies before the wrap of the counter to 0,
+                                              an accept during a resync, a full queue, busy with room, a
+                                              live accept at the head of an idle reader waiting for its
+                                              crossing to close
+``dv/sva/ak_cover_l1.sv``    ``ak_l1_queue``  one descriptor copied into two queued accepts
+``dv/sva/ak_cover_store.sv`` ``ak_wr_cache``  31 open crossings, early close, close at the latest tick,
+                                              oldest open crossing before the counter wrap and the
+                                              newest after it
+``dv/sva/ak_cover_store.sv`` ``ak_wr_free``   a retired list passed over by a pop and by a splice in its
+                                              turn, a full store with every list retired
 ``dv/sva/ak_cover_store.sv`` ``ak_scrub``     write-back, corrected and uncorrectable words, a write
                                               between the scrub read and its write-back
 ============================ ================ ===========================================================

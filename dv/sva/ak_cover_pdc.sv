@@ -14,10 +14,8 @@ module ak_cover_pdc (
     input logic ak_psel,
     input logic ak_penable,
     input logic ak_pwrite,
-    input logic ak_pready,
     input logic [15:0] ak_link_valid,
     input logic [15:0] ak_cfg_link_enable,
-    input logic ak_swap_req,
     input logic ak_swap_done,
     input logic ak_resync_hold,
     input logic ak_resync_restart,
@@ -35,7 +33,6 @@ module ak_cover_pdc (
     input logic ak_l1_free_expire,
     input logic ak_wr_cnt_late,
     input logic ak_wr_cnt_full,
-    input logic [12:0] ak_store_retired,
     input logic [3:0] ak_zrd_req,
     input logic ak_sto_ecc_corr,
     input logic ak_sto_ecc_unc,
@@ -72,15 +69,22 @@ module ak_cover_pdc (
   logic [6:0] since_strobe;
   logic [5:0] merger_idle;
   logic [1:0] since_restart;
+  // Start the release count at 1 and hold it in reset, so it reads edge n at edge n after the release edge
+  logic [12:0] since_release;
+  logic links_seen;
   always_ff @(posedge ak_clk or negedge ak_core_rst_n) begin
     if (!ak_core_rst_n) begin
       since_strobe <= '1;
       merger_idle <= '0;
       since_restart <= '0;
+      since_release <= 13'd1;
+      links_seen <= 1'b0;
     end else begin
       since_strobe <= ak_strobe ? 7'd1 : since_strobe + {6'd0, since_strobe != '1};
       merger_idle <= ak_mrg_idle ? merger_idle + {5'd0, merger_idle != '1} : '0;
       since_restart <= {since_restart[0], ak_resync_restart};
+      since_release <= since_release + {12'd0, since_release != '1};
+      links_seen <= links_seen || |ak_link_valid;
     end
   end
 
@@ -100,7 +104,6 @@ module ak_cover_pdc (
   // Store, expiry and free lists
   store_full_in_zone_read: cover property (disable iff (!ak_core_rst_n)
       ak_wr_cnt_full && ak_zrd_req != '0 && ak_l1_free_valid);
-  store_full_all_retired: cover property (disable iff (!ak_core_rst_n) ak_wr_cnt_full && ak_store_retired == 13'd4096);
   chain_expired: cover property (disable iff (!ak_core_rst_n) ak_l1_free_valid && ak_l1_free_ready && ak_l1_free_expire);
   zone_walk_cut: cover property (disable iff (!ak_core_rst_n) ak_zrd_badlink_valid);
   chain_quarantined: cover property (disable iff (!ak_core_rst_n)
@@ -120,8 +123,6 @@ module ak_cover_pdc (
 
   // Tables, swap and hit map
   swap_done: cover property (disable iff (!ak_core_rst_n) ak_swap_done);
-  write_held_by_swap: cover property (disable iff (!ak_core_rst_n)
-      ak_swap_req && ak_psel && ak_penable && ak_pwrite && !ak_pready);
   desc_read_at_close: cover property (disable iff (!ak_core_rst_n) ak_desc_read && ak_wr_closed_valid);
   hmap_swap: cover property (disable iff (!ak_core_rst_n) ak_hmap_swap_evt);
 
@@ -129,8 +130,10 @@ module ak_cover_pdc (
   reset_in_event: cover property ($fell(ak_rst_n) && $past(ak_ro_tvalid));
   reset_in_zone_walk: cover property ($fell(ak_rst_n) && $past(|ak_zone_tvalid));
   reset_in_frames: cover property ($fell(ak_rst_n) && $past(|ak_link_valid));
-  apb_after_release: cover property (ak_psel && ak_pwrite && $past(ak_core_rst_n) && !$past(ak_core_rst_n, 2));
+  apb_after_release: cover property (ak_psel && !ak_penable && ak_pwrite && ak_core_rst_n && !$past(ak_core_rst_n));
   write_in_sweep: cover property (disable iff (!ak_core_rst_n) !ak_ready && ak_psel && ak_penable && ak_pwrite);
+  first_link_word_at_edge_4090: cover property (disable iff (!ak_core_rst_n)
+      |ak_link_valid && !links_seen && since_release == 13'd4090);
   resync_in_event: cover property (disable iff (!ak_core_rst_n) $rose(ak_resync_hold) && ak_ro_tvalid);
   resync_done_irq: cover property (disable iff (!ak_core_rst_n) $rose(ak_irq) && since_restart != '0);
 
@@ -151,10 +154,8 @@ bind ak_pdc ak_cover_pdc u_ak_cover_pdc (
     .ak_psel(ak_psel_i),
     .ak_penable(ak_penable_i),
     .ak_pwrite(ak_pwrite_i),
-    .ak_pready(ak_pready_o),
     .ak_link_valid(ak_link_valid_i),
     .ak_cfg_link_enable(ak_cfg_link_enable),
-    .ak_swap_req(ak_swap_req),
     .ak_swap_done(ak_swap_done),
     .ak_resync_hold(ak_resync_hold),
     .ak_resync_restart(ak_resync_restart),
@@ -177,7 +178,6 @@ bind ak_pdc ak_cover_pdc u_ak_cover_pdc (
     .ak_l1_free_expire(ak_l1_free_expire),
     .ak_wr_cnt_late(ak_wr_cnt_late),
     .ak_wr_cnt_full(ak_wr_cnt_full),
-    .ak_store_retired(ak_store_retired),
     .ak_zrd_req(ak_zrd_req),
     .ak_sto_ecc_corr(ak_sto_ecc_corr),
     .ak_sto_ecc_unc(ak_sto_ecc_unc),
@@ -220,4 +220,45 @@ bind ak_csr ak_cover_csr u_ak_cover_csr (
     .errlog_clear(errlog_clear),
     .closed_evt(ak_cnt_evt[23]),
     .event_evt(ak_cnt_evt[18])
+);
+
+module ak_cover_csr_apb (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic shadow_write_refused
+);
+
+  default clocking @(posedge ak_clk);
+  endclocking
+
+  // Shadow translator write during a pending swap, answered with PSLVERR
+  shadow_write_refused_in_swap: cover property (disable iff (!ak_rst_n) shadow_write_refused);
+
+endmodule
+
+bind ak_csr_apb ak_cover_csr_apb u_ak_cover_csr_apb (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .shadow_write_refused(capture && ak_pwrite_i && addr == AK_REG_TBL_WDATA_HI && tbl_table_q == AK_TBL_XLT_SHADOW
+                          && ak_swap_pending && write_error)
+);
+
+module ak_cover_hmap (
+    input logic ak_clk,
+    input logic ak_rst_n,
+    input logic idle_read
+);
+
+  default clocking @(posedge ak_clk);
+  endclocking
+
+  // Table read of the idle hit-map buffer
+  idle_buffer_read: cover property (disable iff (!ak_rst_n) idle_read);
+
+endmodule
+
+bind ak_mon_hmap ak_cover_hmap u_ak_cover_hmap (
+    .ak_clk(ak_clk),
+    .ak_rst_n(ak_rst_n),
+    .idle_read(tbl_issue)
 );
