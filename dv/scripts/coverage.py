@@ -58,6 +58,31 @@ def read_exclusions(path):
     return entries
 
 
+def read_named_list(path):
+    """Entries of a "name<TAB>reason" list, with # comments."""
+    entries = collections.OrderedDict()
+    errors = []
+    if not os.path.exists(path):
+        return entries, errors
+    with open(path, encoding='utf-8') as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip('\n')
+            if not text.strip() or text.lstrip().startswith('#'):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2 or not parts[1].strip():
+                errors.append(f'{path}:{number}: expected "name<TAB>reason"')
+                continue
+            entries[parts[0]] = {'reason': parts[1].strip(), 'where': f'{path}:{number}'}
+    return entries, errors
+
+
+def cover_module(page):
+    # A module specialized by parameters keeps the suffix Verilator gives it (ak_wr_sva__P3_Ca_CB8),
+    # so each parameter set has cover points of its own
+    return page.split('/', 1)[-1]
+
+
 def unit_of(path):
     parts = path.split('/')
     return parts[1] if len(parts) > 2 else 'rtl'
@@ -72,11 +97,17 @@ def main():
     parser.add_argument('merged')
     parser.add_argument('exclusions')
     parser.add_argument('--uncovered', type=int, default=20)
-    parser.add_argument('--missing', type=int, default=0)
+    parser.add_argument('--missing', help='list of the tests without a coverage file and why')
+    parser.add_argument('--known-misses', help='list of the cover points known to stay unhit and why')
     args = parser.parse_args()
     errors = []
     if args.missing:
-        errors.append(f'{args.missing} coverage files missing or unreadable')
+        missing, list_errors = read_named_list(args.missing)
+        errors += list_errors
+        for name, entry in missing.items():
+            errors.append(f"test {name} left no coverage file: {entry['reason']}")
+    known_misses, list_errors = read_named_list(args.known_misses) if args.known_misses else ({}, [])
+    errors += list_errors
 
     points = parse_points(args.merged)
 
@@ -93,7 +124,7 @@ def main():
             code[key]['count'] += point['count']
             code[key]['lines'] |= source_lines(point.get('S'))
         elif page in COVER_PAGES:
-            module = point.get('page', '').split('/', 1)[-1]
+            module = cover_module(point.get('page', ''))
             if page == 'v_user':
                 # Name a cover property by its path inside the bound checker, merging the instances
                 parts = point.get('h', '').split('.')
@@ -231,16 +262,34 @@ def main():
             print(f"[coverage]   {entry['file']} '{entry['text']}': {entry['points']} points "
                   f"({entry['hit']} hit), {entry['reason']}")
     print(f'[coverage] cover points ({len(covers)})')
+    misses = []
     for name, entry in covers.items():
-        mark = '' if entry['count'] else '  NOT HIT'
-        print(f"[coverage]   {name:<60} {entry['count']:>10}{mark}")
-        if not entry['count']:
+        if entry['count']:
+            mark = ''
+        elif name in known_misses:
+            mark = '  KNOWN MISS'
+            misses.append(name)
+        else:
+            mark = '  NOT HIT'
             errors.append(f'cover point {name} is not hit')
+        print(f"[coverage]   {name:<60} {entry['count']:>10}{mark}")
     if not covers:
         errors.append('no cover point in the coverage data')
 
+    # Known misses: an unhit point with its reason; a hit or unknown entry is reported
+    if misses:
+        print(f'[coverage] known misses ({len(misses)}), listed in {args.known_misses}')
+        for name in misses:
+            print(f"[coverage]   {name}: {known_misses[name]['reason']}")
+    for name, entry in known_misses.items():
+        if name not in covers:
+            errors.append(f"{entry['where']}: {name} is no cover point of the coverage data")
+        elif covers[name]['count']:
+            print(f"[coverage] note: {name} is hit {covers[name]['count']} times, so its line of "
+                  f"{args.known_misses} can be removed")
+
     # Every cover module must be bound in some build, or its points would be missing silently
-    seen = {point.get('page', '').split('/', 1)[-1] for point in points if point.get('page', '').startswith('v_user/')}
+    seen = {cover_module(point.get('page', '')) for point in points if point.get('page', '').startswith('v_user/')}
     for path in sorted(glob.glob('dv/sva/ak_cover_*.sv')):
         with open(path, encoding='utf-8') as handle:
             for module in re.findall(r'^module\s+(\w+)', handle.read(), re.M):
@@ -251,7 +300,7 @@ def main():
         print(f'[coverage] FAIL {error}')
     hit_covers = sum(1 for entry in covers.values() if entry['count'])
     print(f'coverage: line {line_total:.1f} %, branch {branch_total:.1f} %, '
-          f'{hit_covers} of {len(covers)} cover points hit, {len(errors)} errors')
+          f'{hit_covers} of {len(covers)} cover points hit, {len(misses)} known misses, {len(errors)} errors')
     return 1 if errors else 0
 
 

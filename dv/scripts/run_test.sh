@@ -18,7 +18,7 @@ if [ ! -x "$obj/V$top" ]; then
 fi
 
 # Write the test's own coverage file, never one left from an earlier run
-rm -f "$dir/coverage.dat"
+rm -f "$dir/coverage.dat" "$dir/exit_code"
 cover_args=
 if [ "${COVERAGE:-1}" = 1 ]; then
   cover_args="+verilator+coverage+file+$dir/coverage.dat"
@@ -30,6 +30,7 @@ start=$(date +%s)
 "$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $cover_args $args >"$dir/run.log" 2>&1
 rc=$?
 took=$(($(date +%s) - start))
+echo "$rc" >"$dir/exit_code"
 if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
   echo "[test] $name: PASS in $took s"
   echo PASS >"$results/$name.result"
