@@ -23,20 +23,29 @@ fi
     echo "[build] $top ($key): sources changed, rebuilding"
     rm -rf "$obj"
   fi
-  # Count lines and branches of rtl/ only, and add the cover points
+  # Count lines and branches of rtl/ only, add the cover points, and write the coverage file
+  # of a run that stops at a failed check too
   cover_args= cover_files=
   if [ "$coverage" = 1 ]; then
-    cover_args="--coverage-line --coverage-user dv/coverage/ak_coverage.vlt"
-    cover_files=$(ls dv/sva/ak_cover_*.sv 2>/dev/null | tr '\n' ' ')
+    cover_args="--coverage-line --coverage-user -CFLAGS -DVL_USER_FATAL dv/coverage/ak_coverage.vlt"
+    cover_files="$(ls dv/sva/ak_cover_*.sv 2>/dev/null | tr '\n' ' ') dv/coverage/ak_coverage_exit.cpp"
   fi
   if [ ! -x "$obj/V$top" ]; then
     echo "[build] $top ($key)$([ "$coverage" = 1 ] && echo ', with coverage')"
     start=$(date +%s)
     touch "$stamp"
-    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
-      --Mdir "$obj" --top-module "$top" -o "V$top" $cover_args $files $cover_files >"$obj.build.log" 2>&1; then
-      echo "[build] $top ($key): done in $(($(date +%s) - start)) s"
+    # Compile the model with -O1 and its one-time code with -O0. The default -Os spends most of
+    # a top-level build on the testbench coroutine, one function of more than 100,000 lines.
+    if (verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
+        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+        --Mdir "$obj" --top-module "$top" -o "V$top" $cover_args $files $cover_files >"$obj.build.log" 2>&1
+        status=$?
+        times >"$obj.cpu"
+        exit $status); then
+      cpu=$(awk 'END { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+                       printf "%d", total }' "$obj.cpu")
+      echo "[build] $top ($key): done in $(($(date +%s) - start)) s, CPU $cpu s"
     else
       echo "[build] $top ($key): FAIL, see $obj.build.log"
     fi
