@@ -1,8 +1,10 @@
 # Top-level tests of ak_pdc
 
+# Every test of the testbench shares one build, with backdoor access to the memory words
+E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi dv/e2e/ak_e2e_backdoor.vlt dv/e2e/ak_e2e_backdoor.cpp
 E2E_FILES := +incdir+dv/e2e -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
-             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/ak_e2e_stall.sv dv/e2e/tb_ak_pdc.sv dv/e2e/ak_e2e_desc_scrub.sv
-E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi --public-flat-rw dv/e2e/ak_e2e_backdoor.cpp
+             dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/ak_e2e_stall.sv dv/e2e/tb_ak_pdc.sv dv/e2e/ak_e2e_desc_scrub.sv \
+             $(E2E_BACKDOOR)
 
 E2E_TESTS := e2e_one_link e2e_load e2e_w1 e2e_w30 e2e_p8 e2e_p64 e2e_reset e2e_recovery e2e_wrap e2e_accepts \
              e2e_upsets e2e_resync
@@ -10,7 +12,6 @@ TESTS += $(E2E_TESTS)
 
 $(foreach test,$(E2E_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(E2E_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
-e2e_upsets_FILES := $(E2E_FILES) $(E2E_BACKDOOR)
 
 E2E_ARGS = +test=$(1) +dir=$(BUILD)/tests/$(1)
 e2e_one_link_ARGS := $(call E2E_ARGS,e2e_one_link) +seed=11 +crossings=2000 +no_translator
@@ -41,12 +42,12 @@ top_table_swap_ARGS := $(call E2E_ARGS,top_table_swap) +seed=36 +crossings=1500
 top_table_first_ARGS := $(call E2E_ARGS,top_table_first) +seed=37 +crossings=700
 top_reset_traffic_ARGS := $(call E2E_ARGS,top_reset_traffic) +seed=38 +crossings=1200
 
-# Trigger, store and table cases, on the backdoor build of e2e_upsets
+# Trigger, store and table cases
 TRIG_TESTS := top_accept_open top_expiry top_expiry_short top_two_accepts top_overflow top_store_full \
               top_resync_event top_desc_table top_upsets top_expired_read
 TESTS += $(TRIG_TESTS)
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
-$(foreach test,$(TRIG_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
+$(foreach test,$(TRIG_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_accept_open_ARGS := $(call E2E_ARGS,top_accept_open) +seed=31 +crossings=120
 top_expiry_ARGS := $(call E2E_ARGS,top_expiry) +seed=32 +crossings=1060
 top_expiry_short_ARGS := $(call E2E_ARGS,top_expiry_short) +seed=33 +crossings=40 +period=64 +window=2 +latency=4
@@ -72,11 +73,11 @@ top_clear_first_ARGS := $(call E2E_ARGS,top_clear_first) +seed=45 +crossings=600
 top_link_midframe_ARGS := $(call E2E_ARGS,top_link_midframe) +seed=46 +crossings=400 +period=24
 top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
 
-# Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build
+# Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh)
 ECC_TESTS := top_scrub top_upsets_free
 TESTS += $(ECC_TESTS)
 $(foreach test,$(ECC_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
-$(foreach test,$(ECC_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
+$(foreach test,$(ECC_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
              +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
