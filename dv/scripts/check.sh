@@ -56,9 +56,8 @@ fi
 (make -s --no-print-directory formal >"$build/formal.log" 2>&1; echo "[check] formal runner exit $?" >>"$build/formal.log") &
 formal_pid=$!
 
-# Run the tests and take their counts. They are built plain: the coverage
-# target is not met yet (test plan, Coverage), so make coverage runs apart.
-make -s --no-print-directory COVERAGE=0 test | tee "$build/test.log"
+# Run the tests with coverage on and take their counts
+make -s --no-print-directory COVERAGE=1 test | tee "$build/test.log"
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/test.log" | tail -n 1)
 if [ -z "$line" ]; then
   echo "[check] test summary missing"
@@ -68,6 +67,16 @@ else
   fail=$((fail + $(echo "$line" | cut -d' ' -f3)))
 fi
 echo "[check] tests done after $(($(date +%s) - start)) s"
+
+# Merge the coverage files of that run and check them against the target
+if make -s --no-print-directory coverage 2>&1 | tee "$build/coverage.log" | grep -E '^(coverage:|\[coverage\] (FAIL|[0-9]+ coverage files|known misses))'; [ "${PIPESTATUS[0]}" -eq 0 ]; then
+  pass=$((pass + 1))
+  echo "[check] coverage: pass, report in $build/coverage/report.txt"
+else
+  fail=$((fail + 1))
+  echo "[check] coverage: FAIL, report in $build/coverage/report.txt"
+fi
+echo "[check] coverage done after $(($(date +%s) - start)) s"
 
 # Take the proof counts; a missing target or summary line is a failure
 wait "$formal_pid"
@@ -102,6 +111,12 @@ if [ -n "$mutants_pid" ]; then
   echo "[check] mutants done after $(($(date +%s) - start)) s"
 fi
 
-echo "[check] wall time $(($(date +%s) - start)) s"
+# Sum the processor time of every step, which sets the wall time on fewer cores
+times >"$build/check.times"
+cpu=$(awk 'END { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+                 printf "%d", total }' "$build/check.times")
+wall=$(($(date +%s) - start))
+echo "[check] wall time $wall s"
+echo "[check] CPU time $cpu s (user and system, every step), so at least $((cpu / 2)) s of wall time on 2 cores"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
