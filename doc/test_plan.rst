@@ -475,26 +475,63 @@ coverage::
    make coverage
 
 ``make coverage`` reads the coverage file of every test in ``TESTS`` and fails
-when one is missing or unreadable, so a test that did not run or stopped before
-its end fails the coverage check too. A test listed in
-``dv/known_failures.txt`` that did not pass is left out and named, because it
-stops at its failed check before Verilator writes the file. It merges the files with
-``verilator_coverage`` into ``build/coverage/merged.dat``, writes an LCOV file
+when one is missing or unreadable, naming each such test with its result, exit
+code and last error. A test that stops at a failed check still writes its file,
+because the coverage build replaces the runtime's fatal stop
+(``dv/coverage/ak_coverage_exit.cpp``, built with ``VL_USER_FATAL``) with one
+that writes the file first, so a failed test, a known failure included, counts
+up to its stop. It merges the files with ``verilator_coverage`` into
+``build/coverage/merged.dat``, writes an LCOV file
 (``build/coverage/coverage.info``) and annotated sources
 (``build/coverage/annotated``), applies the exclusions and prints the figures of
 each unit (folder of ``rtl/``), of each file and in total, the largest runs of
-missed lines, the exclusions and every cover point with its count. ``COVERAGE=0``
-builds plain models in a build folder of their own, as the mutant runner does.
+missed lines, the exclusions and every cover point with its count. The report
+is kept in ``build/coverage/report.txt``. ``COVERAGE=0`` builds plain models in
+a build folder of their own, as the mutant runner does.
 
-``make check`` builds the tests plain and does not run ``make coverage``,
-because the target is not met yet. In the last run, on 179 of the 196 tests,
-every unit was above 90 % (99.4 % of lines and 98.6 % of branches in total),
-but 20 cover points were not hit, among them ``write_held_by_swap``, which the
-refusal of shadow writes during a pending swap has made unreachable, the two
-counter clears at a close and at an event, ``masked_every_link``, the full
-writer log queue (``ak_wr_log_sva.c_full``) and the ECC points of the block
-that only the tests of the trigger and ECC build reach. That build's C++ took
-more than 45 minutes with coverage on the shared machine.
+``make check`` runs the tests with coverage on and then ``make coverage`` on
+the files of that run, which counts as one check.
+
+Build cost
+----------
+
+Only line coverage (``--coverage-line``, which also places the branch points)
+and the cover properties (``--coverage-user``) are built, and toggle coverage
+is not. Every model is compiled with ``-O1`` for its run-time code and ``-O0``
+for its one-time code instead of Verilator's default ``-Os``. The 43 tests of
+``tb_ak_pdc`` that do not bind every checker share one build, which makes only
+the memory words public for the backdoor (``dv/e2e/ak_e2e_backdoor.vlt``)
+instead of every signal. Each build prints its wall and processor time, and
+``ccache`` shares compiled objects between builds where it is installed.
+
+The largest model is ``tb_ak_pdc``. Its generated C++ holds the testbench's
+main process as one coroutine of about 142,000 lines in a single file, which
+one compiler job must take alone, so that file sets the build's wall time on
+any number of cores. The figures below were taken with ``ccache`` off and two
+compiler jobs, on the shared machine at a load average of 11 to 26 on 8 cores,
+so the wall times are long against the processor times.
+
+=========================================================== ======== ======= ===========
+Build of ``tb_ak_pdc``                                      Wall (s) CPU (s) Peak memory
+=========================================================== ======== ======= ===========
+Plain, ``-Os``, every signal public (backdoor build before) 2,749    2,977   1.5 GB
+Line and cover-point coverage, ``-O1``, memory words public 1,899    1,221   1.5 GB
+=========================================================== ======== ======= ===========
+
+The same model built with coverage, ``-Os`` and every signal public took
+5,600 s of wall time in the full coverage run of the merged tree. The shared
+build also runs faster: ``e2e_wrap`` took 31 s of processor time in it against
+65 s in the plain build with every signal public.
+
+Known misses
+------------
+
+A cover point that no test of the CI set hits is listed in
+``dv/coverage/known_misses.txt`` as its name, a tab and the reason. The report
+shows it as a known miss with that reason, and it does not fail the check. A
+listed point that is hit is named in the report so that its line can be
+removed, and a line that names no cover point of the data fails. Any other
+unhit cover point fails the check.
 
 How lines and branches are counted
 ----------------------------------
@@ -526,8 +563,8 @@ as 0.
 The target is 90 % of lines and 90 % of branches in every unit and in total.
 ``make coverage`` fails below it, when a file of ``rtl/`` is built by no test,
 when an exclusion no longer matches a line with a point, when a cover point is
-never hit and when a cover module has no point at all (its bind target is in no
-build).
+never hit and is not a known miss, and when a cover module has no point at all
+(its bind target is in no build).
 
 Exclusions
 ----------
