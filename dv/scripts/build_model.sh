@@ -34,8 +34,8 @@ fi
     echo "[build] $top ($key)$([ "$coverage" = 1 ] && echo ', with coverage')"
     start=$(date +%s)
     touch "$stamp"
-    # Compile the model with -O1 and its one-time code with -O0. The default -Os spends most of
-    # a top-level build on the testbench coroutine, one function of more than 100,000 lines.
+    # Compile the run-time code with -O1 and the one-time code with -O0 instead of Verilator's -Os,
+    # to cut the C++ time of the top-level builds
     if (verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
