@@ -118,6 +118,11 @@ module tb_sto;
   bit starved[PORTS][NB];
   bit model_on = 1'b0;
 
+  // Place of each starved requester among those starved with it, and how many were starved at once
+  int starve_rank[PORTS][NB];
+  int starved_at_once[PORTS + 1];
+  int starved_grants = 0;
+
   // Random traffic settings
   real load = 0.0;
   real write_share = 0.5;
@@ -154,6 +159,7 @@ module tb_sto;
         wdata[p][b] = '0;
         refused[p][b] = 0;
         starved[p][b] = 1'b0;
+        starve_rank[p][b] = 0;
         wait_now[p][b] = 0;
         exp_due[p][b].delete();
         exp_data[p][b].delete();
@@ -213,6 +219,51 @@ module tb_sto;
         end
       end
     end
+  endtask
+
+  // True when port q of a bank began its refusals before port p, or in the same cycle at higher priority
+  function automatic bit ahead_of(int q, int p, int b);
+    return q != p && req[q][b] && (refused[q][b] > refused[p][b] || (refused[q][b] == refused[p][b] && q < p));
+  endfunction
+
+  // Starved requesters go in the order their refusals began, the i-th refused at most limit + i - 1 cycles
+  task automatic check_starved(int b);
+    int count;
+    count = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (!req[p][b] || refused[p][b] < cfg_starve) continue;
+      count++;
+      if (refused[p][b] == cfg_starve) begin
+        starve_rank[p][b] = 1;
+        for (int q = 0; q < PORTS; q++) if (ahead_of(q, p, b)) starve_rank[p][b]++;
+      end
+      if (p_gnt[p][b]) begin
+        starved_grants++;
+        for (int q = 0; q < PORTS; q++) begin
+          if (ahead_of(q, p, b))
+            tb_fail($sformatf(
+                    "bank %0d cycle %0d: starved port %0d granted ahead of port %0d, refused %0d and %0d cycles",
+                    b,
+                    cycle,
+                    p,
+                    q,
+                    refused[p][b],
+                    refused[q][b]
+                    ));
+        end
+      end else if (refused[p][b] >= cfg_starve + starve_rank[p][b] - 1) begin
+        tb_fail($sformatf(
+                "bank %0d cycle %0d: port %0d refused %0d cycles, starved in place %0d at limit %0d",
+                b,
+                cycle,
+                p,
+                refused[p][b] + 1,
+                starve_rank[p][b],
+                cfg_starve
+                ));
+      end
+    end
+    starved_at_once[count]++;
   endtask
 
   task automatic sample ();
@@ -282,6 +333,7 @@ module tb_sto;
                   pick
                   ));
       end
+      check_starved(b);
       for (int p = 0; p < PORTS; p++) begin
         if (req[p][b] && !p_gnt[p][b]) begin
           refused[p][b]++;
@@ -511,6 +563,98 @@ module tb_sto;
       drain();
     end
     $display("[tb_sto] %0d reads checked", reads_checked);
+  endtask
+
+  // The zone reader holds a bank back to back while the other three ports start waiting at the given
+  // offsets, and the bank's scrubber waits for an idle cycle
+  task automatic starve_round(int b, int offsets[PORTS]);
+    bit done[PORTS];
+    int reads_before;
+    int start;
+    for (int p = 0; p < PORTS; p++) done[p] = (p == P_ZRD);
+    start = cycle;
+    reads_before = scrub_reads[b];
+    for (int t = 0; !(done[P_WRQ] && done[P_FL] && done[P_L1]); t++) begin
+      @(negedge ak_clk);
+      if (!req[P_ZRD][b]) begin
+        req[P_ZRD][b]  = 1'b1;
+        we[P_ZRD][b]   = 1'b0;
+        addr[P_ZRD][b] = AW'($urandom_range(0, window - 1));
+      end
+      for (int p = 1; p < PORTS; p++) begin
+        if (t == offsets[p]) begin
+          req[p][b] = 1'b1;
+          we[p][b] = (p != P_L1);
+          addr[p][b] = AW'($urandom_range(0, window - 1));
+          wdata[p][b] = {$urandom, $urandom};
+        end
+      end
+      step();
+      for (int p = 1; p < PORTS; p++) if (granted[p][b]) done[p] = 1'b1;
+      if (cycle - start > 4 * 255 + 16) tb_fail("starved ports never granted");
+    end
+    drain();
+    run(3 * cfg_scrub_interval);
+    if (scrub_reads[b] == reads_before)
+      tb_fail($sformatf("bank %0d scrubber got no cycle after the ports let go", b));
+  endtask
+
+  // Several starved requesters on one bank, directed and random
+  task automatic test_starve();
+    int limits[4] = '{16, 1, 3, 255};
+    int patterns[9][3] = '{
+        '{0, 0, 0},
+        '{1, 0, 0},
+        '{0, 1, 0},
+        '{0, 0, 1},
+        '{1, 1, 0},
+        '{2, 1, 0},
+        '{1, 0, 1},
+        '{2, 0, 1},
+        '{0, 2, 1}
+    };
+    sweep();
+    window = 16;
+    cfg_scrub_interval = 16'd8;
+    cfg_scrub_enable = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      int at_once[PORTS + 1];
+      cfg_starve = 8'(limits[k]);
+      for (int n = 0; n <= PORTS; n++) starved_at_once[n] = 0;
+      $display("[tb_sto] five requesters on one bank, starvation limit %0d", limits[k]);
+      for (int b = 0; b < NB; b++) begin
+        foreach (patterns[i]) begin
+          int offsets[PORTS];
+          offsets[P_ZRD] = 0;
+          for (int p = 1; p < PORTS; p++) offsets[p] = patterns[i][p-1];
+          starve_round(b, offsets);
+        end
+      end
+      $display("[tb_sto]   directed: cycles with 0 to 4 starved at once %0d %0d %0d %0d %0d",
+               starved_at_once[0], starved_at_once[1], starved_at_once[2], starved_at_once[3],
+               starved_at_once[4]);
+      if (starved_at_once[3] == 0) tb_fail("three requesters were never starved at once");
+      if (starved_at_once[4] != 0) tb_fail("four requesters starved at once");
+
+      // Every port at full load on one bank
+      if (limits[k] < 255) begin
+        for (int n = 0; n <= PORTS; n++) starved_at_once[n] = 0;
+        load = 1.0;
+        write_share = 0.3;
+        for (int b = 1; b < NB; b++) bank_on[b] = 1'b0;
+        run(4000);
+        load = 0.0;
+        drain();
+        for (int b = 1; b < NB; b++) bank_on[b] = 1'b1;
+        write_share = 0.5;
+        $display("[tb_sto]   saturated: cycles with 0 to 4 starved at once %0d %0d %0d %0d %0d",
+                 starved_at_once[0], starved_at_once[1], starved_at_once[2], starved_at_once[3],
+                 starved_at_once[4]);
+        if (starved_at_once[4] != 0) tb_fail("four requesters starved at once");
+      end
+    end
+    cfg_scrub_enable = 1'b0;
+    $display("[tb_sto] %0d grants to starved ports checked against their place", starved_grants);
   endtask
 
   // Single and double upsets through the RAM array
@@ -748,6 +892,7 @@ module tb_sto;
     case (name)
       "arb": test_arb();
       "ecc": test_ecc();
+      "starve": test_starve();
       "scrub": test_scrub();
       "scrub_rate": test_scrub_rate();
       default: tb_fail({"unknown test ", name});

@@ -3,7 +3,7 @@ STORE_STO_FILES := -f rtl/ak_sto.f dv/sva/ak_sto_sva.sv -Idv/store dv/store/tb_s
 STORE_ZRD_FILES := -f rtl/ak_sto.f rtl/store/ak_zrd_fifo.v rtl/store/ak_zrd.v dv/sva/ak_sto_sva.sv \
                    dv/sva/ak_zrd_sva.sv -Idv/store dv/store/tb_zrd.sv
 
-TESTS += store_sto_arb store_sto_ecc store_sto_scrub store_sto_scrub_rate
+TESTS += store_sto_arb store_sto_ecc store_sto_scrub store_sto_scrub_rate store_sto_starve
 store_sto_arb_TOP := tb_sto
 store_sto_arb_FILES := $(STORE_STO_FILES)
 store_sto_arb_ARGS := +test=arb
@@ -16,6 +16,9 @@ store_sto_scrub_ARGS := +test=scrub
 store_sto_scrub_rate_TOP := tb_sto
 store_sto_scrub_rate_FILES := $(STORE_STO_FILES)
 store_sto_scrub_rate_ARGS := +test=scrub_rate
+store_sto_starve_TOP := tb_sto
+store_sto_starve_FILES := $(STORE_STO_FILES)
+store_sto_starve_ARGS := +test=starve
 
 TESTS += store_zrd_walk store_zrd_rate store_zrd_badlink store_zrd_reset store_zrd_resync
 store_zrd_walk_TOP := tb_zrd

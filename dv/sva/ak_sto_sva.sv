@@ -4,6 +4,7 @@ module ak_sto_sva #(
 ) (
     input logic ak_clk,
     input logic ak_rst_n,
+    input logic [7:0] ak_cfg_starve,
     input logic [3:0] ak_zrd_req,
     input logic [3:0] ak_zrd_we,
     input logic [4*ADDR_W-1:0] ak_zrd_addr,
@@ -27,9 +28,31 @@ module ak_sto_sva #(
     input logic [3:0] ak_l1_gnt,
     input logic [3:0] ak_l1_rvalid,
     input logic [3:0] ram_en,
+    input logic [3:0] ram_we,
+    input logic [4*ADDR_W-1:0] ram_addr,
     input logic [3:0] pend,
     input logic [3:0] scrub_evt
 );
+
+  // Skip the starvation bounds for a while after STARVE_LIMIT changes, because waits already under way
+  // were counted against the old limit
+  localparam int SETTLE = 4 * 256;
+
+  logic [7:0] starve_seen;
+  int unsigned settle;
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      starve_seen <= ak_cfg_starve;
+      settle <= SETTLE;
+    end else begin
+      starve_seen <= ak_cfg_starve;
+      if (ak_cfg_starve != starve_seen) settle <= 0;
+      else if (settle < SETTLE) settle <= settle + 1;
+    end
+  end
+
+  wire starve_check = settle >= SETTLE;
 
   for (genvar b = 0; b < 4; b++) begin : g_bank
     wire [3:0] req = {ak_l1_req[b], ak_fl_req[b], ak_wrq_req[b], ak_zrd_req[b]};
@@ -118,6 +141,94 @@ module ak_sto_sva #(
     ))
     else $error("ak_sto: l1 request on bank %0d dropped or changed", b);
 
+    // Count refusals in a row and note the place of each request when it is starved
+    int unsigned refused[4];
+    int unsigned place_q[4];
+    int unsigned place[4];
+    logic [3:0] ahead[4];
+    logic [3:0] starved;
+
+    always_comb begin
+      for (int p = 0; p < 4; p++) begin
+        starved[p] = req[p] && refused[p] >= ak_cfg_starve;
+        place[p] = 1;
+        for (int q = 0; q < 4; q++) begin
+          ahead[p][q] = q != p && req[q] && (refused[q] > refused[p] || (refused[q] == refused[p] && q < p));
+          place[p] += ahead[p][q];
+        end
+        if (refused[p] != ak_cfg_starve) place[p] = place_q[p];
+      end
+    end
+
+    always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+      if (!ak_rst_n) begin
+        for (int p = 0; p < 4; p++) begin
+          refused[p] <= 0;
+          place_q[p] <= 0;
+        end
+      end else begin
+        for (int p = 0; p < 4; p++) begin
+          refused[p] <= (req[p] && !gnt[p]) ? refused[p] + 1 : 0;
+          if (starved[p]) place_q[p] <= place[p];
+        end
+      end
+    end
+
+    // Starved requests go in the order their refusals began, ties in priority order, one per cycle
+    a_starved_three :
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n) starve_check |-> $countones(starved) <= 3)
+    else $error("ak_sto: bank %0d has requests %b starved at once", b, starved);
+
+    for (genvar p = 0; p < 4; p++) begin : g_port
+      a_starved_order :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          starve_check && starved[p] && gnt[p] |-> ahead[p] == 4'b0)
+      else $error("ak_sto: bank %0d grants starved port %0d ahead of ports %b", b, p, ahead[p]);
+
+      a_starved_bound :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          starve_check && starved[p] && refused[p] + 1 >= ak_cfg_starve + place[p] |-> gnt[p])
+      else
+        $error(
+            "ak_sto: bank %0d port %0d refused %0d cycles, starved in place %0d", b, p, refused[p] + 1, place[p]
+        );
+
+      a_wait_bound :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          starve_check && req[p] && refused[p] >= ak_cfg_starve + 2 |-> gnt[p])
+      else $error("ak_sto: bank %0d port %0d refused beyond STARVE_LIMIT + 2 cycles", b, p);
+    end
+
+    // A scrub write-back follows its own read with no port write to the word in between
+    wire port_access = gnt != 4'b0;
+    wire scrub_read = ram_en[b] && !ram_we[b] && !port_access;
+    wire scrub_write = ram_en[b] && ram_we[b] && !port_access;
+    wire [ADDR_W-1:0] bank_addr = ram_addr[b*ADDR_W+:ADDR_W];
+    logic [ADDR_W-1:0] scrub_addr_q;
+    logic scrub_read_q;
+    logic overwritten_q;
+
+    always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+      if (!ak_rst_n) begin
+        scrub_addr_q <= '0;
+        scrub_read_q <= 1'b0;
+        overwritten_q <= 1'b0;
+      end else if (scrub_read) begin
+        scrub_addr_q <= bank_addr;
+        scrub_read_q <= 1'b1;
+        overwritten_q <= 1'b0;
+      end else if (scrub_write) begin
+        scrub_read_q <= 1'b0;
+      end else if (port_access && ram_we[b] && bank_addr == scrub_addr_q) begin
+        overwritten_q <= 1'b1;
+      end
+    end
+
+    a_scrub_write_back :
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+        scrub_write |-> scrub_read_q && bank_addr == scrub_addr_q && !overwritten_q)
+    else $error("ak_sto: bank %0d scrub write-back of word %0d over a later port write", b, bank_addr);
+
     // A scrub result never finds its bank's log slot taken
     a_log_slot :
     assert property (@(posedge ak_clk) disable iff (!ak_rst_n) scrub_evt[b] |-> !pend[b] ||
@@ -132,6 +243,7 @@ bind ak_sto ak_sto_sva #(
 ) u_ak_sto_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
+    .ak_cfg_starve(ak_cfg_starve),
     .ak_zrd_req(ak_zrd_req),
     .ak_zrd_we(ak_zrd_we),
     .ak_zrd_addr(ak_zrd_addr),
@@ -155,6 +267,8 @@ bind ak_sto ak_sto_sva #(
     .ak_l1_gnt(ak_l1_gnt),
     .ak_l1_rvalid(ak_l1_rvalid),
     .ram_en({u_bank[3].access, u_bank[2].access, u_bank[1].access, u_bank[0].access}),
+    .ram_we({u_bank[3].write, u_bank[2].write, u_bank[1].write, u_bank[0].write}),
+    .ram_addr({u_bank[3].addr, u_bank[2].addr, u_bank[1].addr, u_bank[0].addr}),
     .pend(pend_q),
     .scrub_evt(scrub_evt)
 );
