@@ -12,7 +12,7 @@ R21). Three later changes (shadow-copy writes beside the translator's lookups,
 free pages taken in turn over the lists, and pops ahead of record writes while
 the page buffer is low) were reviewed after their RTL had been written, by a
 reviewer with only the requirements and the changed sections (R22 to R29).
-The interface reference answers R22, R25, R26, R27 and R28. The other cases
+The interface reference answers R22, R25, R26, R27, R28 and R29. The other cases
 of that review are not yet answered there, and their fix column says what the
 design does today, from a reading of its RTL. The pipelined descriptor table
 port and the page pick one cycle ahead were reviewed from their changed
@@ -173,8 +173,8 @@ that cover the case, and says where a covering test still fails.
    * - R29
      - Several requesters can be starved on one bank at once, and only one takes the next grant, so the others wait past ``STARVE_LIMIT``. A checker written from the words on the boosted pop would fire when a starved requester takes the grant.
      - medium
-     - Open in the reference. Among starved requesters the design grants the one refused longest.
-     - ``store_sto_arb`` and the store checker bound the waits that the unit tests provoke. No test places five starved requesters on one bank.
+     - The interface reference (Bank arbitration) now gives the order and the bound. Starved requests of a bank are granted one per cycle in the order in which their refusals began, ties in priority order. At most three are starved at once, and the i-th of them is refused at most ``STARVE_LIMIT + i - 1`` cycles in a row, so every request is granted within ``STARVE_LIMIT + 3`` cycles. The words on the boosted pop name the record write and the starved trigger-unit request that can take the bank first. Readout latency and Expiry give the bounds that hold while several requests are starved in one bank. The RTL already met the bound and is unchanged.
+     - ``store_sto_starve`` puts the four ports and the scrubber on one bank at limits 1, 3, 16 and 255. The zone reader holds the bank while the other three start waiting at nine patterns of offsets, then every port runs at full load. The testbench checks every grant of a starved request against its place and the order, requires three starved at once and fails on four, and requires a scrub read once the ports let go. The store checker asserts the same rules (``a_starved_order``, ``a_starved_bound``, ``a_wait_bound``) in every test that binds it, and fires on an arbiter that grants starved requests in priority order. Five starved requesters cannot occur, because the scrubber is never starved.
    * - R30
      - Two takes in consecutive cycles. The pick for cycle t + 1 is made in cycle t from state that does not yet show the take of cycle t, so the same page is picked again and heads two chains.
      - high

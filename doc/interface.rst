@@ -852,17 +852,43 @@ Bank arbitration
 
 Each bank grants one access per cycle, in this priority: the zone reader, the
 writer's record queue, the free-list manager (splice writes, pop reads and the
-sweep), the trigger unit, the scrubber. A requester refused for
-``STARVE_LIMIT`` cycles in a row (default 16) takes the next grant. Accesses of
-one requester complete in order, and a read returns the data of every write
-granted before it. A read returns corrected data at most 4 cycles after its
-grant.
+sweep), the trigger unit, the scrubber. A request holds until it is granted.
+Accesses of one requester complete in order, and a read returns the data of
+every write granted before it. A read returns corrected data at most 4 cycles
+after its grant.
+
+A request of the first four requesters that has been refused for
+``STARVE_LIMIT`` cycles in a row (default 16) is starved, and a starved request
+is granted ahead of every request that is not. Starved requests of one bank
+are granted one per cycle, in the order in which their refusals began, and
+requests whose refusals began in the same cycle in the priority order above.
+Because a bank grants one of the four in every cycle in which any of them
+requests, at most three requests of a bank are starved at once. When ``k`` of
+them (``k`` at most 3) are starved in the same cycle, the ``i``-th in that
+order is refused ``STARVE_LIMIT + i - 1`` cycles in a row at most:
+
+=============== ==================== =========================
+Place ``i``     Refusals in a row    Granted in cycle
+=============== ==================== =========================
+1               ``STARVE_LIMIT``     ``STARVE_LIMIT + 1``
+2               ``STARVE_LIMIT + 1`` ``STARVE_LIMIT + 2``
+3               ``STARVE_LIMIT + 2`` ``STARVE_LIMIT + 3``
+=============== ==================== =========================
+
+The first cycle of the request is cycle 1. Every request of the four is
+therefore granted within ``STARVE_LIMIT + 3`` cycles (19 at the default), and
+a request that finds no older starved request in its bank within
+``STARVE_LIMIT + 1`` cycles. A request that becomes starved later never goes
+ahead of one that is already starved. The scrubber takes only cycles in which
+none of the four requests the bank, and it is never starved.
 
 While the writer's buffer held fewer than four free pages in the previous
 cycle, a pop read goes ahead of the record writes of its bank. The writer then
-raises no new record-queue request in a bank in which a pop waits, so the pop
-is granted unless the zone reader holds the bank. A record write that the bank
-has already refused keeps its request until it is granted.
+raises no new record-queue request in a bank in which a pop waits. A record
+write that the bank has already refused keeps its request until it is granted.
+The pop is granted in the first cycle in which neither the zone reader, nor
+such a record write, nor a starved request of the trigger unit takes the bank,
+and like every request within the bound above.
 
 The writer keeps a short queue of records per bank, so a bank that a reader
 holds delays only that bank's writes. A crossing is closed only after every
@@ -1063,10 +1089,17 @@ up to 32 cycles (one read of the expiry engine ahead of its own, each granted
 within ``AK_DT_WAIT_MAX`` and returned 3 cycles later), at most
 ``STARVE_LIMIT + 2`` cycles for the free port when the event frees a chain,
 and the beat pipeline. It holds after the initialization sweep, outside a
-resync, while no ECC error is reported, and while every store read of the
-trigger unit is granted within ``STARVE_LIMIT + 1`` cycles of its request,
-which the bank arbitration gives unless two starved requesters meet in one
-bank.
+resync and while no ECC error is reported.
+
+The figure counts each store read of the trigger unit, and the writer's access
+behind the free port, as granted within ``STARVE_LIMIT + 1`` cycles. A request
+that is starved in place 2 or 3 of its bank (see `Bank arbitration`_) waits up
+to two cycles more, so while several requests are starved in one bank at once
+the trailer is transferred within
+
+``98 + (STARVE_LIMIT + 3) * N``
+
+ready cycles of its start (706 at the default for 32 records).
 
 Writer lag
 ----------
@@ -1130,6 +1163,22 @@ handed-over chain is in a free list within ``2 * STARVE_LIMIT + 3`` cycles of
 the transfer of the trailer of its newest entry's event. These figures
 hold while no ECC error is reported and no chain is quarantined, because a
 quarantine waits for the writer's log port.
+
+Every ``STARVE_LIMIT`` term of these figures is a wait for one store grant,
+directly or behind the writer's free port, counted at ``STARVE_LIMIT + 1``
+cycles. A request starved in place 2 or 3 of its bank waits up to two cycles
+more, so while several requests are starved in one bank at once the figures
+become:
+
+=================================== ============================ ===========
+Step                                Bound in cycles              Default
+=================================== ============================ ===========
+due edge to the pass                ``44 + 2 * STARVE_LIMIT``    76
+free command taken by the writer    ``STARVE_LIMIT + 4``         20
+splice write granted after that     ``STARVE_LIMIT + 3``         19
+due edge to the chain in a list     ``52 + 4 * STARVE_LIMIT``    116
+trailer to a handed-over chain      ``2 * STARVE_LIMIT + 7``     39
+=================================== ============================ ===========
 
 Ownership also follows these rules:
 

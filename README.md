@@ -145,7 +145,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's oldest-first rule by induction. The merger's flow (nothing lost or duplicated, order) is proved only to a depth of 10, and the store subsystem's ownership, event order and window properties only to depths of 15 to 22 cycles, in which the sweep takes about 12, so the proofs see 3 to 10 cycles of traffic and not a page's whole life (more than 40 cycles). The event bound is not proved: it fails only after 770 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make coverage` is built, but its target is not met and `make check` does not run it. On 179 of the 196 tests (the rest stopped early or were still building in that run), every unit is above 90 % (99.4 % of lines and 98.6 % of branches in total), but 20 cover points are not hit: `write_held_by_swap`, which the refusal of shadow writes during a pending swap has made unreachable, the counter clears at a close and at an event, `masked_every_link`, the full writer log queue, an idle point of the trigger-unit checker and the block's ECC and quarantine points, which only the tests of the trigger and ECC build reach. Building every test with coverage made the C++ of one top-level build take more than 45 minutes. Cover points of the test plan that are not written as cover properties: two accepts sharing a descriptor, a live accept waiting at the head, edge 4,090, the idle hit-map buffer read, the wrap window and retired-list skips. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bug that should make the equality checks of `top_reset_first` and `top_resync_first` fail is written (`dv/mutants/planted_tests.patch`) but has not been run. The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one; 8 is the testbench's own figure. The in-traffic `ERRLOG_CLEAR` read no entry after the clear, so only its fill check asserts. The bound from a crossing's expiry to the return of its chain is checked by `ak_l1_sva` in the unit and harness tests only. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
-| Trigger unit | The readout and expiry bounds of the reference assume no ECC error and no two starved requesters in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After a long zone stall the writer closes about one crossing per 7.2 cycles and the expiry engine's n - 1024 rule then holds it again, and the reference bounds neither. |
+| Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After a long zone stall the writer closes about one crossing per 7.2 cycles and the expiry engine's n - 1024 rule then holds it again, and the reference bounds neither. |
 | Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log's own two-entry queue for the writer is served in turn with the other sources, so with several sources logging at once a writer entry can still be dropped there before the log is full. No test fills the writer's queue or sends a burst of table results. |
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
@@ -153,7 +153,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker still ends in the slip state. The receiver's frame-too-long log entry is not exercised at the top level. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The reference reads the mask sharing both as once per cluster and as once per run of hits on one word. The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
-| Review cases | R29 (several starved requesters on one bank, and their order) is open in the reference and has no test with five starved requesters. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
+| Review cases | R29 (several starved requesters on one bank) is answered in the reference and tested by `store_sto_starve` and the store checker. The test reaches three starved requests at once, the most the arbitration allows, and not five, because the scrubber is never starved. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. |
 | Merger | The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
