@@ -599,7 +599,7 @@ module tb_sto;
       tb_fail($sformatf("bank %0d scrubber got no cycle after the ports let go", b));
   endtask
 
-  // Several starved requesters on one bank, directed and random
+  // Several starved requesters on one bank, in directed rounds and at full load
   task automatic test_starve();
     int limits[4] = '{16, 1, 3, 255};
     int patterns[9][3] = '{
@@ -618,7 +618,6 @@ module tb_sto;
     cfg_scrub_interval = 16'd8;
     cfg_scrub_enable = 1'b1;
     for (int k = 0; k < 4; k++) begin
-      int at_once[PORTS + 1];
       cfg_starve = 8'(limits[k]);
       for (int n = 0; n <= PORTS; n++) starved_at_once[n] = 0;
       $display("[tb_sto] five requesters on one bank, starvation limit %0d", limits[k]);
