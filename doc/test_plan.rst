@@ -219,6 +219,12 @@ Test                   Stimulus                                       Cover poin
                        doubles on lists 0 and 2 after frees have                                                     lists 1 and 3, splices in turn onto lists 0
                        been spliced onto them, then a quiet tail                                                     and 2, store-full drops afterwards, ``RETIRED``
                                                                                                                      and ``STORE_USED`` 4,096 at the end
+``top_scrub_drop``     Scrubber at ``SCRUB.INTERVAL`` 8 under the     store scrub write-back dropped because a port  at least one store write-back dropped, every
+                       target load for 14,000 crossings (seed 44),    write came after the scrub read, while the     dropped word holding the data of the port write,
+                       and a single backdoor upset on the next free   read returns and while the write-back waits    comparison passes
+                       slot of each page that took a record in the    for an idle cycle
+                       last six crossings, placed as the scrubber is
+                       about to read that slot
 ====================== ============================================== ============================================== ==================================================
 
 Resets and clears

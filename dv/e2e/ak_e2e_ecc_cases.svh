@@ -5,7 +5,7 @@
   int     ecc_start = 20;
 
   function automatic bit ecc_case(string name);
-    return name == "top_scrub" || name == "top_upsets_free";
+    return name == "top_scrub" || name == "top_upsets_free" || name == "top_scrub_drop";
   endfunction
 
   function automatic void ecc_note(string text);
@@ -57,6 +57,11 @@
         ecc_start = 40;
         ecc_cycles = (latency + 40) * period;
         check_args = "--free-lists";
+      end
+      "top_scrub_drop": begin
+        target_load(1.0);
+        timing.accept_per_million = 25000;
+        ecc_cycles = 0;
       end
       default: ;
     endcase
@@ -517,6 +522,184 @@
       ecc_note($sformatf("P %0d end", now()));
     end
   endtask
+
+  // Port writes that land between a store scrub read and its write-back. A single upset is placed on the
+  // next free slot of a page that took a record in the last few crossings, just before the scrubber reads
+  // that slot, so the crossing's next record can land between the read and the write-back. Few do, and
+  // the run must be long enough for one. Nothing but the writer reads a slot before its record is
+  // written, so no crossing sees these upsets.
+  localparam int LATE_RECENT_CROSSINGS = 6;
+  localparam int LATE_SETTLE = 8;
+
+  bit          late_watch = 1'b0;
+  int          late_plants = 0;
+  int          late_write_backs = 0;
+  int          late_drops = 0;
+  int          late_drops_waiting = 0;
+  int          late_checked = 0;
+  longint      late_written[4][4096];
+  logic [63:0] late_data[4][4096];
+  longint      late_planted[4][4096];
+  int          late_check_bank[$];
+  int          late_check_address[$];
+  longint      late_check_at[$];
+
+  typedef struct {
+    logic [1:0]  state;
+    logic [11:0] address;
+    bit          read_due;
+    bit          dropped;
+    bit          dropped_waiting;
+    bit          written_back;
+  } late_scrub_t;
+
+  // Scrubber of one store bank as it stands in this cycle
+  function automatic late_scrub_t late_scrub(int bank);
+    late_scrub_t view;
+    logic [1:0] state;
+    logic [11:0] address;
+    logic stale, hit, rvalid, corr, unc, gnt;
+    case (bank)
+      0: begin
+        state = dut.u_sto.u_bank[0].u_scrub.state_q;
+        address = dut.u_sto.u_bank[0].u_scrub.addr_q;
+        stale = dut.u_sto.u_bank[0].u_scrub.stale_q;
+        hit = dut.u_sto.u_bank[0].u_scrub.hit_write;
+        rvalid = dut.u_sto.u_bank[0].u_scrub.ak_scrub_rvalid;
+        corr = dut.u_sto.u_bank[0].u_scrub.ak_scrub_corr;
+        unc = dut.u_sto.u_bank[0].u_scrub.ak_scrub_unc;
+        gnt = dut.u_sto.u_bank[0].u_scrub.ak_scrub_gnt;
+      end
+      1: begin
+        state = dut.u_sto.u_bank[1].u_scrub.state_q;
+        address = dut.u_sto.u_bank[1].u_scrub.addr_q;
+        stale = dut.u_sto.u_bank[1].u_scrub.stale_q;
+        hit = dut.u_sto.u_bank[1].u_scrub.hit_write;
+        rvalid = dut.u_sto.u_bank[1].u_scrub.ak_scrub_rvalid;
+        corr = dut.u_sto.u_bank[1].u_scrub.ak_scrub_corr;
+        unc = dut.u_sto.u_bank[1].u_scrub.ak_scrub_unc;
+        gnt = dut.u_sto.u_bank[1].u_scrub.ak_scrub_gnt;
+      end
+      2: begin
+        state = dut.u_sto.u_bank[2].u_scrub.state_q;
+        address = dut.u_sto.u_bank[2].u_scrub.addr_q;
+        stale = dut.u_sto.u_bank[2].u_scrub.stale_q;
+        hit = dut.u_sto.u_bank[2].u_scrub.hit_write;
+        rvalid = dut.u_sto.u_bank[2].u_scrub.ak_scrub_rvalid;
+        corr = dut.u_sto.u_bank[2].u_scrub.ak_scrub_corr;
+        unc = dut.u_sto.u_bank[2].u_scrub.ak_scrub_unc;
+        gnt = dut.u_sto.u_bank[2].u_scrub.ak_scrub_gnt;
+      end
+      default: begin
+        state = dut.u_sto.u_bank[3].u_scrub.state_q;
+        address = dut.u_sto.u_bank[3].u_scrub.addr_q;
+        stale = dut.u_sto.u_bank[3].u_scrub.stale_q;
+        hit = dut.u_sto.u_bank[3].u_scrub.hit_write;
+        rvalid = dut.u_sto.u_bank[3].u_scrub.ak_scrub_rvalid;
+        corr = dut.u_sto.u_bank[3].u_scrub.ak_scrub_corr;
+        unc = dut.u_sto.u_bank[3].u_scrub.ak_scrub_unc;
+        gnt = dut.u_sto.u_bank[3].u_scrub.ak_scrub_gnt;
+      end
+    endcase
+    view.state = state;
+    view.address = address;
+    view.read_due = state == 2'd1;
+    view.dropped = state == 2'd2 && rvalid && corr && !unc && (stale || hit);
+    view.dropped_waiting = state == 2'd3 && hit;
+    view.written_back = state == 2'd3 && !hit && gnt;
+    return view;
+  endfunction
+
+  // Note the store writes granted in this cycle, as the RAM takes them at the next edge
+  task automatic late_note_writes();
+    for (int bank = 0; bank < 4; bank++) begin
+      if (dut.u_sto.ak_wrq_gnt[bank] && dut.u_sto.ak_wrq_we[bank]) begin
+        late_written[bank][dut.u_sto.ak_wrq_addr[bank*12+:12]] = now();
+        late_data[bank][dut.u_sto.ak_wrq_addr[bank*12+:12]] = dut.u_sto.ak_wrq_wdata[bank*64+:64];
+      end
+      if (dut.u_sto.ak_fl_gnt[bank] && dut.u_sto.ak_fl_we[bank]) begin
+        late_written[bank][dut.u_sto.ak_fl_addr[bank*12+:12]] = now();
+        late_data[bank][dut.u_sto.ak_fl_addr[bank*12+:12]] = dut.u_sto.ak_fl_wdata[bank*64+:64];
+      end
+    end
+  endtask
+
+  // Place an upset on the slot a scrubber is about to read when it is the next slot of a filling page
+  task automatic late_plant(int bank, int address);
+    bit [71:0] word;
+    int slot = address % 4;
+    longint recent = longint'(LATE_RECENT_CROSSINGS) * period;
+    if (slot == 0 || late_planted[bank][address] > late_written[bank][address]) return;
+    if (late_written[bank][address - 1] <= late_written[bank][address]) return;
+    if (late_written[bank][address - 1] == 0 || now() - late_written[bank][address - 1] > recent) return;
+    ecc_peek(ecc_bank_path(ecc_store_path, bank), address, word);
+    word[draw(64)] ^= 1'b1;
+    void'(ak_e2e_poke(ecc_bank_path(ecc_store_path, bank), address, {24'h0, word}));
+    late_planted[bank][address] = now();
+    late_plants++;
+    ecc_note($sformatf("L %0d plant %0d %0d", now(), bank, address));
+  endtask
+
+  // A dropped write-back must leave the port's data in the word
+  task automatic late_check_word(int bank, int address);
+    bit [71:0] word;
+    ecc_peek(ecc_bank_path(ecc_store_path, bank), address, word);
+    late_checked++;
+    if (late_written[bank][address] < late_planted[bank][address])
+      problem($sformatf("store bank %0d word %0d: write-back dropped with no port write after the upset", bank,
+                        address));
+    else if (word[63:0] != late_data[bank][address])
+      problem($sformatf("store bank %0d word %0d holds %016x after a dropped write-back, the port wrote %016x", bank,
+                        address, word[63:0], late_data[bank][address]));
+  endtask
+
+  always @(negedge clk) begin
+    if (late_watch) begin
+      late_note_writes();
+      for (int bank = 0; bank < 4; bank++) begin
+        late_scrub_t view;
+        view = late_scrub(bank);
+        if (view.read_due) late_plant(bank, int'(view.address));
+        if (view.written_back && late_planted[bank][view.address] != 0) late_write_backs++;
+        if (view.dropped || view.dropped_waiting) begin
+          late_drops++;
+          if (view.dropped_waiting) late_drops_waiting++;
+          ecc_note($sformatf("L %0d drop %0d %0d %0d", now(), bank, view.address, view.state));
+          late_check_bank.push_back(bank);
+          late_check_address.push_back(int'(view.address));
+          late_check_at.push_back(now() + LATE_SETTLE);
+        end
+      end
+      while (late_check_at.size() != 0 && late_check_at[0] <= now()) begin
+        late_check_word(late_check_bank.pop_front(), late_check_address.pop_front());
+        void'(late_check_at.pop_front());
+      end
+    end
+  end
+
+  task automatic late_start();
+    foreach (late_written[bank, address]) begin
+      late_written[bank][address] = 0;
+      late_planted[bank][address] = 0;
+    end
+    late_watch = 1'b1;
+    $display("[tb] upsets on filling store slots ahead of the scrubber from cycle %0d", now());
+  endtask
+
+  task automatic late_finish();
+    late_watch = 1'b0;
+    while (late_check_at.size() != 0) begin
+      late_check_word(late_check_bank.pop_front(), late_check_address.pop_front());
+      void'(late_check_at.pop_front());
+    end
+    $display("[tb] store scrub: %0d upsets placed, %0d written back, %0d write-backs dropped (%0d while waiting), %0d words checked",
+             late_plants, late_write_backs, late_drops, late_drops_waiting, late_checked);
+    ecc_note($sformatf("V late_plants %0d", late_plants));
+    ecc_note($sformatf("V late_drops %0d", late_drops));
+    if (late_plants == 0) problem("no upset placed ahead of the store scrubber");
+    if (late_drops == 0) problem("no store scrub write-back dropped by a later port write");
+    if (late_checked != late_drops) problem("dropped write-backs left unchecked");
+  endtask
 `else
   task automatic ecc_scrub();
     fail("top_scrub needs the backdoor build (+define+AK_E2E_BACKDOOR)");
@@ -525,24 +708,34 @@
   task automatic ecc_free_crossing(int crossing);
     fail("top_upsets_free needs the backdoor build (+define+AK_E2E_BACKDOOR)");
   endtask
+
+  task automatic late_start();
+    fail("top_scrub_drop needs the backdoor build (+define+AK_E2E_BACKDOOR)");
+  endtask
+
+  task automatic late_finish();
+  endtask
 `endif
 
   // Called at every crossing of the traffic loop
   task automatic ecc_crossing(int crossing);
     if (crossing == 0) begin
-      if (test == "top_scrub") write_register(AK_REG_SCRUB, 32'h0008_0001);
+      if (test == "top_scrub" || test == "top_scrub_drop") write_register(AK_REG_SCRUB, 32'h0008_0001);
       else write_register(AK_REG_SCRUB, 32'h0010_0000);
+      if (test == "top_scrub_drop") late_start();
     end
     if (test == "top_upsets_free") ecc_free_crossing(crossing);
-    else if (crossing == ecc_start) ecc_scrub();
+    else if (test == "top_scrub" && crossing == ecc_start) ecc_scrub();
   endtask
 
   task automatic ecc_finish();
+    if (test == "top_scrub_drop") late_finish();
     $fclose(ecc_fd);
     ecc_fd = 0;
   endtask
 
   task automatic ecc_check();
+    if (test == "top_scrub_drop") return;
     run_python("checks of the case", $sformatf(
                "python3 dv/e2e/ak_e2e_ecc_check.py %s --case %s --period %0d --full-drops %0d --store-used %0d --retired %0d > %s/ecc_check.log 2>&1",
                folder, test, period, full_drops, store_used, retired, folder), {folder, "/ecc_check.log"},

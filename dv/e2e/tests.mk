@@ -73,7 +73,7 @@ top_link_midframe_ARGS := $(call E2E_ARGS,top_link_midframe) +seed=46 +crossings
 top_mixed_ARGS := $(call E2E_ARGS,top_mixed) +seed=44 +crossings=5000
 
 # Scrubber and free-list upsets (dv/e2e/ak_e2e_ecc_cases.svh), on the backdoor build
-ECC_TESTS := top_scrub top_upsets_free
+ECC_TESTS := top_scrub top_upsets_free top_scrub_drop
 TESTS += $(ECC_TESTS)
 $(foreach test,$(ECC_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(ECC_TESTS),$(eval $(test)_FILES := $(E2E_FILES) $(E2E_BACKDOOR)))
@@ -81,6 +81,7 @@ ECC_PATHS := +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_des
              +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
 top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $(ECC_PATHS)
 top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
+top_scrub_drop_ARGS := $(call E2E_ARGS,top_scrub_drop) +seed=44 +crossings=14000 $(ECC_PATHS)
 
 # Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
 # checker file carries its own bind to its unit, so the list follows the checker files by name.

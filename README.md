@@ -149,7 +149,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log's own two-entry queue for the writer is served in turn with the other sources, so with several sources logging at once a writer entry can still be dropped there before the log is full. No test fills the writer's queue or sends a burst of table results. |
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
-| Untested paths | A scrub write-back dropped because a store word was written after the scrub read is not reached at the top level (`top_scrub` reaches it in the mask, and `wr_desc_scrub` in the descriptor table's unit test). |
+| Untested paths | A scrub write-back dropped because a store word was written after the scrub read is reached at the top level only rarely. `top_scrub_drop` places single upsets on the next free slot of filling pages just before the store scrubber reads them, and all but a few of them are written back or overwritten before the read. With seed 44 one write-back is dropped in 14,000 crossings (58 upsets), while it waited for an idle cycle, and seed 43 dropped none in 40,000 crossings (148 upsets), so a change of seed or of the writer's timing can leave the test without a drop, which it then reports as a failure. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker still ends in the slip state. The receiver's frame-too-long log entry is not exercised at the top level. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The reference reads the mask sharing both as once per cluster and as once per run of hits on one word. The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
