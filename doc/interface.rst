@@ -425,6 +425,15 @@ of bank ``device[1:0]`` holds rows ``row[7:6] * 64`` to ``+63`` in bits
 error removes nothing and flags the hit's cluster uncorrectable, and a
 corrected one flags it corrected. Masked hits are counted (``MASKED_HITS``).
 
+The mask is read once per cluster, and each read counts its ECC result once.
+In single mode a pixel hit shares the read of the hit before it when it would
+join that hit's cluster and lies in the same mask word, and every other hit
+reads its word. Whether a hit joins is decided as if no pixel were masked, so
+a cluster whose rows cross a 64-row block reads two words, and a masked hit
+reads like any other. In group mode every group word with a nonzero pulse
+height reads its word once. Two clusters on one word therefore read it twice,
+even when they are consecutive on the link.
+
 Single mode
    A pixel hit joins the open cluster when time stamp, device and column match,
    and its row is the next row after the cluster's last. Otherwise the open
@@ -1464,9 +1473,9 @@ splice and, on one crossing in 40, about 10 event reads are used. A crossing
 uses about 2.9 pages, so 1,001 crossings of latency hold about 2,900 of the
 4,096 pages on average.
 
-The noisy-pixel mask is read once per cluster, and once more for a
-single-pixel cluster that crosses a 64-row block, because consecutive hits on
-one mask word share a read. At the target load that is at most 10.4 reads per
+The noisy-pixel mask is read once per cluster, and once more for a cluster
+whose rows cross a 64-row block (see `Clusterizer and noisy-pixel mask`_). At
+the target load that is at most 10.4 reads per
 crossing, or 0.86 per cycle over the four mask banks. With the devices of each
 link spread over the banks, every bank serves about 0.22 read per cycle of the
 one it can grant, and the hot link needs 0.14 per cycle. At period 8 with the

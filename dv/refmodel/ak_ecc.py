@@ -74,7 +74,8 @@ def predict(model):
     Every read of an upset word counts once, until a write replaces the word. The reads follow the rules of
     the interface reference: the zone walk and every event of a crossing read each of its records once, a
     pop reads word 0 of a page, the trigger unit, a late flag, the expiry engine and APB read a descriptor,
-    every lookup reads a translator entry, and consecutive hits of a link on one mask word share one read.
+    every lookup reads a translator entry, and every cluster reads its mask word once (twice when its rows cross
+    a 64-row block).
     The zone walk is taken as done by the end-marker bound of the reference, which holds while every zone
     output is ready.
     """
@@ -274,19 +275,11 @@ def mask_reads(model, reads, cycle, index, count):
     until = min(written + [model.timeline.end])
     slack = model.options.slack
     for link, frames in model.mask_words.items():
-        previous = None
         for committed, words, sure in frames:
-            first = True
             for word in words:
-                starts = word != previous
-                shared_across = first and word == previous
-                previous = word
-                first = False
-                if word != index or not (starts or shared_across):
+                if word != index or committed + slack < cycle or committed >= until:
                     continue
-                if committed + slack < cycle or committed >= until:
-                    continue
-                if not sure or shared_across or committed < cycle or committed + slack >= until:
+                if not sure or committed < cycle or committed + slack >= until:
                     count.maybe(f"link {link} read of the word in the frame committed at cycle {committed}")
                 else:
                     count.sure()

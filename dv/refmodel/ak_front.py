@@ -233,7 +233,7 @@ class Parser:
         self.out = []
         self.wild = set()
         self.unsure = []
-        self.mask_words = []        # (commit cycle, mask words of the frame's pixels in order, decoded surely)
+        self.mask_words = []        # (commit cycle, mask reads of the frame in order, decoded surely)
         self.trace = []
 
     def restart(self):
@@ -297,6 +297,7 @@ class Parser:
         out = []
         context_format, group_mode = self._setting(cycle)
         open_cluster = None
+        run = None
         expected = self.expected
 
         def close(cut=False):
@@ -306,7 +307,20 @@ class Parser:
                 out.append(open_cluster)
                 open_cluster = None
 
+        # Log a mask read unless the hit extends the run of the hit before it within one mask word. A run
+        # is a cluster as it would form with no pixel masked, so the mask answers never decide a read.
+        def mask_read(crossing, device, column, row):
+            nonlocal run
+            word = (device << 7) | (column << 2) | (row >> 6)
+            joins = run is not None and run[:3] == (crossing, device, column) and row == run[3] + 1 and run[4] < 4
+            shares = joins and word == run[5]
+            run = (crossing, device, column, row, run[4] + 1 if joins else 1, word)
+            if not shares:
+                self.trace.append(word)
+
         def error(flag):
+            nonlocal run
+            run = None
             close(cut=True)
             if not self.adopt:
                 out.append(Token("error", expected, expected, flag, self.link, item.cycle))
@@ -334,7 +348,7 @@ class Parser:
 
         def single_hit(crossing, device, column, row, pulse):
             nonlocal open_cluster
-            self.trace.append((device << 7) | (column << 2) | (row >> 6))
+            mask_read(crossing, device, column, row)
             masked, must, may = self.tables.mask_lookup(device, column, row, item.cycle)
             if masked:
                 self.counters.masked += 1
@@ -358,12 +372,15 @@ class Parser:
                                    self.link, item.cycle, must, may)
 
         def group(crossing, device, column, number, word):
+            nonlocal run
             close()
             pulses = [(word >> (12 - 4 * slot)) & 0xF for slot in range(4)]
             must = may = 0
+            run = None
+            if any(pulses):
+                self.trace.append((device << 7) | (column << 2) | (number >> 4))
             for slot in range(4):
                 if pulses[slot]:
-                    self.trace.append((device << 7) | (column << 2) | ((4 * number + slot) >> 6))
                     masked, pixel_must, pixel_may = self.tables.mask_lookup(
                         device, column, 4 * number + slot, item.cycle)
                     must |= pixel_must

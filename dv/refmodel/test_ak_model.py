@@ -258,6 +258,21 @@ def test_mask_removes_pixels():
     assert len(crossings[60 - 10]["records"]) == 2
 
 
+def test_mask_read_once_per_cluster():
+    rows = {20: (10, 11, 14, 62, 63, 64, 100, 101, 102, 103, 104)}
+
+    def frames(link, n):
+        return frame(n, body_words([(n, 1, 5, row, 3) for row in rows.get(n, (200,))], False, False))
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "stim.log")
+        one_link(frames).save(path)
+        stim = read_log(path, progress=QUIET)
+    model = Model(stim, Options(), progress=QUIET).run()
+    traces = [words for _, words, _ in model.mask_words[0] if len(words) > 1]
+    word = (1 << 7) | (5 << 2)
+    assert traces == [[word, word, word, word + 1, word + 1, word + 1]], traces
+
+
 def test_malformed_context_hit_before_context():
     def frames(link, n):
         body = body_words([(n, 1, 5, 10, 3)], True, False)
