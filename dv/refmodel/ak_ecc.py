@@ -150,24 +150,31 @@ def store_reads(model, cycle, index, data, bits, count):
         count.maybe(f"the word matches {len(owners)} stored crossings", OPEN)
         return
     crossing = owners[0]
-    if crossing.wild:
+    if crossing.wild and crossing.double_upset != cycle:
         count.maybe("the crossing's contents are not predicted", OPEN)
         return
 
-    # Zone walk
+    # Zone walk. A walk that meets a double upset ends at the word, so it still reads it once.
+    read = False
     if cycle < crossing.lo:
         count.sure()
+        read = True
     elif cycle < walk_done(model, crossing):
         count.maybe("the zone walk may follow the upset")
 
-    # Events, each reading every record of the crossing once
+    # Events, each reading every record of the crossing once, up to the word when it cuts the walk
     for accepted, departure, sure in event_windows(model, crossing.absolute):
         if departure <= cycle:
             continue
         if accepted > cycle and sure:
             count.sure()
+            read = True
         else:
             count.maybe(f"event of the accept at cycle {accepted} may read the word before the upset")
+
+    # A reader that found an uncorrectable link has the chain quarantined, so no pop reads the page
+    if bits == 2 and read:
+        return
 
     # A pop reads word 0 of a page once its chain is back in a free list and reaches the list head. The
     # splice puts the chain behind every free page of its list, and the lists take pops in turn.

@@ -282,6 +282,7 @@ class Crossing:
     stored: list = field(default_factory=list)       # (cycle, record, definite)
     late: list = field(default_factory=list)
     notes: list = field(default_factory=list)
+    double_upset: int = NEVER                        # store upset that alone made the contents wild
 
 
 class Model:
@@ -793,6 +794,8 @@ class Model:
                 crossing.may |= flag
                 crossing.ecc = True
                 if count > 1:
+                    if memory == "store" and len(hits) == 1 and not crossing.wild:
+                        crossing.double_upset = cycle
                     crossing.wild = True
 
             # Events that read the word after the upset may carry its result, and must with no scrub in between
