@@ -463,6 +463,11 @@ class Model:
             new_copy = 1 - self.tables.active_copy(cycle)
             self.tables.swaps.append((cycle, first, new_copy))
 
+    # A link disabled while an item of its own is still on the way to the writer leaves the progress at
+    # once, so the item no longer holds its crossing open
+    def leaves_progress(self, item):
+        return disabled(self.config["enable"], item.link, item.cycle - 1) < item.cycle + self.options.slack
+
     # Writer: stored, late and timing-dependent hits, token flags
     def write(self):
         options = self.options
@@ -474,7 +479,8 @@ class Model:
                     self.notes.append(f"link {item.link} hit for crossing {item.crossing} at cycle "
                                       f"{item.cycle} names no ticked crossing of the era")
                     continue
-                completing = self.complete[item.link].get(item.crossing, NEVER) >= item.cycle
+                completing = self.complete[item.link].get(item.crossing, NEVER) >= item.cycle \
+                    and not self.leaves_progress(item)
                 low = crossing.latest if completing else crossing.lo
                 high = crossing.latest + 2 if completing else crossing.hi
                 entry, must, may, uncorrectable = self.tables.xlt_lookup(
@@ -502,8 +508,8 @@ class Model:
                 crossing = self.crossings.get(absolute)
                 if crossing is None:
                     continue
-                completing = self.complete[item.link].get(absolute, NEVER) >= item.cycle \
-                    or item.kind == "range"
+                completing = (self.complete[item.link].get(absolute, NEVER) >= item.cycle
+                              or item.kind == "range") and not self.leaves_progress(item)
                 low = crossing.latest if completing else crossing.lo
                 high = crossing.latest + 2 if completing else crossing.hi
                 if item.cycle + options.slack <= low:

@@ -228,6 +228,23 @@ def test_disable_in_mid_frame_holds_the_receiver_in_hunt():
         assert crossings[n]["must"] == 0 and len(crossings[n]["records"]) == 1, (n, crossings[n])
 
 
+def test_disable_with_clusters_on_the_way():
+    # Link 0 is disabled 5 cycles after the marker of frame 30, while its cluster may still be on the way
+    # to the writer, so the other link alone can close crossing 30 before the cluster arrives
+    disable, enable = START + 30 * PERIOD + 8, START + 32 * PERIOD + 6
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.link(1, 7)
+    builder.write(100, 0x010, 3)
+    builder.write(disable, 0x010, 2)
+    builder.write(enable, 0x010, 3)
+    builder.run(60, plain)
+    crossings = by_cn(model_of(builder))
+    assert crossings[30]["may"] & F_LATE and len(crossings[30]["maybe"]) == 1, crossings[30]
+    for n in list(range(20, 25)) + list(range(35, 50)):
+        assert not crossings[n]["maybe"] and len(crossings[n]["records"]) == 2, (n, crossings[n])
+
+
 # Clustering, mask and formats
 
 def test_clusters_single_and_group():
