@@ -87,6 +87,19 @@
         latency = 300;
         translator = 1'b0;
       end
+      "top_masked_links": begin
+        for (int link = 0; link < 16; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = 1'b0;
+          link_group[link] = 1'b0;
+          link_offset[link] = 9;
+          link_mean[link] = 0.0;
+        end
+        timing.accept_per_million = 100000;
+        timing.accept_age_min = 12;
+        timing.accept_age_max = 200;
+        translator = 1'b0;
+      end
       "top_malformed": begin
         target_load(0.5);
         for (int link = 0; link < 16; link++) begin
@@ -173,6 +186,37 @@
     end
     for (int link = 0; link < 16; link++) front_add[link] = 1'b1;
     wait_requests();
+  endtask
+
+  // Device of link l whose column 0 is masked, in mask bank l mod 4
+  function automatic int masked_device(int link);
+    return 4 * link + link % 4;
+  endfunction
+
+  task automatic masked_links_setup();
+    for (int link = 0; link < 16; link++) begin
+      write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_MASK), 4'h0, 24'(masked_device(link) << 7)});
+      write_register(AK_REG_TBL_WDATA_LO, 32'hFFFF_FFFF);
+      write_register(AK_REG_TBL_WDATA_HI, 32'hFFFF_FFFF);
+    end
+    $display("[tb] mask: rows 0 to 63 of column 0 of device 4l + l mod 4 masked on every link l");
+  endtask
+
+  // The same frame on every link: ten masked four-row clusters, then two clusters that are stored
+  task automatic masked_run();
+    @(posedge clk);
+    for (int link = 0; link < 16; link++) front_add_crossing[link] = link_crossing(link);
+    for (int cluster = 0; cluster < 12; cluster++) begin
+      for (int link = 0; link < 16; link++) begin
+        front_add_device[link] = masked_device(link);
+        front_add_column[link] = cluster < 10 ? 0 : 1 + cluster;
+        front_add_row[link] = cluster < 10 ? 4 * cluster : 100;
+        front_add_pulses[link] = cluster < 10 ? 16'hFFFF : 16'h0035;
+        front_add_hold[link] = 0;
+      end
+      for (int link = 0; link < 16; link++) front_add[link] = 1'b1;
+      wait_requests();
+    end
   endtask
 
   task automatic wait_requests();
@@ -439,6 +483,10 @@
       "top_counters": begin
         if (crossing == 0) counters_setup();
         if (crossing >= 40 && crossing < crossings - 60 && crossing % 8 == 0) mask_storm();
+      end
+      "top_masked_links": begin
+        if (crossing == 0) masked_links_setup();
+        if (crossing >= 40 && crossing < crossings - 60 && crossing % 4 == 0) masked_run();
       end
       "top_cut_frame_end", "top_cut_crc": begin
         if (crossing >= 40 && crossing < crossings - 60 && crossing % 20 == 0)

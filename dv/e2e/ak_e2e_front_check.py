@@ -236,7 +236,7 @@ def front_checks(folder, expected, readout, flagged, report):
     if not notes["CASE"]:
         return errors
     case = notes["CASE"][0][0]
-    if case == "top_counters":
+    if case in ("top_counters", "top_masked_links"):
         errors += counters(notes, folder, expected, readout, report)
     if case == "top_malformed":
         errors += malformed(notes, folder, expected, report)

@@ -28,7 +28,7 @@ e2e_resync_ARGS := $(call E2E_ARGS,e2e_resync) +seed=22 +crossings=3000
 
 # Front-end, counter, table and reset cases (dv/e2e/ak_e2e_front_cases.svh)
 E2E_FRONT_TESTS := top_counters top_malformed top_ts_slip top_cut_frame_end top_cut_crc top_table_swap \
-                   top_table_first top_reset_traffic
+                   top_table_first top_reset_traffic top_masked_links
 TESTS += $(E2E_FRONT_TESTS)
 $(foreach test,$(E2E_FRONT_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(E2E_FRONT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
@@ -40,6 +40,7 @@ top_cut_crc_ARGS := $(call E2E_ARGS,top_cut_crc) +seed=35 +crossings=800
 top_table_swap_ARGS := $(call E2E_ARGS,top_table_swap) +seed=36 +crossings=1500
 top_table_first_ARGS := $(call E2E_ARGS,top_table_first) +seed=37 +crossings=700
 top_reset_traffic_ARGS := $(call E2E_ARGS,top_reset_traffic) +seed=38 +crossings=1200
+top_masked_links_ARGS := $(call E2E_ARGS,top_masked_links) +seed=39 +crossings=300 +period=24
 
 # Trigger, store and table cases, on the backdoor build of e2e_upsets
 TRIG_TESTS := top_accept_open top_expiry top_expiry_short top_two_accepts top_overflow top_store_full \
