@@ -192,6 +192,11 @@ Test                   Stimulus                                       Cover poin
 ``top_counters``       Sixteen links in group mode sending the same   masked pixels of one group word and of every   every counter within the model's bounds, event
                        frames, a fully masked group on every link     link in one cycle, sweep discards of every     counters equal to the events seen on the
                        every 8 crossings, accepts at random           link in one cycle                              readout port
+``top_masked_links``   Sixteen links in fixed single mode at one      masked pixels of every link in one cycle       every counter within the model's bounds,
+                       offset and period 24, every fourth crossing    (``masked_every_link``), one mask read per     ``MASKED_HITS`` and the per-link counters equal
+                       the same frame on every link: ten four-row     four-row cluster in each of the four banks     to the model's, comparison passes
+                       clusters in a masked word of a device in bank
+                       ``l mod 4``, then two stored clusters
 ``top_cut_frame_end``  A four-row run split over two frames of one    cluster cut by the frame end                   comparison passes, the model sends both halves
                        link every 20 crossings                                                                       uncut
 ``top_cut_crc``        The same split with the second frame           frame lost to a CRC error after a split run    comparison passes, the first half uncut, the
@@ -287,12 +292,19 @@ Test                   Stimulus                                       Cover poin
                        crossings later, half of them with the link    sync word                                      equal to the model's, every disable and enable
                        sending no word while it is off                                                               inside a frame
 ``top_clear_first``    Four links, link 1 silent for W + 4 crossings  counter and log clears with nothing            counters 0 (raw words at most the cycles since
-                       to fill the error log with incomplete          counting, counter clear while crossings        the clear), log empty and ``ERRLOG_NONEMPTY``
-                       crossings, then both clears with no strobes,   close and events leave, log clear while the    clear, in traffic ``CLOSED`` and ``EVENTS`` at
-                       a counter clear in traffic, and a log clear    log is full and takes entries                  most what happened since the clear, the log
-                       in traffic after link 2 has been silent for                                                   full before the clear and ``ERRLOG_STATUS.FILL``
-                       W + 40 crossings                                                                              at most one entry per cycle after it, no entry
-                                                                                                                     from before the clear read after it, comparison
+                       to fill the error log with incomplete          counting, counter clear at a close             the clear), log empty and ``ERRLOG_NONEMPTY``
+                       crossings, then both clears with no strobes,   (``counter_clear_at_close``) and at an event   clear, in traffic ``CLOSED`` and ``EVENTS`` at
+                       counter clears every other cycle for 60        (``counter_clear_at_event``), log clear while  most what happened since the clear, the log
+                       crossings in traffic with an accept every      the log is full and takes entries              full before the clear and ``ERRLOG_STATUS.FILL``
+                       crossing, then a log clear in traffic after                                                   at most one entry per cycle after it, no entry
+                       link 2 has been silent for W + 40 crossings,                                                  from before the clear read after it beyond the
+                       and the log read out 8 crossings after the                                                    18 that the writer's queues hold, every entry
+                       clear                                                                                         an incomplete close of link 2 on a crossing the
+                                                                                                                     model closes incomplete, in crossing order, and
+                                                                                                                     every incomplete close that the model places
+                                                                                                                     after the clear present, the counters after the
+                                                                                                                     last clear within the model's closes and the
+                                                                                                                     accepts and events on the ports, comparison
                                                                                                                      passes
 ====================== ============================================== ============================================== ==================================================
 
@@ -305,10 +317,12 @@ corrupted words on every link at 20 to 150 per million, one forced
 misalignment, accepts at random with bursts of 5 to 40, zone stalls of one to
 six crossings on one zone or on all, counter and descriptor reads, one
 translator swap and one resync. The end-marker bound of `Latency` in the
-interface reference holds only while every zone is ready, so the check leaves
-out a crossing whose bound meets a stall, or which ticks within eight stall
-lengths after it (the backlog of a stall drains at 0.16 cluster per cycle at
-the target load). You can leave parts out with ``+mixed_skip=`` and the words
+interface reference holds only while every zone is ready and the store runs at
+the rates of its Budgets section, so the check leaves out a crossing whose bound
+meets a stall, or which ticks within eight stall lengths after it (the backlog
+of a stall drains at 0.16 cluster per cycle at the target load). While that
+backlog drains, the zone reader runs above those rates, and the reference gives
+no bound for the end markers of that time, so none is checked. You can leave parts out with ``+mixed_skip=`` and the words
 ``faults``, ``bursts``, ``stalls``, ``reads``, ``swap`` and ``resync`` to narrow a
 failure down.
 

@@ -574,6 +574,7 @@
       read_register(AK_REG_STATUS, value);
       if (!value[AK_STATUS_ERRLOG_NONEMPTY]) problem($sformatf("%s: STATUS.ERRLOG_NONEMPTY clear with entries", what));
     end else begin
+      mixed_clear_burst(what);
       timing.accept_per_million = 0;
       crossing_wait(2);
     end
@@ -622,6 +623,24 @@
     end
   endtask
 
+  // Clear the counters every other cycle for 60 crossings while crossings close and events leave
+  task automatic mixed_clear_burst(string what);
+    longint started, trailers = mixed_trailers;
+    int clears = 0;
+    timing.accept_per_million = 1000000;
+    crossing_wait(4);
+    started = now();
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_COUNTER_CLEAR);
+    while (now() < started + 60 * period) begin
+      write_register_next(AK_REG_CTRL, 32'h1 << AK_CTRL_COUNTER_CLEAR);
+      clears++;
+    end
+    mixed_note($sformatf("CLEAR_BURST %0d %0d %0d", started, now(), clears));
+    $display("[tb] %s: %0d counter clears from cycle %0d to %0d, %0d trailers sent meanwhile", what, clears + 1,
+             started, now(), mixed_trailers - trailers);
+    if (mixed_trailers == trailers) problem($sformatf("%s: no event left during the counter clears", what));
+  endtask
+
   // Error-log clear while entries keep arriving, then the log read from the first cycle after
   task automatic mixed_errlog_clear_traffic(string what);
     logic [31:0] value, first, detail;
@@ -648,17 +667,23 @@
       problem($sformatf("%s: ERRLOG_STATUS.FILL %0d %0d cycles after ERRLOG_CLEAR", what, value[5:0],
                         now() - cleared));
 
-    // The full log took no entry for 40 crossings, so an entry kept through the clear is older than 3 W
+    // Let the silent link close eight more crossings incomplete, then pop every entry for the checker.
+    // The full log took no entry for 40 crossings, so an entry kept through the clear is older than 3 W.
+    crossing_wait(8);
     do begin
+      longint popped = now();
       read_register(AK_REG_ERRLOG0, first);
       if (!first[31]) break;
       read_register(AK_REG_ERRLOG1, detail);
+      mixed_note($sformatf("ENTRY %0d %08x %08x", popped, first, detail));
       entries++;
       if (((crossing_at_clear - first[11:0]) & 12'hFFF) > 3 * window && ((first[11:0] - crossing_at_clear) & 12'hFFF) > 64)
         problem($sformatf("%s: error-log entry of crossing %0d read after ERRLOG_CLEAR at crossing %0d", what,
                           first[11:0], crossing_at_clear));
-    end while (entries < 40);
+    end while (entries < 64);
+    mixed_note($sformatf("ERRLOG_DRAINED %0d %0d", now(), entries));
     $display("[tb] %s: ERRLOG_CLEAR at cycle %0d, %0d entries read after it", what, cleared, entries);
+    if (entries == 0) problem($sformatf("%s: no error-log entry read after ERRLOG_CLEAR", what));
     @(negedge clk);
     link_drive[2] = 1'b1;
   endtask
@@ -796,6 +821,10 @@
   endtask
 
   task automatic mixed_check();
+    if (test == "top_clear_first")
+      run_python("checks of the clears", $sformatf(
+                 "python3 dv/e2e/ak_e2e_mixed_check.py %s --clears > %s/mixed_check.log 2>&1", folder, folder),
+                 {folder, "/mixed_check.log"}, "^\\[mixed\\]");
     if (test == "top_link_midframe")
       run_python("counters of the mid-frame run", $sformatf(
                  "python3 dv/e2e/ak_e2e_mixed_check.py %s --counters-only > %s/mixed_check.log 2>&1", folder, folder),

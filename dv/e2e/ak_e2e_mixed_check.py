@@ -12,13 +12,26 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams            # noqa: E402
 from ak_e2e_check import align                 # noqa: E402
-from ak_e2e_front_check import counters        # noqa: E402
+from ak_e2e_front_check import bounded, counters  # noqa: E402
 from ak_e2e_trig_check import check_desc_table  # noqa: E402
+from ak_stim import read_log                   # noqa: E402
 
 # A stalled zone holds the walk of every zone, and the backlog drains at the rate left over by the
-# target load (1 - 0.84 cluster per cycle), so a stall of S cycles is cleared within 8 S
+# target load (1 - 0.84 cluster per cycle), so a stall of S cycles is cleared within 8 S. The end-marker
+# bound of the reference needs every zone ready and the store at its budget rates, which a drain exceeds,
+# so those end markers are only reported.
 DRAIN_FACTOR = 8
 STORE_USED = 0x054
+REG_CTRL = 0x008
+CTRL_COUNTER_CLEAR, CTRL_ERRLOG_CLEAR = 1 << 3, 1 << 2
+F_INCOMPLETE = 1 << 5
+CAUSE_INCOMPLETE, SOURCE_WRITER = 5, 18
+
+# Cycles either side of a clear in which an increment may or may not survive it
+CLEAR_MARGIN = 2
+
+# Entries that can wait through an error-log clear: the writer's own queue and its queue of the log
+WRITER_WAITING = 16 + 2
 
 
 def report(text):
@@ -58,19 +71,23 @@ def on_time(args, expected, zones, notes):
     stalls = [(int(start), int(end)) for start, end, _ in notes["STALL"]]
     bound = (args.window + 1) * args.period + 64
     checked = exempt = 0
-    late = []
+    late, exempt_late = [], []
     for zone, entry, cycle, end, _ in align(zones, expected["crossings"]):
         if entry["tick"] is None or entry["closing"] == "resync" or entry["optional"] or entry["wild"]:
             continue
         tick = entry["tick"]
         if any(tick + bound >= start and tick <= stop + DRAIN_FACTOR * (stop - start) for start, stop in stalls):
             exempt += 1
+            if cycle - tick > bound:
+                exempt_late.append(cycle - tick)
             continue
         checked += 1
         if cycle - tick > bound:
             late.append((zone, entry["cn"], cycle - tick))
     report(f"end markers: {checked} checked against {bound} cycles, {exempt} behind one of {len(stalls)} zone "
            f"stalls, {len(late)} late")
+    report(f"end markers behind stalls, not bounded by the reference: {len(exempt_late)} beyond {bound} cycles"
+           + (f", the latest at {max(exempt_late)}" if exempt_late else ""))
     if late:
         zone, cn, lag = late[0]
         errors.append(f"{len(late)} end markers later than {bound} cycles, first zone {zone} crossing {cn} "
@@ -124,6 +141,99 @@ def stimulus(folder, notes):
     return errors
 
 
+def counters_since_clear(folder, expected, readout, notes):
+    """Counters read after the run against what the model and the ports show after the last counter clear."""
+    errors = []
+    stim = read_log(os.path.join(folder, "stim.log"), progress=lambda text: None)
+    clears = [cycle for cycle, address, data, strobes, slverr in stim.writes
+              if address == REG_CTRL and data & CTRL_COUNTER_CLEAR and not slverr]
+    bursts = notes["CLEAR_BURST"]
+    if not clears or not bursts:
+        return ["no counter clear in traffic"]
+    start, stop, count = (int(value) for value in bursts[0])
+    report(f"counter clears: {count + 1} in the burst from cycle {start} to {stop}, {len(clears)} in the run")
+    cleared = clears[-1]
+    read_at = int(notes["READ"][0][0])
+    values = {name: int(value) for name, value in notes["COUNTER"]}
+    low_at, high_at = cleared + CLEAR_MARGIN, cleared - CLEAR_MARGIN
+
+    # Accepts and events as seen on the ports
+    accepts_lo = sum(1 for cycle, _ in stim.accepts if low_at < cycle < read_at)
+    accepts_hi = sum(1 for cycle, _ in stim.accepts if high_at <= cycle < read_at)
+    bounded(errors, report, "ACCEPTS", values["0x150"], accepts_lo, accepts_hi)
+    trailers_lo = [beat for cycle, beat, last in readout if last and low_at < cycle < read_at]
+    trailers_hi = [beat for cycle, beat, last in readout if last and high_at <= cycle < read_at]
+    bounded(errors, report, "EVENTS", values["0x154"], len(trailers_lo), len(trailers_hi))
+    for flag in range(10, 13):
+        low = sum(1 for beat in trailers_lo if (beat >> 32) >> flag & 1)
+        high = sum(1 for beat in trailers_hi if (beat >> 32) >> flag & 1)
+        bounded(errors, report, f"FLAG_COUNT[{flag}]", values[f"flag{flag}"], low, high)
+
+    # Closes after the clear, from the model's close windows
+    closed_lo = [e for e in expected["crossings"] if e["lo"] > low_at and e["hi"] < read_at and not e["optional"]]
+    closed_hi = [e for e in expected["crossings"] if e["hi"] >= high_at and e["lo"] < read_at]
+    bounded(errors, report, "CLOSED", values["0x168"], len(closed_lo), len(closed_hi))
+    for flag in range(10):
+        low = sum(1 for e in closed_lo if not e["wild"] and e["must"] >> flag & 1)
+        high = sum(1 for e in closed_hi if e["wild"] or e["may"] >> flag & 1)
+        bounded(errors, report, f"FLAG_COUNT[{flag}]", values[f"flag{flag}"], low, high)
+    stored_lo = sum(len(e["records"]) for e in closed_lo if not e["wild"])
+    stored_hi = sum(len(e["records"]) + len(e["maybe"]) + (1000 if e["wild"] else 0) for e in closed_hi)
+    bounded(errors, report, "CLUSTERS", values["0x164"], stored_lo, stored_hi)
+    if not closed_lo or not trailers_lo:
+        errors.append("no close or no event after the last counter clear, so the counts cannot fail")
+    return errors
+
+
+def errlog_after_clear(expected, notes):
+    """Error-log entries popped after the clear in traffic against the model's incomplete crossings."""
+    errors = []
+    if not notes["ERRLOG_CLEAR"] or not notes["ERRLOG_DRAINED"]:
+        return ["no error-log clear in traffic"]
+    cleared = int(notes["ERRLOG_CLEAR"][0][0])
+    drained = int(notes["ERRLOG_DRAINED"][0][0])
+    entries = [(int(cycle), int(first, 16), int(detail, 16)) for cycle, first, detail in notes["ENTRY"]]
+    first_pop = entries[0][0] if entries else drained
+    incomplete = [e for e in expected["crossings"] if e["tick"] is not None and e["must"] & F_INCOMPLETE
+                  and not e["optional"]]
+
+    # Every entry is an incomplete close of link 2 on a crossing the model closes incomplete
+    named = []
+    for cycle, first, detail in entries:
+        cause, source, cn, mask = (first >> 26) & 0x1F, (first >> 21) & 0x1F, first & 0xFFF, detail & 0xFFFF
+        owners = [e for e in expected["crossings"] if e["cn"] == cn and e["tick"] is not None
+                  and e["tick"] < cycle and e["lo"] < cycle]
+        owner = max(owners, key=lambda e: e["tick"]) if owners else None
+        if cause != CAUSE_INCOMPLETE or source != SOURCE_WRITER or mask != 1 << 2:
+            errors.append(f"entry popped at cycle {cycle}: cause {cause}, source {source}, detail 0x{mask:04x}, "
+                          f"expected an incomplete close of link 2 (cause 5, source 18, detail 0x0004)")
+        elif owner is None or not owner["may"] & F_INCOMPLETE:
+            errors.append(f"entry popped at cycle {cycle} names crossing {cn}, which the model does not close "
+                          "incomplete")
+        else:
+            named.append(owner)
+
+    # In crossing order, with nothing from before the clear but what the writer's queues can hold
+    order = [e["crossing"] for e in named]
+    if order != sorted(set(order)):
+        errors.append(f"entries after the clear are not in crossing order or repeat: {[e['cn'] for e in named]}")
+    older = [e for e in named if e["hi"] < cleared]
+    if len(older) > WRITER_WAITING:
+        errors.append(f"{len(older)} entries closed before the clear, the writer's queues hold {WRITER_WAITING}")
+
+    # Every crossing surely closed incomplete between the clear and the first pop is there
+    wanted = [e for e in incomplete if e["lo"] > cleared + CLEAR_MARGIN and e["hi"] < first_pop]
+    missing = [e["cn"] for e in wanted if e["crossing"] not in order]
+    report(f"error log: cleared at cycle {cleared}, {len(entries)} entries popped from cycle {first_pop}, "
+           f"{len(older)} of crossings closed before the clear, {len(wanted)} incomplete closes the model places "
+           f"after the clear, {len(missing)} of them missing")
+    if not wanted:
+        errors.append("the model places no incomplete close between the clear and the first pop")
+    if missing:
+        errors.append(f"incomplete closes after the clear missing from the log: crossings {missing}")
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -132,6 +242,8 @@ def main():
     parser.add_argument("--latency", type=int, default=1000)
     parser.add_argument("--counters-only", action="store_true",
                         help="compare only the counters read after the run, for the directed cases")
+    parser.add_argument("--clears", action="store_true",
+                        help="compare the counters and the error log after the clears in traffic")
     args = parser.parse_args()
 
     with open(os.path.join(args.folder, "expected.json")) as source:
@@ -145,6 +257,17 @@ def main():
         if fields:
             front[fields[0]].append(fields[1:])
     notes["SWAP"] = front["SWAP"]
+
+    if args.clears:
+        errors = counters_since_clear(args.folder, expected, readout, notes)
+        errors += errlog_after_clear(expected, notes)
+        for error in errors[:20]:
+            report(f"FAIL: {error}")
+        if errors:
+            print(f"TEST FAILED: {len(errors)} check failures")
+            return 1
+        report("all checks passed")
+        return 0
 
     if args.counters_only:
         errors = counters(notes, args.folder, expected, readout, report)
