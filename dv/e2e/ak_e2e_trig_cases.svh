@@ -317,6 +317,7 @@
   string trig_xlt_path = "";
   int    trig_singles = 0;
   int    trig_doubles = 0;
+  int    trig_xlt_upset = -1;
 
   // Memory name with its bank or copy placeholder replaced
   function automatic string trig_path(string path, string mark, int index);
@@ -422,7 +423,14 @@
   task automatic trig_upset_xlt(int flips);
     logic [63:0] value;
     bit [95:0] word;
-    int device = 8 + draw(4), column = draw(32), copy = -1;
+    int device, column, copy = -1;
+
+    // Draw another entry than the last upset, whose raw word still holds its flip
+    do begin
+      device = 8 + draw(4);
+      column = draw(32);
+    end while (device * 32 + column == trig_xlt_upset);
+    trig_xlt_upset = device * 32 + column;
     trig_read_table(AK_TBL_XLT_ACTIVE, device * 32 + column, value);
     for (int candidate = 0; candidate < 2; candidate++) begin
       trig_peek(trig_path(trig_xlt_path, "[C]", candidate), device * 32 + column, word);

@@ -136,7 +136,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_clear_first`: counter clears written back to back, with no idle cycle between the APB transfers, hang the bus: after two clears the third write never sees PREADY, against the no-wait-state register access of the interface reference, so the error-log and counter checks after the clears are not reached. `top_upsets`: at its seed the second translator upset draws the entry of the first, whose raw word still holds the first flip, and the case stops; run at seeds 40 and 41, `ECC_CORRECTED` equals the model's 13 reads, but `ECC_UNCORRECTABLE` reads 8 against the model's 9, and `RETIRED` reads 130 and 11 against the quarantined chains (2 to 7 and 3 to 7 pages). `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All eight are listed in `dv/known_failures.txt`. |
+| Failing tests | `top_expired_read`: a descriptor handed over to an accept that the readout holds past its expiry is read over APB (table 4) without the expired bit, against the interface reference (Expiry); the trigger unit now marks a handed-over descriptor when the expiry engine passes it (`l1_handover` passes against a table model), and the case has not been traced further at the top level. `top_clear_first`: counter clears written back to back, with no idle cycle between the APB transfers, hang the bus: after two clears the third write never sees PREADY, against the no-wait-state register access of the interface reference, so the error-log and counter checks after the clears are not reached. `top_upsets`: at its seed the second translator upset drew the entry of the first, whose raw word still held the first flip, and the case stopped (the testbench now draws another entry, which has been linted but not run); run at seeds 40 and 41, `ECC_CORRECTED` equals the model's 13 reads, but `ECC_UNCORRECTABLE` reads 8 against the model's 9, and `RETIRED` reads 130 and 11 against the quarantined chains (2 to 7 and 3 to 7 pages). `top_swap_restart`: after a resync whose marked strobe comes as soon as `RESYNC_WAIT_MARK` reads 1, end markers come about 985 cycles after their strobes against 136, with 84 frame-FIFO overflows. `top_writer_lag`: the event of a live accept for a crossing ticked during a 2,200-crossing zone stall ends 831 ready cycles after the first end marker of its crossing, against the readout bound of the reference. On the merged tree three tests that passed on their own branches fail: `harness_full` has every usable page in use in only 44,363 of 200,000 cycles against its own stimulus bound of half the cycles, with 87,916 of 151,661 hits late; `wr_tokens` logs 56 tokens of closed crossings where its testbench expects 55; and in `wr_tok_causes` a token log entry matches no token on a closed crossing of the testbench's model. None of the three has been analysed. All eight are listed in `dv/known_failures.txt`. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. No unit has been laid out at reduced parameters. |
 | Netlist checks | `make netlist` is built, but no netlist of the whole block exists: the block synthesis of this session did not finish. On a netlist of `ak_csr` alone, `make netlist-csr` passes (reset from unknown values with every control output known, and a TMR upset of one copy of `IRQ_ENABLE` and `LATENCY` that reads and acts correctly). The reference-model run in Verilator has not been built on any netlist; the C++ of the `ak_csr` netlist alone did not compile in 7 minutes. |
 | Synthesis figures | The block has not been synthesized since the page pick, the counter copies, the frame-FIFO macros, the hit-map queues and the descriptor table changed. `make synth SYNTH_TOP=ak_wr` on the new writer gives a worst slack of +452.3 ps (22 levels, a free-list read return to the retired count), above the 333 ps (15 % of the period) that the block needs before placement. The block figures in the results table (+70.9 ps, 848,890 cells) are those of the tree before these changes. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. The parser's unit slack fell from 644.5 to 619.0 ps with the crossing kept beside each FIFO word. |
