@@ -74,7 +74,8 @@ def predict(model):
     Every read of an upset word counts once, until a write replaces the word. The reads follow the rules of
     the interface reference: the zone walk and every event of a crossing read each of its records once, a
     pop reads word 0 of a page, the trigger unit, a late flag, the expiry engine and APB read a descriptor,
-    every lookup reads a translator entry, and consecutive hits of a link on one mask word share one read.
+    every lookup reads a translator entry, and every cluster reads its mask word once (twice when its rows cross
+    a 64-row block).
     The zone walk is taken as done by the end-marker bound of the reference, which holds while every zone
     output is ready.
     """
@@ -149,24 +150,31 @@ def store_reads(model, cycle, index, data, bits, count):
         count.maybe(f"the word matches {len(owners)} stored crossings", OPEN)
         return
     crossing = owners[0]
-    if crossing.wild:
+    if crossing.wild and crossing.double_upset != cycle:
         count.maybe("the crossing's contents are not predicted", OPEN)
         return
 
-    # Zone walk
+    # Zone walk. A walk that meets a double upset ends at the word, so it still reads it once.
+    read = False
     if cycle < crossing.lo:
         count.sure()
+        read = True
     elif cycle < walk_done(model, crossing):
         count.maybe("the zone walk may follow the upset")
 
-    # Events, each reading every record of the crossing once
+    # Events, each reading every record of the crossing once, up to the word when it cuts the walk
     for accepted, departure, sure in event_windows(model, crossing.absolute):
         if departure <= cycle:
             continue
         if accepted > cycle and sure:
             count.sure()
+            read = True
         else:
             count.maybe(f"event of the accept at cycle {accepted} may read the word before the upset")
+
+    # A reader that found an uncorrectable link has the chain quarantined, so no pop reads the page
+    if bits == 2 and read:
+        return
 
     # A pop reads word 0 of a page once its chain is back in a free list and reaches the list head. The
     # splice puts the chain behind every free page of its list, and the lists take pops in turn.
@@ -274,19 +282,11 @@ def mask_reads(model, reads, cycle, index, count):
     until = min(written + [model.timeline.end])
     slack = model.options.slack
     for link, frames in model.mask_words.items():
-        previous = None
         for committed, words, sure in frames:
-            first = True
             for word in words:
-                starts = word != previous
-                shared_across = first and word == previous
-                previous = word
-                first = False
-                if word != index or not (starts or shared_across):
+                if word != index or committed + slack < cycle or committed >= until:
                     continue
-                if committed + slack < cycle or committed >= until:
-                    continue
-                if not sure or shared_across or committed < cycle or committed + slack >= until:
+                if not sure or committed < cycle or committed + slack >= until:
                     count.maybe(f"link {link} read of the word in the frame committed at cycle {committed}")
                 else:
                     count.sure()

@@ -282,6 +282,7 @@ class Crossing:
     stored: list = field(default_factory=list)       # (cycle, record, definite)
     late: list = field(default_factory=list)
     notes: list = field(default_factory=list)
+    double_upset: int = NEVER                        # store upset that alone made the contents wild
 
 
 class Model:
@@ -462,6 +463,11 @@ class Model:
             new_copy = 1 - self.tables.active_copy(cycle)
             self.tables.swaps.append((cycle, first, new_copy))
 
+    # A link disabled while an item of its own is still on the way to the writer leaves the progress at
+    # once, so the item no longer holds its crossing open
+    def leaves_progress(self, item):
+        return disabled(self.config["enable"], item.link, item.cycle - 1) < item.cycle + self.options.slack
+
     # Writer: stored, late and timing-dependent hits, token flags
     def write(self):
         options = self.options
@@ -473,10 +479,8 @@ class Model:
                     self.notes.append(f"link {item.link} hit for crossing {item.crossing} at cycle "
                                       f"{item.cycle} names no ticked crossing of the era")
                     continue
-                # A disable takes the link out of the progress at once, while its hits still in the
-                # pipeline may reach the writer after the close
                 completing = self.complete[item.link].get(item.crossing, NEVER) >= item.cycle \
-                    and disabled(self.config["enable"], item.link, item.cycle) >= item.cycle + options.slack
+                    and not self.leaves_progress(item)
                 low = crossing.latest if completing else crossing.lo
                 high = crossing.latest + 2 if completing else crossing.hi
                 entry, must, may, uncorrectable = self.tables.xlt_lookup(
@@ -504,8 +508,8 @@ class Model:
                 crossing = self.crossings.get(absolute)
                 if crossing is None:
                     continue
-                completing = self.complete[item.link].get(absolute, NEVER) >= item.cycle \
-                    or item.kind == "range"
+                completing = (self.complete[item.link].get(absolute, NEVER) >= item.cycle
+                              or item.kind == "range") and not self.leaves_progress(item)
                 low = crossing.latest if completing else crossing.lo
                 high = crossing.latest + 2 if completing else crossing.hi
                 if item.cycle + options.slack <= low:
@@ -796,6 +800,8 @@ class Model:
                 crossing.may |= flag
                 crossing.ecc = True
                 if count > 1:
+                    if memory == "store" and len(hits) == 1 and not crossing.wild:
+                        crossing.double_upset = cycle
                     crossing.wild = True
 
             # Events that read the word after the upset may carry its result, and must with no scrub in between

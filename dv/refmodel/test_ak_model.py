@@ -228,6 +228,23 @@ def test_disable_in_mid_frame_holds_the_receiver_in_hunt():
         assert crossings[n]["must"] == 0 and len(crossings[n]["records"]) == 1, (n, crossings[n])
 
 
+def test_disable_with_clusters_on_the_way():
+    # Link 0 is disabled 5 cycles after the marker of frame 30, while its cluster may still be on the way
+    # to the writer, so the other link alone can close crossing 30 before the cluster arrives
+    disable, enable = START + 30 * PERIOD + 8, START + 32 * PERIOD + 6
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.link(1, 7)
+    builder.write(100, 0x010, 3)
+    builder.write(disable, 0x010, 2)
+    builder.write(enable, 0x010, 3)
+    builder.run(60, plain)
+    crossings = by_cn(model_of(builder))
+    assert crossings[30]["may"] & F_LATE and len(crossings[30]["maybe"]) == 1, crossings[30]
+    for n in list(range(20, 25)) + list(range(35, 50)):
+        assert not crossings[n]["maybe"] and len(crossings[n]["records"]) == 2, (n, crossings[n])
+
+
 # Clustering, mask and formats
 
 def test_clusters_single_and_group():
@@ -256,6 +273,21 @@ def test_mask_removes_pixels():
     crossings = by_cn(model_of(one_link(frames, setup=setup)))
     assert len(crossings[5]["records"]) == 1
     assert len(crossings[60 - 10]["records"]) == 2
+
+
+def test_mask_read_once_per_cluster():
+    rows = {20: (10, 11, 14, 62, 63, 64, 100, 101, 102, 103, 104)}
+
+    def frames(link, n):
+        return frame(n, body_words([(n, 1, 5, row, 3) for row in rows.get(n, (200,))], False, False))
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "stim.log")
+        one_link(frames).save(path)
+        stim = read_log(path, progress=QUIET)
+    model = Model(stim, Options(), progress=QUIET).run()
+    traces = [words for _, words, _ in model.mask_words[0] if len(words) > 1]
+    word = (1 << 7) | (5 << 2)
+    assert traces == [[word, word, word, word + 1, word + 1, word + 1]], traces
 
 
 def test_malformed_context_hit_before_context():
