@@ -419,8 +419,8 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
 ``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
 ``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_event_order``        ``ak_store_harness_sva`` ``store_event`` fails      19    616      ``harness_*``
-``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    18    616      ``harness_*``
+``a_event_order``        ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
+``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
 ``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    114      ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
@@ -431,12 +431,16 @@ which took 12 min 24 s in all (12 min 47 s of processor time). ``mrg_flow`` is a
 k-induction whose step is closed by the wrapper's ``a_helper`` (see above), and
 ``mrg_oldest`` leaves that helper out.
 
-``store_event`` runs to depth 22, fails ``a_event_order`` at step 19 and is
-listed as a known failure. With the proof's 4-entry trigger queue, an accept
-that finds every entry held while the only queued entry leaves for the reader
-is counted on that entry after the reader has taken its overflow count, so its
-overflow event is never sent. The store harness guide gives the
-counterexample. ``a_accept_capacity`` holds up to step 18 of that run.
+``store_event`` ran to depth 22 and failed ``a_event_order`` at step 19. With
+the proof's 4-entry trigger queue, an accept that found every entry held while
+the only queued entry left for the reader was counted on that entry after the
+reader had taken its overflow count, so its overflow event was never sent. The
+trigger unit now counts such an accept on the reader's pending overflow
+events, as it does while the writer lags at its limit, and the proof holds to
+depth 20. Depth 22 then did not finish within the 1,500 s time-out on the
+loaded machine (step 21 alone was still running after 850 s), so the proof
+runs to depth 20, with the time of a run of ``make formal-store_event`` alone
+in the table.
 
 The store proofs are bounded and do not cover a page's whole life, which ends
 at step 38 at the earliest. The store harness guide gives the measurement and

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 22
+depth 20
 timeout 1500
 
 [engines]
