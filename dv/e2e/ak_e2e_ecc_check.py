@@ -231,8 +231,9 @@ def follow_splices(run):
     """Chains spliced onto each list, in splice order, or None when the chains were not noted.
 
     A head page whose first word changed after the snapshot was a list tail that took a splice, and its link
-    names the next chain. The first splice onto a list writes its original tail page, whose sweep link can
-    equal the chain's tail, so that page counts as spliced only if no rewritten head names the same chain.
+    names the next chain. The first splice onto a list writes its original tail page, whose sweep link to the
+    list's first page can equal the chain's tail. An unchanged tail page therefore counts as spliced only if no
+    rewritten head and no rewritten tail page of another list names the same chain.
     """
     if not run.chains:
         run.fail("no chain noted before the first free")
@@ -260,19 +261,31 @@ def follow_splices(run):
         if times > 1:
             run.fail(f"chain of crossing {crossing} named by {times} rewritten head pages")
 
-    # Each list from its original tail page
-    spliced = {lst: [] for lst in range(4)}
-    seen = set()
+    # Chains named by rewritten tail pages
+    tails = {}
     for lst in range(4):
         words = run.tails.get(lst, [])
         if len(words) != 2:
             run.fail(f"tail page of list {lst} not read at the start and the end")
             continue
+        tails[lst] = words
+    claimed = set(named)
+    for words in tails.values():
+        if words[0] != words[1] and (words[1] & 0xFFF) in by_tail:
+            claimed.add(by_tail[words[1] & 0xFFF]["crossing"])
+
+    # Each list from its original tail page, rewritten ones first
+    spliced = {lst: [] for lst in range(4)}
+    seen = set()
+    for lst in sorted(tails, key=lambda lst: (tails[lst][0] == tails[lst][1], lst)):
+        words = tails[lst]
         chain = by_tail.get(words[1] & 0xFFF)
-        if chain is None or chain["crossing"] in named:
-            if words[0] != words[1]:
-                run.fail(f"tail page of list {lst} rewritten with link {words[1] & 0xFFF}, which names no chain "
-                         "that another splice did not take")
+        if words[0] == words[1]:
+            if chain is None or chain["crossing"] in claimed:
+                continue
+        elif chain is None or chain["crossing"] in named:
+            run.fail(f"tail page of list {lst} rewritten with link {words[1] & 0xFFF}, which names no chain "
+                     "that another splice did not take")
             continue
         while chain is not None:
             if chain["crossing"] in seen:
