@@ -391,6 +391,10 @@
     int first[4];
     read_register(AK_REG_STORE_USED, used);
     ecc_note($sformatf("V start_used %0d", used));
+
+    // Use the backdoor between clock edges. At a rising edge the order against the store's own
+    // read or write of a word at that edge is not defined.
+    @(negedge clk);
     for (int list = 0; list < 4; list++) begin
       bit [71:0] word;
       ecc_list_head(list, first[list]);
@@ -411,6 +415,7 @@
 
   // Doubles a few pops ahead on the two lists left, after frees have been spliced onto them
   task automatic ecc_free_second();
+    @(negedge clk);
     for (int list = 0; list < 4; list++) begin
       int position;
       ecc_list_head(list, position);
@@ -445,6 +450,7 @@
   task automatic ecc_free_snapshot();
     bit [71:0] entry;
     ecc_chains.delete();
+    @(negedge clk);
     for (int index = 0; index < 1024; index++) begin
       ecc_chain_t chain;
       ecc_peek(trig_path(ecc_desc_path, "[X]", 0), index, entry);
@@ -508,6 +514,7 @@
       end
       ecc_drain_log();
       ecc_free_states("end");
+      @(negedge clk);
       for (int list = 0; list < 4; list++) begin
         ecc_peek(ecc_bank_path(ecc_store_path, ecc_list_page(list, 1023) / 1024), 4 * (ecc_list_page(list, 1023) % 1024),
                  word);
