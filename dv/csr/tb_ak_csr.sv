@@ -32,6 +32,38 @@ module tb_ak_csr;
   wire [31:0] prdata;
   wire pready;
   wire pslverr;
+
+  // Shared APB driver of the top-level testbench, given the bus while drv_on is set
+  logic drv_on = 1'b0;
+  logic drv_psel;
+  logic drv_penable;
+  logic drv_pwrite;
+  logic [15:0] drv_paddr;
+  logic [31:0] drv_pwdata;
+  logic [3:0] drv_pstrb;
+  logic [2:0] drv_pprot;
+  wire bus_psel = drv_on ? drv_psel : psel;
+  wire bus_penable = drv_on ? drv_penable : penable;
+  wire bus_pwrite = drv_on ? drv_pwrite : pwrite;
+  wire [15:0] bus_paddr = drv_on ? drv_paddr : paddr;
+  wire [31:0] bus_pwdata = drv_on ? drv_pwdata : pwdata;
+  wire [3:0] bus_pstrb = drv_on ? drv_pstrb : pstrb;
+  wire [2:0] bus_pprot = drv_on ? drv_pprot : pprot;
+
+  ak_tb_apb u_drv (
+      .clk(ak_clk),
+      .rst_n(ak_rst_n),
+      .psel(drv_psel),
+      .penable(drv_penable),
+      .pwrite(drv_pwrite),
+      .paddr(drv_paddr),
+      .pwdata(drv_pwdata),
+      .pstrb(drv_pstrb),
+      .pprot(drv_pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
   wire irq;
   wire busy;
 
@@ -95,13 +127,13 @@ module tb_ak_csr;
   ak_csr u_dut (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_psel_i(psel),
-      .ak_penable_i(penable),
-      .ak_pwrite_i(pwrite),
-      .ak_paddr_i(paddr),
-      .ak_pwdata_i(pwdata),
-      .ak_pstrb_i(pstrb),
-      .ak_pprot_i(pprot),
+      .ak_psel_i(bus_psel),
+      .ak_penable_i(bus_penable),
+      .ak_pwrite_i(bus_pwrite),
+      .ak_paddr_i(bus_paddr),
+      .ak_pwdata_i(bus_pwdata),
+      .ak_pstrb_i(bus_pstrb),
+      .ak_pprot_i(bus_pprot),
       .ak_prdata_o(prdata),
       .ak_pready_o(pready),
       .ak_pslverr_o(pslverr),
@@ -1720,6 +1752,74 @@ module tb_ak_csr;
     if (tables_written[AK_TBL_XLT_SHADOW].exists(50)) fail("refused write reached the translator");
   endtask
 
+  // Counter events in every cycle while events_on is set
+  bit events_on = 1'b0;
+  always @(negedge ak_clk) begin
+    if (events_on) begin
+      cnt_evt <= GLOBAL_COUNTERS'($urandom) | GLOBAL_COUNTERS'(1);
+      link_evt <= {$urandom, $urandom, $urandom, $urandom};
+      discard_evt <= 16'($urandom);
+    end
+  end
+
+  // Check that a transfer of the shared driver completed at the given edge, with no wait state
+  task automatic expect_done(input string what, input longint want);
+    checks++;
+    if (u_drv.done_at != want)
+      fail($sformatf("%s completed at cycle %0d, expected %0d", what, u_drv.done_at, want));
+  endtask
+
+  task automatic test_apb_chain();
+    localparam logic [31:0] CLEAR = 32'h1 << AK_CTRL_COUNTER_CLEAR;
+    logic [31:0] data;
+    longint start;
+    bit err;
+    reset_dut(1'b1);
+    ak_tb_pkg::clock_period = 10;
+    u_drv.timeout = 50;
+    drv_on = 1'b1;
+    strobes_on = 1'b1;
+    events_on = 1'b1;
+    repeat (20) @(negedge ak_clk);
+
+    $display("[%0d] counter clears chained back to back through the shared driver", cycle);
+    start = ak_tb_pkg::now();
+    u_drv.write(AK_REG_CTRL, CLEAR, err);
+    if (err) fail("first counter clear refused");
+    expect_done("first counter clear", start + 2);
+    for (int clear = 1; clear <= 60; clear++) begin
+      u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+      if (err) fail($sformatf("chained counter clear %0d refused", clear));
+      expect_done($sformatf("chained counter clear %0d", clear), start + 2 + 2 * clear);
+    end
+
+    $display("[%0d] reads chained after a clear and after each other", cycle);
+    u_drv.read_next(AK_REG_ID, data, err);
+    if (err) fail("chained read of ID refused");
+    expect_eq("ID after the clears", data, 32'h414B5044);
+    expect_done("chained read of ID", start + 124);
+    for (int read = 0; read < 20; read++) begin
+      u_drv.read_next(AK_REG_FLAG_COUNT, data, err);
+      if (err) fail("chained read of FLAG_COUNT refused");
+      expect_done($sformatf("chained read %0d", read), start + 126 + 2 * read);
+    end
+    u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+    expect_done("clear after the reads", start + 166);
+    u_drv.write(AK_REG_CTRL, CLEAR, err);
+    u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+    u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+
+    events_on = 1'b0;
+    @(negedge ak_clk);
+    cnt_evt = '0;
+    link_evt = '0;
+    discard_evt = '0;
+    checks++;
+    if (u_drv.waits != 0) fail($sformatf("%0d wait states in the chained transfers", u_drv.waits));
+    $display("[%0d] %0d writes and %0d reads, no wait state", cycle, u_drv.writes, u_drv.reads);
+    drv_on = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     $display("[0] csr test %s", test_name);
@@ -1735,6 +1835,7 @@ module tb_ak_csr;
       "reset": test_reset();
       "resync": test_resync();
       "swap": test_swap();
+      "apb_chain": test_apb_chain();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (5) @(negedge ak_clk);

@@ -23,8 +23,14 @@ module ak_tb_apb (
   int waits = 0;
   longint done_at = -1;
 
+  // Hold PSEL from the setup phase to the completing edge through two counters. Verilator 5.052 with
+  // --timing keeps the first of two non-blocking writes to one variable in a time step, so a chained
+  // setup that wrote PSEL high after the completion wrote it low left the bus idle and hung the transfer.
+  int started = 0;
+  int completed = 0;
+  assign psel = (started != completed);
+
   initial begin
-    psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
@@ -43,8 +49,7 @@ module ak_tb_apb (
     else if (now() != done_at)
       fail($sformatf("APB access to 0x%03x chained at cycle %0d, the last transfer completed at cycle %0d", address,
                      now(), done_at));
-    psel <= 1'b1;
-    penable <= 1'b0;
+    started <= started + 1;
     pwrite <= write;
     paddr <= address;
     pwdata <= write ? wdata : 32'h0;
@@ -64,7 +69,7 @@ module ak_tb_apb (
     if (!write && stim_fd != 0)
       $fwrite(stim_fd, "R %0d %x %x %0d\n", now(), address, rdata, error);
     done_at = now();
-    psel <= 1'b0;
+    completed <= completed + 1;
     penable <= 1'b0;
   endtask
 
