@@ -32,6 +32,8 @@ module tb_ak_csr;
   wire [31:0] prdata;
   wire pready;
   wire pslverr;
+  wire irq;
+  wire busy;
 
   // Shared APB driver of the top-level testbench, given the bus while drv_on is set
   logic drv_on = 1'b0;
@@ -64,8 +66,6 @@ module tb_ak_csr;
       .pready(pready),
       .pslverr(pslverr)
   );
-  wire irq;
-  wire busy;
 
   // Unit models
   logic strobe_i = 1'b0;
@@ -1772,6 +1772,7 @@ module tb_ak_csr;
   task automatic test_apb_chain();
     localparam logic [31:0] CLEAR = 32'h1 << AK_CTRL_COUNTER_CLEAR;
     logic [31:0] data;
+    logic [31:0] last;
     longint start;
     bit err;
     reset_dut(1'b1);
@@ -1799,15 +1800,29 @@ module tb_ak_csr;
     expect_eq("ID after the clears", data, 32'h414B5044);
     expect_done("chained read of ID", start + 124);
     for (int read = 0; read < 20; read++) begin
+      last = data;
       u_drv.read_next(AK_REG_FLAG_COUNT, data, err);
       if (err) fail("chained read of FLAG_COUNT refused");
       expect_done($sformatf("chained read %0d", read), start + 126 + 2 * read);
+      checks++;
+      if (read == 0 && data > 8) fail($sformatf("FLAG_COUNT %0d four cycles after the last clear", data));
+      if (read > 0 && data != last + 2) fail($sformatf("FLAG_COUNT %0d two cycles after %0d", data, last));
     end
+
+    $display("[%0d] a clear chained after the reads, then a new chain", cycle);
     u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+    if (err) fail("clear after the reads refused");
     expect_done("clear after the reads", start + 166);
+    repeat (3) @(negedge ak_clk);
+    start = ak_tb_pkg::now();
     u_drv.write(AK_REG_CTRL, CLEAR, err);
-    u_drv.write_next(AK_REG_CTRL, CLEAR, err);
-    u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+    if (err) fail("clear of the new chain refused");
+    expect_done("clear of the new chain", start + 2);
+    for (int clear = 1; clear <= 2; clear++) begin
+      u_drv.write_next(AK_REG_CTRL, CLEAR, err);
+      if (err) fail($sformatf("chained clear %0d of the new chain refused", clear));
+      expect_done($sformatf("chained clear %0d of the new chain", clear), start + 2 + 2 * clear);
+    end
 
     events_on = 1'b0;
     @(negedge ak_clk);
