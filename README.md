@@ -135,13 +135,13 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_clear_first`: counter clears written back to back, with no idle cycle between the APB transfers, hang the bus: after two clears the third write never sees PREADY, against the no-wait-state register access of the interface reference, so the error-log and counter checks after the clears are not reached. `top_upsets`: at its seed the second translator upset drew the entry of the first, whose raw word still held the first flip, and the case stopped (the testbench now draws another entry, which has been linted but not run); run at seeds 40 and 41, `ECC_CORRECTED` equals the model's 13 reads, but `ECC_UNCORRECTABLE` reads 8 against the model's 9, and `RETIRED` reads 130 and 11 against the quarantined chains (2 to 7 and 3 to 7 pages). `top_upsets_free` fails on the shared coverage build of `tb_ak_pdc` and passes on the plain build before it (see Coverage). All three are listed in `dv/known_failures.txt`, with the `store_event` proof. |
+| Failing tests | `top_clear_first`: the burst of counter clears written back to back now completes without a wait state, but the checks after the clears fail. `CLUSTERS` reads 358 after the last clear against the model's 353 to 355, and the error-log entries popped after `ERRLOG_CLEAR` include entries of link 1 and incomplete closes that miss links 1 and 2, where only incomplete closes of link 2 are expected. These have not been analysed. `top_upsets`: at its seed the second translator upset drew the entry of the first, whose raw word still held the first flip, and the case stopped (the testbench now draws another entry, which has been linted but not run); run at seeds 40 and 41, `ECC_CORRECTED` equals the model's 13 reads, but `ECC_UNCORRECTABLE` reads 8 against the model's 9, and `RETIRED` reads 130 and 11 against the quarantined chains (2 to 7 and 3 to 7 pages). `top_upsets_free` fails on the shared coverage build of `tb_ak_pdc` and passes on the plain build before it (see Coverage). All three are listed in `dv/known_failures.txt`, with the `store_event` proof. |
 | Layout | `make pnr` and its report check are built. The first unit, `ak_zrd` (38,286 cells after synthesis), was still in detailed routing when this tree was submitted, with 2,219 violations left in the first iteration, so no unit has a layout figure yet and timing after placement and at the fast corner is not known. No unit has been laid out at reduced parameters. |
 | Netlist checks | `make netlist` was run in Icarus on the block netlist of `make synth` (594,308 standard cells and 62 macros), made from the RTL of the merged tree at the time of that synthesis. RTL merged later is not in it. Each check ran on its own with `NETLIST_CHECKS` on a machine at a load average of 12 to 25 on 8 cores. The Icarus build took 175 to 275 s and each simulation holds 2.5 GB. `netlist_xreset` passes in 507 s: from every flip-flop and macro word unknown, every control output is known from the first cycle in reset over 331 falling edges. `netlist_tmr` passes in 397 s: with one copy of `IRQ_ENABLE` or `LATENCY` upset by forcing a flip-flop output, the register reads and takes writes correctly and the `WINDOW` range check uses the right `LATENCY`, while two upset copies change the voted value. `netlist_model` passes in 4,338 s (5,532 cycles: reset from unknown values, the 4,096-cycle sweep, then 60 crossings with hits on four links and 9 accepts). The transaction model finds no mismatch in 488 end markers, 260 records and 9 events, the register reads are as expected, and the zone and readout streams are identical, cycle for cycle, to those of the RTL on the same vectors in Icarus. Every hit goes to zone 1, because the translator tables keep their reset values, so the other zones carry end markers only. The Verilator build of the netlist was replaced by the Icarus run and was not tried again on the block with `-O0`. The macro models are those of `dv/models`, because the platform models OR a write into the old word, and the cell models have no delays. |
 | Synthesis figures | The block synthesis of this tree meets the 333 ps margin before placement (results table). Timing after placement and routing is known only from the unit layouts. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` at depth 22 fails at step 19 and is a known failure: with the proof's 4-entry trigger queue, an accept that finds every entry held while the only queued entry leaves for the reader is counted on that entry too late, and its overflow event is never sent. `harness_overflow_q4` meets the same case in simulation (known failure). The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
-| Coverage | `make check` now builds the tests with coverage and runs `make coverage` on that run, but the whole CI set has not been run with coverage on this tree. On a subset of 18 tests (8 top-level tests on the shared build, among them the known failure `top_upsets`, and 10 unit tests, among them `wr_tokens`), every cover point added or changed here is hit, and so are the block's ECC, quarantine and all-retired points that the last full run missed. A test that stops at a failed check now writes its coverage file, and a missing file is named with its reason. Twelve cover points that the full coverage run of the merged tree did not hit are listed in `dv/coverage/known_misses.txt` with their reasons: the counter clears at a close and at an event, `masked_every_link`, the cut zone walk, the idle points of three checkers in the store harness and zone-reader builds, and the full writer log queue, its held free-list entry and its drop. That run had 99.4 % of lines and 98.6 % of branches in total. On the shared coverage build `top_upsets_free` fails its splice checks: the heads of lists 1 and 2 are one page further on when the first upsets are placed, and the chains freed later are followed onto retired list 1. It passes on the plain build of the tree before this change, and the difference between the builds is not analysed, so it is listed in `dv/known_failures.txt`. |
+| Coverage | `make check` now builds the tests with coverage and runs `make coverage` on that run, but the whole CI set has not been run with coverage on this tree. On a subset of 18 tests (8 top-level tests on the shared build, among them the known failure `top_upsets`, and 10 unit tests, among them `wr_tokens`), every cover point added or changed here is hit, and so are the block's ECC, quarantine and all-retired points that the last full run missed. A test that stops at a failed check now writes its coverage file, and a missing file is named with its reason. Ten cover points that the full coverage run of the merged tree did not hit are listed in `dv/coverage/known_misses.txt` with their reasons: `masked_every_link`, the cut zone walk, the idle points of three checkers in the store harness and zone-reader builds, and the full writer log queue, its held free-list entry and its drop. That run had 99.4 % of lines and 98.6 % of branches in total. The counter clears at a close and at an event, missed in that run, are hit by `top_clear_first` in a run on this tree, now that its burst of clears completes. On the shared coverage build `top_upsets_free` fails its splice checks: the heads of lists 1 and 2 are one page further on when the first upsets are placed, and the chains freed later are followed onto retired list 1. It passes on the plain build of the tree before this change, and the difference between the builds is not analysed, so it is listed in `dv/known_failures.txt`. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` now reads the log 8 crossings after the clear and compares every entry with the model's incomplete closes, but the run stops at the counter-clear hang before it. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
