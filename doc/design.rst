@@ -220,7 +220,7 @@ Unit        Change                         Before              After
 =========== ============================== =================== ===================
 
 Sixteen links and the hit map therefore save about 254,000 cells of the block,
-and add sixteen macros. ``make synth`` of the whole block counts 594,370 cells
+and add sixteen macros. ``make synth`` of the whole block counts 596,240 cells
 and 62 macros, against 848,890 cells and 46 macros before these changes.
 
 -----------

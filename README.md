@@ -113,8 +113,8 @@ Each figure comes from the make target named beside it, run on this tree.
 | Translator table readback at the target load, 2,178 crossings | 1,760 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 133 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
 | Formal proofs | frame FIFO count, order and RAM collision, merger flow and merger oldest-first by induction; store subsystem ownership, event order and window to depths 20, 20 and 22 (bounded) | every property proved | `make formal` |
 | Writer unit timing at 450 MHz, slow corner, before placement | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
-| Setup slack at 450 MHz, slow corner, before placement | worst +617.1 ps (`ak_mrg`, a link head valid flag to the head level of the next link, 32 levels), no failing path, worst of every other unit at least +800.2 ps | 333 ps (15 % of the period) | `make synth` |
-| Size | 594,370 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
+| Setup slack at 450 MHz, slow corner, before placement | worst +617.1 ps (`ak_mrg`, a link head valid flag to the head level of the next link, 32 levels), no failing path, worst of every other unit at least +799.1 ps | 333 ps (15 % of the period) | `make synth` |
+| Size | 596,240 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
