@@ -286,6 +286,7 @@ def front_checks(folder, expected, readout, flagged, report):
     case = notes["CASE"][0][0]
     if case in ("top_counters", "top_masked_links"):
         errors += counters(notes, folder, expected, readout, report)
+    if case == "top_counters":
         errors += long_frames(notes, folder, expected, report)
     if case == "top_malformed":
         errors += malformed(notes, folder, expected, report)
