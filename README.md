@@ -138,7 +138,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Issue | Reason or state |
 |---|---|
 | Failing tests | `top_clear_first`: the burst of counter clears written back to back now completes without a wait state, but the checks after the clears fail. `CLUSTERS` reads 358 after the last clear against the model's 353 to 355, and the error-log entries popped after `ERRLOG_CLEAR` include entries of link 1 and incomplete closes that miss links 1 and 2, where only incomplete closes of link 2 are expected. These have not been analysed. `top_upsets`: at its seed the second translator upset drew the entry of the first, whose raw word still held the first flip, and the case stopped (the testbench now draws another entry, which has been linted but not run); run at seeds 40 and 41, `ECC_CORRECTED` equals the model's 13 reads, but `ECC_UNCORRECTABLE` reads 8 against the model's 9, and `RETIRED` reads 130 and 11 against the quarantined chains (2 to 7 and 3 to 7 pages). Both are listed in `dv/known_failures.txt`. |
-| Layout | `make pnr` lays out one unit after another. `ak_com` passes and `ak_xlt` fails hold at the fast corner after two attempts (results table). `ak_com` was laid out with port delays taken from the clock port. With those, the first `ak_xlt` layout stopped in clock-tree synthesis: its inputs arrived early by the whole clock insertion delay (about 450 ps), and hold repair reached the flow's buffer limit after 3,188 buffers. Unit port delays now come from a virtual clock late by the unit's own insertion delay (`AK_CLOCK_LATENCY` in `syn/pnr_units.sh`, 135 ps for `ak_com` and 450 ps for `ak_xlt` read from their trees, 300 or 450 ps estimated for the others). Timed again with that SDC on its routed database, `ak_com` has setup slack of +956.6 ps (slow) and +1,198.9 ps (fast) and hold slack of +102.3 ps and +46.6 ps, but it has not been laid out again with it. The second `ak_xlt` layout, with that SDC, routed every net with no DRC violation and meets setup at both corners and hold at the slow corner, but the write-data paths of its translator macros fail hold by 62.8 ps at the fast corner, although the repair after clock-tree synthesis found no hold violation. The flow now repairs hold to a margin of 70 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), which no layout has used yet. `ak_sto`, `ak_link`, `ak_l1` and `ak_mrg` have no layout, and `ak_zrd`, `ak_csr`, `ak_wr` and `ak_mon` have not been started. Block synthesis puts `ak_csr`, `ak_l1`, `ak_mrg`, `ak_wr`, `ak_zrd` and the hit map past 40,000 cells, so they need reduced parameters, which are not chosen yet. |
+| Layout | `make pnr` lays out one unit after another. `ak_com` passes and `ak_xlt` fails hold at the fast corner after two attempts (results table). `ak_com` was laid out with port delays taken from the clock port. With those, the first `ak_xlt` layout stopped in clock-tree synthesis: its inputs arrived early by the whole clock insertion delay (about 450 ps), and hold repair reached the flow's buffer limit after 3,188 buffers. Unit port delays now come from a virtual clock late by the unit's own insertion delay (`AK_CLOCK_LATENCY` in `syn/pnr_units.sh`, 135 ps for `ak_com` and 450 ps for `ak_xlt` read from their trees, 300 or 450 ps estimated for the others). Timed again with that SDC on its routed database, `ak_com` has setup slack of +956.6 ps (slow) and +1,198.9 ps (fast) and hold slack of +102.3 ps and +46.6 ps, but it has not been laid out again with it. The second `ak_xlt` layout, with that SDC, routed every net with no DRC violation and meets setup at both corners and hold at the slow corner, but the write-data paths of its translator macros fail hold by 62.8 ps at the fast corner, although the repair after clock-tree synthesis found no hold violation. The flow now repairs hold to a margin of 70 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). With it, the first `ak_link` layout stopped in clock-tree synthesis at the buffer limit after 2,712 hold buffers on 2,018 endpoints, mostly outputs, whose hold the 300 ps estimate of its insertion delay makes too hard, and the first `ak_sto` layout stopped in the detailed placement of clock-tree synthesis because one clock buffer found no legal site. Run again after the margin was added, `make pnr-ak_xlt` reused the routed results of the second attempt and did not lay the unit out again, because the flow does not see a change of `syn/config.mk`; a build folder must be removed by hand before such a run. `ak_l1` was being laid out when this tree was submitted, `ak_mrg` waits behind it, and `ak_zrd`, `ak_csr`, `ak_wr` and `ak_mon` have not been started. Block synthesis puts `ak_csr`, `ak_l1`, `ak_mrg`, `ak_wr`, `ak_zrd` and the hit map past 40,000 cells, so they need reduced parameters, which are not chosen yet. |
 | Netlist checks | `make netlist` was run in Icarus on the block netlist of `make synth` (594,308 standard cells and 62 macros), made from the RTL of the merged tree at the time of that synthesis. RTL merged later is not in it. Each check ran on its own with `NETLIST_CHECKS` on a machine at a load average of 12 to 25 on 8 cores. The Icarus build took 175 to 275 s and each simulation holds 2.5 GB. `netlist_xreset` passes in 507 s: from every flip-flop and macro word unknown, every control output is known from the first cycle in reset over 331 falling edges. `netlist_tmr` passes in 397 s: with one copy of `IRQ_ENABLE` or `LATENCY` upset by forcing a flip-flop output, the register reads and takes writes correctly and the `WINDOW` range check uses the right `LATENCY`, while two upset copies change the voted value. `netlist_model` passes in 4,338 s (5,532 cycles: reset from unknown values, the 4,096-cycle sweep, then 60 crossings with hits on four links and 9 accepts). The transaction model finds no mismatch in 488 end markers, 260 records and 9 events, the register reads are as expected, and the zone and readout streams are identical, cycle for cycle, to those of the RTL on the same vectors in Icarus. Every hit goes to zone 1, because the translator tables keep their reset values, so the other zones carry end markers only. The Verilator build of the netlist was replaced by the Icarus run and was not tried again on the block with `-O0`. The macro models are those of `dv/models`, because the platform models OR a write into the old word, and the cell models have no delays. |
 | Synthesis figures | The block synthesis of this tree meets the 333 ps margin before placement (results table). Timing after placement and routing is known only from the unit layouts. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
