@@ -121,7 +121,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 2,482 s wall for a local `.ci/run` of this tree with `JOBS=6` beside a unit layout, with 14,247 s of processor time added up over every step, which puts a 2-core machine at about 7,100 s or more, at the 2-hour limit. The last submitted tree took 2,558 s on the CI machine | 30 minutes on 8 cores | `.ci/run` |
+| CI time | 2,482 s wall for a local `.ci/run` of this tree with `JOBS=6` beside a unit layout and a cold compiler cache, with 14,247 s of processor time added up over every step, which puts a 2-core machine at about 7,100 s or more, at the 2-hour limit. A second run after the last two fixes, with the compiler cache of the first copied in, took 1,113 s wall and 6,625 s of processor time and ended 306 passed, 0 failed. The last submitted tree took 2,558 s on the CI machine. The 30-minute aim is missed with a cold cache | 30 minutes on 8 cores | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` and
 `top_smoke` come from a local run of `make check` on the merged tree, before the last two
@@ -143,7 +143,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Synthesis figures | The block synthesis of this tree meets the 333 ps margin before placement (results table). Timing after placement and routing is known only from the unit layouts. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
-| Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. In a local `.ci/run` of this tree (before the last two fixes below), 208 coverage files were read with none missing, and the figures were 99.4 % of lines and 98.6 % of branches, with 160 of 164 cover points hit. Four cover points are listed in `dv/coverage/known_misses.txt` with their reasons and do not fail the check: the cut zone walk, the held free-list log entry and the log drop of the writer in the store harness build, and the lock at offset 17 (`cg_offset.lock_offset.offset_17`). That bin was hit in the full coverage run of the tree before, and in this run `e2e_one_link`, which drives its link at offset 17, samples no bin of the covergroup; this has not been analysed. That run failed the coverage check on that bin and `top_masked_links` on a check that belongs to `top_counters` only. After both fixes `make coverage` on the files of that run passes and `top_masked_links` passes on its model, but the whole `.ci/run` has not been repeated. A seed does not give the same stimulus in the shared coverage build as in the plain build. Verilator draws every `$urandom` of the testbench from one generator shared by all processes, and it removes a draw whose result cannot matter and merges adjacent draws into one wide draw. In the generated C++ of the shared build the link models' `chance(gap_per_million)` is gone, because its rate of 0 is never written and is no longer public, and the six bit-field draws of a translator entry are one 64-bit draw. While the translator is written, 25 draws are made in each cycle in the shared build and 41 in the plain build, 16 more, one for each link model. The first random translator word of `top_upsets_free` is draw 104,551 after the seed in the shared build and draw 171,671 in the plain build, and every later draw differs. With that stimulus the test failed its splice checks: the original tail page of retired list 1 kept its sweep link to page 1025, which was the tail of the chain spliced first onto list 2, and the follower counted that unchanged page as a splice. An unchanged tail page is now taken as spliced only when no rewritten head or tail page names the same chain, and the test passes on the shared build. The stimulus of every top-level test still depends on the build in this way. |
+| Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. In a local `.ci/run` of this tree (before the last two fixes below), 208 coverage files were read with none missing, and the figures were 99.4 % of lines and 98.6 % of branches, with 160 of 164 cover points hit. Four cover points are listed in `dv/coverage/known_misses.txt` with their reasons and do not fail the check: the cut zone walk, the held free-list log entry and the log drop of the writer in the store harness build, and the lock at offset 17 (`cg_offset.lock_offset.offset_17`). That bin was hit in the full coverage run of the tree before, and in this run `e2e_one_link`, which drives its link at offset 17, samples no bin of the covergroup; this has not been analysed. That run failed the coverage check on that bin and `top_masked_links` on a check that belongs to `top_counters` only. After both fixes a second local `.ci/run` passed with the same figures (306 passed, 0 failed). A seed does not give the same stimulus in the shared coverage build as in the plain build. Verilator draws every `$urandom` of the testbench from one generator shared by all processes, and it removes a draw whose result cannot matter and merges adjacent draws into one wide draw. In the generated C++ of the shared build the link models' `chance(gap_per_million)` is gone, because its rate of 0 is never written and is no longer public, and the six bit-field draws of a translator entry are one 64-bit draw. While the translator is written, 25 draws are made in each cycle in the shared build and 41 in the plain build, 16 more, one for each link model. The first random translator word of `top_upsets_free` is draw 104,551 after the seed in the shared build and draw 171,671 in the plain build, and every later draw differs. With that stimulus the test failed its splice checks: the original tail page of retired list 1 kept its sweep link to page 1025, which was the tail of the chain spliced first onto list 2, and the follower counted that unchanged page as a splice. An unchanged tail page is now taken as spliced only when no rewritten head or tail page names the same chain, and the test passes on the shared build. The stimulus of every top-level test still depends on the build in this way. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` now reads the log 8 crossings after the clear and compares every entry with the model's incomplete closes, but the run stops at the counter-clear hang before it. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
