@@ -234,6 +234,17 @@ def errlog_after_clear(expected, notes):
     return errors
 
 
+def verdict(errors, report):
+    """Report the first failures and return the exit code of the check."""
+    for error in errors[:20]:
+        report(f"FAIL: {error}")
+    if errors:
+        print(f"TEST FAILED: {len(errors)} check failures")
+        return 1
+    report("all checks passed")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -261,13 +272,7 @@ def main():
     if args.clears:
         errors = counters_since_clear(args.folder, expected, readout, notes)
         errors += errlog_after_clear(expected, notes)
-        for error in errors[:20]:
-            report(f"FAIL: {error}")
-        if errors:
-            print(f"TEST FAILED: {len(errors)} check failures")
-            return 1
-        report("all checks passed")
-        return 0
+        return verdict(errors, report)
 
     if args.counters_only:
         errors = counters(notes, args.folder, expected, readout, report)
@@ -277,13 +282,7 @@ def main():
         report(f"{len(notes['DISABLE'])} disables and {len(notes['ENABLE'])} enables inside frames")
         if not notes["DISABLE"]:
             errors.append("no link disabled")
-        for error in errors[:20]:
-            report(f"FAIL: {error}")
-        if errors:
-            print(f"TEST FAILED: {len(errors)} check failures")
-            return 1
-        report("all checks passed")
-        return 0
+        return verdict(errors, report)
 
     errors = stimulus(args.folder, notes)
     errors += on_time(args, expected, zones, notes)
@@ -293,13 +292,7 @@ def main():
     check_desc_table(run, args)
     errors += run.errors
 
-    for error in errors[:20]:
-        report(f"FAIL: {error}")
-    if errors:
-        print(f"TEST FAILED: {len(errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(errors, report)
 
 
 if __name__ == "__main__":
