@@ -6,12 +6,6 @@ known_names() {
   awk '/^[[:space:]]*(#|$)/ { next } { print $1 }' "$1"
 }
 
-# Print the reason given for one name
-known_reason() {
-  [ -r "$1" ] || return 0
-  awk -v name="$2" '/^[[:space:]]*(#|$)/ { next } $1 == name { sub(/^[^[:space:]]+[[:space:]]+/, ""); print; exit }' "$1"
-}
-
 # Succeed when a name is in the list
 known_has() {
   known_names "$1" | grep -qxF -- "$2"
