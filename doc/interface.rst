@@ -938,6 +938,17 @@ No ownership move follows an uncorrectable link or descriptor:
 Retired and quarantined pages are counted (``RETIRED``), logged and raise the
 ``RETIRED`` interrupt. The next resync reclaims them.
 
+A count read from an uncorrectable word is never added to a counter. When the
+descriptor of a quarantined chain is uncorrectable, its head, tail and count
+are unknown, so the quarantine adds nothing to ``RETIRED``. It is still logged
+as a retired chain (cause 16, source 18), with the crossing id as detail in
+place of the head page, and it raises the ``RETIRED`` interrupt and sets
+``STATUS.RETIRED``. The pages of that chain stay out of every free list, so
+``STORE_USED`` keeps counting them until the next resync. ``RETIRED``
+therefore counts exactly the pages of retired lists and of chains quarantined
+with a correctable descriptor, each chain as ``ceil(count / 4)`` pages of its
+descriptor's count.
+
 Scrubber
 --------
 
@@ -1035,7 +1046,11 @@ entries held.
 * An accept that arrives while the writer lag is at its limit (see `Writer
   lag`_) is treated in the same way, live or not, even with entries free.
   Between two accepts that take an entry, at most 1,023 accepts that take
-  none are answered, and any further ones get no event.
+  none are answered, and any further ones get no event. Each accept that gets
+  no event is counted in ``ACCEPTS_LOST`` and logged with cause 10 (trigger
+  overflow), source 21, the current crossing number and the accept's crossing
+  id as detail, so ``ACCEPTS`` equals ``EVENTS`` plus ``ACCEPTS_LOST`` once
+  the queue has drained. Its event number is still counted.
 * During the initialization sweep and a resync, accepts get empty events
   flagged resync.
 
@@ -1446,6 +1461,7 @@ Address Name                  Type Reset         Fields
 0x160   MASKED_HITS           RO   0             pixel hits removed by the mask
 0x164   CLUSTERS              RO   0             hits stored
 0x168   CLOSED                RO   0             crossings closed
+0x16C   ACCEPTS_LOST          RO   0             accepts answered by no event
 0x200   LINK[l]               RO   0             per-link counters at ``0x200 + 0x20 l``
 0x800   TBL_ADDR              RW   0             ``[31:28]`` table, ``[23:0]`` index
 0x804   TBL_WDATA_LO          RW   0             write data ``[31:0]``
