@@ -143,7 +143,7 @@ that cover the case, and says where a covering test still fails.
    * - R23
      - A pop granted ahead of record writes could overtake the splice onto a list's last page and read its old link, so a page in use would be handed out twice.
      - high
-     - Held for the design. The free-list manager keeps one access per bank in flight and issues no pop of a list head whose bank has its request pending, so the pop waits for the splice's grant. The reference's words on a pop meeting a splice still need that rule.
+     - Held for the design. The free-list manager keeps one access per bank in flight and issues no pop of a list head whose bank has its request pending, so the pop waits for the splice's grant. The interface reference (Free lists) now states that rule.
      - ``wr_turns``, ``wr_full``, the page-owner checker of the store harness.
    * - R24
      - A scrub write-back of a translator word could land after an APB write to that word and undo it.

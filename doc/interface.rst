@@ -833,6 +833,12 @@ by popping the list heads in turn, one read of word 0 per pop. The buffer
 counts as the head of the free list. A list never gives up its last page, so a
 pop never meets a splice on one page.
 
+A splice makes the list's old tail page poppable as soon as it is issued,
+while its write to that page may still wait for its grant. The free-list
+manager keeps at most one access per bank in flight, so a pop of that page
+waits until the splice write has been granted and then reads the new link.
+Accesses of one requester complete in order (see `Bank arbitration`_).
+
 The writer takes pages from the buffer in turn over the lists, so the lists run
 down evenly. Its next page is chosen one cycle ahead, from the state that the
 buffer, the record queues and the readers had at the end of the previous
