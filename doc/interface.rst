@@ -756,6 +756,15 @@ interval has passed included) it makes none in the cycle after a close or a
 write-back. Closes that come in a burst are therefore spread out while reads
 wait.
 
+The writer counts the cycles in a row in which these rules let it make no
+close, whether or not it has a close to make. Once the count reaches 6
+(``AK_DT_CLOSE_FORCE``), a waiting read no longer holds a close back, and only
+the port cycle of a write-back does, until the writer may make a close again
+and the count starts from 0. Modifying reads cannot fill every port cycle with
+their write-backs, so the writer holds a close back for at most 7 cycles in a
+row (``AK_DT_CLOSE_HOLD_MAX``) whatever the read traffic. A close that waits for
+nothing else is made at most 7 cycles after the writer is ready to make it.
+
 The table behaves as if each access were done alone at its grant, in grant
 order, and accesses in flight on one entry forward to each other to keep that
 order:
@@ -809,14 +818,16 @@ request waits, the turns grant every other of the four requesters at most
 once. The port cycles before its grant are then the reads of those turns, one
 scrub read that has waited 16 cycles, the write-backs of those reads and of up
 to three reads already granted, and the closes that the writer may make
-between them. An exhaustive search of the rules above bounds them at 12
-cycles, so a request of the trigger unit, of APB, of a late flag or of an
-expiry mark is granted at most 12 cycles after the table has taken it
-(``AK_DT_WAIT_MAX``), and its word returns 3 cycles later. A scrub read that
-has waited 16 cycles meets at most three port cycles of write-backs and closes
-before its grant, so it is granted at most 16 + 3 cycles after its interval
-has passed. The scrubber therefore visits every entry within
-``1024 * (SCRUB.INTERVAL + 19)`` cycles, sweeps left out.
+between them, including the one that the close count lets through. An
+exhaustive search of the rules above, started from every state that the port
+can reach after a sweep, bounds them at 12 cycles, so a request of the trigger
+unit, of APB, of a late flag or of an expiry mark is granted at most 12 cycles
+after the table has taken it (``AK_DT_WAIT_MAX``), and its word returns 3
+cycles later. A scrub read that has waited 16 cycles meets at most three port
+cycles of write-backs and closes before its grant, so it is granted at most 19
+cycles after its interval has passed (``AK_DT_SCRUB_GRANT_MAX``). The scrubber
+therefore visits every entry within ``1024 * (SCRUB.INTERVAL + 19)`` cycles,
+sweeps left out. The same search bounds the close hold at 7 cycles.
 
 Free lists
 ----------
