@@ -2,7 +2,9 @@
 module ak_wr_desc_sva #(
     parameter integer WAIT_MAX = 12,
     parameter integer LATENCY = 3,
-    parameter integer SCRUB_WAIT = 16,
+    parameter integer SCRUB_GRANT_MAX = 19,
+    parameter integer CLOSE_FORCE = 6,
+    parameter integer CLOSE_HOLD_MAX = 7,
     parameter integer DEPTH = 1024
 ) (
     input logic ak_clk,
@@ -18,6 +20,7 @@ module ak_wr_desc_sva #(
     input logic close_wr,
     input logic wb_next,
     input logic close_room,
+    input logic fifo_room,
     input logic ram_en,
     input logic ram_we,
     input logic [9:0] ram_addr,
@@ -77,6 +80,31 @@ module ak_wr_desc_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       (|request) && !sweep && !rebuild && !port_wb && !port_close |-> (|grant) || grant_scrub)
   else $error("ak_wr_desc: port idle while a read waits");
+
+  // Close hold: cycles in a row without close room while the zone FIFO has room
+  int held;
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) held <= 0;
+    else if (close_room || !fifo_room || sweep) held <= 0;
+    else held <= held + 1;
+  end
+
+  a_desc_close_hold :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      !close_room && fifo_room && !sweep |-> held < CLOSE_HOLD_MAX)
+  else $error("ak_wr_desc: close held back for %0d cycles in a row", held + 1);
+
+  c_desc_close_force :
+  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) close_room && held >= CLOSE_FORCE);
+
+  // A write-back is announced exactly one cycle ahead
+  a_desc_wb_next :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) wb_next |=> port_wb)
+  else $error("ak_wr_desc: announced write-back did not reach the port");
+
+  a_desc_wb_announced :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) port_wb |-> $past(wb_next))
+  else $error("ak_wr_desc: write-back without an announcement");
 
   // Fixed read latency of the trigger unit and APB
   a_desc_l1_latency :
@@ -143,7 +171,7 @@ module ak_wr_desc_sva #(
   int gap_bound;
   int interval;
   assign interval = scrub_interval == 16'd0 ? 1 : int'(scrub_interval);
-  assign gap_bound = interval + SCRUB_WAIT + LATENCY;
+  assign gap_bound = interval + SCRUB_GRANT_MAX;
 
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -182,7 +210,9 @@ endmodule
 bind ak_wr_desc ak_wr_desc_sva #(
     .WAIT_MAX(AK_DT_WAIT_MAX),
     .LATENCY(AK_DT_READ_LATENCY),
-    .SCRUB_WAIT(AK_DT_SCRUB_WAIT),
+    .SCRUB_GRANT_MAX(AK_DT_SCRUB_GRANT_MAX),
+    .CLOSE_FORCE(AK_DT_CLOSE_FORCE),
+    .CLOSE_HOLD_MAX(AK_DT_CLOSE_HOLD_MAX),
     .DEPTH(AK_DESC_DEPTH)
 ) u_ak_wr_desc_sva (
     .ak_clk(ak_clk),
@@ -198,6 +228,7 @@ bind ak_wr_desc ak_wr_desc_sva #(
     .close_wr(close_wr),
     .wb_next(wb_next),
     .close_room(ak_close_room),
+    .fifo_room(fifo_count <= FIFO_ROOM),
     .ram_en(ram_en),
     .ram_we(ram_we),
     .ram_addr(ram_addr),

@@ -76,6 +76,8 @@ module ak_wr_desc (
   localparam integer PICK_EXPIRE = 3;
   localparam integer SCRUB_WAIT_W = 5;
   localparam [SCRUB_WAIT_W-1:0] SCRUB_URGENT = AK_DT_SCRUB_WAIT[SCRUB_WAIT_W-1:0];
+  localparam integer HOLD_W = $clog2(AK_DT_CLOSE_FORCE + 1);
+  localparam [HOLD_W-1:0] HOLD_FORCE = AK_DT_CLOSE_FORCE[HOLD_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -144,6 +146,9 @@ module ak_wr_desc (
   reg [15:0] scrub_count_q;
   reg [SCRUB_WAIT_W-1:0] scrub_wait_q;
   reg [CID_W-1:0] scrub_addr_q;
+
+  // Cycles in a row without close room
+  reg [HOLD_W-1:0] hold_count_q;
 
   // Pipeline
   wire wb_valid;
@@ -215,8 +220,11 @@ module ak_wr_desc (
   );
 
   // Hold closes off the write-back slots, and off back-to-back port cycles while a read waits
-  assign ak_close_room = fifo_count <= FIFO_ROOM && !sweep_q && !wb_next
-      && !((port_close || port_wb) && read_wait);
+  // Once closes have been held back long enough, waiting reads no longer hold them, because
+  // modifying reads granted every other cycle would otherwise hold them back without end.
+  wire close_force = hold_count_q >= HOLD_FORCE;
+  wire port_room = !wb_next && (close_force || !((port_close || port_wb) && read_wait));
+  assign ak_close_room = fifo_count <= FIFO_ROOM && !sweep_q && port_room;
   assign ak_ready = !sweep_q;
   assign ak_idle = !sweep_q && port_idle && !late_q && !exp_q && !ak_desc_valid;
   assign ak_late_ready = !late_q || late_cn_q == ak_late_cn;
@@ -349,6 +357,7 @@ module ak_wr_desc (
       scrub_count_q <= 16'd0;
       scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       scrub_addr_q <= {CID_W{1'b0}};
+      hold_count_q <= {HOLD_W{1'b0}};
     end else begin
       // Take late flags, merging repeats of one crossing
       if (ak_late_valid && ak_late_ready) begin
@@ -380,7 +389,7 @@ module ak_wr_desc (
       rebuild_seen_q <= ak_rebuild;
       if (ak_rebuild) begin
         late_q <= 1'b0;
-        exp_q <= 1'b0;
+        exp_q  <= 1'b0;
       end
       if (ak_rebuild && !rebuild_seen_q) begin
         sweep_q <= 1'b1;
@@ -396,6 +405,10 @@ module ak_wr_desc (
       end
       if (grant_scrub || !scrub_due) scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       else if (!scrub_urgent) scrub_wait_q <= scrub_wait_q + 1'b1;
+
+      // Count the cycles in a row that the port holds closes back
+      if (sweep_q || port_room) hold_count_q <= {HOLD_W{1'b0}};
+      else if (!close_force) hold_count_q <= hold_count_q + 1'b1;
     end
   end
 

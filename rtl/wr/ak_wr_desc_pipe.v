@@ -134,11 +134,13 @@ module ak_wr_desc_pipe (
   wire s1_hit_wb = wb_fire && s3_addr_q == s1_addr_q && s1_kind_q == AK_DT_KIND_SCRUB;
   wire s2_hit_write = ak_write_valid && ak_write_addr == s2_addr_q;
   wire s2_hit_wb = wb_fire && s3_addr_q == s2_addr_q && is_scrub;
+  // Announce only a write-back that will reach the port, so a dropped one holds no close back
+  wire s3_kill_next = s2_kill_q || s2_hit_write || s2_hit_wb || ak_flush;
 
   assign ak_wb_valid = wb_fire;
   assign ak_wb_addr = s3_addr_q;
   assign ak_wb_data = s3_data_q;
-  assign ak_wb_next = modify;
+  assign ak_wb_next = modify && !s3_kill_next;
   assign ak_ret_valid = s3_valid_q;
   assign ak_ret_kind = s3_kind_q;
   assign ak_ret_addr = s3_addr_q;
@@ -180,7 +182,7 @@ module ak_wr_desc_pipe (
       s3_corr_q  <= s2_valid_q && corr;
       s3_unc_q   <= s2_valid_q && unc;
       s3_mod_q   <= modify;
-      s3_kill_q  <= s2_kill_q || s2_hit_write || s2_hit_wb || ak_flush;
+      s3_kill_q  <= s3_kill_next;
       s3_early_q <= s2_early_q;
 
       s4_mod_q   <= s3_valid_q && s3_mod_q && !ak_flush;
