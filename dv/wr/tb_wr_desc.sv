@@ -9,7 +9,9 @@ module tb_wr_desc;
   localparam int LOG_W = 16 + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
   localparam int LATENCY = AK_DT_READ_LATENCY;
   localparam int WAIT_MAX = AK_DT_WAIT_MAX;
-  localparam int SCRUB_WAIT = AK_DT_SCRUB_WAIT;
+  localparam int SCRUB_GRANT_MAX = AK_DT_SCRUB_GRANT_MAX;
+  localparam int CLOSE_FORCE = AK_DT_CLOSE_FORCE;
+  localparam int CLOSE_HOLD_MAX = AK_DT_CLOSE_HOLD_MAX;
   localparam longint WATCHDOG = 2_000_000;
 
   logic ak_clk = 1'b0;
@@ -132,6 +134,8 @@ module tb_wr_desc;
   bit mark_race = 1'b0;
   int rebuild_at = -1;
   bit rebuild_rmw = 1'b0;
+  bit close_hold_check = 1'b0;
+  bit late_alternate = 1'b0;
 
   // Model of the table: the stored code of every entry, updated at each grant
   logic [71:0] model[DEPTH];
@@ -198,6 +202,14 @@ module tb_wr_desc;
   int chase_addr = -1;
   int chase_at = -1;
   bit rmw_granted = 1'b0;
+
+  // Close hold: a close the writer is ready to make, and the cycles it has been held back
+  bit close_wanted = 1'b0;
+  int close_held = 0;
+  int close_held_worst = 0;
+  int close_held_long = 0;
+  logic [11:0] closed_cn[2];
+  bit late_flip = 1'b0;
 
   // Handshakes sampled before the clock edge
   bit s_late_take;
@@ -488,9 +500,9 @@ module tb_wr_desc;
     end
   endtask
 
-  // Longest gap between scrub reads: the interval, at least one cycle, the wait and three port cycles
+  // Longest gap between scrub reads: the interval, at least one cycle, and the grant bound
   function automatic int scrub_bound();
-    return (scrub_interval == 16'd0 ? 1 : int'(scrub_interval)) + SCRUB_WAIT + 3;
+    return (scrub_interval == 16'd0 ? 1 : int'(scrub_interval)) + SCRUB_GRANT_MAX;
   endfunction
 
   task automatic note_wait(int r, int waited);
@@ -573,6 +585,12 @@ module tb_wr_desc;
     if (!late_valid && active && !sweeping && chance(p_late)) begin
       late_valid = 1'b1;
       late_cn = crossing_for(hot_entry());
+
+      // Alternate between the two crossings closed last, so that no flag merges with the one before
+      if (late_alternate) begin
+        late_cn = closed_cn[late_flip];
+        late_flip = !late_flip;
+      end
     end
 
     if (s_exp_take) begin
@@ -610,7 +628,22 @@ module tb_wr_desc;
     close_valid = 1'b0;
     close_write = 1'b0;
     close_resync = 1'b0;
-    if (s_room && active && !sweeping) begin
+    if (close_hold_check) begin
+      // Make a close the writer is ready for as soon as it has room, and time its hold
+      if (close_wanted && !sweeping) begin
+        if (s_room) begin
+          close_wanted = 1'b0;
+          close_held = 0;
+          make_close($urandom_range(0, DEPTH - 1));
+        end else begin
+          close_held++;
+          if (close_held > close_held_worst) close_held_worst = close_held;
+          if (close_held == CLOSE_FORCE) close_held_long++;
+        end
+      end else if (active && !sweeping && chance(p_close)) begin
+        close_wanted = 1'b1;
+      end
+    end else if (s_room && active && !sweeping) begin
       bit go;
       go = chance(p_close);
       if (close_chase) go = chase_at >= 0 && cycle >= chase_at;
@@ -623,20 +656,27 @@ module tb_wr_desc;
         if (go) burst_left--;
       end
       if (go) begin
-        int a;
-        a = close_chase ? chase_addr : hot_entry();
         chase_at = -1;
-        close_valid = 1'b1;
-        close_write = !chance(p_close_nowrite);
-        close_resync = chance(0.05);
-        close_cn = {2'($urandom_range(0, 3)), 10'(a)};
-        close_desc = {1'b1, close_cn[11:10], 1'b0, 10'($urandom), 14'($urandom), 36'({$urandom, $urandom})};
-        stream.push_back('{close_cn, close_desc, close_resync});
+        make_close(close_chase ? chase_addr : hot_entry());
       end
     end
     if (close_valid && close_write) n_burst_closes++;
 
     desc_ready = chance(p_desc_ready);
+  endtask
+
+  // Close a crossing of entry a in the next cycle
+  task automatic make_close(int a);
+    close_valid = 1'b1;
+    close_write = !chance(p_close_nowrite);
+    close_resync = chance(0.05);
+    close_cn = {2'($urandom_range(0, 3)), 10'(a)};
+    close_desc = {1'b1, close_cn[11:10], 1'b0, 10'($urandom), 14'($urandom), 36'({$urandom, $urandom})};
+    stream.push_back('{close_cn, close_desc, close_resync});
+    if (close_write) begin
+      closed_cn[1] = closed_cn[0];
+      closed_cn[0] = close_cn;
+    end
   endtask
 
   // Flip one or two bits of an entry with no write-back in flight
@@ -792,6 +832,18 @@ module tb_wr_desc;
         p_names = 1.0;
         hot_span = 2;
       end
+      "close_starve": begin
+        cycles = 40000;
+        close_hold_check = 1'b1;
+        late_alternate = 1'b1;
+        p_close = 0.5;
+        p_close_nowrite = 0.0;
+        p_late = 1.0;
+        p_exp = 0.0;
+        p_l1 = 0.0;
+        p_apb = 0.0;
+        p_desc_ready = 1.0;
+      end
       default: tb_fail($sformatf("unknown test %s", test));
     endcase
     $display("[tb] test %s, %0d cycles, scrub interval %0d", test, cycles, scrub_interval);
@@ -804,6 +856,8 @@ module tb_wr_desc;
     end
     for (int r = 0; r < 4; r++) for (int o = 0; o < 4; o++) since[r][o] = 0;
     for (int i = 0; i < DEPTH; i++) model[i] = 'x;
+    closed_cn[0] = '0;
+    closed_cn[1] = 12'd1;
     repeat (3) @(posedge ak_clk);
     #1 ak_rst_n = 1'b1;
     while (!ready) step(1'b0);
@@ -882,8 +936,16 @@ module tb_wr_desc;
     $display("[tb] scrub: %0d write-backs, %0d dropped, worst gap %0d (bound %0d), %0d passes, worst pass %0d",
              n_scrub_wb, n_scrub_drop, scrub_gap_worst, scrub_bound(), scrub_passes,
              scrub_pass_worst);
+    if (close_hold_check)
+      $display("[tb] close hold: worst %0d cycles in a row (bound %0d), %0d holds of %0d cycles or more",
+               close_held_worst, CLOSE_HOLD_MAX, close_held_long, CLOSE_FORCE);
     $display("[tb] modifications dropped by a later write %0d (close 1, 2, 3, 4 cycles after the read: %0d %0d %0d %0d)",
              n_rmw_dropped, n_close_after_rmw[1], n_close_after_rmw[2], n_close_after_rmw[3], n_close_after_rmw[4]);
+
+    // No close is held back past the bound
+    if (close_held_worst > CLOSE_HOLD_MAX)
+      tb_fail($sformatf("a close was held back for %0d cycles in a row, bound %0d", close_held_worst,
+                        CLOSE_HOLD_MAX));
 
     // Each test must have reached the case it is for
     case (test)
@@ -907,6 +969,11 @@ module tb_wr_desc;
       end
       "rebuild": if (n_flushed < 3) tb_fail("no write-back in flight at a rebuild");
       "mark_race": if (n_mark_race_before < 20 || n_mark_race_after < 20) tb_fail("reads did not meet marks");
+      "close_starve": begin
+        if (close_held_long < 100)
+          tb_fail($sformatf("only %0d closes held back for %0d cycles or more", close_held_long, CLOSE_FORCE));
+        if (port_use[2] < cycles / 4) tb_fail($sformatf("only %0d late flags granted", port_use[2]));
+      end
       default: begin
       end
     endcase
