@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Descriptor table port wait bounds"""
+"""Descriptor table port bounds"""
 
 import functools
 import itertools
@@ -7,77 +7,180 @@ import re
 import sys
 
 # Port cycle kinds: r read that writes back, s scrub read that writes back, p read without
-# write-back, W write-back, C close, - idle. A write-back falls 3 cycles after its read.
+# write-back, W write-back, C close, - no read or close. A write-back falls 3 cycles after its read.
 KINDS = "rspWC-"
+DEFS = "rtl/include/ak_pdc_defs.vh"
+NAMES = ("AK_DT_WAIT_MAX", "AK_DT_SCRUB_WAIT", "AK_DT_SCRUB_GRANT_MAX", "AK_DT_CLOSE_FORCE",
+         "AK_DT_CLOSE_HOLD_MAX")
 
 
-def close_allowed(history):
-    """The writer may make a close: no write-back now, and no close or write-back just before."""
-    return history[0] not in "rs" and history[2] not in "CW"
+def read_figures():
+    """Figures of the interface reference, from the shared include file."""
+    try:
+        text = open(DEFS).read()
+    except OSError as error:
+        print(f"[bound] FAIL: cannot read {DEFS}: {error}")
+        sys.exit(1)
+    figures = {}
+    for name in NAMES:
+        match = re.search(rf"localparam integer {name} = (\d+);", text)
+        if not match:
+            print(f"[bound] FAIL: {name} not found in {DEFS}")
+            sys.exit(1)
+        figures[name] = int(match.group(1))
+    return figures
 
 
-@functools.lru_cache(maxsize=None)
-def turn_wait(history, others, forced_scrub):
-    """Longest wait of a turn read, given the reads still ahead of it in the turns."""
+FIG = read_figures()
+FORCE = FIG["AK_DT_CLOSE_FORCE"]
+# An urgent scrub read follows the previous scrub grant by at least the interval of 1 and the wait
+SCRUB_GAP = 1 + FIG["AK_DT_SCRUB_WAIT"]
+
+
+def port_cycle(history, count, read_wait, reads):
+    """Yield (kind, room, next count) for every port cycle that the rules allow.
+
+    history holds the kinds of the last three cycles, oldest first, and count the close
+    count of the writer. The writer may make a close when the previous cycle left room,
+    which is when the count is 0.
+    """
     write_back = history[0] in "rs"
-    worst = 0
-    for close in ([False, True] if close_allowed(history) else [False]):
-        for scrub in ([False, True] if forced_scrub else [False]):
-            if write_back:
-                if close or scrub:
-                    continue
-                cycles = 1 + turn_wait(history[1:] + "W", others, forced_scrub)
-            elif close:
-                if scrub:
-                    continue
-                cycles = 1 + turn_wait(history[1:] + "C", others, forced_scrub)
-            elif scrub:
-                cycles = 1 + turn_wait(history[1:] + "s", others, False)
-            elif others:
-                cycles = 1 + turn_wait(history[1:] + others[0], others[1:], forced_scrub)
-            else:
-                cycles = 0
-            worst = max(worst, cycles)
-    return worst
-
-
-@functools.lru_cache(maxsize=None)
-def scrub_wait(history):
-    """Longest wait of a forced scrub read, which only write-backs and closes go ahead of."""
-    write_back = history[0] in "rs"
-    worst = 0
-    for close in ([False, True] if close_allowed(history) else [False]):
-        if write_back:
-            if close:
-                continue
-            cycles = 1 + scrub_wait(history[1:] + "W")
-        elif close:
-            cycles = 1 + scrub_wait(history[1:] + "C")
+    wb_next = history[1] in "rs"
+    force = count >= FORCE
+    if write_back:
+        kinds = ["W"]
+    else:
+        kinds = (["C"] if count == 0 else []) + reads
+    for kind in kinds:
+        room = not wb_next and (force or not (kind in "CW" and read_wait))
+        if room:
+            after = 0
+        elif force:
+            after = count
         else:
-            cycles = 0
+            after = count + 1
+        yield kind, room, after
+
+
+def reachable():
+    """Every (history, count) that the port can reach from the end of a sweep."""
+    start = ("---", 0)
+    seen = {start}
+    todo = [start]
+    while todo:
+        history, count = todo.pop()
+        for read_wait in (False, True):
+            reads = list("rsp") if read_wait else ["-"]
+            for kind, _, after in port_cycle(history, count, read_wait, reads):
+                state = (history[1:] + kind, after)
+                if state not in seen:
+                    seen.add(state)
+                    todo.append(state)
+    return seen
+
+
+@functools.lru_cache(maxsize=None)
+def turn_wait(history, count, others, since_scrub):
+    """Longest wait of a turn read, given the reads still ahead of it in the turns."""
+    reads = ["turn"]
+    if since_scrub >= SCRUB_GAP:
+        reads += ["s", "p"]
+    since = min(since_scrub + 1, SCRUB_GAP)
+    worst = 0
+    for kind, _, after in port_cycle(history, count, True, reads):
+        if kind == "turn":
+            if not others:
+                continue
+            cycles = 1 + turn_wait(history[1:] + others[0], after, others[1:], since)
+        elif kind in "sp":
+            cycles = 1 + turn_wait(history[1:] + kind, after, others, 1)
+        else:
+            cycles = 1 + turn_wait(history[1:] + kind, after, others, since)
         worst = max(worst, cycles)
     return worst
 
 
-def main():
-    # Read the bounds of the interface reference from the include file
-    defs = open("rtl/include/ak_pdc_defs.vh").read()
-    wait_max = int(re.search(r"AK_DT_WAIT_MAX = (\d+);", defs).group(1))
+@functools.lru_cache(maxsize=None)
+def scrub_wait(history, count):
+    """Longest wait of an urgent scrub read, which only write-backs and closes go ahead of."""
+    worst = 0
+    for kind, _, after in port_cycle(history, count, True, ["scrub"]):
+        if kind != "scrub":
+            worst = max(worst, 1 + scrub_wait(history[1:] + kind, after))
+    return worst
 
-    # The other three requesters hold at least one of the trigger unit and APB, which never write back
+
+def close_hold(states):
+    """Longest run of cycles without close room, or None when a run can last for ever."""
+    longest = {}
+    on_path = set()
+
+    def run(state):
+        if state in longest:
+            return longest[state]
+        if state in on_path:
+            raise RecursionError
+        on_path.add(state)
+        history, count = state
+        worst = 0
+        for read_wait in (False, True):
+            reads = list("rsp") if read_wait else ["-"]
+            for kind, room, after in port_cycle(history, count, read_wait, reads):
+                if not room:
+                    worst = max(worst, 1 + run((history[1:] + kind, after)))
+        on_path.discard(state)
+        longest[state] = worst
+        return worst
+
+    try:
+        return max(run(state) for state in states)
+    except RecursionError:
+        return None
+
+
+def main():
+    print(f"[bound] rules: close count forces room after {FORCE} cycles, urgent scrub after "
+          f"{FIG['AK_DT_SCRUB_WAIT']} cycles")
+
+    # Find the states of the port
+    states = reachable()
+    print(f"[bound] {len(states)} reachable port states")
+
+    # Close hold over every run of the port
+    hold = close_hold(states)
+    hold_text = "without end" if hold is None else f"{hold} cycles"
+    print(f"[bound] close held back: at most {hold_text} in a row "
+          f"(AK_DT_CLOSE_HOLD_MAX {FIG['AK_DT_CLOSE_HOLD_MAX']})")
+
+    # Turn reads behind up to three others, which hold at least one of the trigger unit and APB
     orders = set()
     for late in "rp":
         for expire in "rp":
             orders.update(itertools.permutations(["p", late, expire]))
-    histories = ["".join(h) for h in itertools.product(KINDS, repeat=3)]
+    try:
+        turn = max(turn_wait(history, count, order[:ahead], since)
+                   for history, count in states for order in orders for ahead in range(4)
+                   for since in range(SCRUB_GAP + 1))
+    except RecursionError:
+        turn = None
+    turn_text = "without end" if turn is None else f"{turn} cycles"
+    print(f"[bound] turn read: granted at most {turn_text} after it is taken "
+          f"(AK_DT_WAIT_MAX {FIG['AK_DT_WAIT_MAX']})")
 
-    turn = max(turn_wait(h, order[:n], forced)
-               for h in histories for order in orders for n in range(4) for forced in (False, True))
-    scrub = max(scrub_wait(h) for h in histories)
-    print(f"[bound] turn read: at most {turn} cycles to its grant (AK_DT_WAIT_MAX {wait_max})")
-    print(f"[bound] forced scrub read: at most {scrub} port cycles after its 16-cycle wait (reference 3)")
-    if turn > wait_max or scrub > 3:
-        print("[bound] FAIL")
+    # Urgent scrub read
+    scrub = FIG["AK_DT_SCRUB_WAIT"] + max(scrub_wait(history, count) for history, count in states)
+    print(f"[bound] scrub read: granted at most {scrub} cycles after its interval "
+          f"(AK_DT_SCRUB_GRANT_MAX {FIG['AK_DT_SCRUB_GRANT_MAX']})")
+
+    failed = []
+    if hold is None or hold > FIG["AK_DT_CLOSE_HOLD_MAX"]:
+        failed.append("close hold")
+    if turn is None or turn > FIG["AK_DT_WAIT_MAX"]:
+        failed.append("turn read")
+    if scrub > FIG["AK_DT_SCRUB_GRANT_MAX"]:
+        failed.append("scrub read")
+    if failed:
+        print(f"[bound] FAIL: {', '.join(failed)} above the reference")
         return 1
     print("[bound] PASS")
     return 0

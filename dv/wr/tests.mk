@@ -11,7 +11,7 @@ $(foreach t,$(WR_TESTS),$(eval wr_$(t)_ARGS := +test=$(t)))
 # Descriptor table unit tests
 WR_DESC_FILES := -f rtl/common.f rtl/wr/ak_wr_desc_pipe.v rtl/wr/ak_wr_desc.v dv/sva/ak_wr_desc_sva.sv \
                  -Idv/store dv/wr/tb_wr_desc.sv
-WR_DESC_TESTS := basic full same burst scrub scrub_starve upset close_rmw rebuild mark_race
+WR_DESC_TESTS := basic full same burst scrub scrub_starve upset close_rmw rebuild mark_race close_starve
 TESTS += $(addprefix wr_desc_,$(WR_DESC_TESTS))
 $(foreach t,$(WR_DESC_TESTS),$(eval wr_desc_$(t)_TOP := tb_wr_desc))
 $(foreach t,$(WR_DESC_TESTS),$(eval wr_desc_$(t)_FILES := $(WR_DESC_FILES)))
@@ -23,3 +23,10 @@ TESTS += $(addprefix wr_,$(WR_PICK_TESTS))
 $(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_TOP := tb_wr))
 $(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_FILES := $(WR_FILES)))
 $(foreach t,$(WR_PICK_TESTS),$(eval wr_$(t)_ARGS := +test=$(t)))
+
+# Exhaustive search of the descriptor port rules, against the figures of the shared include file
+.PHONY: wr-desc-port-bound
+ELAB_EXTRA += wr-desc-port-bound
+
+wr-desc-port-bound:
+	@python3 dv/wr/desc_port_bound.py
