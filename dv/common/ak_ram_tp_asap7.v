@@ -3,6 +3,7 @@
 `default_nettype none
 module ak_ram_tp_asap7 (
     clk,
+    rst_n,
     we,
     re,
     waddr,
@@ -13,6 +14,7 @@ module ak_ram_tp_asap7 (
     rdata_c
 );
   input wire clk;
+  input wire rst_n;
   input wire [2:0] we;
   input wire [2:0] re;
   input wire [6:0] waddr;
@@ -27,6 +29,7 @@ module ak_ram_tp_asap7 (
       .WIDTH(33)
   ) u_ram_a (
       .ak_clk(clk),
+      .ak_rst_n(rst_n),
       .ak_we(we[0]),
       .ak_waddr(waddr[5:0]),
       .ak_wdata(wdata[32:0]),
@@ -40,6 +43,7 @@ module ak_ram_tp_asap7 (
       .WIDTH(100)
   ) u_ram_b (
       .ak_clk(clk),
+      .ak_rst_n(rst_n),
       .ak_we(we[1]),
       .ak_waddr(waddr),
       .ak_wdata(wdata),
@@ -53,6 +57,7 @@ module ak_ram_tp_asap7 (
       .WIDTH(8)
   ) u_ram_c (
       .ak_clk(clk),
+      .ak_rst_n(rst_n),
       .ak_we(we[2]),
       .ak_waddr(waddr[3:0]),
       .ak_wdata(wdata[7:0]),

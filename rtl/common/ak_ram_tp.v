@@ -3,6 +3,7 @@
 `default_nettype none
 module ak_ram_tp (
     ak_clk,
+    ak_rst_n,
     ak_we,
     ak_waddr,
     ak_wdata,
@@ -10,16 +11,17 @@ module ak_ram_tp (
     ak_raddr,
     ak_rdata
 );
-  parameter DEPTH = 64;
-  parameter WIDTH = 16;
-  localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  parameter integer DEPTH = 64;
+  parameter integer WIDTH = 16;
+  localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
   input wire ak_clk;
+  input wire ak_rst_n;
   input wire ak_we;
-  input wire [AW-1:0] ak_waddr;
+  input wire [ADDR_W-1:0] ak_waddr;
   input wire [WIDTH-1:0] ak_wdata;
   input wire ak_re;
-  input wire [AW-1:0] ak_raddr;
+  input wire [ADDR_W-1:0] ak_raddr;
   output wire [WIDTH-1:0] ak_rdata;
 
   // A read of the word written in the same cycle returns the old word here but
@@ -27,6 +29,7 @@ module ak_ram_tp (
 `ifndef AK_ASAP7
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rdata_q;
+  wire unused_rst = ak_rst_n;
 
   always @(posedge ak_clk) begin
     if (ak_we) mem[ak_waddr] <= ak_wdata;
@@ -45,6 +48,7 @@ module ak_ram_tp (
           .WIDTH(WIDTH)
       ) u_regfile (
           .ak_clk(ak_clk),
+          .ak_rst_n(ak_rst_n),
           .ak_we(ak_we),
           .ak_waddr(ak_waddr),
           .ak_wdata(ak_wdata),
@@ -55,6 +59,7 @@ module ak_ram_tp (
     end else begin : g_ff
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
+      wire unused_rst = ak_rst_n;
 
       always @(posedge ak_clk) begin
         if (ak_we) mem[ak_waddr] <= ak_wdata;

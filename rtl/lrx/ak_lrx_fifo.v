@@ -218,6 +218,7 @@ module ak_lrx_fifo (
       .WIDTH(ENTRY_W)
   ) u_ram (
       .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
       .ak_we(write_token || write_word),
       .ak_waddr(write_addr),
       .ak_wdata({ak_cn, write_data}),
