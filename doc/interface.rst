@@ -760,10 +760,11 @@ The writer counts the cycles in a row in which these rules let it make no
 close, whether or not it has a close to make. Once the count reaches 6
 (``AK_DT_CLOSE_FORCE``), a waiting read no longer holds a close back, and only
 the port cycle of a write-back does, until the writer may make a close again
-and the count starts from 0. Modifying reads cannot fill every port cycle with
-their write-backs, so the writer holds a close back for at most 7 cycles in a
-row (``AK_DT_CLOSE_HOLD_MAX``) whatever the read traffic. A close that waits for
-nothing else is made at most 7 cycles after the writer is ready to make it.
+and the count starts from 0. Because modifying reads cannot fill every port
+cycle with their write-backs, the writer holds a close back for at most 7
+cycles in a row (``AK_DT_CLOSE_HOLD_MAX``) whatever the read traffic. A close
+that waits for nothing else is therefore made at most 7 cycles later than it
+would be without reads.
 
 The table behaves as if each access were done alone at its grant, in grant
 order, and accesses in flight on one entry forward to each other to keep that
