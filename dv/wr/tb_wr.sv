@@ -1432,6 +1432,7 @@ module tb_wr;
     held.delete();
     free_active = 1'b0;
     dt_active = 1'b0;
+    dt_req = 1'b0;
     era_k = 0;
     prog_k = -1;
     close_k = 0;
