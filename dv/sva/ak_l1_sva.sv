@@ -61,6 +61,10 @@ module ak_l1_sva #(
     input logic reader_res_valid,
     input logic [9:0] reader_ovf_left,
     input logic [4:0] reader_used,
+    input logic [4:0] reader_fifo_count,
+    input logic [3:0] reader_reads,
+    input logic reader_pos_valid,
+    input logic reader_ev_trig,
     input logic [1:0] expiry_state,
     input logic expiry_due,
     input logic commit_valid
@@ -327,6 +331,32 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) take_wait < TAKE_MAX)
   else $error("ak_l1: free command of crossing %03h waited %0d cycles for the writer", ak_l1_free_cn, take_wait);
 
+  // Reader state: reads in flight only during a walk, the overflow flag only on overflow
+  // events, and the room count made of the FIFO, the beat stage, the trailer still owed by
+  // an open event and every record read in flight
+  localparam logic [2:0] RD_WALK = 3'd2;
+  localparam logic [2:0] RD_TRAIL = 3'd3;
+  wire reader_open = reader_state == RD_WALK || reader_state == RD_TRAIL || reader_state == RD_OTRAIL;
+  wire [4:0] reader_owed = reader_fifo_count + 5'(p_valid) + 5'(reader_open) + 5'($countones(reader_reads));
+
+  a_reader_state :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) reader_state <= RD_OTRAIL)
+  else $error("ak_l1: reader in state %0d", reader_state);
+
+  a_reader_reads :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      reader_state != RD_WALK |-> reader_reads == '0 && !reader_pos_valid)
+  else $error("ak_l1: store reads %b in flight outside a walk", reader_reads);
+
+  a_reader_overflow_flag :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      reader_open |-> reader_ev_trig == (reader_state == RD_OTRAIL))
+  else $error("ak_l1: trigger-overflow flag %0d in reader state %0d", reader_ev_trig, reader_state);
+
+  a_reader_room :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) reader_used == reader_owed)
+  else $error("ak_l1: room count %0d, %0d beats held or owed", reader_used, reader_owed);
+
   final
     $display("[ak_l1_sva] longest event %0d ready cycles, smallest margin to its bound %0d, longest expiry pass %0d cycles, longest free take %0d cycles, longest descriptor read %0d cycles",
              event_wait_max, event_margin_min, pass_wait_max, take_wait_max, dt_wait_max);
@@ -415,6 +445,10 @@ bind ak_l1 ak_l1_sva #(
     .reader_res_valid(u_reader.res_valid_q),
     .reader_ovf_left(u_reader.ovf_left_q),
     .reader_used(u_reader.used_q),
+    .reader_fifo_count(u_reader.unused_fifo_count),
+    .reader_reads({u_reader.issue_valid_q, u_reader.tag_s1_valid_q, u_reader.tag_s2_valid_q, u_reader.tag_s3_valid_q}),
+    .reader_pos_valid(u_reader.pos_valid_q),
+    .reader_ev_trig(u_reader.ev_flags_q[AK_FLAG_TRIG_OVERFLOW]),
     .expiry_state(u_expiry.state_q),
     .expiry_due(u_expiry.due),
     .commit_valid(commit_valid)
