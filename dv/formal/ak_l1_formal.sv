@@ -244,9 +244,29 @@ module ak_l1_formal #(
     else if (judged) run_q <= run_q + 1'b1;
   end
 
+`ifdef AK_L1_LOST
+  // Check that the accept after OVF_MAX in a row without an entry gets no event
+  logic lost_q;
+  logic [7:0] lost_num_q;
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      lost_q <= 1'b0;
+      lost_num_q <= '0;
+    end else if (judged && !took_entry && run_q == (OVF_W + 1)'(OVF_MAX) && !lost_q) begin
+      lost_q <= 1'b1;
+      lost_num_q <= u_l1.acc_num_s2;
+    end
+  end
+
+  always @(*) begin
+    assume (!ak_resync_hold && !ak_resync_restart);
+  end
+
+`else
   always @(*) begin
     assume (!(judged && !took_entry && run_q == (OVF_W + 1)'(OVF_MAX)));
   end
+`endif
 
   // Follow the readout: accepts owed an event, events started at the sink, and the number
   // that the next header must carry
@@ -269,6 +289,12 @@ module ak_l1_formal #(
       else if (header) expect_num_q <= expect_num_q + 8'd1;
     end
   end
+
+`ifdef AK_L1_LOST
+  always @(posedge ak_clk) begin
+    if (!first_q) a_lost_no_event: assert (!(lost_q && header && header_num == lost_num_q));
+  end
+`endif
 
 `ifdef AK_L1_RESTART_ANY
   // Record each accept's number and compare headers with them in order
@@ -307,6 +333,17 @@ module ak_l1_formal #(
       a_order_number: assert (!header || (ak_ro_tdata[63:60] == 4'hE && header_num == expect_num_q));
     end
   end
+
+`ifdef AK_L1_COVER
+  // Reach an overflow event behind a queued one, a resync event and a walk of two pages
+  always @(posedge ak_clk) begin
+    if (!first_q) begin
+      c_order_overflow: cover (header && ak_ro_tdata[30] && header_num == 8'd2);
+      c_order_resync: cover (header && ak_ro_tdata[32] && header_num == 8'd1);
+      c_order_records: cover (ak_ro_tvalid && ak_ro_tready && ak_ro_tlast && ak_ro_tdata[61:48] == 14'd2);
+    end
+  end
+`endif
 `endif
 
 `ifndef AK_L1_RESTART_ANY
