@@ -396,6 +396,128 @@ its counted place among them. The oldest-first property holds for ages up to
 orders them. The store proofs
 and their input rules are described in the store harness guide.
 
+The trigger unit proofs run ``ak_l1`` alone inside the wrapper
+``ak_l1_formal``. The solver drives the descriptor table port, the store read
+port and the writer's free port within the handshake and latency rules of the
+interface reference, and it drives every other input within the rules below.
+Ports are connected by name, so an output that the unit gains can be left
+open in the wrapper. The proofs run at these sizes:
+
+=================== ======= ===================================================
+Parameter           Value   Effect
+=================== ======= ===================================================
+``QUEUE_DEPTH``     4       an accept takes no entry while 4 entries are held
+``PAGES``           8       two pages per bank
+``CN_W``            4       16 crossing numbers
+``CID_W``           2       4 descriptors
+``LATENCY_W``       2       ``L`` up to 3
+``OVF_W``           2       up to 3 accepts without an entry are answered
+``OUT_DEPTH``       4       4 beats in the readout FIFO
+``STARVE``          1       ``STARVE_LIMIT`` of the grant and free rules
+=================== ======= ===================================================
+
+=================== =============================================================
+Input               Rule
+=================== =============================================================
+reset               asserted in the first cycle only
+configuration       held from reset
+crossing counter    steps by one at a strobe, and is set anew at a restart
+writer crossing     steps by one, never past the counter, and is set with it
+resync              a restart only while the hold or its effect lasts
+descriptor table    an answer only while a read is requested
+store               a grant only to a requesting bank, and every read returned
+                    3 cycles after its grant
+accepts             none that the reference answers with no event, that is a
+                    fourth in a row that takes no entry
+sink, free port     ready in any cycle
+=================== =============================================================
+
+``l1_order`` proves by k-induction that the readout carries exactly one event
+per accept, in accept order. The wrapper numbers the accepts from zero after
+reset and after every restart, as the reference does, and counts the accepts
+still owed an event. ``a_order_owed`` fails on a header that no accept is owed,
+and ``a_order_number`` fails on a header whose event number is not the next
+one owed. Because the numbers are consecutive and fewer than 256 events are
+ever owed, a lost, repeated or reordered event breaks one of the two. In this
+proof a restart comes only after every event owed has left whole. The step is
+closed by seven helper assertions (``a_helper_*``), proved with it. They place
+every event owed, in order and with consecutive numbers, in the readout FIFO,
+the beat stage, the reader's pending overflow events, the queue entries with
+the accepts counted on each, and the two input stages. They also tie the
+reader's room count, the held count and the overflow flag to the same beats,
+and keep store reads in flight to the walk. The matching concurrent checks of
+``ak_l1_sva`` are ``a_event_order``, ``a_event_has_accept``,
+``a_reader_room``, ``a_reader_reads``, ``a_reader_overflow_flag`` and
+``a_held_count``.
+
+``l1_restart`` is the same check with a restart allowed at any point of a
+resync. It fails at step 10 and is listed in ``dv/known_failures.txt``. When
+an entry retires in the cycle in which an accept that takes no entry is
+judged, the reader numbers that accept's overflow event after the entry, so
+an accept numbered from zero after a restart carries the old count:
+
+=================== ============================================================
+Stimulus            an accept takes an entry, a resync hold and restart follow,
+                    and the first accept numbered after the restart finds the
+                    writer lag at its limit and is judged in the cycle in
+                    which that entry retires
+Expected            its event carries event number 0, the first after the
+                    restart
+Seen                it carries event number 1, the entry's number plus one
+=================== ============================================================
+
+``l1_lost`` drops the rule that keeps lost accepts out and checks the one
+that defines them. With ``OVF_W`` of 2, at most 3 accepts in a row that take
+no entry are answered, and ``a_lost_no_event`` fails on an event for the
+fourth. It fails at step 16 and is listed in ``dv/known_failures.txt``:
+
+=================== ============================================================
+Stimulus            the writer lag is at its limit with the queue empty, and
+                    accepts arrive while the sink takes the overflow events
+Expected            the fourth accept in a row gets no event (the 1,024th at
+                    full size)
+Seen                the reader counts it among its pending overflow events,
+                    which never hold more than 3 here, and sends its event
+=================== ============================================================
+
+``l1_bound`` checks the readout latency of the interface reference,
+``96 + (STARVE_LIMIT + 1) * N`` ready cycles from an event's start to its
+trailer, on one accept that the solver picks. It counts the cycles with
+``ak_ro_tready`` high from the latest of the accept, the trailer before it and
+the close of its crossing when the accept was live and the crossing open.
+``a_event_bound`` of ``ak_l1_sva`` checks the same bound in simulation. The
+proof adds these input rules:
+
+=================== ============================================================
+Input               Rule
+=================== ============================================================
+state               after the sweep, no resync, no ECC error and no bad link
+strobes             at least 48 cycles apart, and no accept in a strobe cycle
+descriptor table    every read answered within 15 cycles of its request
+                    (``AK_DT_WAIT_MAX`` and ``AK_DT_READ_LATENCY``)
+store               every read granted within ``STARVE + 1`` cycles
+free port           every command taken within ``STARVE + 2`` cycles
+descriptors         a record count of at most 5, so a walk spans two pages
+closes              in order, each after the tick of its crossing and only once
+                    the expiry engine has passed the crossing 4 before it
+zone reader         finishes closed crossings in order
+=================== ============================================================
+
+The strobe spacing keeps the expiry engine, which may take ``40 + 2 *
+STARVE_LIMIT`` cycles per crossing, from falling a whole counter range behind
+at 16 crossing numbers. ``l1_bound`` is bounded. An event of ``N`` records
+breaks the bound only after ``97 + 2 N`` ready cycles, so a run to depth 100
+reaches only events that start within the first two cycles after reset, with
+the unit otherwise idle. Deeper runs grow too slow for ``make formal``. A run to
+depth 110 spent about three minutes on step 100 alone and was stopped after
+six more minutes in step 101. Two induction attempts did not close. A k-induction of length 4 failed
+because the wrapper's cycle count of the picked accept can start at any value
+in an unreachable state, and bounding it would need an invariant that ties the
+count to the progress of the queue, the reader and both ports. IC3 (``abc
+pdr``) had not converged at frame 12 when its limit of 1,500 s stopped it. ``l1_cover`` reaches an overflow
+event behind a queued one, a resync event and the trailer of a walk under the
+rules of ``l1_order``, to show that its assumptions leave those paths open.
+
 A bounded proof checks every input sequence of up to its depth in cycles from
 reset and nothing beyond it. An induction proof holds for every reachable
 state.
@@ -423,6 +545,13 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
 ``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    114      ``harness_*``
+``a_order_owed``         ``ak_l1_formal``         ``l1_order``    induction  2     72       ``l1_*``, ``harness_*``
+``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     72       ``l1_*``, ``harness_*``
+``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     72       ``l1_*``, ``harness_*``
+``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    395      none
+``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    51       none, fails (listed)
+``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    55       none, fails (listed)
+``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   127      ``l1_*``, ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
 
 The times are wall-clock seconds of one ``make formal`` run with
@@ -430,6 +559,12 @@ The times are wall-clock seconds of one ``make formal`` run with
 which took 12 min 24 s in all (12 min 47 s of processor time). ``mrg_flow`` is a
 k-induction whose step is closed by the wrapper's ``a_helper`` (see above), and
 ``mrg_oldest`` leaves that helper out.
+
+The trigger unit rows come from single runs of ``make formal-<name>`` beside
+other jobs at a load average of about 26, where the solvers waited for a
+processor most of the time. The processor time of those runs was 11 s for
+``l1_order``, 8 s for ``l1_restart``, 19 s for ``l1_lost``, 231 s for
+``l1_cover`` and 46 s for ``l1_bound``.
 
 ``store_event`` ran to depth 22 and failed ``a_event_order`` at step 19. With
 the proof's 4-entry trigger queue, an accept that found every entry held while

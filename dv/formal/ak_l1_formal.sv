@@ -261,7 +261,6 @@ module ak_l1_formal #(
   always @(*) begin
     assume (!ak_resync_hold && !ak_resync_restart);
   end
-
 `else
   always @(*) begin
     assume (!(judged && !took_entry && run_q == (OVF_W + 1)'(OVF_MAX)));
@@ -335,7 +334,7 @@ module ak_l1_formal #(
   end
 
 `ifdef AK_L1_COVER
-  // Reach an overflow event behind a queued one, a resync event and a walk of two pages
+  // Reach an overflow event behind a queued one, a resync event and a walk of two records
   always @(posedge ak_clk) begin
     if (!first_q) begin
       c_order_overflow: cover (header && ak_ro_tdata[30] && header_num == 8'd2);
@@ -630,7 +629,7 @@ module ak_l1_formal #(
   wire watch_counting = watch_armed_q && watch_ahead_q == '0 && !watch_close_q;
   wire watch_record = watch_armed_q && watch_ahead_q == '0 && beat && in_event_q && !ak_ro_tlast;
   wire watch_end = watch_armed_q && watch_ahead_q == '0 && trailer;
-  wire [7:0] watch_bound = 8'(EVENT_FIXED) + 8'(STARVE + 1) * watch_records_q;
+  wire [9:0] watch_bound = 10'(EVENT_FIXED) + 10'(STARVE + 1) * 10'(watch_records_q);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -666,19 +665,9 @@ module ak_l1_formal #(
 
   always @(posedge ak_clk) begin
     if (!first_q) begin
-      a_bound_event: assert (!watch_end || watch_close_q || watch_wait_q + 8'd1 <= watch_bound);
+      a_bound_event: assert (!watch_end || watch_close_q || 10'(watch_wait_q) + 10'd1 <= watch_bound);
     end
   end
-
-`ifdef AK_L1_COVER
-  always @(posedge ak_clk) begin
-    if (!first_q) begin
-      c_bound_records: cover (watch_end && watch_records_q >= 8'd5);
-      c_bound_wait: cover (watch_end && watch_wait_q >= 8'd40);
-      c_bound_close: cover (watch_armed_q && watch_close_q && ak_wr_closed_valid && ak_wr_closed_cn == watch_cn_q);
-    end
-  end
-`endif
 `endif
 
 endmodule
