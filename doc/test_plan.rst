@@ -445,7 +445,9 @@ every event owed, in order and with consecutive numbers, in the readout FIFO,
 the beat stage, the reader's pending overflow events, the queue entries with
 the accepts counted on each, and the two input stages. They also tie the
 reader's room count, the held count and the overflow flag to the same beats,
-and keep store reads in flight to the walk. The matching concurrent checks of
+and keep store reads in flight to the walk. With the reader's overflow events
+numbered one further in a copy of the RTL, the induction step fails and the
+proof is not passed. The matching concurrent checks of
 ``ak_l1_sva`` are ``a_event_order``, ``a_event_has_accept``,
 ``a_reader_room``, ``a_reader_reads``, ``a_reader_overflow_flag`` and
 ``a_held_count``.
@@ -508,7 +510,9 @@ STARVE_LIMIT`` cycles per crossing, from falling a whole counter range behind
 at 16 crossing numbers. ``l1_bound`` is bounded. An event of ``N`` records
 breaks the bound only after ``97 + 2 N`` ready cycles, so a run to depth 100
 reaches only events that start within the first two cycles after reset, with
-the unit otherwise idle. Deeper runs grow too slow for ``make formal``. A run to
+the unit otherwise idle. With the fixed part of the bound lowered from 96 to 20
+cycles in a copy of the wrapper, the run fails at step 24, so the count and
+the check work on the events it reaches. Deeper runs grow too slow for ``make formal``. A run to
 depth 110 spent about three minutes on step 100 alone and was stopped after
 six more minutes in step 101. Two induction attempts did not close. A k-induction of length 4 failed
 because the wrapper's cycle count of the picked accept can start at any value
@@ -545,13 +549,13 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
 ``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    114      ``harness_*``
-``a_order_owed``         ``ak_l1_formal``         ``l1_order``    induction  2     72       ``l1_*``, ``harness_*``
-``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     72       ``l1_*``, ``harness_*``
-``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     72       ``l1_*``, ``harness_*``
-``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    395      none
-``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    51       none, fails (listed)
-``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    55       none, fails (listed)
-``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   127      ``l1_*``, ``harness_*``
+``a_order_owed``         ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
+``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
+``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
+``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    15       none
+``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    10       none, fails (listed)
+``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    18       none, fails (listed)
+``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   51       ``l1_*``, ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
 
 The times are wall-clock seconds of one ``make formal`` run with
@@ -560,11 +564,11 @@ which took 12 min 24 s in all (12 min 47 s of processor time). ``mrg_flow`` is a
 k-induction whose step is closed by the wrapper's ``a_helper`` (see above), and
 ``mrg_oldest`` leaves that helper out.
 
-The trigger unit rows come from single runs of ``make formal-<name>`` beside
-other jobs at a load average of about 26, where the solvers waited for a
-processor most of the time. The processor time of those runs was 11 s for
-``l1_order``, 8 s for ``l1_restart``, 19 s for ``l1_lost``, 231 s for
-``l1_cover`` and 46 s for ``l1_bound``.
+The trigger unit rows come from single runs of ``dv/formal/run_proof.sh``,
+which ``make formal-<name>`` calls, beside other jobs at a load average of
+about 13. The processor time of those runs, as ``time`` reports it, was 11 s
+for ``l1_order``, 7 s for ``l1_restart``, 16 s for ``l1_lost``, 13 s for
+``l1_cover`` and 41 s for ``l1_bound``.
 
 ``store_event`` ran to depth 22 and failed ``a_event_order`` at step 19. With
 the proof's 4-entry trigger queue, an accept that found every entry held while

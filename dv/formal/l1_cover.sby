@@ -4,7 +4,7 @@ depth 20
 timeout 1500
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DAK_L1_COVER -I. ak_fifo.v ak_crc32.v ak_l1_queue.v ak_l1_expiry.v ak_l1_reader.v ak_l1.v ak_l1_formal.sv --top ak_l1_formal
