@@ -446,8 +446,8 @@ the beat stage, the reader's pending overflow events, the queue entries with
 the accepts counted on each, and the two input stages. They also tie the
 reader's room count, the held count and the overflow flag to the same beats,
 and keep store reads in flight to the walk. With the reader's overflow events
-numbered one further in a copy of the RTL, the induction step fails and the
-proof is not passed. The matching concurrent checks of
+numbered one further in a copy of the RTL, the induction step fails, which
+``make formal`` counts as a failed proof. The matching concurrent checks of
 ``ak_l1_sva`` are ``a_event_order``, ``a_event_has_accept``,
 ``a_reader_room``, ``a_reader_reads``, ``a_reader_overflow_flag`` and
 ``a_held_count``.
@@ -499,7 +499,8 @@ descriptor table    every read answered within 15 cycles of its request
                     (``AK_DT_WAIT_MAX`` and ``AK_DT_READ_LATENCY``)
 store               every read granted within ``STARVE + 1`` cycles
 free port           every command taken within ``STARVE + 2`` cycles
-descriptors         a record count of at most 5, so a walk spans two pages
+descriptors         a record count of at most 5, so a walk spans up to two
+                    pages
 closes              in order, each after the tick of its crossing and only once
                     the expiry engine has passed the crossing 4 before it
 zone reader         finishes closed crossings in order
@@ -507,20 +508,26 @@ zone reader         finishes closed crossings in order
 
 The strobe spacing keeps the expiry engine, which may take ``40 + 2 *
 STARVE_LIMIT`` cycles per crossing, from falling a whole counter range behind
-at 16 crossing numbers. ``l1_bound`` is bounded. An event of ``N`` records
-breaks the bound only after ``97 + 2 N`` ready cycles, so a run to depth 100
-reaches only events that start within the first two cycles after reset, with
-the unit otherwise idle. With the fixed part of the bound lowered from 96 to 20
-cycles in a copy of the wrapper, the run fails at step 24, so the count and
-the check work on the events it reaches. Deeper runs grow too slow for ``make formal``. A run to
-depth 110 spent about three minutes on step 100 alone and was stopped after
-six more minutes in step 101. Two induction attempts did not close. A k-induction of length 4 failed
-because the wrapper's cycle count of the picked accept can start at any value
-in an unreachable state, and bounding it would need an invariant that ties the
-count to the progress of the queue, the reader and both ports. IC3 (``abc
-pdr``) had not converged at frame 12 when its limit of 1,500 s stopped it. ``l1_cover`` reaches an overflow
-event behind a queued one, a resync event and the trailer of a walk under the
-rules of ``l1_order``, to show that its assumptions leave those paths open.
+at 16 crossing numbers.
+
+``l1_bound`` is bounded. An event of ``N`` records breaks the bound only after
+``97 + 2 N`` ready cycles, so a run to depth 100 reaches only events that
+start within the first two cycles after reset, with the unit otherwise idle.
+With the fixed part of the bound lowered from 96 to 20 cycles in a copy of the
+wrapper, the run fails at step 24, so the count and the check work on the
+events that it reaches. Deeper runs grow too slow for ``make formal``. A run
+to depth 110 spent about three minutes on step 100 alone and was stopped after
+six more minutes in step 101. Two induction attempts on the bound did not
+close. A k-induction of length 4 failed because the wrapper's cycle count of
+the picked accept can start at any value in an unreachable state, and
+bounding it would need an invariant that ties the count to the progress of
+the queue, the reader and both ports. IC3 (``abc pdr``) had not converged at
+frame 12 when its limit of 1,500 s stopped it. The readout latency is
+therefore not proved.
+
+``l1_cover`` reaches an overflow event behind a queued one, a resync event and
+the trailer of a walk under the rules of ``l1_order``, to show that its
+assumptions leave those paths open.
 
 A bounded proof checks every input sequence of up to its depth in cycles from
 reset and nothing beyond it. An induction proof holds for every reachable
