@@ -274,7 +274,9 @@ Signal                    Width  From, to             Meaning
 ``ak_l1_free_expire``     1      ak_l1, ak_wr         also mark the descriptor of ``ak_l1_free_cn``
                                                       expired
 ``ak_l1_free_cn``         12     ak_l1, ak_wr
-``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain, 0 to mark the descriptor only
+``ak_l1_free_count``      14     ak_l1, ak_wr         records in the chain, 0 to mark the descriptor only,
+                                                      or with quarantine set, a chain whose descriptor was
+                                                      uncorrectable (head and tail 0)
 ``ak_l1_expiry_cn``       12     ak_l1, ak_wr         next crossing of the expiry engine, which gates
                                                       the close of that crossing plus 1,024
 ``ak_l1_expiry_frozen``   1      ak_l1, ak_wr         the expiry engine is frozen by a resync
@@ -326,6 +328,13 @@ cycle are all logged. An entry that finds the queue full is dropped, and
 ``ak_wr_log_drop[1:0]`` carries the number dropped in a cycle. ``ak_csr`` adds
 it to ``ERRLOG_STATUS.LOST`` like the drops of its own queues, under the same
 saturation and clear.
+
+The trigger unit holds one entry for each of its descriptor results,
+quarantines and lost accepts, and sends the walk's ECC results ahead of them.
+An accept that gets no event raises ``ak_l1_cnt_lost`` and an entry of cause
+10. A further lost accept that finds that entry still waiting is dropped and
+raises ``ak_l1_log_drop``, which ``ak_csr`` counts in ``LOST`` beside the
+writer's drops.
 
 Where several sources feed one counter, each keeps its own input to
 ``ak_csr``, which adds them in a two-stage adder tree:

@@ -43,6 +43,7 @@
 #define AK_REG_MASKED_HITS       0x0160u
 #define AK_REG_CLUSTERS          0x0164u
 #define AK_REG_CLOSED            0x0168u
+#define AK_REG_ACCEPTS_LOST      0x016Cu
 #define AK_REG_LINK(l, off)      (0x0200u + 0x20u * (l) + (off))
 
 /* Per-link counter offsets */

@@ -10,7 +10,8 @@ module tb_ak_csr;
   localparam int LOG_W = 38;
   // Writer port of ak_log, as ak_pdc packs the ports
   localparam int LOG_WR_PORT = AK_LINKS + 3;
-  localparam int GLOBAL_COUNTERS = 24;
+  localparam int GLOBAL_COUNTERS = 25;
+  localparam int L1_PORT = AK_LINKS + 6;
   localparam int LINK_TOTAL = 128;
 
   // Writer bits in the ECC source vectors, after the translator's bit as ak_pdc packs them
@@ -93,6 +94,7 @@ module tb_ak_csr;
   logic [LOG_PORTS-1:0] log_valid = '0;
   logic [LOG_PORTS*LOG_W-1:0] log_data = '0;
   logic [AK_WR_LOG_DROP_W-1:0] log_drop = '0;
+  logic l1_log_drop = 1'b0;
   logic [3:0] tbl_ack = '0;
   logic [4*64-1:0] tbl_rdata = '0;
   logic [3:0] tbl_corr = '0;
@@ -184,6 +186,7 @@ module tb_ak_csr;
       .ak_log_valid(log_valid),
       .ak_log(log_data),
       .ak_log_drop(log_drop),
+      .ak_l1_log_drop(l1_log_drop),
       .ak_tbl_req(tbl_req),
       .ak_tbl_we(tbl_we),
       .ak_tbl_sel(tbl_sel),
@@ -713,6 +716,7 @@ module tb_ak_csr;
     expect_error(1'b1, AK_REG_TBL_RDATA_LO, 32'd0, 4'hF);
     expect_error(1'b1, AK_REG_FLAG_COUNT, 32'd0, 4'hF);
     expect_error(1'b1, AK_REG_CLOSED, 32'd0, 4'hF);
+    expect_error(1'b1, AK_REG_ACCEPTS_LOST, 32'd0, 4'hF);
     expect_error(1'b1, AK_REG_LINK_BASE + 16'h1FC, 32'd0, 4'hF);
     check_reg(AK_REG_ID, 32'h414B5044);
     check_reg(AK_REG_STATUS, 32'h1);
@@ -720,7 +724,7 @@ module tb_ak_csr;
     expect_error(1'b0, 16'h0068, 32'd0, 4'h0);
     expect_error(1'b0, 16'h0134, 32'd0, 4'h0);
     expect_error(1'b0, 16'h013C, 32'd0, 4'h0);
-    expect_error(1'b0, 16'h016C, 32'd0, 4'h0);
+    expect_error(1'b0, 16'h0170, 32'd0, 4'h0);
     expect_error(1'b0, 16'h0400, 32'd0, 4'h0);
     expect_error(1'b0, 16'h0818, 32'd0, 4'h0);
     expect_error(1'b0, 16'hFFFC, 32'd0, 4'h0);
@@ -1668,6 +1672,94 @@ module tb_ak_csr;
     strobes_on = 1'b0;
   endtask
 
+  // Accepts that get no event: ACCEPTS_LOST counts the trigger unit's pulses and clears with the
+  // other counters, its entries pass the unit's log port, and its own drops count as lost
+  task automatic test_accepts_lost();
+    logic [LOG_W-1:0] want[$];
+    logic [LOG_W-1:0] entry;
+    logic [31:0] data;
+    bit valid;
+    reset_dut(1'b1);
+    $display("[%0d] seven lost accepts, each counted and logged", cycle);
+    for (int i = 0; i < 7; i++) begin
+      @(negedge ak_clk);
+      cnt_evt[AK_CNT_ACCEPTS_LOST] = 1'b1;
+      log_valid[L1_PORT] = 1'b1;
+      log_data[L1_PORT*LOG_W+:LOG_W] = {16'(10'h3A0 + i), AK_SRC_L1, 5'(AK_FLAG_TRIG_OVERFLOW), 12'(2000 + i)};
+      want.push_back(log_data[L1_PORT*LOG_W+:LOG_W]);
+      @(negedge ak_clk);
+      cnt_evt = '0;
+      log_valid = '0;
+    end
+    repeat (4) @(negedge ak_clk);
+    check_reg(AK_REG_ACCEPTS_LOST, 32'd7);
+    check_reg(AK_REG_ACCEPTS, 32'd0);
+    check_reg(AK_REG_CLOSED, 32'd0);
+    check_reg(AK_REG_ERRLOG_STATUS, 32'd7);
+    foreach (want[i]) begin
+      read_log(entry, valid);
+      if (!valid) fail($sformatf("error log empty after %0d of 7 lost accepts", i));
+      expect_eq($sformatf("lost accept entry %0d, crossing", i), 32'(entry[11:0]), 32'(want[i][11:0]));
+      expect_eq($sformatf("lost accept entry %0d, cause", i), 32'(entry[16:12]), 32'(AK_FLAG_TRIG_OVERFLOW));
+      expect_eq($sformatf("lost accept entry %0d, source", i), 32'(entry[21:17]), 32'(AK_SRC_L1));
+      expect_eq($sformatf("lost accept entry %0d, detail", i), 32'(entry[37:22]), 32'(want[i][37:22]));
+    end
+
+    $display("[%0d] drops of the trigger unit's own entries add to LOST, beside the writer's", cycle);
+    for (int i = 0; i < 3; i++) begin
+      @(negedge ak_clk);
+      l1_log_drop = 1'b1;
+      @(negedge ak_clk);
+      l1_log_drop = 1'b0;
+    end
+    @(negedge ak_clk);
+    l1_log_drop = 1'b1;
+    log_drop = AK_WR_LOG_DROP_W'(2);
+    @(negedge ak_clk);
+    l1_log_drop = 1'b0;
+    log_drop = '0;
+    repeat (3) @(negedge ak_clk);
+    read_reg(AK_REG_ERRLOG_STATUS, data);
+    expect_eq("ERRLOG_STATUS.LOST", data[31:16], 32'd6);
+
+    $display("[%0d] COUNTER_CLEAR clears ACCEPTS_LOST", cycle);
+    for (int i = 0; i < 5; i++) begin
+      @(negedge ak_clk);
+      cnt_evt[AK_CNT_ACCEPTS_LOST] = 1'b1;
+    end
+    @(negedge ak_clk);
+    cnt_evt = '0;
+    repeat (3) @(negedge ak_clk);
+    check_reg(AK_REG_ACCEPTS_LOST, 32'd12);
+    write_reg(AK_REG_CTRL, 32'h1 << AK_CTRL_COUNTER_CLEAR);
+    repeat (3) @(negedge ak_clk);
+    check_reg(AK_REG_ACCEPTS_LOST, 32'd0);
+
+    $display("[%0d] a quarantine that adds no page sets STATUS.RETIRED until the resync rebuild", cycle);
+    retired = 13'd0;
+    pulse_source(AK_IRQ_RETIRED, 0);
+    repeat (40) @(negedge ak_clk);
+    check_reg(AK_REG_RETIRED, 32'd0);
+    read_reg(AK_REG_STATUS, data);
+    expect_eq("STATUS.RETIRED", 32'(data[AK_STATUS_RETIRED]), 32'd1);
+    read_reg(AK_REG_IRQ_STATUS, data);
+    expect_eq("IRQ_STATUS.RETIRED", 32'(data[AK_IRQ_RETIRED]), 32'd1);
+    strobes_on = 1'b1;
+    mark_every = 10;
+    write_reg(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
+    begin
+      int waited = 0;
+      while (!resync_restart) begin
+        @(negedge ak_clk);
+        if (++waited > 20000) fail("no restart after the resync");
+      end
+    end
+    repeat (3) @(negedge ak_clk);
+    read_reg(AK_REG_STATUS, data);
+    expect_eq("STATUS.RETIRED after the resync", 32'(data[AK_STATUS_RETIRED]), 32'd0);
+    strobes_on = 1'b0;
+  endtask
+
   task automatic test_swap();
     reset_dut(1'b1);
     write_reg(AK_REG_IRQ_ENABLE, 32'h10);
@@ -1850,6 +1942,7 @@ module tb_ak_csr;
       "reset": test_reset();
       "resync": test_resync();
       "swap": test_swap();
+      "accepts_lost": test_accepts_lost();
       "apb_chain": test_apb_chain();
       default: fail({"unknown test ", test_name});
     endcase

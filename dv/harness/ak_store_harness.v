@@ -211,6 +211,8 @@ module ak_store_harness (
   wire ak_l1_idle;
   wire ak_zrd_idle;
   wire ak_l1_cnt_accept;
+  wire ak_l1_cnt_lost;
+  wire ak_l1_log_drop;
   wire ak_l1_cnt_event;
   wire [2:0] ak_l1_cnt_flag;
   wire ak_l1_ecc_corr;
@@ -466,12 +468,14 @@ module ak_store_harness (
       .ak_l1_busy(ak_l1_busy),
       .ak_l1_idle(ak_l1_idle),
       .ak_l1_cnt_accept(ak_l1_cnt_accept),
+      .ak_l1_cnt_lost(ak_l1_cnt_lost),
       .ak_l1_cnt_event(ak_l1_cnt_event),
       .ak_l1_cnt_flag(ak_l1_cnt_flag),
       .ak_l1_ecc_corr(ak_l1_ecc_corr),
       .ak_l1_ecc_unc(ak_l1_ecc_unc),
       .ak_l1_log_valid(ak_l1_log_valid),
-      .ak_l1_log(ak_l1_log)
+      .ak_l1_log(ak_l1_log),
+      .ak_l1_log_drop(ak_l1_log_drop)
   );
 
   // Report the idle outputs that the resync sequencer waits for

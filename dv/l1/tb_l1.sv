@@ -95,6 +95,8 @@ module tb_l1;
   wire [11:0] expiry_cn;
   wire expiry_frozen;
   wire cnt_accept;
+  wire cnt_lost;
+  wire log_drop;
   wire cnt_event;
   wire [2:0] cnt_flag;
   wire ecc_corr;
@@ -202,12 +204,14 @@ module tb_l1;
       .ak_l1_busy(l1_busy),
       .ak_l1_idle(l1_idle),
       .ak_l1_cnt_accept(cnt_accept),
+      .ak_l1_cnt_lost(cnt_lost),
       .ak_l1_cnt_event(cnt_event),
       .ak_l1_cnt_flag(cnt_flag),
       .ak_l1_ecc_corr(ecc_corr),
       .ak_l1_ecc_unc(ecc_unc),
       .ak_l1_log_valid(log_valid),
-      .ak_l1_log(log_entry)
+      .ak_l1_log(log_entry),
+      .ak_l1_log_drop(log_drop)
   );
 
   // Store backdoor
@@ -256,6 +260,7 @@ module tb_l1;
     bit desc_bad;
     bit cut;
     bit freed;
+    bit unknown;
   endclass
 
   typedef struct {
@@ -272,6 +277,7 @@ module tb_l1;
   int page_owner[PAGES];
   int pool[$];
   int retired_pages;
+  int unknown_pages;
   expect_t expq[$];
   int epoch;
 
@@ -300,6 +306,7 @@ module tb_l1;
   logic [11:0] wr_cn = '0;
   bit close_gate = 0;
   localparam int LAG_MAX = 2048 - 64;
+  localparam int OVF_ANSWERED = 1023;
   bit free_valid_prev = 0;
   bit hold_prev = 0;
 
@@ -323,6 +330,15 @@ module tb_l1;
   int flag_seen[3];
   int frees = 0;
   int quarantines = 0;
+  int unknown_quarantines = 0;
+  int ovf_run = 0;
+  int lost_model = 0;
+  int lost_counted = 0;
+  int lost_logged = 0;
+  int log_drops = 0;
+  int retired_log_cn[$];
+  int retired_log_detail[$];
+  logic [21:0] lost_expect[$];
   int log_unc = 0;
   int log_corr = 0;
   int log_retired = 0;
@@ -522,10 +538,36 @@ module tb_l1;
     return !unc && d[AK_DESC_VALID_BIT] && d[AK_DESC_EXPIRED_BIT];
   endfunction
 
+  // Take the quarantine of a chain whose descriptor was uncorrectable. It names no page and no
+  // count, and its pages stay out of every list until the rebuild.
+  task automatic take_unknown();
+    int key = key_of_cn[free_cn];
+    chain_c c;
+    if (key < 0 || !chains.exists(key)) fail($sformatf("quarantine of crossing %03h that has no chain", free_cn));
+    c = chains[key];
+    if (!c.desc_bad)
+      fail($sformatf("quarantine of crossing %03h with count 0, but its descriptor is correctable", free_cn));
+    if (c.freed) fail($sformatf("chain of crossing %03h freed twice", free_cn));
+    if (free_head != 0 || free_tail != 0)
+      fail($sformatf("quarantine of crossing %03h names head %03h and tail %03h of an uncorrectable descriptor",
+                     free_cn, free_head, free_tail));
+    c.freed = 1'b1;
+    c.unknown = 1'b1;
+    frees++;
+    quarantines++;
+    unknown_quarantines++;
+    unknown_pages += c.pages.size();
+    foreach (c.pages[j]) page_owner[c.pages[j]] = -3;
+  endtask
+
   // Take a free command: check ownership, then splice or retire the pages
   task automatic take_free();
     int key;
     chain_c c;
+    if (free_count == 0 && free_quar) begin
+      take_unknown();
+      return;
+    end
     if (free_count == 0) begin
       take_mark();
       return;
@@ -585,6 +627,7 @@ module tb_l1;
     end
     for (int i = 0; i < 4096; i++) key_of_cn[i] = -1;
     retired_pages = 0;
+    unknown_pages = 0;
   endtask
 
   // Decide what an accept should get, seen in the cycle after the port
@@ -607,11 +650,32 @@ module tb_l1;
       if (model_fill >= DEPTH) begin
         e.kind = EV_OVERFLOW;
         e.cid = 10'h3FF;
+        ovf_run++;
+        if (ovf_run > OVF_ANSWERED) begin
+          lost_model++;
+          lost_expect.push_back({12'(total), id});
+          return;
+        end
       end else begin
         model_fill++;
+        ovf_run = 0;
       end
     end
     expq.push_back(e);
+  endtask
+
+  // A lost accept is logged with its crossing id and the crossing current when it was judged,
+  // or the next one when a strobe fell in between
+  task automatic check_lost_log();
+    logic [21:0] want;
+    if (lost_expect.size() == 0)
+      fail($sformatf("trigger-overflow entry (crossing %03h, detail %04h) with no accept lost",
+                     log_entry[11:0], log_entry[37:22]));
+    want = lost_expect.pop_front();
+    if (log_entry[37:22] != 16'(want[9:0]) || (log_entry[11:0] != want[21:10] && log_entry[11:0] != want[21:10] + 12'd1))
+      fail($sformatf("trigger-overflow entry has crossing %03h and detail %04h, expected crossing %03h and id %03h",
+                     log_entry[11:0], log_entry[37:22], want[21:10], want[9:0]));
+    lost_logged++;
   endtask
 
   // One clock of the models around the unit
@@ -632,6 +696,8 @@ module tb_l1;
     // Counters and error log
     if (ak_rst_n) begin
       accepts_counted += cnt_accept;
+      lost_counted += cnt_lost;
+      log_drops += log_drop;
       events_counted += cnt_event;
       for (int f = 0; f < 3; f++) flag_counted[f] += cnt_flag[f];
       ecc_results += ecc_corr + ecc_unc;
@@ -644,8 +710,13 @@ module tb_l1;
         if (log_entry[21:17] != AK_SRC_L1) fail("error-log entry with a foreign source");
         if (log_entry[16:12] == AK_FLAG_ECC_UNC) log_unc++;
         else if (log_entry[16:12] == AK_FLAG_ECC_CORR) log_corr++;
-        else if (log_entry[16:12] == AK_CAUSE_RETIRED) log_retired++;
-        else fail($sformatf("error-log entry with cause %0d", log_entry[16:12]));
+        else if (log_entry[16:12] == AK_CAUSE_RETIRED) begin
+          log_retired++;
+          retired_log_cn.push_back(int'(log_entry[11:0]));
+          retired_log_detail.push_back(int'(log_entry[37:22]));
+        end else if (log_entry[16:12] == AK_FLAG_TRIG_OVERFLOW) begin
+          check_lost_log();
+        end else fail($sformatf("error-log entry with cause %0d", log_entry[16:12]));
       end
     end
 
@@ -802,6 +873,12 @@ module tb_l1;
     model_fill = 0;
     accepts_sent = 0;
     accepts_counted = 0;
+    lost_counted = 0;
+    lost_logged = 0;
+    lost_model = 0;
+    log_drops = 0;
+    lost_expect = {};
+    ovf_run = 0;
     events_seen = 0;
     events_counted = 0;
     flag_seen = '{0, 0, 0};
@@ -841,15 +918,25 @@ module tb_l1;
       if (c.count > 0 && !c.freed && c.n < limit && c.n < zdone_next)
         fail($sformatf("chain of crossing %0d was never freed (count %0d, expiry pointer %0d, crossing %0d)", c.n, c.count, u_dut.u_expiry.expiry_q, cn_total));
     end
-    if (owned + pool.size() + retired_pages != PAGES)
-      fail($sformatf("page count broken: %0d owned, %0d free, %0d retired", owned, pool.size(), retired_pages));
-    $display("[tb] %0d frees (%0d quarantines), %0d pages retired", frees, quarantines, retired_pages);
+    if (owned + pool.size() + retired_pages + unknown_pages != PAGES)
+      fail($sformatf("page count broken: %0d owned, %0d free, %0d retired, %0d held by unknown chains", owned,
+                     pool.size(), retired_pages, unknown_pages));
+    $display("[tb] %0d frees (%0d quarantines, %0d of unknown chains), %0d pages retired, %0d held",
+             frees, quarantines, unknown_quarantines, retired_pages, unknown_pages);
   endtask
 
   task automatic check_counters();
     repeat (4) @(negedge ak_clk);
     if (accepts_counted != accepts_sent)
       fail($sformatf("ACCEPTS counted %0d, %0d accepts sent", accepts_counted, accepts_sent));
+    if (lost_counted != lost_model)
+      fail($sformatf("ACCEPTS_LOST counted %0d, the model lost %0d accepts", lost_counted, lost_model));
+    if (accepts_counted != events_counted + lost_counted)
+      fail($sformatf("ACCEPTS %0d is not EVENTS %0d plus ACCEPTS_LOST %0d", accepts_counted, events_counted,
+                     lost_counted));
+    if (lost_logged + log_drops != lost_model || lost_expect.size() != log_drops)
+      fail($sformatf("%0d lost accepts logged and %0d dropped, the model lost %0d", lost_logged, log_drops,
+                     lost_model));
     if (events_counted != events_seen)
       fail($sformatf("EVENTS counted %0d, %0d events received", events_counted, events_seen));
     for (int f = 0; f < 3; f++) begin
@@ -1055,6 +1142,20 @@ module tb_l1;
     drain(20000);
     wait_crossing(cn_total + cfg_latency + 10);
     if (quarantines != 2) fail($sformatf("%0d quarantines, expected 2", quarantines));
+
+    // The uncorrectable descriptor quarantines a chain of unknown pages, the bad link a known one
+    $display("[tb] %0d quarantine of an unknown chain holding %0d pages, %0d pages retired", unknown_quarantines,
+             unknown_pages, retired_pages);
+    if (unknown_quarantines != 1 || !chains[epoch*65536+n+2].unknown)
+      fail($sformatf("crossing %0d with the uncorrectable descriptor not quarantined as an unknown chain", n + 2));
+    if (unknown_pages != chains[epoch*65536+n+2].pages.size())
+      fail($sformatf("%0d pages held by unknown chains, crossing %0d has %0d", unknown_pages, n + 2,
+                     chains[epoch*65536+n+2].pages.size()));
+    if (retired_pages != chains[epoch*65536+n+1].pages.size())
+      fail($sformatf("%0d pages retired, the chain cut at its link has %0d", retired_pages,
+                     chains[epoch*65536+n+1].pages.size()));
+    check_retired_log(n + 1, chains[epoch*65536+n+1].pages[0]);
+    check_retired_log(n + 2, id_of(n + 2));
     if (log_unc < 3 || log_corr < 1 || log_retired < 2)
       fail($sformatf("error log has %0d uncorrectable, %0d corrected, %0d retired entries", log_unc,
                      log_corr, log_retired));
@@ -1072,6 +1173,56 @@ module tb_l1;
     if (dt_ecc_logs != dt_ecc_reads)
       fail($sformatf("%0d log entries name descriptor %0d and crossing %0d, %0d reads of it had an ECC result",
                      dt_ecc_logs, id_of(n + 2), n + 2, dt_ecc_reads));
+  endtask
+
+  // One retired-chain entry names the crossing, with the head page or the crossing id as detail
+  task automatic check_retired_log(input int n, input int detail);
+    int found = 0;
+    foreach (retired_log_cn[i]) begin
+      if (retired_log_cn[i] == n % 4096) begin
+        found++;
+        if (retired_log_detail[i] != detail)
+          fail($sformatf("retired-chain entry of crossing %0d has detail %04h, expected %04h", n,
+                         retired_log_detail[i], detail));
+      end
+    end
+    if (found != 1) fail($sformatf("%0d retired-chain entries of crossing %0d, expected 1", found, n));
+  endtask
+
+  // Beyond the overflowed accepts that the newest entry answers, accepts get no event. They are
+  // counted and logged instead.
+  task automatic test_lost();
+    int extra = 5;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    $display("[tb] readout held off, head crossing open, %0d entries and %0d overflowed accepts", DEPTH,
+             OVF_ANSWERED + extra);
+    ready_pct = 0;
+    close_hold = cn_total;
+    wait_crossing(cn_total + 2);
+    expect_overflow_model = 1;
+    model_fill = 0;
+    ovf_run = 0;
+    cmd_q.push_back(id_of(cn_total - 1));
+    for (int i = 1; i < DEPTH + OVF_ANSWERED + extra; i++) cmd_q.push_back(id_of(cn_total - 2 - i % 50));
+    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    repeat (40) @(negedge ak_clk);
+    expect_overflow_model = 0;
+
+    // Check the model first, then the unit against it
+    $display("[tb] %0d accepts: %0d lost by the model, %0d counted, %0d logged, %0d log drops", accepts_sent,
+             lost_model, lost_counted, lost_logged, log_drops);
+    if (lost_model != extra) fail($sformatf("model lost %0d accepts, expected %0d", lost_model, extra));
+    if (lost_counted != extra) fail($sformatf("%0d lost accepts counted, expected %0d", lost_counted, extra));
+    if (lost_logged != extra || log_drops != 0)
+      fail($sformatf("%0d lost accepts logged and %0d dropped, expected %0d logged", lost_logged, log_drops, extra));
+    if (events_seen != 0) fail("an event left with the readout held off");
+
+    $display("[tb] head crossing closed, readout released");
+    close_hold = 1 << 30;
+    ready_pct = 90;
+    drain(100000);
+    wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
   // Chains that no queued accept takes are marked expired, a handed-over chain is not
@@ -1317,6 +1468,7 @@ module tb_l1;
       "mark": test_mark();
       "handover": test_handover();
       "lag": test_lag();
+      "lost": test_lost();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));

@@ -40,7 +40,7 @@ module ak_l1_miter (
   localparam [2:0] ST_WALK = 3'd2;
 
   // Outputs of one copy, in port order
-  localparam integer OUT_W = 469 + LOG_W;
+  localparam integer OUT_W = 471 + LOG_W;
 
   wire [OUT_W-1:0] gold_out;
   wire [OUT_W-1:0] gate_out;
@@ -102,7 +102,9 @@ module ak_l1_miter (
       .ak_l1_ecc_corr(gold_out[466]),
       .ak_l1_ecc_unc(gold_out[467]),
       .ak_l1_log_valid(gold_out[468]),
-      .ak_l1_log(gold_out[469+:LOG_W])
+      .ak_l1_log(gold_out[469+:LOG_W]),
+      .ak_l1_cnt_lost(gold_out[469+LOG_W]),
+      .ak_l1_log_drop(gold_out[470+LOG_W])
   );
 
   ak_l1_mut gate (
@@ -161,7 +163,9 @@ module ak_l1_miter (
       .ak_l1_ecc_corr(gate_out[466]),
       .ak_l1_ecc_unc(gate_out[467]),
       .ak_l1_log_valid(gate_out[468]),
-      .ak_l1_log(gate_out[469+:LOG_W])
+      .ak_l1_log(gate_out[469+:LOG_W]),
+      .ak_l1_cnt_lost(gate_out[469+LOG_W]),
+      .ak_l1_log_drop(gate_out[470+LOG_W])
   );
 
   // Start both copies in reset
@@ -192,6 +196,7 @@ module ak_l1_miter (
                   == {gate.dt_owner_q, gate.dt_last_q, gate.dt_cn_q});
     a_dtlog: assert ({gold.dtlog_valid_q, gold.dtlog_q} == {gate.dtlog_valid_q, gate.dtlog_q});
     a_qlog: assert ({gold.qlog_valid_q, gold.qlog_q} == {gate.qlog_valid_q, gate.qlog_q});
+    a_lostlog: assert ({gold.lostlog_valid_q, gold.lostlog_q} == {gate.lostlog_valid_q, gate.lostlog_q});
     a_held: assert (gold.held_q == gate.held_q);
     a_lag: assert ({gold.restart_q, gold.lag_q, gold.lag_wraps_q, gold.lag_block_q, gold.lag_busy_q}
                    == {gate.restart_q, gate.lag_q, gate.lag_wraps_q, gate.lag_block_q, gate.lag_busy_q});

@@ -5,6 +5,7 @@ module ak_l1_sva #(
     parameter integer CID_W = 10,
     parameter integer FILL_W = 6,
     parameter integer NUM_W = 8,
+    parameter integer PAGE_W = 12,
     parameter integer LAG_MAX = 1984,
     parameter integer STARVE = 16,
     parameter integer EVENT_FIXED = 96,
@@ -24,7 +25,7 @@ module ak_l1_sva #(
     input logic acc_valid_s1,
     input logic acc_valid_s2,
     input logic ovf_add,
-    input logic [NUM_W-1:0] acc_num,
+    input logic [NUM_W-1:0] acc_num_s2,
     input logic [FILL_W-1:0] fill,
     input logic push,
     input logic pop,
@@ -38,6 +39,10 @@ module ak_l1_sva #(
     input logic [13:0] ak_l1_free_count,
     input logic ak_l1_free_expire,
     input logic ak_l1_free_quarantine,
+    input logic [PAGE_W-1:0] ak_l1_free_head,
+    input logic [PAGE_W-1:0] ak_l1_free_tail,
+    input logic lost,
+    input logic ak_l1_cnt_lost,
     input logic [DEPTH-1:0] q_valid,
     input logic [1:0] q_kind[DEPTH],
     input logic [CN_W-1:0] q_cn[DEPTH],
@@ -68,7 +73,8 @@ module ak_l1_sva #(
 
   localparam logic [1:0] KIND_LIVE = 2'd0;
   localparam logic [1:0] STAT_OK = 2'd0;
-  localparam int NUMS = 1024;
+  // Every entry and the reader can each answer 1,023 overflowed accepts
+  localparam int NUMS = (DEPTH + 2) * 1024;
   localparam int TRAIL_TRIG_BIT = 42;
 
   // Readout follows AXI4-Stream
@@ -181,9 +187,10 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) p_valid |-> fifo_in_ready)
   else $error("ak_l1: readout FIFO pushed while full");
 
-  // One event per accept, in accept order
+  // One event per accept that is not lost, in accept order
   logic [NUM_W-1:0] num_of[NUMS];
   int unsigned accepts;
+  int unsigned accepts_lost;
   int unsigned headers;
   logic in_event;
   wire beat = ak_ro_tvalid && ak_ro_tready;
@@ -192,13 +199,15 @@ module ak_l1_sva #(
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       accepts <= 0;
+      accepts_lost <= 0;
       headers <= 0;
       in_event <= 1'b0;
     end else begin
-      if (acc_valid_s1) begin
-        num_of[accepts%NUMS] <= acc_num;
+      if (acc_valid_s2 && !lost) begin
+        num_of[accepts%NUMS] <= acc_num_s2;
         accepts <= accepts + 1;
       end
+      if (lost) accepts_lost <= accepts_lost + 1;
       if (header) headers <= headers + 1;
       if (beat) in_event <= !ak_ro_tlast;
     end
@@ -235,7 +244,7 @@ module ak_l1_sva #(
   wire overflow_next = reader_ovf_left != '0 || reader_state == RD_OTRAIL;
   wire wait_open = !overflow_next && reader_used == '0 && !p_valid && head_valid && head_kind == KIND_LIVE
       && !head_copied && !head_closed && reader_state == RD_IDLE && !reader_res_valid;
-  wire event_pending = port_accepts > trailers || ak_l1a_valid;
+  wire event_pending = port_accepts > trailers + accepts_lost || ak_l1a_valid;
   wire [31:0] event_bound = EVENT_FIXED + (STARVE + 1) * event_records;
 
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
@@ -351,6 +360,23 @@ module ak_l1_sva #(
       ak_l1_free_valid && ak_l1_free_count == '0 |-> ak_l1_free_expire)
   else $error("ak_l1: free command of count zero for crossing %03h without the expired mark", ak_l1_free_cn);
 
+  // Check that a quarantine of count zero, whose descriptor was uncorrectable, names no page
+  a_unknown_pages :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_l1_free_valid && ak_l1_free_quarantine && ak_l1_free_count == '0
+      |-> ak_l1_free_head == '0 && ak_l1_free_tail == '0)
+  else $error("ak_l1: quarantine of crossing %03h without a count names head %03h and tail %03h",
+              ak_l1_free_cn, ak_l1_free_head, ak_l1_free_tail);
+
+  // Check that only an accept without an entry is lost, and that each is counted
+  a_lost_overflow :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) lost |-> ovf_inc || ovf_add)
+  else $error("ak_l1: accept lost although it took an entry");
+
+  a_lost_counted :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_cnt_lost == $past(lost))
+  else $error("ak_l1: ACCEPTS_LOST pulse without a lost accept, or a lost accept not counted");
+
   a_free_hold :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       ak_l1_free_valid && !ak_l1_free_ready |=> ak_l1_free_valid && $stable(ak_l1_free_cn))
@@ -364,6 +390,7 @@ bind ak_l1 ak_l1_sva #(
     .CID_W(CID_W),
     .FILL_W(FILL_W),
     .NUM_W(NUM_W),
+    .PAGE_W(PAGE_W),
     .LAG_MAX(LAG_MAX)
 ) u_ak_l1_sva (
     .ak_clk(ak_clk),
@@ -378,7 +405,7 @@ bind ak_l1 ak_l1_sva #(
     .acc_valid_s1(acc_valid_s1),
     .acc_valid_s2(acc_valid_s2),
     .ovf_add(ovf_add),
-    .acc_num(acc_num),
+    .acc_num_s2(acc_num_s2),
     .fill(u_queue.fill_q),
     .push(push),
     .pop(pop),
@@ -392,6 +419,10 @@ bind ak_l1 ak_l1_sva #(
     .ak_l1_free_count(ak_l1_free_count),
     .ak_l1_free_expire(ak_l1_free_expire),
     .ak_l1_free_quarantine(ak_l1_free_quarantine),
+    .ak_l1_free_head(ak_l1_free_head),
+    .ak_l1_free_tail(ak_l1_free_tail),
+    .lost(lost),
+    .ak_l1_cnt_lost(ak_l1_cnt_lost),
     .q_valid(u_queue.valid_q),
     .q_kind(u_queue.kind_q),
     .q_cn(u_queue.cn_q),

@@ -632,6 +632,12 @@ module tb_wr;
   int lq_drops = 0;
   int lq_free_waits = 0;
   int quarantined_pages = 0;
+  int quarantines = 0;
+  int unknown_quarantines = 0;
+  bit retired_track = 1'b0;
+  int expected_retired = 0;
+  int retire_details[$];
+  int retire_details_checked = 0;
   int max_used = 0;
   int cycle = 0;
   int full_drop_checks = 0;
@@ -913,6 +919,8 @@ module tb_wr;
   int free_delay_min = 50;
   int free_delay_max = 400;
   real quarantine_p = 0.0;
+  real unknown_p = 0.0;
+  bit free_unknown = 1'b0;
   bit free_hold = 1'b0;
   bit l1_on = 1'b1;
   real dt_read_p = 0.02;
@@ -929,6 +937,7 @@ module tb_wr;
   held_t held[$];
   bit free_active = 1'b0;
   held_t free_cur;
+  held_t unknown_chains[$];
   bit dt_active = 1'b0;
   int dt_k;
   int dt_reads = 0;
@@ -1107,6 +1116,7 @@ module tb_wr;
       mark_desc(v_fifo[(int'(dut.u_desc.u_fifo.rd_ptr_q) + i) % 4], "descriptor FIFO");
     foreach (held[i]) mark_desc(held[i].desc, "held chain");
     if (free_active) mark_desc(free_cur.desc, "free request");
+    foreach (unknown_chains[i]) mark_desc(unknown_chains[i].desc, "chain of an uncorrectable descriptor");
 
     foreach (seen_page[p]) total += seen_page[p];
     if (total + int'(store_retired) != PAGES)
@@ -1232,6 +1242,15 @@ module tb_wr;
       free_quarantine = chance(quarantine_p);
       free_expire = 1'b1;
       free_cn = 12'(cn_of(free_cur.k));
+
+      // Quarantine as the expiry engine does for an uncorrectable descriptor: no page, no count
+      free_unknown = chance(unknown_p);
+      if (free_unknown) begin
+        free_quarantine = 1'b1;
+        free_head = '0;
+        free_tail = '0;
+        free_count = '0;
+      end
     end
 
     // Trigger unit: the expiry pointer passes a crossing once its chain is freed, or at
@@ -1323,10 +1342,22 @@ module tb_wr;
     check_turns();
 
     if (com_taken) model_beat(beats[0]);
+    if (retired_track && int'(store_retired) != expected_retired)
+      tb_fail($sformatf("RETIRED %0d, expected %0d from the quarantines so far", store_retired,
+                        expected_retired));
     if (free_taken) begin
       int pages;
       pages = (int'(free_count) + 3) / 4;
-      if (free_quarantine) quarantined_pages += pages;
+      if (free_quarantine) begin
+        quarantined_pages += pages;
+        expected_retired += pages;
+        quarantines++;
+        retire_details.push_back(free_unknown ? cn_of(free_cur.k) % 1024 : int'(free_head));
+      end
+      if (free_unknown) begin
+        unknown_chains.push_back(free_cur);
+        unknown_quarantines++;
+      end
       x[free_cur.k].freed = 1'b1;
       x[free_cur.k].expired = 1'b1;
     end
@@ -1392,7 +1423,10 @@ module tb_wr;
     if (log_valid) begin
       case (log_entry[16:12])
         5'(AK_FLAG_INCOMPLETE): n_incomplete_logs++;
-        AK_CAUSE_RETIRED: n_retire_logs++;
+        AK_CAUSE_RETIRED: begin
+          n_retire_logs++;
+          if (retired_track) check_retire_log();
+        end
         default: begin
           if (log_entry[21:17] < 5'd16) begin
             n_closed_tok_logs++;
@@ -1430,6 +1464,9 @@ module tb_wr;
     pend_k.delete();
     hold_until.delete();
     held.delete();
+    unknown_chains.delete();
+    retire_details.delete();
+    expected_retired = 0;
     free_active = 1'b0;
     dt_active = 1'b0;
     era_k = 0;
@@ -2035,6 +2072,41 @@ module tb_wr;
     finish_checks("quarantine");
   endtask
 
+  // A retired-chain entry from the writer names the head page, or the crossing id of a chain
+  // whose descriptor was uncorrectable
+  task automatic check_retire_log();
+    int want;
+    if (log_entry[21:17] != AK_SRC_WR) tb_fail($sformatf("retired-chain entry from source %0d", log_entry[21:17]));
+    if (retire_details.size() == 0) tb_fail($sformatf("retired-chain entry %h with no quarantine", log_entry));
+    want = retire_details.pop_front();
+    if (int'(log_entry[37:22]) != want)
+      tb_fail($sformatf("retired-chain entry has detail %04h, expected %04h", log_entry[37:22], want));
+    retire_details_checked++;
+  endtask
+
+  // Quarantines of chains whose descriptor was uncorrectable add nothing to RETIRED, keep their
+  // pages out of the lists and name the crossing id. Those by a bad link add ceil(count / 4).
+  task automatic test_quarantine_unknown();
+    quarantine_p = 0.15;
+    unknown_p = 0.1;
+    retired_track = 1'b1;
+    run_crossings(300);
+    repeat (20) step();
+    $display("[tb_wr] quarantine_unknown: %0d quarantines, %0d of unknown chains, RETIRED %0d, STORE_USED %0d",
+             quarantines, unknown_quarantines, store_retired, store_used);
+    if (unknown_quarantines == 0 || quarantines == unknown_quarantines)
+      tb_fail("no quarantine of each kind");
+    if (int'(store_retired) != quarantined_pages)
+      tb_fail($sformatf("RETIRED %0d, quarantined chains with a count hold %0d pages", store_retired,
+                        quarantined_pages));
+    if (p_retired_irq != quarantines)
+      tb_fail($sformatf("%0d retired interrupts for %0d quarantines", p_retired_irq, quarantines));
+    if (retire_details_checked != quarantines || retire_details.size() != 0)
+      tb_fail($sformatf("%0d retired-chain entries checked for %0d quarantines", retire_details_checked,
+                        quarantines));
+    finish_checks("quarantine_unknown");
+  endtask
+
   // Reset in mid-traffic, then traffic again from the new sweep
   task automatic test_reset();
     bank_busy_p = 0.03;
@@ -2270,6 +2342,7 @@ module tb_wr;
       "upset_traffic": test_upset_traffic();
       "ecc_log": test_ecc_log();
       "quarantine": test_quarantine();
+      "quarantine_unknown": test_quarantine_unknown();
       "reset": test_reset();
       "resync": test_resync();
       "take_burst": test_take_burst();

@@ -63,6 +63,7 @@ module ak_csr (
     ak_log_valid,
     ak_log,
     ak_log_drop,
+    ak_l1_log_drop,
     ak_tbl_req,
     ak_tbl_we,
     ak_tbl_sel,
@@ -90,7 +91,7 @@ module ak_csr (
   localparam integer TBL_SEL_W = 3;
   localparam integer TBL_IDX_W = 24;
   localparam integer TBL_DATA_W = 64;
-  localparam integer GLOBAL_COUNTERS = 24;
+  localparam integer GLOBAL_COUNTERS = AK_GLOBAL_COUNTERS;
   localparam integer LINK_TOTAL = AK_LINKS * 8;
   localparam integer CFG_REGS = 12;
   localparam integer IRQ_W = 6;
@@ -165,6 +166,7 @@ module ak_csr (
   input wire [LOG_PORTS-1:0] ak_log_valid;
   input wire [LOG_PORTS*LOG_W-1:0] ak_log;
   input wire [AK_WR_LOG_DROP_W-1:0] ak_log_drop;
+  input wire ak_l1_log_drop;
   output wire [TBL_OWNERS-1:0] ak_tbl_req;
   output wire ak_tbl_we;
   output wire [TBL_SEL_W-1:0] ak_tbl_sel;
@@ -180,6 +182,7 @@ module ak_csr (
   reg [USED_W-1:0] store_peak_q;
   reg tmr_evt_q;
   reg [15:0] tmr_addr_q;
+  reg retired_seen_q;
 
   wire [IRQ_W-1:0] irq_enable;
   wire swap_pending;
@@ -269,6 +272,7 @@ module ak_csr (
       .ak_store_used(ak_store_used),
       .ak_store_peak(store_peak_q),
       .ak_retired(ak_retired),
+      .ak_retired_seen(retired_seen_q),
       .ak_tmr_errors(tmr_errors),
       .ak_hmap_idle(ak_hmap_idle),
       .ak_hmap_swaps(hmap_swaps),
@@ -324,12 +328,16 @@ module ak_csr (
       store_peak_q <= {USED_W{1'b0}};
       tmr_evt_q <= 1'b0;
       tmr_addr_q <= 16'h0000;
+      retired_seen_q <= 1'b0;
     end else begin
       ak_ready <= ak_ready || (&ak_sweep_done);
       if ((write_commit && (addr_q == AK_REG_STORE_PEAK)) || (ak_store_used > store_peak_q)) begin
         store_peak_q <= ak_store_used;
       end
       tmr_evt_q <= cfg_mismatch || state_mismatch || cn_mismatch;
+
+      // Keep STATUS.RETIRED set by a quarantine that adds no page, until the rebuild has run
+      retired_seen_q <= (retired_seen_q && !(ak_resync_rebuild && ak_rebuild_done)) || ak_retired_evt;
       tmr_addr_q <= cfg_mismatch ? cfg_mismatch_addr : state_mismatch ? AK_REG_STATUS :
           AK_REG_CROSSING;
     end
@@ -470,17 +478,21 @@ module ak_csr (
   // Own TMR reports enter the log behind the unit ports
   wire [LOG_W-1:0] tmr_entry = {tmr_addr_q, AK_SRC_CSR, AK_CAUSE_TMR, ak_cn};
 
+  // Add the trigger unit's own drops to the writer's
+  localparam integer DROP_IN_W = AK_WR_LOG_DROP_W + 1;
+  wire [DROP_IN_W-1:0] log_drop = {1'b0, ak_log_drop} + {{AK_WR_LOG_DROP_W{1'b0}}, ak_l1_log_drop};
+
   ak_csr_errlog #(
       .PORTS(LOG_QUEUES),
       .FIRST_PORT(LOG_WR_PORT),
-      .DROP_IN_W(AK_WR_LOG_DROP_W)
+      .DROP_IN_W(DROP_IN_W)
   ) u_errlog (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_clear(errlog_clear),
       .ak_push_valid({tmr_evt_q, ak_log_valid}),
       .ak_push_entry({tmr_entry, ak_log}),
-      .ak_drop(ak_log_drop),
+      .ak_drop(log_drop),
       .ak_pop(log_pop),
       .ak_head(log_head),
       .ak_fill(log_fill),

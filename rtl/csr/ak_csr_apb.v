@@ -35,6 +35,7 @@ module ak_csr_apb (
     ak_store_used,
     ak_store_peak,
     ak_retired,
+    ak_retired_seen,
     ak_tmr_errors,
     ak_hmap_idle,
     ak_hmap_swaps,
@@ -131,6 +132,7 @@ module ak_csr_apb (
   input wire [USED_W-1:0] ak_store_used;
   input wire [USED_W-1:0] ak_store_peak;
   input wire [USED_W-1:0] ak_retired;
+  input wire ak_retired_seen;
   input wire [15:0] ak_tmr_errors;
   input wire ak_hmap_idle;
   input wire [15:0] ak_hmap_swaps;
@@ -177,7 +179,7 @@ module ak_csr_apb (
   wire [31:0] wd = ak_pwdata_i;
   wire aligned = (addr[1:0] == 2'b00);
   wire flag_region = aligned && (addr[15:6] == 10'h004) && (addr[5:2] <= 4'd12);
-  wire tail_region = aligned && (addr[15:6] == 10'h005) && (addr[5:2] <= 4'd10);
+  wire tail_region = aligned && (addr[15:6] == 10'h005) && (addr[5:2] <= 4'd11);
   wire link_region = aligned && (addr[15:9] == 7'h01);
   assign ak_global_idx = tail_region ? (5'd13 + {1'b0, addr[5:2]}) : {1'b0, addr[5:2]};
 
@@ -233,7 +235,7 @@ module ak_csr_apb (
         read_data[AK_STATUS_MRG_BUSY] = ak_mrg_busy;
         read_data[AK_STATUS_L1_BUSY] = ak_l1_busy;
         read_data[AK_STATUS_ERRLOG_NONEMPTY] = (ak_log_fill != 6'd0);
-        read_data[AK_STATUS_RETIRED] = (ak_retired != {USED_W{1'b0}});
+        read_data[AK_STATUS_RETIRED] = (ak_retired != {USED_W{1'b0}}) || ak_retired_seen;
         read_data[AK_STATUS_RESYNC_WAIT_MARK] = ak_wait_mark;
       end
       AK_REG_LINK_ENABLE: begin

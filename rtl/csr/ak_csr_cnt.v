@@ -21,7 +21,7 @@ module ak_csr_cnt (
   `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer GLOBAL_COUNTERS = 24;
+  localparam integer GLOBAL_COUNTERS = AK_GLOBAL_COUNTERS;
   localparam integer INC_W = AK_CNT_INC_W;
   localparam integer LINK_COUNTERS = 8;
   localparam integer LINK_TOTAL = AK_LINKS * LINK_COUNTERS;

@@ -41,6 +41,7 @@ localparam [15:0] AK_REG_SWEEP_DISCARDS = 16'h015C;
 localparam [15:0] AK_REG_MASKED_HITS = 16'h0160;
 localparam [15:0] AK_REG_CLUSTERS = 16'h0164;
 localparam [15:0] AK_REG_CLOSED = 16'h0168;
+localparam [15:0] AK_REG_ACCEPTS_LOST = 16'h016C;
 localparam [15:0] AK_REG_LINK_BASE = 16'h0200;
 localparam [15:0] AK_REG_LINK_STRIDE = 16'h0020;
 
@@ -49,6 +50,8 @@ localparam integer AK_CNT_ECC_CORR = 15;
 localparam integer AK_CNT_ECC_UNC = 16;
 localparam integer AK_CNT_SWEEP_DISCARDS = 20;
 localparam integer AK_CNT_MASKED = 21;
+localparam integer AK_CNT_ACCEPTS_LOST = 24;
+localparam integer AK_GLOBAL_COUNTERS = 25;
 localparam integer AK_CNT_INC_W = 7;
 localparam integer AK_ECC_SOURCES = 13;
 localparam integer AK_MASKED_W = 3;

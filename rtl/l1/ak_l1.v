@@ -50,12 +50,14 @@ module ak_l1 (
     ak_l1_busy,
     ak_l1_idle,
     ak_l1_cnt_accept,
+    ak_l1_cnt_lost,
     ak_l1_cnt_event,
     ak_l1_cnt_flag,
     ak_l1_ecc_corr,
     ak_l1_ecc_unc,
     ak_l1_log_valid,
-    ak_l1_log
+    ak_l1_log,
+    ak_l1_log_drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -89,8 +91,10 @@ module ak_l1 (
   localparam [1:0] KIND_LIVE = 2'd0;
   localparam [1:0] KIND_EXPIRED = 2'd1;
   localparam [1:0] KIND_RESYNC = 2'd2;
+  localparam [1:0] STAT_UNC = 2'd1;
   localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
   localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
+  localparam [AK_CAUSE_W-1:0] CAUSE_TRIG = AK_FLAG_TRIG_OVERFLOW[AK_CAUSE_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -142,12 +146,14 @@ module ak_l1 (
   output reg ak_l1_busy;
   output wire ak_l1_idle;
   output reg ak_l1_cnt_accept;
+  output reg ak_l1_cnt_lost;
   output wire ak_l1_cnt_event;
   output wire [EVT_FLAGS-1:0] ak_l1_cnt_flag;
   output reg ak_l1_ecc_corr;
   output reg ak_l1_ecc_unc;
   output reg ak_l1_log_valid;
   output reg [LOG_W-1:0] ak_l1_log;
+  output reg ak_l1_log_drop;
 
   wire unused_inputs = ak_strobe;
 
@@ -326,6 +332,11 @@ module ak_l1 (
   wire ovf_inc = acc_valid_s2 && no_entry && queued;
   wire ovf_add = acc_valid_s2 && no_entry && !queued;
 
+  // Lose an accept whose overflow count is already at its limit
+  wire queue_ovf_full;
+  wire reader_ovf_full;
+  wire lost = acc_valid_s2 && no_entry && (queued ? queue_ovf_full : reader_ovf_full);
+
   ak_l1_queue #(
       .DEPTH(QUEUE_DEPTH),
       .PAGES(PAGES),
@@ -339,6 +350,7 @@ module ak_l1 (
       .ak_push_cn(acc_cn_s2),
       .ak_push_num(acc_num_s2),
       .ak_ovf_inc(ovf_inc),
+      .ak_ovf_full(queue_ovf_full),
       .ak_pop(pop),
       .ak_resync(resync),
       .ak_head_started(started),
@@ -448,6 +460,7 @@ module ak_l1 (
       .ak_head_ovf(head_ovf),
       .ak_ovf_add(ovf_add),
       .ak_ovf_add_num(acc_num_s2),
+      .ak_ovf_full(reader_ovf_full),
       .ak_head_copied(head_copied),
       .ak_head_stat(head_stat),
       .ak_head_tail(head_tail),
@@ -562,16 +575,27 @@ module ak_l1 (
     end
   end
 
-  // Log descriptor ECC results and quarantines behind the walk's ECC results
+  // Log descriptor ECC results, quarantines and lost accepts behind the walk's ECC results
+  // A chain quarantined for an uncorrectable descriptor has no known head page, so its entry
+  // names the crossing id instead.
   wire quarantine = (cmd_valid && cmd_quar) || (duty_free && head_quar);
+  wire quarantine_unknown = cmd_valid && commit_stat == STAT_UNC;
   wire [PAGE_W-1:0] quarantine_head = cmd_valid ? commit_head : head_page;
   wire [CN_W-1:0] quarantine_cn = cmd_valid ? commit_cn : head_cn;
+  wire [DETAIL_W-1:0] quarantine_detail = quarantine_unknown ?
+      {{(DETAIL_W - CID_W) {1'b0}}, commit_cn[CID_W-1:0]} :
+      {{(DETAIL_W - PAGE_W) {1'b0}}, quarantine_head};
   wire [AK_CN_W-1:0] dt_cn_log = dt_cn_q;
   wire [AK_CN_W-1:0] quarantine_cn_log = quarantine_cn;
   wire [AK_CN_W-1:0] ecc_cn_log = ecc_cn;
+  wire [AK_CN_W-1:0] lost_cn_log = ak_cn;
   wire dt_ecc = ak_l1_dt_ack && (ak_l1_dt_corr || ak_l1_dt_unc);
   wire take_dtlog = !ecc_valid && dtlog_valid_q;
   wire take_qlog = !ecc_valid && !dtlog_valid_q && qlog_valid_q;
+  reg lostlog_valid_q;
+  reg [LOG_W-1:0] lostlog_q;
+  wire take_lostlog = !ecc_valid && !dtlog_valid_q && !qlog_valid_q && lostlog_valid_q;
+  wire lostlog_load = lost && (!lostlog_valid_q || take_lostlog);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -579,6 +603,10 @@ module ak_l1 (
       dtlog_q <= {LOG_W{1'b0}};
       qlog_valid_q <= 1'b0;
       qlog_q <= {LOG_W{1'b0}};
+      lostlog_valid_q <= 1'b0;
+      lostlog_q <= {LOG_W{1'b0}};
+      ak_l1_log_drop <= 1'b0;
+      ak_l1_cnt_lost <= 1'b0;
       ak_l1_log_valid <= 1'b0;
       ak_l1_log <= {LOG_W{1'b0}};
       ak_l1_ecc_corr <= 1'b0;
@@ -598,17 +626,24 @@ module ak_l1 (
       end
       if (quarantine) begin
         qlog_valid_q <= 1'b1;
-        qlog_q <= {
-          {(DETAIL_W - PAGE_W) {1'b0}},
-          quarantine_head,
-          AK_SRC_L1,
-          AK_CAUSE_RETIRED,
-          quarantine_cn_log
-        };
+        qlog_q <= {quarantine_detail, AK_SRC_L1, AK_CAUSE_RETIRED, quarantine_cn_log};
       end else if (take_qlog) begin
         qlog_valid_q <= 1'b0;
       end
-      ak_l1_log_valid <= ecc_valid || dtlog_valid_q || qlog_valid_q;
+
+      // Hold one lost accept, and report a further one that finds it still waiting
+      if (lostlog_load) begin
+        lostlog_valid_q <= 1'b1;
+        lostlog_q <= {
+          {(DETAIL_W - CID_W) {1'b0}}, acc_cn_s2[CID_W-1:0], AK_SRC_L1, CAUSE_TRIG, lost_cn_log
+        };
+      end else if (take_lostlog) begin
+        lostlog_valid_q <= 1'b0;
+      end
+      ak_l1_log_drop <= lost && !lostlog_load;
+      ak_l1_cnt_lost <= lost;
+
+      ak_l1_log_valid <= ecc_valid || dtlog_valid_q || qlog_valid_q || lostlog_valid_q;
       ak_l1_ecc_corr <= ecc_valid ? ecc_corr : (take_dtlog && dtlog_q[AK_CN_W+:AK_CAUSE_W] == CAUSE_CORR);
       ak_l1_ecc_unc <= ecc_valid ? !ecc_corr : (take_dtlog && dtlog_q[AK_CN_W+:AK_CAUSE_W] == CAUSE_UNC);
       if (ecc_valid) begin
@@ -617,6 +652,8 @@ module ak_l1 (
         ak_l1_log <= dtlog_q;
       end else if (take_qlog) begin
         ak_l1_log <= qlog_q;
+      end else if (take_lostlog) begin
+        ak_l1_log <= lostlog_q;
       end
     end
   end

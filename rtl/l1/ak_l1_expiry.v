@@ -123,13 +123,19 @@ module ak_l1_expiry (
   wire [AK_COUNT_W-1:0] count = desc_q[AK_DESC_COUNT_LSB+:AK_COUNT_W];
   wire report_here = ak_bad_valid && ak_bad_cn == expiry_q;
 
+  // Pass no page or count of an uncorrectable word on, so a quarantine leaves every list alone
+  wire [PAGE_W-1:0] known_head = unc_q ? {PAGE_W{1'b0}} : desc_q[AK_DESC_HEAD_LSB+:PAGE_W];
+  wire [PAGE_W-1:0] known_tail = unc_q ? {PAGE_W{1'b0}} : desc_q[AK_DESC_TAIL_LSB+:PAGE_W];
+  wire [PAGE_W-1:0] known_prev = unc_q ? {PAGE_W{1'b0}} : desc_q[AK_DESC_PREV_LSB+:PAGE_W];
+  wire [AK_COUNT_W-1:0] known_count = unc_q ? {AK_COUNT_W{1'b0}} : count;
+
   assign ak_commit_valid = state_q == ST_COMMIT && !ak_resync && ak_commit_ok;
   assign ak_commit_cn = expiry_q;
   assign ak_commit_stat = stat;
-  assign ak_commit_head = desc_q[AK_DESC_HEAD_LSB+:PAGE_W];
-  assign ak_commit_tail = desc_q[AK_DESC_TAIL_LSB+:PAGE_W];
-  assign ak_commit_prev = desc_q[AK_DESC_PREV_LSB+:PAGE_W];
-  assign ak_commit_count = count;
+  assign ak_commit_head = known_head;
+  assign ak_commit_tail = known_tail;
+  assign ak_commit_prev = known_prev;
+  assign ak_commit_count = known_count;
   assign ak_commit_flags = desc_q[AK_DESC_FLAGS_LSB+:FLAGS_W] | corr_flag;
   assign ak_commit_quar = bad_q[expiry_id] || report_here;
 

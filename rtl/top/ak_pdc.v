@@ -47,7 +47,7 @@ module ak_pdc (
   localparam integer OWNER_HMAP = 2;
   localparam integer OWNER_DESC = 3;
   localparam integer SWEEP_UNITS = 4;
-  localparam integer GLOBAL_COUNTERS = 24;
+  localparam integer GLOBAL_COUNTERS = AK_GLOBAL_COUNTERS;
   localparam integer LINK_COUNTERS = 8;
   localparam integer LINK_TOTAL = AK_LINKS * LINK_COUNTERS;
   localparam integer LOG_PORTS = 7 + AK_LINKS;
@@ -72,6 +72,7 @@ module ak_pdc (
   localparam integer CNT_MASKED = 21;
   localparam integer CNT_CLUSTERS = 22;
   localparam integer CNT_CLOSED = 23;
+  localparam integer CNT_ACCEPTS_LOST = AK_CNT_ACCEPTS_LOST;
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -324,6 +325,8 @@ module ak_pdc (
 
   // Trigger unit counters and log
   wire ak_l1_cnt_accept;
+  wire ak_l1_cnt_lost;
+  wire ak_l1_log_drop;
   wire ak_l1_cnt_event;
   wire [EVENT_FLAGS-1:0] ak_l1_cnt_flag;
   wire ak_l1_ecc_corr;
@@ -505,6 +508,7 @@ module ak_pdc (
       .ak_log_valid(ak_log_valid),
       .ak_log(ak_log),
       .ak_log_drop(ak_wr_log_drop),
+      .ak_l1_log_drop(ak_l1_log_drop),
       .ak_tbl_req(ak_tbl_req),
       .ak_tbl_we(ak_tbl_we),
       .ak_tbl_sel(ak_tbl_sel),
@@ -948,12 +952,14 @@ module ak_pdc (
       .ak_l1_busy(ak_l1_busy),
       .ak_l1_idle(ak_l1_idle),
       .ak_l1_cnt_accept(ak_l1_cnt_accept),
+      .ak_l1_cnt_lost(ak_l1_cnt_lost),
       .ak_l1_cnt_event(ak_l1_cnt_event),
       .ak_l1_cnt_flag(ak_l1_cnt_flag),
       .ak_l1_ecc_corr(ak_l1_ecc_corr),
       .ak_l1_ecc_unc(ak_l1_ecc_unc),
       .ak_l1_log_valid(ak_l1_log_valid),
-      .ak_l1_log(ak_l1_log)
+      .ak_l1_log(ak_l1_log),
+      .ak_l1_log_drop(ak_l1_log_drop)
   );
 
   // The trigger unit only reads descriptors
@@ -1023,6 +1029,7 @@ module ak_pdc (
   };
   assign ak_cnt_evt[CNT_CLUSTERS] = ak_wr_cnt_clusters;
   assign ak_cnt_evt[CNT_CLOSED] = ak_wr_cnt_closed;
+  assign ak_cnt_evt[CNT_ACCEPTS_LOST] = ak_l1_cnt_lost;
 
   // Collect the error-log entries
   assign ak_log_valid = {

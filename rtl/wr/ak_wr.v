@@ -490,13 +490,15 @@ module ak_wr (
   end
   wire unused_wrq = ^{ak_wrq_rvalid, ak_wrq_rdata, ak_wrq_corr, ak_wrq_unc};
 
-  // Free-list manager. A command of count zero only marks its descriptor expired
-  wire free_mark = ak_l1_free_count == {AK_COUNT_W{1'b0}};
+  // Free-list manager. A command of count zero only marks its descriptor expired, unless it
+  // quarantines a chain whose descriptor was uncorrectable.
+  wire free_mark = ak_l1_free_count == {AK_COUNT_W{1'b0}} && !ak_l1_free_quarantine;
   wire free_fire_ok = !ak_l1_free_expire || exp_ready;
 
   ak_wr_free #(
       .PAGES(PAGES),
-      .CN_W (CN_W)
+      .CN_W (CN_W),
+      .CID_W(CID_W)
   ) u_free (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
@@ -526,6 +528,7 @@ module ak_wr (
       .ak_free_tail(ak_l1_free_tail),
       .ak_free_quarantine(ak_l1_free_quarantine),
       .ak_free_count(ak_l1_free_count),
+      .ak_free_cn(ak_l1_free_cn),
       .ak_pop_first(pop_first),
       .ak_peak_reset(ak_store_peak_reset),
       .ak_used(ak_store_used),

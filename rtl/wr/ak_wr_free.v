@@ -28,6 +28,7 @@ module ak_wr_free (
     ak_free_tail,
     ak_free_quarantine,
     ak_free_count,
+    ak_free_cn,
     ak_pop_first,
     ak_peak_reset,
     ak_used,
@@ -47,6 +48,7 @@ module ak_wr_free (
 
   parameter integer PAGES = AK_PAGES;
   parameter integer CN_W = AK_CN_W;
+  parameter integer CID_W = AK_CID_W;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer IDX_W = PAGE_W - AK_BANK_W;
@@ -103,6 +105,7 @@ module ak_wr_free (
   input wire [PAGE_W-1:0] ak_free_tail;
   input wire ak_free_quarantine;
   input wire [AK_COUNT_W-1:0] ak_free_count;
+  input wire [CN_W-1:0] ak_free_cn;
   output wire [AK_BANKS-1:0] ak_pop_first;
   input wire ak_peak_reset;
   output wire [USED_W-1:0] ak_used;
@@ -165,7 +168,7 @@ module ak_wr_free (
   reg [PAGE_W-1:0] log_page_q[0:LISTS-1];
   reg [AK_CN_W-1:0] log_cn_q[0:LISTS-1];
   reg log_chain_q;
-  reg [PAGE_W-1:0] log_chain_page_q;
+  reg [DETAIL_W-1:0] log_chain_detail_q;
   reg [AK_CN_W-1:0] log_chain_cn_q;
 
   genvar g;
@@ -305,6 +308,14 @@ module ak_wr_free (
   wire splice_fire = ak_free_valid && ak_free_ready && !splice_retire;
   wire retire_fire = ak_free_valid && ak_free_ready && splice_retire;
   wire [AK_COUNT_W:0] chain_pages_full = ({1'b0, ak_free_count} + 3) >> AK_SLOT_W;
+
+  // A quarantine of count zero comes from an uncorrectable descriptor. Its pages are unknown,
+  // so it adds nothing to the retired count and is logged with the crossing id.
+  wire chain_unknown = ak_free_count == {AK_COUNT_W{1'b0}};
+  wire [DETAIL_W-1:0] chain_detail = chain_unknown ?
+      {{(DETAIL_W - CID_W) {1'b0}}, ak_free_cn[CID_W-1:0]} :
+      {{(DETAIL_W - PAGE_W) {1'b0}}, ak_free_head};
+  wire unused_free_cn = ^ak_free_cn;
   wire [USED_W-1:0] chain_pages = chain_pages_full[USED_W-1:0];
   wire unused_pages = ^chain_pages_full[AK_COUNT_W:USED_W];
 
@@ -428,9 +439,7 @@ module ak_wr_free (
       end
     end
     if (log_sel_chain) begin
-      ak_log = {
-        {(DETAIL_W - PAGE_W) {1'b0}}, log_chain_page_q, AK_SRC_WR, AK_CAUSE_RETIRED, log_chain_cn_q
-      };
+      ak_log = {log_chain_detail_q, AK_SRC_WR, AK_CAUSE_RETIRED, log_chain_cn_q};
     end else if (log_sel_ecc) begin
       ak_log = {
         {(DETAIL_W - AK_BANK_W - ADDR_W) {1'b0}},
@@ -545,7 +554,7 @@ module ak_wr_free (
         log_cn_q[j]   <= {AK_CN_W{1'b0}};
       end
       log_chain_q <= 1'b0;
-      log_chain_page_q <= {PAGE_W{1'b0}};
+      log_chain_detail_q <= {DETAIL_W{1'b0}};
       log_chain_cn_q <= {AK_CN_W{1'b0}};
     end else begin
       ak_rebuild_done <= 1'b0;
@@ -667,7 +676,7 @@ module ak_wr_free (
       if (log_take && !log_sel_chain && !log_sel_ecc) log_ret_q[log_sel_list] <= 1'b0;
       if (retire_fire) begin
         log_chain_q <= 1'b1;
-        log_chain_page_q <= ak_free_head;
+        log_chain_detail_q <= chain_detail;
         log_chain_cn_q <= log_cn;
       end
       for (j = 0; j < LISTS; j = j + 1) begin
