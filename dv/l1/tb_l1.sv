@@ -650,16 +650,21 @@ module tb_l1;
       if (model_fill >= DEPTH) begin
         e.kind = EV_OVERFLOW;
         e.cid = 10'h3FF;
-        ovf_run++;
-        if (ovf_run > OVF_ANSWERED) begin
-          lost_model++;
-          lost_expect.push_back({12'(total), id});
-          return;
-        end
       end else begin
         model_fill++;
-        ovf_run = 0;
       end
+    end
+
+    // Answer at most 1,023 accepts without an entry after the last one that took an entry
+    if (e.kind == EV_OVERFLOW) begin
+      ovf_run++;
+      if (ovf_run > OVF_ANSWERED) begin
+        lost_model++;
+        lost_expect.push_back({12'(total), id});
+        return;
+      end
+    end else begin
+      ovf_run = 0;
     end
     expq.push_back(e);
   endtask
@@ -1222,6 +1227,27 @@ module tb_l1;
     close_hold = 1 << 30;
     ready_pct = 90;
     drain(100000);
+
+    // Events that leave meanwhile do not make room for more accepts without an entry
+    $display("[tb] writer held at the lag limit, queue empty, readout running");
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    wait_crossing(wr_hold + LAG_MAX + 4);
+    for (int i = 0; i < OVF_ANSWERED + extra; i++) cmd_q.push_back(id_of(cn_total - 3 - i % 20));
+    drain(100000);
+    repeat (40) @(negedge ak_clk);
+    $display("[tb] %0d lost by the model, %0d counted, %0d logged, %0d log drops", lost_model, lost_counted,
+             lost_logged, log_drops);
+    if (lost_model != 2 * extra || lost_counted != 2 * extra || lost_logged != 2 * extra || log_drops != 0)
+      fail($sformatf("%0d lost accepts counted and %0d logged, expected %0d", lost_counted, lost_logged, 2 * extra));
+    if (u_dut.u_queue.fill_q != 0) fail("an accept took an entry at the lag limit");
+    wr_hold_en = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 

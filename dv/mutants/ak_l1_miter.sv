@@ -197,6 +197,7 @@ module ak_l1_miter (
     a_dtlog: assert ({gold.dtlog_valid_q, gold.dtlog_q} == {gate.dtlog_valid_q, gate.dtlog_q});
     a_qlog: assert ({gold.qlog_valid_q, gold.qlog_q} == {gate.qlog_valid_q, gate.qlog_q});
     a_lostlog: assert ({gold.lostlog_valid_q, gold.lostlog_q} == {gate.lostlog_valid_q, gate.lostlog_q});
+    a_run: assert (gold.run_q == gate.run_q);
     a_held: assert (gold.held_q == gate.held_q);
     a_lag: assert ({gold.restart_q, gold.lag_q, gold.lag_wraps_q, gold.lag_block_q, gold.lag_busy_q}
                    == {gate.restart_q, gate.lag_q, gate.lag_wraps_q, gate.lag_block_q, gate.lag_busy_q});

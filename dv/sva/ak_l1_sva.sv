@@ -175,7 +175,7 @@ module ak_l1_sva #(
 
   a_overflow_rule :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      acc_valid_s2 |-> (ovf_inc || ovf_add) == (held_ref == DEPTH || lag_limit_q))
+      acc_valid_s2 |-> (ovf_inc || ovf_add || lost) == (held_ref == DEPTH || lag_limit_q))
   else $error("ak_l1: accept overflow %0d with %0d entries held and lag limit %0d", ovf_inc || ovf_add,
               held_ref, lag_limit_q);
 
@@ -370,8 +370,8 @@ module ak_l1_sva #(
 
   // Check that only an accept without an entry is lost, and that each is counted
   a_lost_overflow :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) lost |-> ovf_inc || ovf_add)
-  else $error("ak_l1: accept lost although it took an entry");
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) lost |-> !push && !ovf_inc && !ovf_add)
+  else $error("ak_l1: accept lost although it took an entry or an overflow event");
 
   a_lost_counted :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_cnt_lost == $past(lost))

@@ -329,13 +329,24 @@ module ak_l1 (
   wire queued = fill > 1 || (fill == 1 && !pop);
   wire no_entry = full || lag_block_q;
   wire push = acc_valid_s2 && !no_entry;
-  wire ovf_inc = acc_valid_s2 && no_entry && queued;
-  wire ovf_add = acc_valid_s2 && no_entry && !queued;
 
-  // Lose an accept whose overflow count is already at its limit
-  wire queue_ovf_full;
-  wire reader_ovf_full;
-  wire lost = acc_valid_s2 && no_entry && (queued ? queue_ovf_full : reader_ovf_full);
+  // Lose an accept that finds 1,023 accepts answered without an entry since the last one that
+  // took an entry. No overflow count can then pass its limit either.
+  localparam [OVF_W-1:0] RUN_MAX = {OVF_W{1'b1}};
+  reg [OVF_W-1:0] run_q;
+  wire lost = acc_valid_s2 && no_entry && run_q == RUN_MAX;
+  wire ovf_inc = acc_valid_s2 && no_entry && !lost && queued;
+  wire ovf_add = acc_valid_s2 && no_entry && !lost && !queued;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      run_q <= {OVF_W{1'b0}};
+    end else if (push) begin
+      run_q <= {OVF_W{1'b0}};
+    end else if (ovf_inc || ovf_add) begin
+      run_q <= run_q + 1'b1;
+    end
+  end
 
   ak_l1_queue #(
       .DEPTH(QUEUE_DEPTH),
@@ -350,7 +361,6 @@ module ak_l1 (
       .ak_push_cn(acc_cn_s2),
       .ak_push_num(acc_num_s2),
       .ak_ovf_inc(ovf_inc),
-      .ak_ovf_full(queue_ovf_full),
       .ak_pop(pop),
       .ak_resync(resync),
       .ak_head_started(started),
@@ -460,7 +470,6 @@ module ak_l1 (
       .ak_head_ovf(head_ovf),
       .ak_ovf_add(ovf_add),
       .ak_ovf_add_num(acc_num_s2),
-      .ak_ovf_full(reader_ovf_full),
       .ak_head_copied(head_copied),
       .ak_head_stat(head_stat),
       .ak_head_tail(head_tail),

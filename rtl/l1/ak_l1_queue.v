@@ -7,7 +7,6 @@ module ak_l1_queue (
     ak_push_cn,
     ak_push_num,
     ak_ovf_inc,
-    ak_ovf_full,
     ak_pop,
     ak_resync,
     ak_head_started,
@@ -66,7 +65,6 @@ module ak_l1_queue (
   input wire [CN_W-1:0] ak_push_cn;
   input wire [NUM_W-1:0] ak_push_num;
   input wire ak_ovf_inc;
-  output wire ak_ovf_full;
   input wire ak_pop;
   input wire ak_resync;
   input wire ak_head_started;
@@ -183,17 +181,6 @@ module ak_l1_queue (
       end
     end
   end
-
-  // Newest entry's overflow count at its limit
-  reg newest_full;
-  always @(*) begin
-    newest_full = 1'b0;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (i[FILL_W-1:0] == newest && ovf_q[i] == OVF_MAX) newest_full = 1'b1;
-    end
-  end
-
-  assign ak_ovf_full = newest_full;
 
   // Shift on a pop and write the new entry behind the last
   wire [FILL_W-1:0] push_idx = ak_pop ? fill_q - 1'b1 : fill_q;

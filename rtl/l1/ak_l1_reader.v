@@ -9,7 +9,6 @@ module ak_l1_reader (
     ak_head_ovf,
     ak_ovf_add,
     ak_ovf_add_num,
-    ak_ovf_full,
     ak_head_copied,
     ak_head_stat,
     ak_head_tail,
@@ -112,7 +111,6 @@ module ak_l1_reader (
   input wire [OVF_W-1:0] ak_head_ovf;
   input wire ak_ovf_add;
   input wire [NUM_W-1:0] ak_ovf_add_num;
-  output wire ak_ovf_full;
   input wire ak_head_copied;
   input wire [1:0] ak_head_stat;
   input wire [PAGE_W-1:0] ak_head_tail;
@@ -284,10 +282,6 @@ module ak_l1_reader (
   wire otrail_go = state_q == ST_OTRAIL;
   wire walk_done = state_q == ST_WALK && !pos_valid_q && !issue_valid_q && !tag_s1_valid_q
       && !tag_s2_valid_q && !tag_s3_valid_q;
-
-  // Report a count of overflow events that cannot take another accept
-  assign ak_ovf_full = trail_go ? ak_head_ovf == {OVF_W{1'b1}} :
-      !otrail_go && ovf_left_q == {OVF_W{1'b1}};
 
   assign ak_pop = trail_go;
   assign ak_started = state_q == ST_WALK || state_q == ST_TRAIL;
