@@ -114,10 +114,10 @@
     bit [71:0] mask = '0;
     int first, second;
     ecc_peek(path, address, word);
-    first = low + draw(high - low + 1);
+    first = low + upset_random.draw(high - low + 1);
     mask[first] = 1'b1;
     if (flips == 2) begin
-      do second = low + draw(high - low + 1); while (second == first);
+      do second = low + upset_random.draw(high - low + 1); while (second == first);
       mask[second] = 1'b1;
     end
     logger.upset(memory, logged, mask, word[63:0]);
@@ -219,24 +219,26 @@
     ecc_flip_page(ecc_list_page(3, 1014), 0, 2, 0, 11, "link");
 
     // Descriptors first written by the close of crossing 900 or later
-    entry = 900 + draw(30);
-    entries = '{entry, entry + 31 + draw(30), entry + 62 + draw(30)};
+    entry = 900 + upset_random.draw(30);
+    entries.push_back(entry);
+    entries.push_back(entry + 31 + upset_random.draw(30));
+    entries.push_back(entry + 62 + upset_random.draw(30));
     ecc_flip("desc", trig_path(ecc_desc_path, "[X]", 0), entries[0], entries[0], 1, 0, 63, "entry");
     ecc_flip("desc", trig_path(ecc_desc_path, "[X]", 0), entries[1], entries[1], 1, 0, 63, "entry");
     ecc_flip("desc", trig_path(ecc_desc_path, "[X]", 0), entries[2], entries[2], 2, 0, 63, "entry");
 
     // Translator copies: devices 16 to 63
-    entry = 512 + draw(1536);
+    entry = 512 + upset_random.draw(1536);
     ecc_flip("xlt0", trig_path(ecc_xlt_path, "[C]", 0), entry, entry, 1, 0, 63, "entry");
-    entry = 512 + draw(768);
+    entry = 512 + upset_random.draw(768);
     ecc_flip("xlt1", trig_path(ecc_xlt_path, "[C]", 1), entry, entry, 1, 0, 63, "entry");
-    entry = 1280 + draw(768);
+    entry = 1280 + upset_random.draw(768);
     ecc_flip("xlt1", trig_path(ecc_xlt_path, "[C]", 1), entry, entry, 2, 0, 63, "entry");
 
     // Mask banks 2 and 3, devices 16 to 63
-    ecc_flip_mask(ecc_mask_index(2, 512 + draw(1536)), 1, "entry");
-    ecc_flip_mask(ecc_mask_index(3, 512 + draw(768)), 1, "entry");
-    ecc_flip_mask(ecc_mask_index(3, 1280 + draw(768)), 2, "entry");
+    ecc_flip_mask(ecc_mask_index(2, 512 + upset_random.draw(1536)), 1, "entry");
+    ecc_flip_mask(ecc_mask_index(3, 512 + upset_random.draw(768)), 1, "entry");
+    ecc_flip_mask(ecc_mask_index(3, 1280 + upset_random.draw(768)), 2, "entry");
   endtask
 
   // Cycle at which a mask word next changes, or -1 after the given number of cycles
@@ -274,7 +276,7 @@
 
     // Latency of a table write to the RAM
     addresses = '{1900};
-    written = {$urandom, $urandom};
+    written = apb_random.next64();
     write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_MASK), 4'h0, 24'(ecc_mask_index(bank, 1900))});
     write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
     fork
@@ -314,7 +316,7 @@
       target = leader + 2;
       ecc_flip_mask(ecc_mask_index(bank, leader), 1, "lead");
       ecc_flip_mask(ecc_mask_index(bank, target), 1, "drop");
-      written = {$urandom, $urandom} | 64'h1;
+      written = apb_random.next64() | 64'h1;
       write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_MASK), 4'h0, 24'(ecc_mask_index(bank, target))});
       write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
       addresses = '{leader};
@@ -640,7 +642,7 @@
     if (late_written[bank][address - 1] <= late_written[bank][address]) return;
     if (late_written[bank][address - 1] == 0 || now() - late_written[bank][address - 1] > recent) return;
     ecc_peek(ecc_bank_path(ecc_store_path, bank), address, word);
-    word[draw(64)] ^= 1'b1;
+    word[plant_random.draw(64)] ^= 1'b1;
     void'(ak_e2e_poke(ecc_bank_path(ecc_store_path, bank), address, {24'h0, word}));
     late_planted[bank][address] = now();
     late_plants++;

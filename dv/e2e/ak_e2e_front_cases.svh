@@ -176,16 +176,16 @@
     for (int link = 0; link < 16; link++) begin
       front_add_device[link] = 4 * link;
       front_add_column[link] = 0;
-      front_add_row[link] = draw(16);
+      front_add_row[link] = test_random.draw(16);
       front_add_pulses[link] = 16'hFFFF;
       front_add_hold[link] = 0;
     end
     for (int link = 0; link < 16; link++) front_add[link] = 1'b1;
     wait_requests();
     for (int link = 0; link < 16; link++) begin
-      front_add_column[link] = 1 + draw(31);
-      front_add_row[link] = draw(64);
-      front_add_pulses[link] = 16'($urandom) | 16'h0001;
+      front_add_column[link] = 1 + test_random.draw(31);
+      front_add_row[link] = test_random.draw(64);
+      front_add_pulses[link] = 16'(test_random.next()) | 16'h0001;
     end
     for (int link = 0; link < 16; link++) front_add[link] = 1'b1;
     wait_requests();
@@ -270,9 +270,9 @@
     int at, device, column, row;
     @(posedge clk);
     at = link_crossing(link);
-    device = 4 * link + draw(4);
-    column = draw(32);
-    row = draw(250);
+    device = 4 * link + test_random.draw(4);
+    column = test_random.draw(32);
+    row = test_random.draw(250);
     front_cluster(link, at, device, column, row, 16'h00A5, 0);
     front_cluster(link, at, device, column, row + 2, 16'h003C, 1);
     if (corrupt) front_corrupt_frame[link] = at + 1;
@@ -330,7 +330,7 @@
     logic [63:0] written;
     bit error;
     int held;
-    written = {$urandom, 32'h0} & 64'h0001_FFFF_0000_0000;
+    written = {apb_random.next(), 32'h0} & 64'h0001_FFFF_0000_0000;
     release_cycle = now() + 1;
     held = apb.waits;
     apb.write(AK_REG_TBL_WDATA_HI, written[63:32], error);
@@ -429,7 +429,7 @@
     logic [31:0] low, high, status;
     bit error;
     longint release_edge = release_cycle;
-    written = {$urandom, $urandom} & 64'h0001_FFFF_FFFF_FFFF;
+    written = apb_random.next64() & 64'h0001_FFFF_FFFF_FFFF;
     write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd1500});
     write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
     while (now() < release_edge + AK_SWEEP_CYCLES_TB - 1) @(posedge clk);

@@ -120,12 +120,12 @@
       end
       "top_mixed": begin
         target_load(1.0);
-        for (int link = 0; link < 16; link++) link_corrupt[link] = 20 + draw(130);
+        for (int link = 0; link < 16; link++) link_corrupt[link] = 20 + test_random.draw(130);
         for (int sink = 0; sink < 9; sink++) sink_ready[sink] = 900000;
-        mixed_swap_at = 300 + draw(1200);
-        mixed_resync_crossing = 2600 + draw(1000);
-        mixed_slip_at = 1600 + draw(800);
-        mixed_slip_link = draw(16);
+        mixed_swap_at = 300 + test_random.draw(1200);
+        mixed_resync_crossing = 2600 + test_random.draw(1000);
+        mixed_slip_at = 1600 + test_random.draw(800);
+        mixed_slip_link = test_random.draw(16);
         void'($value$plusargs("mixed_skip=%s", mixed_skip));
         if (mixed_skip != "") $display("[tb] mixed: leaving out %s", mixed_skip);
         if (mixed_skips("faults")) begin
@@ -268,7 +268,7 @@
     $display("[tb] registers at their reset values %0d cycles after the release edge", now() - release_edge);
 
     // Table write staged in the sweep and issued in the first cycle after it
-    written = {$urandom, $urandom} & 64'h0001_FFFF_FFFF_FFFF;
+    written = apb_random.next64() & 64'h0001_FFFF_FFFF_FFFF;
     write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd1000});
     write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
     // Drive the links between edges, so that edge 4,090 after the release takes their first word
@@ -338,7 +338,7 @@
     write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
     mixed_arm_restarts();
     $display("[tb] %s written at cycle %0d", what, now());
-    written = {$urandom, $urandom} & 64'h0001_FFFF_FFFF_FFFF;
+    written = apb_random.next64() & 64'h0001_FFFF_FFFF_FFFF;
     if (table_write) begin
       write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd77});
       write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
@@ -692,10 +692,14 @@
   task automatic mixed_read_counter();
     logic [31:0] value;
     logic [15:0] address;
-    case (draw(4))
-      0: address = AK_REG_FLAG_COUNT + 16'(4 * draw(13));
-      1: address = AK_REG_LATE_HITS + 16'(4 * draw(11));
-      2: address = AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(draw(16)) + 16'(4 * draw(8));
+    int link;
+    case (apb_random.draw(4))
+      0: address = AK_REG_FLAG_COUNT + 16'(4 * apb_random.draw(13));
+      1: address = AK_REG_LATE_HITS + 16'(4 * apb_random.draw(11));
+      2: begin
+        link = apb_random.draw(16);
+        address = AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * 16'(link) + 16'(4 * apb_random.draw(8));
+      end
       default: address = AK_REG_STORE_USED;
     endcase
     read_register(address, value);
@@ -706,7 +710,7 @@
   task automatic mixed_read_descriptors(int count);
     logic [63:0] entry;
     logic [31:0] status;
-    int index = draw(1024);
+    int index = apb_random.draw(1024);
     write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'h0, 24'(index)});
     for (int step = 0; step < count && index + step < 1024; step++) begin
       longint at = now();
@@ -727,12 +731,12 @@
       mixed_note($sformatf("STALL %0d %0d %02x", mixed_stall_start, now(), mixed_stall_zones));
       mixed_stall_until = -1;
     end
-    if (mixed_stall_until < 0 && chance(8000)) begin
-      mixed_stall_zones = draw(3) == 0 ? 8'hFF : 8'h1 << draw(8);
+    if (mixed_stall_until < 0 && test_random.chance(8000)) begin
+      mixed_stall_zones = test_random.draw(3) == 0 ? 8'hFF : 8'h1 << test_random.draw(8);
       for (int zone = 0; zone < 8; zone++) if (mixed_stall_zones[zone]) sink_ready[zone] = 0;
       ->configure_sinks;
       mixed_stall_start = now();
-      mixed_stall_until = crossing + 1 + draw(6);
+      mixed_stall_until = crossing + 1 + test_random.draw(6);
       mixed_stalls++;
     end
   endtask
@@ -741,13 +745,13 @@
     bit resync_near = crossing >= mixed_resync_crossing - 2 && crossing <= mixed_resync_crossing + 2;
     if (!mixed_skips("stalls")) mixed_stall(crossing);
     if (crossing == mixed_slip_at) begin
-      link_slip[mixed_slip_link] = 1 + draw(31);
+      link_slip[mixed_slip_link] = 1 + test_random.draw(31);
       mixed_note($sformatf("SLIP %0d %0d", mixed_slip_link, now()));
       $display("[tb] forced misalignment of link %0d at crossing %0d", mixed_slip_link, crossing);
     end
-    if (chance(5000) && !mixed_skips("bursts")) begin
-      int count = 5 + draw(36);
-      for (int accept = 0; accept < count; accept++) accept_age(10 + draw(890));
+    if (test_random.chance(5000) && !mixed_skips("bursts")) begin
+      int count = 5 + test_random.draw(36);
+      for (int accept = 0; accept < count; accept++) accept_age(10 + test_random.draw(890));
       mixed_note($sformatf("BURST %0d %0d", now(), count));
       mixed_bursts++;
     end
@@ -762,8 +766,8 @@
       mixed_resyncs++;
     end
     if (resync_near || mixed_skips("reads")) return;
-    if (chance(60000)) mixed_read_counter();
-    if (chance(40000)) mixed_read_descriptors(1 + draw(8));
+    if (apb_random.chance(60000)) mixed_read_counter();
+    if (apb_random.chance(40000)) mixed_read_descriptors(1 + apb_random.draw(8));
   endtask
 
   // Called at every crossing of the traffic loop

@@ -60,13 +60,16 @@
   // Single-hit clusters added to the current crossing of links 0 to 3
   task automatic trig_add_clusters(int per_link);
     for (int cluster = 0; cluster < per_link; cluster++) begin
-      g_link[0].model.add_cluster(g_link[0].model.crossing, draw(4), draw(32), 4 * cluster, 16'h0001 + 16'(draw(15)), 0);
-      g_link[1].model.add_cluster(g_link[1].model.crossing, 4 + draw(4), draw(32), 4 * cluster, 16'h0001 + 16'(draw(15)),
-                                  0);
-      g_link[2].model.add_cluster(g_link[2].model.crossing, 8 + draw(4), draw(32), 4 * cluster, 16'h0001 + 16'(draw(15)),
-                                  0);
-      g_link[3].model.add_cluster(g_link[3].model.crossing, 12 + draw(4), draw(32), 4 * cluster,
-                                  16'h0001 + 16'(draw(15)), 0);
+      int device[4], column[4], pulse[4];
+      for (int link = 0; link < 4; link++) begin
+        device[link] = 4 * link + test_random.draw(4);
+        column[link] = test_random.draw(32);
+        pulse[link] = test_random.draw(15);
+      end
+      g_link[0].model.add_cluster(g_link[0].model.crossing, device[0], column[0], 4 * cluster, 16'h0001 + 16'(pulse[0]), 0);
+      g_link[1].model.add_cluster(g_link[1].model.crossing, device[1], column[1], 4 * cluster, 16'h0001 + 16'(pulse[1]), 0);
+      g_link[2].model.add_cluster(g_link[2].model.crossing, device[2], column[2], 4 * cluster, 16'h0001 + 16'(pulse[2]), 0);
+      g_link[3].model.add_cluster(g_link[3].model.crossing, device[3], column[3], 4 * cluster, 16'h0001 + 16'(pulse[3]), 0);
     end
   endtask
 
@@ -338,10 +341,10 @@
     bit [71:0] mask = '0;
     int first, second;
     trig_peek(path, index, word);
-    first = low + draw(high - low + 1);
+    first = low + upset_random.draw(high - low + 1);
     mask[first] = 1'b1;
     if (flips == 2) begin
-      do second = low + draw(high - low + 1); while (second == first);
+      do second = low + upset_random.draw(high - low + 1); while (second == first);
       mask[second] = 1'b1;
     end
     logger.upset(memory, logged, mask, word[63:0]);
@@ -366,10 +369,13 @@
   // Clusters of link 2 with one pulse pattern in the current crossing
   task automatic trig_target(int count, int device, int column, int row, logic [15:0] pattern);
     trig_cid = g_link[2].model.crossing & 10'h3FF;
-    for (int cluster = 0; cluster < count; cluster++)
-      g_link[2].model.add_cluster(g_link[2].model.crossing, device < 0 ? 8 + draw(4) : device,
-                                  column < 0 ? draw(32) : column, row < 0 ? 4 * cluster : row + 4 * cluster, pattern,
-                                  0);
+    for (int cluster = 0; cluster < count; cluster++) begin
+      int cluster_device, cluster_column;
+      cluster_device = device < 0 ? 8 + test_random.draw(4) : device;
+      cluster_column = column < 0 ? test_random.draw(32) : column;
+      g_link[2].model.add_cluster(g_link[2].model.crossing, cluster_device, cluster_column,
+                                  row < 0 ? 4 * cluster : row + 4 * cluster, pattern, 0);
+    end
   endtask
 
   // Stored record of a closed crossing, read by an accept after the upset
@@ -377,7 +383,7 @@
     logic [15:0] pattern;
     bit [95:0] word;
     int bank = -1, address = -1;
-    pattern = {4'(1 + draw(15)), 4'(1 + draw(15)), 4'(1 + draw(15)), 4'(1 + draw(15))};
+    for (int slot = 3; slot >= 0; slot--) pattern[4*slot +: 4] = 4'(1 + upset_random.draw(15));
     trig_target(6, -1, -1, -1, pattern);
 
     // Wait past the end-marker bound, so the zone walk has read the crossing before the upset
@@ -405,7 +411,7 @@
   task automatic trig_upset_desc(int flips);
     logic [63:0] value;
     bit [95:0] word;
-    trig_target(6, -1, -1, -1, 16'h0123 + 16'(draw(1000)));
+    trig_target(6, -1, -1, -1, 16'h0123 + 16'(upset_random.draw(1000)));
     crossing_wait(window + 4);
     trig_read_table(AK_TBL_DESC, trig_cid, value);
     trig_peek(trig_path(trig_desc_path, "[X]", 0), trig_cid, word);
@@ -427,8 +433,8 @@
 
     // Draw another entry than the last upset, whose raw word still holds its flip
     do begin
-      device = 8 + draw(4);
-      column = draw(32);
+      device = 8 + upset_random.draw(4);
+      column = upset_random.draw(32);
     end while (device * 32 + column == trig_xlt_upset);
     trig_xlt_upset = device * 32 + column;
     trig_read_table(AK_TBL_XLT_ACTIVE, device * 32 + column, value);
@@ -442,7 +448,7 @@
 
     // Look the entry up only once the model's parser slack has passed, so that its flag is required
     crossing_wait(6);
-    trig_target(3, device, column, -1, 16'h0021 + 16'(draw(100)));
+    trig_target(3, device, column, -1, 16'h0021 + 16'(upset_random.draw(100)));
     crossing_wait(window + 6);
   endtask
 
@@ -450,7 +456,7 @@
   task automatic trig_upset_mask(int flips);
     bit [95:0] word;
     bit error;
-    int device = 8 + draw(4), column = draw(32), group = draw(4);
+    int device = 8 + upset_random.draw(4), column = upset_random.draw(32), group = upset_random.draw(4);
     int index = device * 128 + column * 4 + group;
     int address = (device / 4) * 128 + column * 4 + group;
     apb.table_write(AK_TBL_MASK, index, 64'h8000_0000_0000_0000, error);
@@ -461,7 +467,7 @@
                      word[63:0]));
     trig_flip("mask", trig_path(trig_mask_path, "[B]", device % 4), address, index, flips, 0, 63);
     crossing_wait(6);
-    trig_target(3, device, column, group * 64, 16'h0011 + 16'(draw(200)));
+    trig_target(3, device, column, group * 64, 16'h0011 + 16'(upset_random.draw(200)));
     crossing_wait(window + 6);
   endtask
 

@@ -67,6 +67,13 @@ module tb_ak_pdc;
   longint release_cycle = 0;
   string check_args = "";
 
+  // Random sources of the test sequence, the APB data, and the memory upsets, and one for the upsets placed
+  // from the falling-edge process
+  ak_tb_random test_random;
+  ak_tb_random apb_random;
+  ak_tb_random upset_random;
+  ak_tb_random plant_random;
+
   // Timing system, APB and logger
   ak_tb_timing timing (.clk, .rst_n, .strobe, .mark, .l1a_valid, .l1a_crossing);
 
@@ -219,18 +226,18 @@ module tb_ak_pdc;
     logic [63:0] entry;
     int boundary, margin;
     entry = '0;
-    entry[14:0] = 15'($urandom);
-    entry[29:15] = 15'($urandom);
-    entry[30] = 1'($urandom);
-    entry[31] = 1'($urandom);
-    entry[32] = 1'($urandom);
-    entry[35:33] = 3'($urandom);
-    if (draw(4) == 0) begin
+    entry[14:0] = 15'(apb_random.next());
+    entry[29:15] = 15'(apb_random.next());
+    entry[30] = 1'(apb_random.next());
+    entry[31] = 1'(apb_random.next());
+    entry[32] = 1'(apb_random.next());
+    entry[35:33] = 3'(apb_random.next());
+    if (apb_random.draw(4) == 0) begin
       boundary = 256;
       margin = 0;
     end else begin
-      boundary = 16 + draw(224);
-      margin = draw(16);
+      boundary = 16 + apb_random.draw(224);
+      margin = apb_random.draw(16);
     end
     entry[44:36] = 9'(boundary);
     entry[48:45] = 4'(margin);
@@ -317,7 +324,7 @@ module tb_ak_pdc;
       link_drive[link] = 1'b1;
       link_context[link] = link[0];
       link_group[link] = link[1];
-      link_offset[link] = draw(32);
+      link_offset[link] = test_random.draw(32);
       link_mean[link] = scale * (link == 15 ? 27.0 / 16.0 : 9.0 / 16.0);
     end
   endtask
@@ -377,8 +384,12 @@ module tb_ak_pdc;
     sink_ready[8] = 0;
     ->configure_sinks;
     stall_cid = g_link[0].model.crossing & 10'h3FF;
-    for (int cluster = 0; cluster < 6; cluster++)
-      g_link[0].model.add_cluster(g_link[0].model.crossing, draw(4), draw(32), 8 * cluster, 16'h0123, 0);
+    for (int cluster = 0; cluster < 6; cluster++) begin
+      int device, column;
+      device = test_random.draw(4);
+      column = test_random.draw(32);
+      g_link[0].model.add_cluster(g_link[0].model.crossing, device, column, 8 * cluster, 16'h0123, 0);
+    end
     crossing_wait(12);
     timing.accept(stall_cid);
     timing.accept(stall_cid);
@@ -430,7 +441,7 @@ module tb_ak_pdc;
     timing.running = 1'b1;
 
     // Table write held until the sweep ends
-    written = {$urandom, $urandom} & 64'h0001_FFFF_FFFF_FFFF;
+    written = apb_random.next64() & 64'h0001_FFFF_FFFF_FFFF;
     write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'd2047});
     write_register(AK_REG_TBL_WDATA_LO, written[31:0]);
     held = apb.waits;
@@ -511,18 +522,18 @@ module tb_ak_pdc;
     int bank, address, tries = 0;
     if (bank_path(0) == "") fail($sformatf("upset path %s has no [B] for the bank", upset_path));
     do begin
-      bank = draw(4);
-      address = draw(4096);
+      bank = upset_random.draw(4);
+      address = upset_random.draw(4096);
       if (ak_e2e_peek(bank_path(bank), address, word) == 0)
         fail($sformatf("store RAM %s not found, give its path with +upset_path=", bank_path(bank)));
       tries++;
     end while (word[62:47] == 0 && tries < 500);
     if (word[62:47] == 0) return;
     mask = '0;
-    mask[draw(64)] = 1'b1;
+    mask[upset_random.draw(64)] = 1'b1;
     if (flips == 2) begin
       int second;
-      do second = draw(64); while (mask[second]);
+      do second = upset_random.draw(64); while (mask[second]);
       mask[second] = 1'b1;
     end
     logger.upset("store", bank * 4096 + address, mask, word[63:0]);
@@ -603,7 +614,10 @@ module tb_ak_pdc;
     if (!$value$plusargs("test=%s", test)) test = "e2e_one_link";
     if (!$value$plusargs("dir=%s", folder)) folder = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    test_random = new("test");
+    apb_random = new("apb");
+    upset_random = new("upsets");
+    plant_random = new("upsets.late");
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 2000;
     if (!$value$plusargs("period=%d", period)) period = 12;
     if (!$value$plusargs("window=%d", window)) window = 8;
@@ -747,12 +761,12 @@ module tb_ak_pdc;
       wait_strobe();
       if (crossing % 1000 == 0) $display("[tb] crossing %0d at cycle %0d", crossing, now());
       if (test == "e2e_recovery" && crossing % 2000 == 1000) begin
-        link_slip[(crossing / 2000) % 16] = 1 + draw(31);
+        link_slip[(crossing / 2000) % 16] = 1 + test_random.draw(31);
         $display("[tb] forced misalignment of link %0d at crossing %0d", (crossing / 2000) % 16, crossing);
       end
       if (test == "e2e_wrap" && (timing.crossing % 4096 > 4085 || timing.crossing % 4096 < 6)) begin
-        accept_age(draw(window + 3));
-        accept_age(window + 10 + draw(20));
+        accept_age(test_random.draw(window + 3));
+        accept_age(window + 10 + test_random.draw(20));
         directed_accepts += 2;
       end
       if (test == "e2e_accepts" && crossing == 50) accepts_phase();

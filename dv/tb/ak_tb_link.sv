@@ -67,6 +67,10 @@ module ak_tb_link #(
   int           long_countdown = 0;
   int           long_crossing = 0;
 
+  // Random sources of the frame process and of the bit stream
+  ak_tb_random  frames_random;
+  ak_tb_random  stream_random;
+
   // Directed controls
   task automatic slip(int count);
     slip_request = 1'b1;
@@ -100,22 +104,30 @@ module ak_tb_link #(
 
   // Random clusters of a new crossing
   task automatic make_clusters(int at);
-    int count = poisson(mean);
+    int count = frames_random.poisson(mean);
     for (int i = 0; i < count; i++) begin
       logic [15:0] pulses;
       int row;
       int size;
+      int device;
+      int column;
+      int hold;
       if (group_mode) begin
-        row = draw(64);
-        do pulses = 16'($urandom) & {4{4'(draw(2) ? 4'hF : 4'h7)}}; while (pulses == 0);
+        row = frames_random.draw(64);
+        do begin
+          pulses = 16'(frames_random.next());
+          pulses &= {4{frames_random.draw(2) ? 4'hF : 4'h7}};
+        end while (pulses == 0);
       end else begin
-        size = 1 + draw(4);
-        row = draw(256 - size);
+        size = 1 + frames_random.draw(4);
+        row = frames_random.draw(256 - size);
         pulses = 0;
-        for (int slot = 0; slot < size; slot++) pulses[4*slot +: 4] = 4'(1 + draw(15));
+        for (int slot = 0; slot < size; slot++) pulses[4*slot +: 4] = 4'(1 + frames_random.draw(15));
       end
-      add_cluster(at, device_base + draw(4), draw(32), row,
-                  pulses, chance(late_per_million) ? 1 + draw(3) : 0);
+      device = device_base + frames_random.draw(4);
+      column = frames_random.draw(32);
+      hold = frames_random.chance(late_per_million) ? 1 + frames_random.draw(3) : 0;
+      add_cluster(at, device, column, row, pulses, hold);
     end
   endtask
 
@@ -172,26 +184,38 @@ module ak_tb_link #(
     pend_hold = keep_hold;
 
     // Malformed word with a good CRC
-    if (chance(malformed_per_million) && body.size() < 62) begin
-      if (malformed_mixed) body.insert(draw(body.size() + 1), malformed_word(stamp(n)));
-      else body.push_back({4'h4, 28'($urandom)});
+    if (frames_random.chance(malformed_per_million) && body.size() < 62) begin
+      if (malformed_mixed) begin
+        logic [31:0] word = malformed_word(stamp(n));
+        body.insert(frames_random.draw(body.size() + 1), word);
+      end else begin
+        body.push_back({4'h4, 28'(frames_random.next())});
+      end
       if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d malformed\n", LINK, n);
     end
   endtask
 
   // A word that breaks the link's format and hit mode
   function automatic logic [31:0] malformed_word(int ts);
-    int device = device_base + draw(4);
-    case (draw(6))
-      0: return {4'h4, 28'($urandom)};
+    int device, kind, column, row, pulse, group;
+    logic [31:0] junk;
+
+    // Draw every field in one order, whichever kind of word is made
+    device = device_base + frames_random.draw(4);
+    kind = frames_random.draw(6);
+    column = frames_random.draw(32);
+    row = frames_random.draw(256);
+    pulse = 1 + frames_random.draw(15);
+    group = frames_random.draw(64);
+    junk = frames_random.next();
+    case (kind)
+      0: return {4'h4, junk[27:0]};
       1: return 32'h0;
-      2: return context_format ? fixed_hit(ts, device, draw(32), draw(256), 1 + draw(15))
-                               : context_word(ts, device);
-      3: return context_format ? fixed_td(ts, device) : context_hit(draw(32), draw(256), 1 + draw(15));
-      4: return group_mode ? context_hit(draw(32), draw(256), 1 + draw(15)) | 32'h1
-                           : context_group(draw(32), draw(64), 16'h1234);
-      default: return context_format ? context_word(ts, device) | 32'(1 + draw(16383))
-                                     : fixed_td(ts, device) | 32'(1 + draw(16383));
+      2: return context_format ? fixed_hit(ts, device, column, row, pulse) : context_word(ts, device);
+      3: return context_format ? fixed_td(ts, device) : context_hit(column, row, pulse);
+      4: return group_mode ? context_hit(column, row, pulse) | 32'h1 : context_group(column, group, 16'h1234);
+      default: return context_format ? context_word(ts, device) | 32'(1 + junk % 16383)
+                                     : fixed_td(ts, device) | 32'(1 + junk % 16383);
     endcase
   endfunction
 
@@ -206,7 +230,7 @@ module ak_tb_link #(
       if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d drop\n", LINK, n);
       return;
     end
-    if (slip_every > 0 && n % slip_every == slip_every - 1) slip(1 + draw(31));
+    if (slip_every > 0 && n % slip_every == slip_every - 1) slip(1 + frames_random.draw(31));
     marker = marker_word(stamp(n));
     crc = crc16_step(16'hFFFF, SYNC_WORD, 32);
     foreach (body[i]) crc = crc16_step(crc, body[i], 32);
@@ -216,7 +240,7 @@ module ak_tb_link #(
     // Flip a bit of the first body word, or of the marker, of one chosen frame
     if (n == corrupt_frame) begin
       int position;
-      position = body.size() > 0 ? draw(28) : draw(16);
+      position = body.size() > 0 ? frames_random.draw(28) : frames_random.draw(16);
       if (body.size() > 0) body[0][position] = ~body[0][position];
       else marker[position] = ~marker[position];
       words_corrupted++;
@@ -277,6 +301,8 @@ module ak_tb_link #(
 
   // Bit stream at the offset, one raw word per valid cycle
   initial begin
+    frames_random = new($sformatf("link%0d.frames", LINK));
+    stream_random = new($sformatf("link%0d.stream", LINK));
     bits = '0;
     nbits = 0;
     data = '0;
@@ -287,7 +313,11 @@ module ak_tb_link #(
   always @(posedge clk) begin
     logic [31:0] word;
     int          owner;
-    if (!rst_n || chance(gap_per_million)) begin
+    bit          gap;
+
+    // Draw the gap in every cycle, reset included, so the stream draws follow the clock alone
+    gap = stream_random.chance(gap_per_million);
+    if (!rst_n || gap) begin
       valid <= 1'b0;
     end else begin
       if (slip_request && (words.size() == 0 || words[0] == SYNC_WORD)) begin
@@ -309,9 +339,9 @@ module ak_tb_link #(
           fault_open = 1'b0;
           if (intent_fd != 0) $fwrite(intent_fd, "Y %0d %0d %0d\n", LINK, owner, now());
         end
-        if (chance(corrupt_per_million)) begin
+        if (stream_random.chance(corrupt_per_million)) begin
           int position;
-          position = draw(32);
+          position = stream_random.draw(32);
           word[position] = ~word[position];
           words_corrupted++;
           fault_open = 1'b1;

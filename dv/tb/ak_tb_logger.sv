@@ -22,12 +22,21 @@ module ak_tb_logger (
     $fwrite(stim_fd, "# ak_stim 1\n");
   endtask
 
+  // Close at the next falling edge, so the records of the last rising edge are written in any process order,
+  // and end with the draw count and state of every random source
   task automatic close_log();
-    if (stim_fd != 0) begin
-      $fwrite(stim_fd, "E %0d\n", now());
-      $fclose(stim_fd);
-      stim_fd = 0;
-    end
+    longint last;
+    string lines[$];
+    if (stim_fd == 0) return;
+    @(negedge clk);
+    last = now() - 1;
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $fwrite(stim_fd, "%s\n", lines[i]);
+    $fwrite(stim_fd, "E %0d\n", last);
+    $fclose(stim_fd);
+    stim_fd = 0;
   endtask
 
   // Backdoor upset: memory name, word index, flipped bits and the word before the flip

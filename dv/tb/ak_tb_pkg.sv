@@ -14,7 +14,86 @@ package ak_tb_pkg;
     return longint'($time) / clock_period;
   endfunction
 
-  // Draw from 0 to n - 1
+  // Test seed of the run, 1 when +seed is not given
+  function automatic int unsigned test_seed();
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    return seed;
+  endfunction
+
+  // Every random source of the run, for the draw counts at the end of the stimulus log
+  typedef class ak_tb_random;
+  ak_tb_random sources[$];
+
+  // Random source of one stimulus process, seeded from the test seed and the source name. Every source
+  // has its own SplitMix64 state, so its draws do not depend on how Verilator orders or optimises the
+  // other processes, and a method call is never dropped or merged the way a bare $urandom is.
+  class ak_tb_random;
+    string           name;
+    longint unsigned state;
+    longint unsigned draws;
+
+    function new(string source);
+      longint unsigned hash = 64'hCBF2_9CE4_8422_2325;
+      name = source;
+      for (int i = 0; i < source.len(); i++) hash = (hash ^ 64'(source[i])) * 64'h0000_0100_0000_01B3;
+      state = mix(hash ^ mix(64'(test_seed())));
+      draws = 0;
+      sources.push_back(this);
+    endfunction
+
+    static function longint unsigned mix(longint unsigned value);
+      value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return value ^ (value >> 31);
+    endfunction
+
+    function int unsigned next();
+      state += 64'h9E37_79B9_7F4A_7C15;
+      draws++;
+      return 32'(mix(state) >> 32);
+    endfunction
+
+    // Two draws, the first in the low half
+    function logic [63:0] next64();
+      logic [63:0] value;
+      value[31:0] = next();
+      value[63:32] = next();
+      return value;
+    endfunction
+
+    // Draw from 0 to n - 1, one draw even when n is 0
+    function int unsigned draw(int unsigned n);
+      int unsigned value = next();
+      return (n == 0) ? 0 : value % n;
+    endfunction
+
+    // True with a chance of per_million / 1e6
+    function bit chance(int unsigned per_million);
+      return (next() % 1000000) < per_million;
+    endfunction
+
+    // Uniform in (0, 1)
+    function real uniform();
+      return (real'(next() >> 8) + 0.5) / 16777216.0;
+    endfunction
+
+    // Poisson draw by products of uniforms, fine for means below 30
+    function int poisson(real mean);
+      real limit, product;
+      int count;
+      limit = $exp(-mean);
+      product = uniform();
+      count = 0;
+      while (product > limit) begin
+        product = product * uniform();
+        count++;
+      end
+      return count;
+    endfunction
+  endclass
+
+  // Draw from 0 to n - 1 from the shared $urandom stream, for the unit testbenches
   function automatic int unsigned draw(int unsigned n);
     return (n == 0) ? 0 : $urandom % n;
   endfunction

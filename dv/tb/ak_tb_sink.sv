@@ -23,6 +23,9 @@ module ak_tb_sink #(
   logic        held;
   logic [63:0] held_data;
   logic        held_last;
+  ak_tb_random ready_random;
+
+  initial ready_random = new(ZONE ? $sformatf("zone%0d", INDEX) : "readout");
 
   // Readiness and the hold rule of a stalled beat
   always @(posedge clk or negedge rst_n) begin
@@ -47,7 +50,7 @@ module ak_tb_sink #(
       held <= tvalid && !tready;
       held_data <= tdata;
       held_last <= tlast;
-      tready <= chance(ready_per_million);
+      tready <= ready_random.chance(ready_per_million);
     end
   end
 

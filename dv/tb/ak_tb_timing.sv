@@ -25,8 +25,10 @@ module ak_tb_timing (
   int random_at = -1;
   int random_cid = 0;
   logic [9:0] directed[$];
+  ak_tb_random accept_random;
 
   initial begin
+    accept_random = new("timing");
     strobe = 1'b0;
     mark = 1'b0;
     l1a_valid = 1'b0;
@@ -70,9 +72,10 @@ module ak_tb_timing (
           end else begin
             crossing = (crossing + 1) % 4096;
           end
-          if (chance(accept_per_million)) begin
-            random_at = draw(period);
-            random_cid = (crossing - accept_age_min - draw(accept_age_max - accept_age_min + 1)) & 10'h3FF;
+          if (accept_random.chance(accept_per_million)) begin
+            random_at = accept_random.draw(period);
+            random_cid = (crossing - accept_age_min - accept_random.draw(accept_age_max - accept_age_min + 1))
+                         & 10'h3FF;
           end
         end else begin
           countdown--;
