@@ -19,9 +19,9 @@ module ak_cover_lrx (
   endclocking
 
   // Lock offsets
-  covergroup cg_offset @(posedge ak_clk);
+  covergroup cg_offset with function sample (logic [4:0] offset);
     option.per_instance = 0;
-    lock_offset: coverpoint offset_s4 iff (ak_rst_n && valid_s4 && take_found) {
+    lock_offset: coverpoint offset {
       bins offset_0 = {0};
       bins offset_1 = {1};
       bins offset_17 = {17};
@@ -29,6 +29,10 @@ module ak_cover_lrx (
     }
   endgroup
   cg_offset offsets = new;
+
+  // Pass the offset to the sample call at the lock edge. Clocked on its own and reading offset_s4 itself,
+  // the covergroup saw 0 there in the coverage builds, so offsets 17 and 31 were never counted.
+  always @(posedge ak_clk) if (ak_rst_n && valid_s4 && take_found) offsets.sample(offset_s4);
 
   // Frame faults and relock
   crc_token: cover property (disable iff (!ak_rst_n) crc_evt);
