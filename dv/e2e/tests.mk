@@ -105,3 +105,11 @@ top_xlt_readback_ARGS := $(call E2E_ARGS,top_xlt_readback) +seed=52 +crossings=2
 top_writer_lag_ARGS := $(call E2E_ARGS,top_writer_lag) +seed=53 +crossings=5000 +period=8
 top_link_backlog_ARGS := $(call E2E_ARGS,top_link_backlog) +seed=54 +crossings=2800 +period=8
 top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon
+
+# Stimulus of one seed in two builds: top_mixed in the shared build and in the build with every checker bound
+TESTS += top_stim_match
+top_stim_match_TOP := tb_stim_match
+top_stim_match_FILES := dv/e2e/tb_stim_match.sv
+top_stim_match_ARGS := +first=$(BUILD)/tests/top_mixed/stim.log +second=$(BUILD)/tests/top_mixed_sva/stim.log \
+                       +first_result=$(BUILD)/results/top_mixed.result +second_result=$(BUILD)/results/top_mixed_sva.result
+test-top_stim_match: test-top_mixed test-top_mixed_sva
