@@ -75,11 +75,68 @@ Record                                      Meaning
                                             strobe held, so the writer has caught up
 ``Z cycle mask``                            ready mask that the testbench sets on the zone outputs (hex),
                                             ``00`` for a stall and ``FF`` at its end
+``# random source draws state``             draw count and state (hex) of one random source when the
+                                            log closes, one line for each source in name order
 ``E cycle``                                 end of stimulus
 =========================================== ==========================================================
 
 The stream log has ``Z cycle zone beat last`` for zone beats and
 ``R cycle beat last`` for readout beats.
+
+Random stimulus
+===============
+
+Each process of the testbench that draws random values has its own
+generator, an ``ak_tb_random`` object of the testbench package. Its state is
+seeded from the test seed (``+seed``) and the name of the source, and every
+draw is one SplitMix64 step. A draw is a method call on that object, so
+Verilator cannot drop it or merge it with another draw, and the order in which
+the other processes run does not change it. A seed gives the same stimulus in
+every build of a testbench.
+
+======================= ===================================================================
+Source                  Draws
+======================= ===================================================================
+``linkN.frames``        clusters, malformed words, slips and the corrupted frame of link N
+``linkN.stream``        valid gaps and corrupted words of link N, a gap draw in every cycle
+``timing``              random accepts
+``zoneN``, ``readout``  ready pattern of each sink
+``test``                test sequence of ``tb_ak_pdc``: link offsets, directed clusters,
+                        slips, zone stalls and accept bursts
+``apb``                 translator entries, table data, and the counter and descriptor
+                        reads of ``top_mixed``
+``upsets``              backdoor upsets: word, bank and flipped bits
+``upsets.late``         upsets that ``top_scrub_drop`` places from its falling-edge process
+======================= ===================================================================
+
+Two draws never share one expression, because the order in which operands and
+arguments are evaluated is not defined. The logger closes the stimulus log at
+the falling edge after the last rising edge, so the records of that edge are in
+the log whichever process runs first, and it ends the log with the ``# random``
+lines. Two logs of one seed are therefore equal only when every source made
+the same draws, the sink ready patterns included, which the log does not show
+otherwise.
+
+``top_stim_match`` compares the stimulus logs of ``top_mixed`` and
+``top_mixed_sva`` line by line. Both run test ``top_mixed`` at seed 44 over
+5,000 crossings, the first in the shared build of ``tb_ak_pdc`` and the second
+in the build with every checker of ``dv/sva`` bound, and make runs both before
+the comparison. In CI both builds have coverage on (``COVERAGE=1``). The test
+fails at the first line that differs, when a log has no end record or no
+``# random`` line, and when either run left no PASS or FAIL result.
+
+The comparison of the plain build (``COVERAGE=0``) with the coverage build is
+not part of CI, because the plain build of ``tb_ak_pdc`` would add about 15
+processor minutes. It was run once, with ``make COVERAGE=0 test-top_mixed`` and
+``make COVERAGE=1 test-top_mixed``: the two stimulus logs were equal byte for
+byte, 2,410,553 lines with 2,390,128 link words, 9,196 APB transfers and 46
+random sources, and so were the stream logs. The logs of ``e2e_one_link`` from
+the two builds were equal as well.
+
+The unit testbenches that use only the package (``tb_ak_front_chain``, and the
+sources, APB slave and occupancy check of ``tb_link_selftest``) still draw from
+the shared ``$urandom`` stream through the package functions ``draw``,
+``chance`` and ``poisson``.
 
 Normal operation
 ================
