@@ -127,11 +127,13 @@ fails at the first line that differs, when a log has no end record or no
 
 The comparison of the plain build (``COVERAGE=0``) with the coverage build is
 not part of CI, because the plain build of ``tb_ak_pdc`` would add about 15
-processor minutes. It was run once, with ``make COVERAGE=0 test-top_mixed`` and
-``make COVERAGE=1 test-top_mixed``: the two stimulus logs were equal byte for
+processor minutes. It was run once for ``top_mixed``: the plain model built for
+``make COVERAGE=0 test-top_mixed``, run with the arguments of that target, and
+``make COVERAGE=1 test-top_mixed`` wrote stimulus logs that were equal byte for
 byte, 2,410,553 lines with 2,390,128 link words, 9,196 APB transfers and 46
-random sources, and so were the stream logs. The logs of ``e2e_one_link`` from
-the two builds were equal as well.
+random sources, and their stream logs were equal too. The stimulus logs of
+``e2e_one_link`` from the two builds were equal as well, and
+``make COVERAGE=1 test-top_stim_match`` passed on the same 2,410,553 lines.
 
 The unit testbenches that use only the package (``tb_ak_front_chain``, and the
 sources, APB slave and occupancy check of ``tb_link_selftest``) still draw from

@@ -31,7 +31,7 @@ module ak_cover_lrx (
   cg_offset offsets = new;
 
   // Pass the offset to the sample call at the lock edge. Clocked on its own and reading offset_s4 itself,
-  // the covergroup saw 0 there in the coverage builds, so offsets 17 and 31 were never counted.
+  // the covergroup read 0 at the lock in the coverage build of the front chain, so a lock at 17 counted as 0.
   always @(posedge ak_clk) if (ak_rst_n && valid_s4 && take_found) offsets.sample(offset_s4);
 
   // Frame faults and relock
