@@ -91,8 +91,9 @@ generator, an ``ak_tb_random`` object of the testbench package. Its state is
 seeded from the test seed (``+seed``) and the name of the source, and every
 draw is one SplitMix64 step. A draw is a method call on that object, so
 Verilator cannot drop it or merge it with another draw, and the order in which
-the other processes run does not change it. A seed gives the same stimulus in
-every build of a testbench.
+the other processes run does not change it. A seed is therefore meant to give
+the same stimulus in every build of ``tb_ak_pdc``, and ``top_stim_match``
+checks that for one seed.
 
 ======================= ===================================================================
 Source                  Draws
