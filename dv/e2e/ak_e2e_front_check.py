@@ -225,7 +225,8 @@ def ts_slip(notes, expected, flagged, report):
                     and not any(note.startswith("ticked while a resync waited") for note in e["notes"])), None)
     slipped = [e["crossing"] for e in entries if e["crossing"] >= start and e["crossing"] in flagged
                and (restart is None or e["crossing"] < restart["crossing"])
-               and not e["optional"] and e["closing"] != "resync"]
+               and not e["optional"] and e["closing"] != "resync"
+               and not (e["closing"] == "either" and flagged[e["crossing"]] & F_RESYNC)]
     unflagged = [number for number in slipped if not flagged[number] & F_TIMESTAMP]
     report(f"time-stamp slip of link {link} from crossing {start}: {len(slipped)} crossings closed before the "
            f"resync, {len(unflagged)} without the time-stamp flag")
