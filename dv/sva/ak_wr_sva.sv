@@ -59,7 +59,17 @@ module ak_wr_sva #(
     input logic free_log_ready,
     input logic ak_wr_log_valid,
     input logic [37:0] ak_wr_log,
-    input logic [1:0] ak_wr_log_drop
+    input logic [1:0] ak_wr_log_drop,
+    input logic [4:0] ak_cfg_window,
+    input logic beat_take,
+    input logic beat_hit,
+    input logic [CN_W-1:0] beat_hit_cn,
+    input logic tick_window,
+    input logic [CN_W-1:0] tick_cn,
+    input logic s1_free,
+    input logic s2_load,
+    input logic close_done,
+    input logic [CN_W-1:0] close_done_cn
 );
 
   localparam integer ENTRIES = 1 << ENTRY_W;
@@ -235,6 +245,35 @@ module ak_wr_sva #(
   c_log_drop :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_wr_log_drop != 2'd0);
 
+  // Window of each crossing in stream order: open from tick n to tick n + W + 1 or its close
+  logic [(1 << CN_W)-1:0] window_open_q;
+  logic s1_in_window_q;
+  logic s2_in_window_q;
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      window_open_q <= {{((1 << CN_W) - 1) {1'b0}}, 1'b1};
+      s1_in_window_q <= 1'b0;
+      s2_in_window_q <= 1'b0;
+    end else begin
+      logic [(1 << CN_W)-1:0] open;
+      open = window_open_q;
+      if (close_done) open[close_done_cn] = 1'b0;
+      if (beat_take && tick_window) begin
+        open[tick_cn-CN_W'(ak_cfg_window)-CN_W'(1)] = 1'b0;
+        open[tick_cn] = 1'b1;
+      end
+      if (restart) open = {{((1 << CN_W) - 1) {1'b0}}, 1'b1};
+      window_open_q <= open;
+      if (s1_free && beat_take && beat_hit) s1_in_window_q <= window_open_q[beat_hit_cn];
+      if (s2_load) s2_in_window_q <= s1_in_window_q;
+    end
+  end
+
+  // A stored hit was inside its crossing's window when the writer took it
+  a_window_store :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) s2_store |-> s2_in_window_q)
+  else $error("ak_wr: hit of crossing %0d stored outside its window", s2_cn);
+
   // Frees are only taken when ready
   c_free :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_free_valid && ak_l1_free_ready);
@@ -311,5 +350,15 @@ bind ak_wr ak_wr_sva #(
     .free_log_ready(free_log_ready),
     .ak_wr_log_valid(ak_wr_log_valid),
     .ak_wr_log(ak_wr_log),
-    .ak_wr_log_drop(ak_wr_log_drop)
+    .ak_wr_log_drop(ak_wr_log_drop),
+    .ak_cfg_window(ak_cfg_window),
+    .beat_take(beat_take),
+    .beat_hit(beat_hit_valid),
+    .beat_hit_cn(beat_hit[CN_W-1:0]),
+    .tick_window(u_cache.tick_valid),
+    .tick_cn(beat_tick_cn),
+    .s1_free(s1_free),
+    .s2_load(s2_free && s1_move && !s1_late),
+    .close_done(close_valid),
+    .close_done_cn(close_cn)
 );
