@@ -1,5 +1,6 @@
 # SymbiYosys proofs, one .sby file each in dv/formal
 FORMAL_PROOFS := store_own store_event store_late mrg_flow lrx_fifo mrg_oldest
+FORMAL_PROOFS += wr_free_own wr_window
 FORMAL_JOBS   ?= 4
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
