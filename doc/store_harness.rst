@@ -281,6 +281,116 @@ bound (``a_event_bound``) is not part of the proofs. Its figure is at least 96
 ready cycles after an event's start, which comes after the sweep, so a bounded
 run shorter than about 110 cycles cannot fail it.
 
+Unit proofs
+-----------
+
+Page ownership and the window are also checked on single units. The window is
+proved by k-induction, so it holds in every reachable state. Ownership is
+checked on the free-list manager alone to a bounded depth, because its
+induction step did not finish (see below). The three harness proofs stay as
+bounded checks that the units work together, at the depths listed in the test
+plan.
+
+``wr_free_own`` runs the free-list manager ``ak_wr_free`` at 8 pages (two
+lists of four) in the wrapper ``ak_wr_free_formal``. The wrapper keeps a ghost
+owner for every page, a ghost link table for word 0 of every page, and the
+ghost head, tail and count of every list. It updates them only from the
+unit's ports:
+
+=========== ================================================ ======================================
+Owner       Entered by                                       Left by
+=========== ================================================ ======================================
+list ``j``  the end of a sweep (``ak_ready`` rises), or the  a pop return (to the buffer), or an
+            splice write that names the list's tail          uncorrectable return (retired)
+buffer      a pop return                                     a take
+taken       a take                                           a free command
+chain       a free command without quarantine while a list   the splice write in the next cycle,
+            is live                                          which names the list
+retired     a quarantine, a free with no live list, an       the next sweep
+            uncorrectable return, or a chain whose list
+            died in the cycle of its splice
+=========== ================================================ ======================================
+
+The unit chooses the list of a splice inside, so the ghost learns it one
+cycle later from the write that the splice raises on the store port, and the
+invariants allow for that cycle. The wrapper drives the store and the writer
+within these rules:
+
+=================== ==============================================================
+Input               Rule
+=================== ==============================================================
+store port          a grant only for a request, and a read returns 3 cycles after
+                    its grant with word 0 as the ghost link table holds it, with
+                    any ECC flags
+record links        the link of a taken page can be rewritten at any time, except
+                    while a free command is offered
+free commands       only after the first sweep, with a count of 1 to 32 records,
+                    and the pages from the tail to the head are distinct taken
+                    pages linked in the ghost link table
+other inputs        free in every cycle: takes, rebuild, queue room, bank busy,
+                    log ready, peak reset
+=================== ==============================================================
+
+An uncorrectable return is followed as retirement of the rest of the list, and
+the returned link is then ignored. The properties are:
+
+=================== ==============================================================
+Property            Rule
+=================== ==============================================================
+``a_take_buffer``   a take hands out a page that the buffer owns
+``a_pop_head``      a granted read is word 0 of the head of a live list that owns
+                    at least 2 pages
+``a_splice_tail``   the write raised in the cycle after a splice is word 0 of the
+                    tail of a list that was live, and its link is the chain's tail
+``a_write_splice``  no other write is raised once the unit is ready
+=================== ==============================================================
+
+Every page has one owner by construction of the ghost map, and the helper
+assertions ``a_inv_*`` tie that map to the unit, so that an induction step can
+close. They are checked with the properties. A live list's registers
+equal its ghost head, tail and count, and the walk from its head along the
+links passes exactly the pages that the list owns and ends at its tail. A
+waiting chain is walked the same way. Every valid buffer slot holds a distinct
+page that the buffer owns, and the pick names one of them. A popping list has
+exactly one read in flight, at its head. During a sweep, every word 0 already
+written holds the initial link. The links include writes that wait at the
+store port, and a waiting write never targets a page in the buffer, a taken
+page, a chain page or a page whose read is in flight.
+
+``wr_free_own`` is bounded at 20 cycles, which covers the sweep, the first
+pops, takes, quarantines and splices (the first splice can come at step 18).
+The log slots of the unit are cut to free signals (``cutpoint``), which only
+changes when a list may pop. A k-induction of depth 1 with all helper
+assertions did not finish its step in 18 minutes with ``bitwuzla``, 12 minutes
+with ``yices`` or 7 minutes with ``boolector``, and ``yices`` at depths 3 and 8
+ran 10 and 25 minutes without a result, on the shared machine at a load
+average of 12 to 29. Each counterexample to induction that the solvers did
+return was closed by a further helper assertion, and whether the present set
+is inductive is not known. Rewriting the counts of the ghost map as walks
+without population counts did not help. A property that compared ``ak_used``
+and ``ak_retired`` with the ghost map was dropped in that rewrite and is not
+checked.
+
+``wr_window`` runs the writer ``ak_wr`` in the wrapper ``ak_wr_window_formal``
+at 8 pages, ``CN_W`` of 6 (64 crossing numbers against the 32 entries of the
+pointer cache) and ``CID_W`` of 3, with ``W`` held from reset anywhere from 1
+to 30. The ghost window opens crossing ``n`` at tick ``n`` and closes it at
+tick ``n + W + 1`` or when the pointer cache reports its close. A hit is judged
+when the writer takes its beat from the input slice, before the tick of the
+same beat, and the judgement follows the hit through s1 and s2.
+``a_window_store`` requires that a hit stored in s2 was inside its window. The
+outputs of the free-list manager, the record queues, the late set and the
+descriptor table that reach the hit pipeline (pick, full, queue full and match,
+late ready, close room) are cut to free signals, so the proof holds whatever
+those units do. Ticks come in crossing order, a resync close can come at any
+time, and the restart and the rebuild are tied low. Hits of any crossing,
+progress and tokens are free.
+
+The window proof does not cover a restart, and an early close on progress is
+not a window exit in the ghost. The writer treats a hit that follows the
+progress of its crossing as late, which the property allows but does not
+require.
+
 Tests
 =====
 

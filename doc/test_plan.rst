@@ -396,6 +396,15 @@ its counted place among them. The oldest-first property holds for ages up to
 orders them. The store proofs
 and their input rules are described in the store harness guide.
 
+Page ownership is also checked on the free-list manager alone
+(``wr_free_own``) and the window on the writer (``wr_window``). The bounded
+harness proofs ``store_own``, ``store_event`` and ``store_late`` check that
+the units work together in the first cycles after reset. ``wr_window`` is a
+k-induction of depth 1 with the ``bitwuzla`` solver, closed by the wrapper's
+helper assertion ``a_inv_window``, and ``yices`` did not finish its step within
+8 minutes. ``wr_free_own`` is bounded, because its induction step did not
+finish with any of the three solvers. The store harness guide gives the runs.
+
 A bounded proof checks every input sequence of up to its depth in cycles from
 reset and nothing beyond it. An induction proof holds for every reachable
 state.
@@ -423,6 +432,11 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
 ``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    114      ``harness_*``
+``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
+``a_pop_head``           ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
+``a_splice_tail``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
+``a_write_splice``       ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
+``a_window_store``       ``ak_wr_window_formal``  ``wr_window``   induction  1     25       ``wr_*``, ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
 
 The times are wall-clock seconds of one ``make formal`` run with
@@ -441,6 +455,15 @@ depth 20. Depth 22 then did not finish within the 1,500 s time-out on the
 loaded machine (step 21 alone was still running after 850 s), so the proof
 runs to depth 20, with the time of a run of ``make formal-store_event`` alone
 in the table.
+
+The times of ``wr_free_own`` and ``wr_window`` come from runs of ``make
+formal-wr_free_own`` and ``make formal-wr_window`` alone, on the same machine
+at a load average of about 12, and not from a whole ``make formal`` run. At
+depth 20, ``wr_free_own`` does not reach a list that is down to its last page:
+a copy of ``ak_wr_free`` that pops a list's last page still passes it, while a
+copy whose take leaves the page in the buffer fails the helper
+``a_inv_buffer`` at step 17. The
+ownership properties of ``wr_free_own`` run in no simulation test.
 
 The store proofs are bounded and do not cover a page's whole life, which ends
 at step 38 at the earliest. The store harness guide gives the measurement and

@@ -319,8 +319,10 @@ module ak_wr_free_formal #(
     end
   end
 
-  // Invariants that tie the ghost to the unit, proved with the properties
-  // A sweep that ends into another rebuild leaves the unit quiet until that rebuild starts
+  // Helper invariants that tie the ghost to the unit
+
+  // A sweep that ends into another rebuild leaves the unit quiet until that rebuild starts,
+  // so the invariants of a sweep hold there too.
   logic stale_q;
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) stale_q <= 1'b0;
@@ -328,6 +330,7 @@ module ak_wr_free_formal #(
   end
   wire sweep = u_free.sweep_q || (stale_q && !ak_ready);
   wire [1:0] splice_last = u_free.splice_turn_q - 2'd1;
+
   logic err_inv_sweep;
   logic err_inv_lists;
   logic err_inv_buffer;
