@@ -357,8 +357,8 @@ written holds the initial link. The links include writes that wait at the
 store port, and a waiting write never targets a page in the buffer, a taken
 page, a chain page or a page whose read is in flight.
 
-``wr_free_own`` is bounded at 20 cycles, which covers the sweep, the first
-pops, takes, quarantines and splices (the first splice can come at step 18).
+``wr_free_own`` is bounded at 20 cycles, which covers the sweep and the first
+pops, takes and frees (a splice can come at step 18).
 The log slots of the unit are cut to free signals (``cutpoint``), which only
 changes when a list may pop. A k-induction of depth 1 with all helper
 assertions did not finish its step in 18 minutes with ``bitwuzla``, 12 minutes

@@ -462,7 +462,8 @@ at a load average of about 12, and not from a whole ``make formal`` run. At
 depth 20, ``wr_free_own`` does not reach a list that is down to its last page:
 a copy of ``ak_wr_free`` that pops a list's last page still passes it, while a
 copy whose take leaves the page in the buffer fails the helper
-``a_inv_buffer`` at step 17. The
+``a_inv_buffer`` at step 17, and ``a_take_buffer`` at step 18 when the helpers
+are left out. The
 ownership properties of ``wr_free_own`` run in no simulation test.
 
 The store proofs are bounded and do not cover a page's whole life, which ends
