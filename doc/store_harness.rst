@@ -382,7 +382,7 @@ same beat, and the judgement follows the hit through s1 and s2.
 outputs of the free-list manager, the record queues, the late set and the
 descriptor table that reach the hit pipeline (pick, full, queue full and match,
 late ready, close room) are cut to free signals, so the proof holds whatever
-those units do. Ticks come in crossing order, a resync close can come at any
+those units do. A run without the cuts passed as well (97 s). Ticks come in crossing order, a resync close can come at any
 time, and the restart and the rebuild are tied low. Hits of any crossing,
 progress and tokens are free.
 

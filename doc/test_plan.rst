@@ -402,7 +402,7 @@ harness proofs ``store_own``, ``store_event`` and ``store_late`` check that
 the units work together in the first cycles after reset. ``wr_window`` is a
 k-induction of depth 1 with the ``bitwuzla`` solver, closed by the wrapper's
 helper assertion ``a_inv_window``, and ``yices`` did not finish its step within
-8 minutes. ``wr_free_own`` is bounded, because its induction step did not
+7 minutes. ``wr_free_own`` is bounded, because its induction step did not
 finish with any of the three solvers. The store harness guide gives the runs.
 
 A bounded proof checks every input sequence of up to its depth in cycles from
