@@ -360,8 +360,8 @@ page, a chain page or a page whose read is in flight.
 ``wr_free_own`` is bounded at 20 cycles, which covers the sweep and the first
 pops, takes and frees (a splice can come at step 18).
 The log slots of the unit are cut to free signals (``cutpoint``), which only
-changes when a list may pop. A k-induction of depth 1 with all helper
-assertions did not finish its step in 18 minutes with ``bitwuzla``, 12 minutes
+changes when a list may pop. In runs of the wrapper outside ``make formal``, a
+k-induction of depth 1 with all helper assertions did not finish its step in 18 minutes with ``bitwuzla``, 12 minutes
 with ``yices`` or 7 minutes with ``boolector``, and ``yices`` at depths 3 and 8
 ran 10 and 25 minutes without a result, on the shared machine at a load
 average of 12 to 29. Each counterexample to induction that the solvers did
@@ -382,7 +382,8 @@ same beat, and the judgement follows the hit through s1 and s2.
 outputs of the free-list manager, the record queues, the late set and the
 descriptor table that reach the hit pipeline (pick, full, queue full and match,
 late ready, close room) are cut to free signals, so the proof holds whatever
-those units do. A run without the cuts passed as well (97 s). Ticks come in crossing order, a resync close can come at any
+those units do. A run of the same wrapper without the cuts, outside ``make
+formal``, passed as well. Ticks come in crossing order, a resync close can come at any
 time, and the restart and the rebuild are tied low. Hits of any crossing,
 progress and tokens are free.
 
