@@ -463,8 +463,9 @@ depth 20, ``wr_free_own`` does not reach a list that is down to its last page:
 a copy of ``ak_wr_free`` that pops a list's last page still passes it, while a
 copy whose take leaves the page in the buffer fails the helper
 ``a_inv_buffer`` at step 17, and ``a_take_buffer`` at step 18 when the helpers
-are left out. The
-ownership properties of ``wr_free_own`` run in no simulation test.
+are left out. The ownership properties of ``wr_free_own`` run in no simulation
+test. The harness checker checks the same moves at the writer's ports in the
+harness tests (``a_own_pop``, ``a_own_write`` and ``a_own_splice``).
 
 The store proofs are bounded and do not cover a page's whole life, which ends
 at step 38 at the earliest. The store harness guide gives the measurement and
