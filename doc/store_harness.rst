@@ -367,7 +367,8 @@ ran 10 and 25 minutes without a result, on the shared machine at a load
 average of 12 to 29. Each counterexample to induction that the solvers did
 return was closed by a further helper assertion, and whether the present set
 is inductive is not known. Rewriting the counts of the ghost map as walks
-without population counts did not help. A property that compared ``ak_used``
+without population counts did not help (``bitwuzla`` then ran 25 minutes
+without a result). A property that compared ``ak_used``
 and ``ak_retired`` with the ghost map was dropped in that rewrite and is not
 checked.
 
