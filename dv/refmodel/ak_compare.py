@@ -133,23 +133,46 @@ class Compare:
             self.fail(f"readout: {len(current)} beats after the last trailer")
         expected = self.expected["events"]
         crossings = {entry["crossing"]: entry for entry in self.expected["crossings"]}
+
+        # An accept that the model may answer with no event is passed over when the event does not match it
+        def lost(wanted, only=False):
+            kinds = [alternative["kind"] for alternative in wanted["alternatives"]]
+            return kinds == ["lost"] if only else "lost" in kinds
+
+        position = passed = 0
         for index, event in enumerate(events):
-            if index >= len(expected):
+            reasons = []
+            while position < len(expected):
+                if lost(expected[position], only=True):
+                    position += 1
+                    passed += 1
+                    continue
+                reasons = []
+                for alternative in expected[position]["alternatives"]:
+                    if alternative["kind"] == "lost":
+                        continue
+                    reason = self.event_matches(event, expected[position], alternative, crossings)
+                    if reason is None:
+                        reasons = []
+                        break
+                    reasons.append(f"{alternative['kind']}: {reason}")
+                if not reasons or not lost(expected[position]):
+                    break
+                position += 1
+                passed += 1
+            if position >= len(expected):
                 self.fail(f"readout: event {index} at cycle {event[0][0]} was not expected")
                 break
-            reasons = []
-            for alternative in expected[index]["alternatives"]:
-                reason = self.event_matches(event, expected[index], alternative, crossings)
-                if reason is None:
-                    break
-                reasons.append(f"{alternative['kind']}: {reason}")
-            else:
-                self.fail(f"event {index} (accept at cycle {expected[index]['cycle']}): " + "; ".join(reasons))
-        for index in range(len(events), len(expected)):
-            if not expected[index]["optional"]:
+            if reasons:
+                self.fail(f"event {index} (accept at cycle {expected[position]['cycle']}): " + "; ".join(reasons))
+            position += 1
+        for index in range(position, len(expected)):
+            if not expected[index]["optional"] and not lost(expected[index]):
                 self.fail(f"event {index} (accept at cycle {expected[index]['cycle']}) never sent")
                 break
-        print(f"[compare] readout: {len(events)} events checked against {len(expected)} accepts")
+        self.lost_accepts = passed
+        print(f"[compare] readout: {len(events)} events checked against {len(expected)} accepts, "
+              f"{passed} accepts taken as answered by no event")
 
     def event_matches(self, event, expected, alternative, crossings):
         header, trailer = event[0][1], event[-1][1]

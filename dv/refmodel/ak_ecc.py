@@ -83,9 +83,12 @@ def predict(model):
     end = model.timeline.end
     totals = {1: Count(), 2: Count()}
     notes = []
+    model.quarantine = Quarantine()
     for cycle, memory, index, flips, data in model.stim.upsets:
         bits = bin(flips).count("1")
         count = Count()
+        if bits > 1 and memory in ("store", "desc") and (bits > 2 or model.tables.scrubbed(cycle, end)):
+            model.quarantine.open(f"upset of {bits} bits in {memory} word {index} is not predicted")
         if bits > 2:
             count.maybe(f"{bits} flipped bits", OPEN)
         elif model.tables.scrubbed(cycle, end):
@@ -94,6 +97,8 @@ def predict(model):
             store_reads(model, cycle, index, data, bits, count)
         elif memory == "desc":
             desc_reads(model, reads, cycle, index, bits, count)
+            if bits == 2:
+                desc_quarantine(model, reads, cycle, index)
         elif memory in ("xlt0", "xlt1"):
             xlt_reads(model, reads, cycle, memory, index, count)
         elif memory == "mask":
@@ -107,6 +112,46 @@ def predict(model):
             f"{count.low} to {'any' if count.high >= NEVER else count.high} ({'; '.join(count.reasons)})"
         notes.append(f"upset of {bits} bits in {memory} word {index} at cycle {cycle}: read {text} times")
     return totals[1], totals[2], notes
+
+
+class Quarantine:
+    """Chains that upsets take out of the free lists.
+
+    A chain quarantined with a correctable descriptor counts its pages in RETIRED, and the chain of an
+    uncorrectable descriptor stays in use without a count. A walk that reads an uncorrectable record stops at
+    an uncorrectable link, but the reference does not say which record of a page gives a walk its link, so
+    whether such a chain is quarantined is left to the cut walk seen on the readout.
+    """
+
+    def __init__(self):
+        self.retired = Count()
+        self.held = Count()
+        self.raised = Count()
+        self.chains = []
+
+    def chain(self, counter, crossing, reason, sure, kind):
+        pages = (len(crossing.records) + 3) // 4
+        pages_hi = (len(crossing.records) + len(crossing.maybe) + 3) // 4
+        self.chains.append({"crossing": crossing.absolute, "cid": crossing.cn % 1024, "kind": kind,
+                            "pages": [pages, pages_hi], "sure": sure and pages == pages_hi})
+        if sure and kind == "descriptor":
+            counter.sure(pages)
+            self.raised.sure()
+        else:
+            counter.maybe(reason, pages)
+            self.raised.maybe(reason)
+        if pages_hi > pages:
+            counter.maybe(f"crossing {crossing.absolute} may hold {pages_hi - pages} more pages", pages_hi - pages)
+
+    def open(self, reason):
+        self.retired.maybe(reason, OPEN)
+        self.held.maybe(reason, OPEN)
+        self.raised.maybe(reason)
+        self.chains.append({"kind": "open", "reason": reason, "sure": False})
+
+    def text(self, counter):
+        high = "any" if counter.high >= NEVER else counter.high
+        return f"{counter.low}" if counter.low == counter.high else f"{counter.low} to {high}"
 
 
 def owner_of_record(model, cycle, data):
@@ -148,10 +193,14 @@ def store_reads(model, cycle, index, data, bits, count):
     owners = owner_of_record(model, cycle, data)
     if len(owners) != 1:
         count.maybe(f"the word matches {len(owners)} stored crossings", OPEN)
+        if bits == 2:
+            model.quarantine.open(f"store word {index} matches {len(owners)} stored crossings")
         return
     crossing = owners[0]
     if crossing.wild and crossing.double_upset != cycle:
         count.maybe("the crossing's contents are not predicted", OPEN)
+        if bits == 2:
+            model.quarantine.open(f"the contents of crossing {crossing.absolute} are not predicted")
         return
 
     # Zone walk. A walk that meets a double upset ends at the word, so it still reads it once.
@@ -173,8 +222,14 @@ def store_reads(model, cycle, index, data, bits, count):
             count.maybe(f"event of the accept at cycle {accepted} may read the word before the upset")
 
     # A reader that found an uncorrectable link has the chain quarantined, so no pop reads the page
+    quarantine = model.quarantine
     if bits == 2 and read:
+        quarantine.chain(quarantine.retired, crossing, f"the walk of crossing {crossing.absolute} may follow the "
+                         f"link of store word {index}", True, "walk")
         return
+    if bits == 2 and count.high > count.low:
+        quarantine.chain(quarantine.retired, crossing, f"a walk of crossing {crossing.absolute} may read the "
+                         "uncorrectable word", False, "walk")
 
     # A pop reads word 0 of a page once its chain is back in a free list and reaches the list head. The
     # splice puts the chain behind every free page of its list, and the lists take pops in turn.
@@ -185,6 +240,9 @@ def store_reads(model, cycle, index, data, bits, count):
             ahead = (PAGES - model.counters.get("store_peak_hi", PAGES)) // 4 - 8
             if taken >= ahead:
                 count.maybe(f"{taken} records stored after the free may pop the page")
+                if bits == 2:
+                    quarantine.retired.maybe("a pop may retire the rest of a free list", OPEN)
+                    quarantine.raised.maybe("a pop may retire the rest of a free list")
 
 
 def desc_reads(model, reads, cycle, index, bits, count):
@@ -245,6 +303,31 @@ def desc_reads(model, reads, cycle, index, bits, count):
             break
     if reuse < model.timeline.end:
         count.maybe("the entry is written again by a later crossing", OPEN)
+
+
+def desc_quarantine(model, reads, cycle, index):
+    """Chain of an uncorrectable descriptor, quarantined by the expiry engine without a count in RETIRED.
+
+    The engine cannot tell from such a word whether the crossing stored records, so the quarantine is raised
+    for a crossing without records too, and holds no page then.
+    """
+    quarantine = model.quarantine
+    owners = [crossing for crossing in model.crossings.values()
+              if crossing.cn % 1024 == index and crossing.tick <= cycle]
+    if not owners:
+        quarantine.open(f"no crossing owns descriptor entry {index}")
+        return
+    crossing = max(owners, key=lambda entry: entry.absolute)
+    expiry = expiry_tick(model, crossing)
+    reuse = model.timeline.tick.get(crossing.absolute + 1024, NEVER)
+    if cycle < crossing.hi or reuse < expiry:
+        quarantine.chain(quarantine.held, crossing, f"the upset of entry {index} may be overwritten first", False,
+                         "descriptor")
+    elif expiry + TICK_DELAY + model.options.slack <= model.timeline.end:
+        quarantine.chain(quarantine.held, crossing, None, True, "descriptor")
+    elif expiry < model.timeline.end:
+        quarantine.chain(quarantine.held, crossing, f"crossing {crossing.absolute} may expire after the run", False,
+                         "descriptor")
 
 
 def rewrites(table_history, cycle):

@@ -23,13 +23,14 @@ QUEUE_DEPTH = 32
 TICK_DELAY = 16
 OVERFLOW_CID = 0x3FF
 LAG_LIMIT = 1984
+ANSWERED_MAX = 1023
 LAG_BUSY = 992
 EXPIRY_PASS_MAX = 72
 DESC_FLAGS = 0x3FF
 
 # Registers by access type
 READ_ONLY = {0x000, 0x004, 0x00C, 0x03C, 0x048, 0x04C, 0x050, 0x054, 0x05C, 0x060, 0x064,
-             0x80C, 0x810, 0x814} | set(range(0x100, 0x16C, 4)) | set(range(0x200, 0x400, 4))
+             0x80C, 0x810, 0x814} | set(range(0x100, 0x170, 4)) | set(range(0x200, 0x400, 4))
 WRITABLE = {0x008, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x024, 0x028, 0x02C, 0x030, 0x034, 0x038,
             0x040, 0x044, 0x058, 0x800, 0x804, 0x808}
 
@@ -640,8 +641,34 @@ class Model:
             queued.append((departure_lo, departure_hi, definite))
             if departure_hi > timeline.end:
                 entry["optional"] = True
+        self.lost_accepts()
         self.progress(f"[model] trigger: {len(self.accepts)} accepts, "
                       f"{sum(len(entry['alternatives']) > 1 for entry in self.accepts)} timing-dependent")
+
+    # Between two accepts that take an entry, the trigger unit answers at most ANSWERED_MAX accepts that take
+    # none, and any further one gets no event. The counts run from the latest accept that surely (low) or
+    # perhaps (high) took an entry.
+    def lost_accepts(self):
+        run_lo = run_hi = 0
+        lost_lo = lost_hi = 0
+        for entry in self.accepts:
+            kinds = {kind for kind, _ in entry["alternatives"]}
+            if "resync" in kinds:
+                run_lo = 0
+                continue
+            takes_none = kinds == {"overflow"}
+            if takes_none and run_lo >= ANSWERED_MAX:
+                entry["alternatives"] = [("lost", None)]
+                lost_lo += 1
+                lost_hi += 1
+            elif "overflow" in kinds and run_hi >= ANSWERED_MAX:
+                entry["alternatives"].append(("lost", None))
+                lost_hi += 1
+            run_lo = run_lo + 1 if takes_none else 0
+            run_hi = run_hi + 1 if "overflow" in kinds else 0
+        self.counters["accepts_lost"] = [lost_lo, lost_hi]
+        if lost_hi:
+            self.progress(f"[model] trigger: {lost_lo} to {lost_hi} accepts get no event")
 
     # Store pages: full store and peak occupancy
     def store(self):
@@ -770,6 +797,8 @@ class Model:
                 elif kind == "overflow":
                     alternatives.append({"kind": kind, "cid": OVERFLOW_CID, "must": F_TRIG_OVERFLOW,
                                          "may": F_TRIG_OVERFLOW})
+                elif kind == "lost":
+                    alternatives.append({"kind": kind})
                 else:
                     flag = F_EXPIRED if kind == "expired" else F_RESYNC
                     alternatives.append({"kind": kind, "cid": entry["cid"], "must": flag, "may": flag})
@@ -821,12 +850,21 @@ class Model:
     def expectation(self):
         self.upsets()
         corrected, uncorrectable, ecc_notes = ak_ecc.predict(self)
+        quarantine = self.quarantine
         self.counters.update(ecc_corrected=[corrected.low, corrected.high],
-                             ecc_uncorrectable=[uncorrectable.low, uncorrectable.high])
+                             ecc_uncorrectable=[uncorrectable.low, uncorrectable.high],
+                             retired=[quarantine.retired.low, quarantine.retired.high],
+                             quarantine_held=[quarantine.held.low, quarantine.held.high],
+                             quarantines_raised=[quarantine.raised.low, quarantine.raised.high])
         if self.stim.upsets:
             self.notes += ecc_notes
+            self.notes += [f"quarantine: {reason}" for reason in
+                           quarantine.retired.reasons + quarantine.held.reasons]
             self.progress(f"[model] ECC: {corrected.low} to {corrected.high} corrected reads, "
                           f"{uncorrectable.low} to {uncorrectable.high} uncorrectable reads of upset words")
+            self.progress(f"[model] store: RETIRED {quarantine.text(quarantine.retired)} pages, "
+                          f"{quarantine.text(quarantine.held)} more pages held by chains of uncorrectable "
+                          "descriptors")
         crossings = []
         for absolute in sorted(self.crossings):
             crossing = self.crossings[absolute]
@@ -846,6 +884,7 @@ class Model:
         ranges = [[item.cycle, item.link, item.first, item.last, item.flags] for item in self.items
                   if isinstance(item, Token) and item.kind == "range"]
         return {"notes": self.notes, "apb": self.apb, "counters": self.counters, "ranges": ranges,
+                "quarantines": self.quarantine.chains,
                 "links": self.link_counters, "crossings": crossings, "events": self.events,
                 "clusters": clusters}
 

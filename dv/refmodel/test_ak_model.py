@@ -353,6 +353,18 @@ def test_queue_overflow():
     assert kinds[0] == ["full"] and kinds[39] == ["full", "overflow"] or "overflow" in kinds[39]
 
 
+def test_accepts_beyond_the_answered_get_no_event():
+    def setup(builder):
+        for index in range(1200):
+            builder.accept(START + 70 * PERIOD + index, (60 - index % 8) & 0x3FF)
+    result = model_of(one_link(plain, crossings=200, setup=setup))
+    lost = [index for index, event in enumerate(result["events"])
+            if "lost" in [alt["kind"] for alt in event["alternatives"]]]
+    assert lost and lost[0] >= 32 + 1023 and lost == list(range(lost[0], 1200)), lost[:3]
+    assert result["counters"]["accepts_lost"][1] == len(lost)
+    assert [event["number"] for event in result["events"][-2:]] == [1198 & 0xFF, 1199 & 0xFF]
+
+
 def test_accept_during_sweep_is_resync():
     def setup(builder):
         builder.accept(1000, 3)
