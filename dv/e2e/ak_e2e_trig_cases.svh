@@ -465,25 +465,46 @@
     crossing_wait(window + 6);
   endtask
 
+  // Pop every error-log entry into the case log
+  task automatic trig_drain_log();
+    logic [31:0] first, detail;
+    forever begin
+      read_register(AK_REG_ERRLOG0, first);
+      if (!first[31]) break;
+      read_register(AK_REG_ERRLOG1, detail);
+      trig_note($sformatf("E %0d %08x %08x", now(), first, detail));
+    end
+  endtask
+
   task automatic trig_upsets();
     logic [31:0] value;
     trig_upset_store(1, 1'b0);
     trig_upset_store(1, 1'b1);
     trig_upset_store(1, 1'b0);
+    trig_drain_log();
     trig_upset_store(2, 1'b0);
     trig_upset_store(2, 1'b0);
+    trig_drain_log();
     trig_upset_desc(1);
     trig_upset_desc(1);
     trig_upset_desc(2);
+    trig_drain_log();
     trig_upset_xlt(1);
     trig_upset_xlt(2);
+    trig_drain_log();
     trig_upset_mask(1);
     trig_upset_mask(2);
+    trig_drain_log();
 
     // Quiet tail: every chain expires, retired and quarantined pages stay in use
     for (int link = 0; link < 16; link++) link_mean[link] = 0.0;
     ->configure_links;
-    crossing_wait(latency + 30);
+    repeat (4) begin
+      crossing_wait((latency + 33) / 4);
+      trig_drain_log();
+    end
+    read_register(AK_REG_ERRLOG_STATUS, value);
+    trig_note($sformatf("V errlog_lost %0d", value[31:16]));
     read_register(AK_REG_STORE_USED, value);
     trig_note($sformatf("V tail_used %0d", value));
     read_register(AK_REG_RETIRED, value);

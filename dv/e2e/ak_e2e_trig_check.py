@@ -551,27 +551,62 @@ def check_upsets(run, args):
         if run.values.get(f"flag{flag}") != marked:
             run.fail(f"FLAG_COUNT[{flag}] {run.values.get(f'flag{flag}')}, {marked} crossings with the flag")
 
-    # Quarantined chains of uncorrectable descriptors, and perhaps of cut walks
-    by_cid = defaultdict(list)
-    for entry in run.expected["crossings"]:
-        by_cid[entry["cid"]].append(entry)
-
-    def chain_pages(cid, cycle):
-        owners = [e for e in by_cid[cid] if e["tick"] is not None and e["tick"] < cycle]
-        if not owners:
-            return 0
-        owner = owners[-1]
-        return (len(owner["records"]) + len(owner["maybe"]) + 3) // 4
-    low = sum(chain_pages(u[4], u[0]) for u in upsets if u[1] == "desc" and u[3] == 2)
-    high = low + sum(chain_pages(u[4], u[0]) for u in upsets if u[1] == "store" and u[3] == 2)
+    # Quarantined chains: RETIRED counts the pages of those with a correctable descriptor, and the chain of an
+    # uncorrectable descriptor stays in use without a count. The reference leaves open which record of a page
+    # gives a walk its link, so a chain whose walk read an uncorrectable record counts as quarantined exactly
+    # when the event's walk was cut there.
     retired, used = run.values.get("tail_retired", -1), run.values.get("tail_used", -1)
-    report(f"RETIRED {retired}, allowed {low} to {high}; STORE_USED after every chain expired {used}")
-    if not low <= retired <= high:
-        run.fail(f"RETIRED {retired} outside {low} to {high}")
-    if used != retired:
-        run.fail(f"STORE_USED {used} after every chain expired, RETIRED {retired}")
-    if run.values.get("irq_retired") != int(retired > 0):
-        run.fail(f"IRQ_STATUS.RETIRED {run.values.get('irq_retired')} with RETIRED {retired}")
+    counted = held = raised = 0
+    exact = True
+    for chain in run.expected.get("quarantines", []):
+        if not chain["sure"]:
+            exact = False
+            report(f"quarantine not predicted exactly: {chain}")
+            continue
+        pages = chain["pages"][0]
+        if chain["kind"] == "descriptor":
+            held += pages
+            raised += 1
+            report(f"crossing id {chain['cid']}: uncorrectable descriptor, {pages} pages held outside RETIRED")
+            continue
+        events = [e for e in run.events if (e[1] >> 50) & 0x3FF == chain["cid"] and kind(e) == "full"]
+        if not events:
+            exact = False
+            run.fail(f"no full event of crossing id {chain['cid']}, whose walk reads an uncorrectable record")
+            continue
+        header_count, sent = (events[-1][1] >> 36) & 0x3FFF, len(events[-1][2])
+        cut = sent < header_count
+        report(f"crossing id {chain['cid']}: uncorrectable record read by the event, {sent} of {header_count} "
+               f"records sent, walk {'cut, chain of' if cut else 'not cut, chain of'} {pages} pages "
+               f"{'quarantined' if cut else 'spliced'}")
+        if cut:
+            counted += pages
+            raised += 1
+    report(f"RETIRED {retired}, expected {counted}; STORE_USED after every chain expired {used}, expected "
+           f"{counted + held}; {raised} quarantines")
+    if not exact:
+        run.fail("the model does not predict every quarantine exactly, see the quarantine notes in model.log")
+    else:
+        if retired != counted:
+            run.fail(f"RETIRED {retired}, expected {counted} pages of chains quarantined with a correctable "
+                     "descriptor")
+        if used != counted + held:
+            run.fail(f"STORE_USED {used} after every chain expired, expected {counted} retired pages and {held} "
+                     "pages of chains with an uncorrectable descriptor")
+        if run.values.get("irq_retired") != int(raised > 0):
+            run.fail(f"IRQ_STATUS.RETIRED {run.values.get('irq_retired')} after {raised} quarantines")
+
+    # ECC results in the error log, by memory and address, for a mismatch of the counters
+    logged = defaultdict(int)
+    for cycle, first, detail in run.notes["E"]:
+        first, detail = int(first, 16), int(detail, 16)
+        cause, source = (first >> 26) & 0x1F, (first >> 21) & 0x1F
+        if cause in (8, 9, 16):
+            logged[(cause, source, detail)] += 1
+    for (cause, source, detail), number in sorted(logged.items()):
+        report(f"error log: cause {cause}, source {source}, detail 0x{detail:04x}: {number} entries")
+    lost = run.values.get("errlog_lost", -1)
+    report(f"error log: {len(run.notes['E'])} entries popped, LOST {lost}")
 
 
 CASES = {"top_accept_open": check_accept_open, "top_expiry": check_expiry, "top_expiry_short": check_expiry,
