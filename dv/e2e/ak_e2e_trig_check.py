@@ -20,6 +20,11 @@ SLACK = 64
 READOUT_BASE = 96
 STARVE_DEFAULT = 16
 REG_STARVE = 0x02C
+CAUSE_RETIRED, SOURCE_WRITER = 16, 18
+
+# Sources that log the reads of each memory: the writer, store, zone reader and trigger unit for the store,
+# the writer and trigger unit for the descriptor table
+SOURCES = {"store": (18, 19, 20, 21), "desc": (18, 21), "xlt0": (17,), "xlt1": (17,), "mask": (22,)}
 
 
 def report(text):
@@ -596,17 +601,37 @@ def check_upsets(run, args):
         if run.values.get("irq_retired") != int(raised > 0):
             run.fail(f"IRQ_STATUS.RETIRED {run.values.get('irq_retired')} after {raised} quarantines")
 
-    # ECC results in the error log, by memory and address, for a mismatch of the counters
-    logged = defaultdict(int)
+    # ECC results in the error log against the model's reads of each upset word, while nothing was lost
+    entries = []
     for cycle, first, detail in run.notes["E"]:
         first, detail = int(first, 16), int(detail, 16)
-        cause, source = (first >> 26) & 0x1F, (first >> 21) & 0x1F
-        if cause in (8, 9, 16):
-            logged[(cause, source, detail)] += 1
-    for (cause, source, detail), number in sorted(logged.items()):
-        report(f"error log: cause {cause}, source {source}, detail 0x{detail:04x}: {number} entries")
+        entries.append(((first >> 26) & 0x1F, (first >> 21) & 0x1F, first & 0xFFF, detail & 0xFFFF))
     lost = run.values.get("errlog_lost", -1)
-    report(f"error log: {len(run.notes['E'])} entries popped, LOST {lost}")
+    report(f"error log: {len(entries)} entries popped, LOST {lost}")
+    if lost != 0:
+        run.fail(f"error log LOST {lost}, so its ECC entries cannot be matched to the upsets")
+    else:
+        for upset in run.expected.get("ecc_reads", []):
+            memory, index, bits = upset["memory"], upset["index"], upset["bits"]
+            if memory in ("xlt0", "xlt1"):
+                detail = int(memory[-1]) << 11 | index
+            else:
+                detail = index
+            cause = 8 if bits == 1 else 9
+            logged = sum(1 for e in entries if e[0] == cause and e[1] in SOURCES[memory] and e[3] == detail)
+            low, high = upset["reads"]
+            report(f"upset of {bits} bits in {memory} word {index}: {logged} log entries, model {low} to {high} reads")
+            if not low <= logged <= high:
+                run.fail(f"{memory} word {index}: {logged} log entries of cause {cause}, the model reads the upset "
+                         f"word {low} to {high} times")
+
+    # Each quarantine of an uncorrectable descriptor is logged as a retired chain with its crossing id
+    for chain in run.expected.get("quarantines", []):
+        if chain["kind"] == "descriptor" and chain["sure"]:
+            retired_entries = [e for e in entries if e[0] == CAUSE_RETIRED and e[1] == SOURCE_WRITER]
+            if not any(e[3] == chain["cid"] for e in retired_entries):
+                run.fail(f"no retired-chain entry (cause 16, source 18) with crossing id {chain['cid']} as detail "
+                         f"for its uncorrectable descriptor, entries of cause 16: {retired_entries}")
 
 
 CASES = {"top_accept_open": check_accept_open, "top_expiry": check_expiry, "top_expiry_short": check_expiry,

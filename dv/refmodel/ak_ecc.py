@@ -73,7 +73,8 @@ def predict(model):
 
     Every read of an upset word counts once, until a write replaces the word. The reads follow the rules of
     the interface reference: the zone walk and every event of a crossing read each of its records once, a
-    pop reads word 0 of a page, the trigger unit, a late flag, the expiry engine and APB read a descriptor,
+    pop reads word 0 of a page, the trigger unit, a late flag and APB read a descriptor, the expiry engine
+    reads it at its pass and marks it expired with a second, modifying read,
     every lookup reads a translator entry, and every cluster reads its mask word once (twice when its rows cross
     a 64-row block).
     The zone walk is taken as done by the end-marker bound of the reference, which holds while every zone
@@ -84,6 +85,7 @@ def predict(model):
     totals = {1: Count(), 2: Count()}
     notes = []
     model.quarantine = Quarantine()
+    model.ecc_reads = []
     for cycle, memory, index, flips, data in model.stim.upsets:
         bits = bin(flips).count("1")
         count = Count()
@@ -111,6 +113,8 @@ def predict(model):
         text = f"{count.low}" if count.low == count.high else \
             f"{count.low} to {'any' if count.high >= NEVER else count.high} ({'; '.join(count.reasons)})"
         notes.append(f"upset of {bits} bits in {memory} word {index} at cycle {cycle}: read {text} times")
+        model.ecc_reads.append({"cycle": cycle, "memory": memory, "index": index, "bits": bits,
+                                "reads": [count.low, min(count.high, NEVER)]})
     return totals[1], totals[2], notes
 
 
@@ -274,11 +278,17 @@ def desc_reads(model, reads, cycle, index, bits, count):
             accesses.append((abs(late), "open", f"late hit at cycle {abs(late)}"))
         elif late > cycle:
             accesses.append((late, "modify", None))
+    # The expiry engine reads the entry at its pass, and a crossing with records, or one whose descriptor
+    # cannot tell, then gets its expiry mark, a read that modifies
     if cycle < expiry:
+        mark = "modify" if crossing.records or bits == 2 else "open" if crossing.maybe else None
         if expiry + TICK_DELAY + model.options.slack <= model.timeline.end:
-            accesses.append((expiry, "modify", None))
+            accesses.append((expiry, "read", None))
         elif expiry < model.timeline.end:
-            accesses.append((expiry, "open", "the expiry mark may fall after the end of the run"))
+            accesses.append((expiry, "open", "the expiry pass may fall after the end of the run"))
+            mark = "open" if mark else None
+        if mark:
+            accesses.append((expiry + 1, mark, "the expiry mark is not predicted" if mark == "open" else None))
     for when, table, read_index in reads:
         if table == 4 and read_index == index and cycle < when < upset_until:
             accesses.append((when, "read", None))

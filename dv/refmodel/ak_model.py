@@ -884,7 +884,7 @@ class Model:
         ranges = [[item.cycle, item.link, item.first, item.last, item.flags] for item in self.items
                   if isinstance(item, Token) and item.kind == "range"]
         return {"notes": self.notes, "apb": self.apb, "counters": self.counters, "ranges": ranges,
-                "quarantines": self.quarantine.chains,
+                "quarantines": self.quarantine.chains, "ecc_reads": self.ecc_reads,
                 "links": self.link_counters, "crossings": crossings, "events": self.events,
                 "clusters": clusters}
 
