@@ -616,6 +616,12 @@
       read_register(AK_REG_STATUS, value);
       if (value[AK_STATUS_ERRLOG_NONEMPTY]) problem($sformatf("%s: STATUS.ERRLOG_NONEMPTY set after ERRLOG_CLEAR", what));
       $display("[tb] %s: counters and error log empty", what);
+
+      // Adopt link 1 again. Its frames stopped without a receiver error, so the parser takes every later
+      // marker as a slip until the link is enabled again.
+      write_register(AK_REG_LINK_ENABLE, 32'h000D);
+      write_register(AK_REG_LINK_ENABLE, 32'h000F);
+      mixed_note($sformatf("READOPT 1 %0d", now()));
       mixed_traffic(0.5625, 25000);
     end else begin
       mixed_errlog_clear_traffic(what);

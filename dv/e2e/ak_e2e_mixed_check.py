@@ -30,6 +30,9 @@ CAUSE_INCOMPLETE, SOURCE_WRITER = 5, 18
 # Cycles either side of a clear in which an increment may or may not survive it
 CLEAR_MARGIN = 2
 
+# Cycles from the commit of a cluster to its store, as the model's grant slack
+STORE_SLACK = 64
+
 # Entries that can wait through an error-log clear: the writer's own queue and its queue of the log
 WRITER_WAITING = 16 + 2
 
@@ -177,8 +180,18 @@ def counters_since_clear(folder, expected, readout, notes):
         low = sum(1 for e in closed_lo if not e["wild"] and e["must"] >> flag & 1)
         high = sum(1 for e in closed_hi if e["wild"] or e["may"] >> flag & 1)
         bounded(errors, report, f"FLAG_COUNT[{flag}]", values[f"flag{flag}"], low, high)
-    stored_lo = sum(len(e["records"]) for e in closed_lo if not e["wild"])
-    stored_hi = sum(len(e["records"]) + len(e["maybe"]) + (1000 if e["wild"] else 0) for e in closed_hi)
+    # Hits count when they are stored, so a crossing open at the read counts the hits stored so far, and one
+    # open at the clear only those stored after it. No hit of a crossing arrives before its tick.
+    stored_lo = sum(len(e["records"]) for e in expected["crossings"]
+                    if e["tick"] is not None and e["tick"] > low_at and e["hi"] < read_at and not e["wild"])
+    stored_hi = sum(len(e["records"]) + len(e["maybe"]) + (1000 if e["wild"] else 0) for e in expected["crossings"]
+                    if e["tick"] is not None and e["tick"] < read_at and e["hi"] >= high_at)
+
+    # Crossings that never close leave the expectation, but their hits are stored
+    listed = {e["crossing"] for e in expected["crossings"]}
+    unlisted = [cluster[0] for cluster in expected["clusters"] if cluster[2] not in listed]
+    stored_lo += sum(1 for cycle in unlisted if low_at < cycle and cycle + STORE_SLACK < read_at)
+    stored_hi += sum(1 for cycle in unlisted if high_at - STORE_SLACK <= cycle < read_at)
     bounded(errors, report, "CLUSTERS", values["0x164"], stored_lo, stored_hi)
     if not closed_lo or not trailers_lo:
         errors.append("no close or no event after the last counter clear, so the counts cannot fail")
