@@ -544,6 +544,7 @@ module tb_ak_pdc;
 `include "dv/e2e/ak_e2e_mixed_cases.svh"
 `include "dv/e2e/ak_e2e_ecc_cases.svh"
 `include "dv/e2e/ak_e2e_bus_cases.svh"
+`include "dv/e2e/ak_e2e_limit_cases.svh"
 
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
@@ -711,6 +712,8 @@ module tb_ak_pdc;
           ecc_setup();
         end else if (bus_case(test)) begin
           bus_setup();
+        end else if (limit_case(test)) begin
+          limit_setup();
         end else begin
           front_configure();
           if (!front_cases) fail($sformatf("unknown test %s", test));
@@ -722,7 +725,7 @@ module tb_ak_pdc;
              latency);
     limit = 200000 + longint'(crossings + (quiet_tail ? latency + 40 : 0)) * period + 50000
             + (translator ? 20000 : 0) + (test == "e2e_resync" ? 50000 : 0) + (test == "e2e_accepts" ? (latency + 1300) * period : 0);
-    limit += trig_cycles + ecc_cycles + bus_cycles;
+    limit += trig_cycles + ecc_cycles + bus_cycles + limit_cycles;
 
     // Logs
     logger.open_log({folder, "/stim.log"});
@@ -763,6 +766,7 @@ module tb_ak_pdc;
       if (mixed_case(test)) mixed_crossing(crossing);
       if (ecc_case(test)) ecc_crossing(crossing);
       if (bus_case(test)) bus_crossing(crossing);
+      if (limit_case(test)) limit_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -791,6 +795,7 @@ module tb_ak_pdc;
     if (mixed_case(test)) mixed_finish();
     if (ecc_case(test)) ecc_finish();
     if (bus_case(test)) bus_finish();
+    if (limit_case(test)) limit_finish();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);
@@ -840,6 +845,7 @@ module tb_ak_pdc;
     if (mixed_case(test)) mixed_check();
     if (ecc_case(test)) ecc_check();
     if (bus_case(test)) bus_check();
+    if (limit_case(test)) limit_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));
     $display("TEST PASSED");
     $finish;

@@ -105,3 +105,11 @@ top_xlt_readback_ARGS := $(call E2E_ARGS,top_xlt_readback) +seed=52 +crossings=2
 top_writer_lag_ARGS := $(call E2E_ARGS,top_writer_lag) +seed=53 +crossings=5000 +period=8
 top_link_backlog_ARGS := $(call E2E_ARGS,top_link_backlog) +seed=54 +crossings=2800 +period=8
 top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon
+
+# Accept-loss and slipped-link cases (dv/e2e/ak_e2e_limit_cases.svh)
+LIMIT_TESTS := top_accepts_lost top_slipped_link
+TESTS += $(LIMIT_TESTS)
+$(foreach test,$(LIMIT_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(LIMIT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_accepts_lost_ARGS := $(call E2E_ARGS,top_accepts_lost) +seed=61 +crossings=500
+top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=400 +period=64
