@@ -207,12 +207,15 @@ Test                   Stimulus                                       Cover poin
 ``top_cut_crc``        The same split with the second frame           frame lost to a CRC error after a split run    comparison passes, the first half uncut, the
                        corrupted                                                                                     second lost
 ``top_upsets``         Scrubber off, backdoor single and double       corrected and uncorrectable flags per record,  comparison passes with the upset crossings
-                       upsets in stored records and their page links  cut walk, quarantined chain                    tolerated as the model lists them, the model's
-                       read by a later accept, in descriptors, and in                                                required flags on every crossing and event that
+                       upsets in stored records and their page links  quarantined chain of an uncorrectable          tolerated as the model lists them, the model's
+                       read by a later accept, in descriptors, and in descriptor                                     required flags on every crossing and event that
                        translator and mask words looked up after the                                                 read an upset, ``ECC_*`` equal to the model's
-                       upset, then a quiet tail                                                                      count of reads of upset words, ``RETIRED`` within
-                                                                                                                     the quarantined chains and equal to
-                                                                                                                     ``STORE_USED`` after the tail
+                       upset, the error log popped after each group                                                  count of reads of upset words, ``RETIRED`` equal
+                       of upsets and through the quiet tail                                                          to the pages of the chains quarantined with a
+                                                                                                                     correctable descriptor, ``STORE_USED`` after the
+                                                                                                                     tail equal to ``RETIRED`` plus the pages of the
+                                                                                                                     chains of uncorrectable descriptors, and
+                                                                                                                     ``IRQ_STATUS.RETIRED`` set after any quarantine
 ``top_scrub``          Scrubber at ``SCRUB.INTERVAL`` 8, four links   scrub read and write-back in every SECDED      every single upset logged once as corrected
                        at 9/16 cluster per crossing, period 24,       memory, uncorrectable word left alone, table   with its source and address and written back
                        single and double backdoor upsets in free      write between a scrub read and its             to its original word, every double logged
@@ -236,6 +239,14 @@ Test                   Stimulus                                       Cover poin
                        last six crossings, placed as the scrubber is
                        about to read that slot
 ====================== ============================================== ============================================== ==================================================
+
+The reference does not say which record of a page gives a walk its link, so
+the model cannot tell whether a walk that reads an uncorrectable record stops
+there. ``top_upsets`` takes the event's own answer: a chain counts as
+quarantined with a correctable descriptor exactly when the event that read
+the upset was cut short of its header count. The chain of an uncorrectable
+descriptor is held without a count, so ``STORE_USED`` keeps its pages after
+the tail.
 
 Resets and clears
 =================
@@ -304,19 +315,19 @@ Test                   Stimulus                                       Cover poin
                        sending no word while it is off                                                               inside a frame
 ``top_clear_first``    Four links, link 1 silent for W + 4 crossings  counter and log clears with nothing            counters 0 (raw words at most the cycles since
                        to fill the error log with incomplete          counting, counter clear at a close             the clear), log empty and ``ERRLOG_NONEMPTY``
-                       crossings, then both clears with no strobes,   (``counter_clear_at_close``) and at an event   clear, in traffic ``CLOSED`` and ``EVENTS`` at
-                       counter clears every other cycle for 60        (``counter_clear_at_event``), log clear while  most what happened since the clear, the log
-                       crossings in traffic with an accept every      the log is full and takes entries              full before the clear and ``ERRLOG_STATUS.FILL``
-                       crossing, then a log clear in traffic after                                                   at most one entry per cycle after it, no entry
-                       link 2 has been silent for W + 40 crossings,                                                  from before the clear read after it beyond the
-                       and the log read out 8 crossings after the                                                    18 that the writer's queues hold, every entry
-                       clear                                                                                         an incomplete close of link 2 on a crossing the
+                       crossings, then both clears with no strobes    (``counter_clear_at_close``) and at an event   clear, in traffic ``CLOSED`` and ``EVENTS`` at
+                       and link 1 disabled and enabled again, counter (``counter_clear_at_event``), log clear while  most what happened since the clear, the log
+                       clears every other cycle for 60 crossings in   the log is full and takes entries              full before the clear and ``ERRLOG_STATUS.FILL``
+                       traffic with an accept every crossing, then a                                                 at most one entry per cycle after it, no entry
+                       log clear in traffic after link 2 has been                                                    from before the clear read after it beyond the
+                       silent for W + 40 crossings, and the log read                                                 18 that the writer's queues hold, every entry
+                       out 8 crossings after the clear                                                               an incomplete close of link 2 on a crossing the
                                                                                                                      model closes incomplete, in crossing order, and
                                                                                                                      every incomplete close that the model places
                                                                                                                      after the clear present, the counters after the
-                                                                                                                     last clear within the model's closes and the
-                                                                                                                     accepts and events on the ports, comparison
-                                                                                                                     passes
+                                                                                                                     last clear within the model's closes, its stored
+                                                                                                                     hits and the accepts and events on the ports,
+                                                                                                                     comparison passes
 ====================== ============================================== ============================================== ==================================================
 
 The equality checks of ``top_reset_first`` and ``top_resync_first`` are
@@ -521,6 +532,44 @@ Test                   Stimulus                                       Cover poin
                        two links running, then every word of link 1   a loss of more than 2,047 frames, error-log    one log entry of link 1 on the first crossing of
                        corrupted for 2,100 crossings, period 8        entries of a link                              the model's 32-crossing range and none for open
                                                                                                                      crossings, comparison after the recovery
+====================== ============================================== ============================================== ==================================================
+
+Accept loss and slipped links
+=============================
+
+These cases live in ``dv/e2e/ak_e2e_limit_cases.svh`` and are checked by
+``dv/e2e/ak_e2e_limit_check.py`` after the model and the comparison. The model
+answers at most 1,023 accepts that take no entry between two that take one.
+It counts the run of such accepts from the last accept that surely took an
+entry, and an accept beyond 1,023 then carries a ``lost`` outcome, which the
+comparator passes over when the next event does not match it. The case checker
+knows that the readout was stalled, so it checks the exact split of the burst.
+
+The reference bounds end markers only at the budget rates, and it gives no bound
+on how long a close waits behind late flags. ``top_slipped_link`` runs far above
+the budget of two late-flag port cycles per crossing, so it checks the
+end-marker bound of the reference and reports the longest wait of a close,
+without a bound of its own.
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_accepts_lost``   Four links, error log cleared and the readout  queue full with 1,023 overflow events          the first 32 accepts full events, the next
+                       stalled at crossing 60, then 1,155 accepts,    pending, accepts with no event, log full of    1,023 overflow events, the rest no event,
+                       one per cycle, of ages 10 to 41, the readout   their entries                                  ``ACCEPTS_LOST`` 100 while stalled, the log full
+                       released, and one accept after the drain                                                      with the first lost accepts in order (cause 10,
+                                                                                                                     source 21, the current crossing, the accept's
+                                                                                                                     crossing id) and the rest counted in ``LOST``,
+                                                                                                                     event numbers counting the lost accepts,
+                                                                                                                     ``ACCEPTS`` equal to ``EVENTS`` plus
+                                                                                                                     ``ACCEPTS_LOST`` after the drain, readout bound,
+                                                                                                                     comparison passes
+``top_slipped_link``   Four links at period 64, link 0 in fixed       late flags of two crossings in turn at about   every crossing closed with its end marker on all
+                       single mode sending 60 hits per frame, all     one per cycle beside closes                    eight zones, ``CLOSED`` and ``LATE_HITS`` equal to
+                       for the crossings two and three before its                                                    the model's, every hit of link 0 late, end
+                       marker, accepts of age 4 to 40 at random                                                      markers within ``(W + 1) P + 64``, events that
+                                                                                                                     read a crossing after its late hits carry the
+                                                                                                                     late flag, comparison passes
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests
