@@ -570,6 +570,10 @@ Test                   Stimulus                                       Cover poin
                        marker, accepts of age 4 to 40 at random                                                      markers within ``(W + 1) P + 64``, events that
                                                                                                                      read a crossing after its late hits carry the
                                                                                                                      late flag, comparison passes
+``top_slipped_pair``   As ``top_slipped_link`` with links 0 and 1     late flags with no gap between frames          as ``top_slipped_link``
+                       slipped, 30 hits per frame each, link 1
+                       delayed by half a period so that its frames
+                       fill the gaps between those of link 0
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests

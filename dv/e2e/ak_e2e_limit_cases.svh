@@ -10,13 +10,15 @@
   int     limit_start = 60;
   int     limit_late_crossings = 0;
   int     limit_late_hits = 0;
+  int     limit_late_per_frame = 60;
+  bit     limit_pair = 1'b0;
 
   // Event trailers sent
   longint limit_trailers = 0;
   always @(posedge clk) if (ro_tvalid && ro_tready && ro_tlast) limit_trailers++;
 
   function automatic bit limit_case(string name);
-    return name == "top_accepts_lost" || name == "top_slipped_link";
+    return name == "top_accepts_lost" || name == "top_slipped_link" || name == "top_slipped_pair";
   endfunction
 
   function automatic void limit_note(string text);
@@ -47,10 +49,19 @@
         limit_start = 60;
         limit_cycles = 3 * (LIMIT_QUEUE + LIMIT_ANSWERED + LIMIT_BEYOND) + 40000 + 300 * period;
       end
-      "top_slipped_link": begin
+      "top_slipped_link", "top_slipped_pair": begin
         // Link 0 sends fixed single hits only for crossings that have closed
         link_context[0] = 1'b0;
         link_mean[0] = 0.0;
+
+        // A second such link half a period behind fills the gaps between the frames of the first
+        if (test == "top_slipped_pair") begin
+          limit_pair = 1'b1;
+          limit_late_per_frame = 30;
+          link_context[1] = 1'b0;
+          link_mean[1] = 0.0;
+          link_delay[1] = period / 2;
+        end
         timing.accept_per_million = 100000;
         timing.accept_age_min = 4;
         timing.accept_age_max = 40;
@@ -145,11 +156,14 @@
     limit_drain_log("final");
   endtask
 
-  // Late hits of two closed crossings in turn, filling each frame of link 0
+  // Late hits of two closed crossings in turn, filling each frame of the slipped links
   task automatic limit_late_frame();
     int current = g_link[0].model.crossing;
-    for (int hit = 0; hit < 60; hit++) begin
+    for (int hit = 0; hit < limit_late_per_frame; hit++) begin
       g_link[0].model.add_cluster(current - 2 - hit % 2, draw(4), draw(32), draw(256), 16'(1 + draw(15)), 0);
+      limit_late_hits++;
+      if (!limit_pair) continue;
+      g_link[1].model.add_cluster(current - 3 + hit % 2, 4 + draw(4), draw(32), draw(256), 16'(1 + draw(15)), 0);
       limit_late_hits++;
     end
   endtask
@@ -158,7 +172,7 @@
   task automatic limit_crossing(int crossing);
     case (test)
       "top_accepts_lost": if (crossing == limit_start) limit_accepts_lost();
-      "top_slipped_link": begin
+      "top_slipped_link", "top_slipped_pair": begin
         if (crossing == limit_start) limit_note($sformatf("P %0d late", now()));
         if (crossing >= limit_start && crossing < limit_late_crossings) limit_late_frame();
         if (crossing == limit_late_crossings) limit_note($sformatf("P %0d on_time", now()));

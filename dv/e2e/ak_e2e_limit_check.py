@@ -220,7 +220,8 @@ def check_late_link(run, args):
         run.fail("no event header carries the late flag")
 
 
-CASES = {"top_accepts_lost": check_accepts_lost, "top_slipped_link": check_late_link}
+CASES = {"top_accepts_lost": check_accepts_lost, "top_slipped_link": check_late_link,
+         "top_slipped_pair": check_late_link}
 
 
 def main():

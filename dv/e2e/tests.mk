@@ -107,9 +107,10 @@ top_link_backlog_ARGS := $(call E2E_ARGS,top_link_backlog) +seed=54 +crossings=2
 top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon
 
 # Accept-loss and slipped-link cases (dv/e2e/ak_e2e_limit_cases.svh)
-LIMIT_TESTS := top_accepts_lost top_slipped_link
+LIMIT_TESTS := top_accepts_lost top_slipped_link top_slipped_pair
 TESTS += $(LIMIT_TESTS)
 $(foreach test,$(LIMIT_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(LIMIT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_accepts_lost_ARGS := $(call E2E_ARGS,top_accepts_lost) +seed=61 +crossings=500
 top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=400 +period=64
+top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64
