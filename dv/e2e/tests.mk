@@ -113,3 +113,11 @@ top_stim_match_FILES := dv/e2e/tb_stim_match.sv
 top_stim_match_ARGS := +first=$(BUILD)/tests/top_mixed/stim.log +second=$(BUILD)/tests/top_mixed_sva/stim.log \
                        +first_result=$(BUILD)/results/top_mixed.result +second_result=$(BUILD)/results/top_mixed_sva.result
 test-top_stim_match: test-top_mixed test-top_mixed_sva
+# Accept-loss and slipped-link cases (dv/e2e/ak_e2e_limit_cases.svh)
+LIMIT_TESTS := top_accepts_lost top_slipped_link top_slipped_pair
+TESTS += $(LIMIT_TESTS)
+$(foreach test,$(LIMIT_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(LIMIT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_accepts_lost_ARGS := $(call E2E_ARGS,top_accepts_lost) +seed=61 +crossings=500
+top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=400 +period=64
+top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64

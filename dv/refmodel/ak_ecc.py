@@ -73,7 +73,8 @@ def predict(model):
 
     Every read of an upset word counts once, until a write replaces the word. The reads follow the rules of
     the interface reference: the zone walk and every event of a crossing read each of its records once, a
-    pop reads word 0 of a page, the trigger unit, a late flag, the expiry engine and APB read a descriptor,
+    pop reads word 0 of a page, the trigger unit, a late flag and APB read a descriptor, the expiry engine
+    reads it at its pass and marks it expired with a second, modifying read,
     every lookup reads a translator entry, and every cluster reads its mask word once (twice when its rows cross
     a 64-row block).
     The zone walk is taken as done by the end-marker bound of the reference, which holds while every zone
@@ -83,9 +84,13 @@ def predict(model):
     end = model.timeline.end
     totals = {1: Count(), 2: Count()}
     notes = []
+    model.quarantine = Quarantine()
+    model.ecc_reads = []
     for cycle, memory, index, flips, data in model.stim.upsets:
         bits = bin(flips).count("1")
         count = Count()
+        if bits > 1 and memory in ("store", "desc") and (bits > 2 or model.tables.scrubbed(cycle, end)):
+            model.quarantine.open(f"upset of {bits} bits in {memory} word {index} is not predicted")
         if bits > 2:
             count.maybe(f"{bits} flipped bits", OPEN)
         elif model.tables.scrubbed(cycle, end):
@@ -94,6 +99,8 @@ def predict(model):
             store_reads(model, cycle, index, data, bits, count)
         elif memory == "desc":
             desc_reads(model, reads, cycle, index, bits, count)
+            if bits == 2:
+                desc_quarantine(model, reads, cycle, index)
         elif memory in ("xlt0", "xlt1"):
             xlt_reads(model, reads, cycle, memory, index, count)
         elif memory == "mask":
@@ -106,7 +113,49 @@ def predict(model):
         text = f"{count.low}" if count.low == count.high else \
             f"{count.low} to {'any' if count.high >= NEVER else count.high} ({'; '.join(count.reasons)})"
         notes.append(f"upset of {bits} bits in {memory} word {index} at cycle {cycle}: read {text} times")
+        model.ecc_reads.append({"cycle": cycle, "memory": memory, "index": index, "bits": bits,
+                                "reads": [count.low, min(count.high, NEVER)]})
     return totals[1], totals[2], notes
+
+
+class Quarantine:
+    """Chains that upsets take out of the free lists.
+
+    A chain quarantined with a correctable descriptor counts its pages in RETIRED, and the chain of an
+    uncorrectable descriptor stays in use without a count. A walk that reads an uncorrectable record stops at
+    an uncorrectable link, but the reference does not say which record of a page gives a walk its link, so
+    whether such a chain is quarantined is left to the cut walk seen on the readout.
+    """
+
+    def __init__(self):
+        self.retired = Count()
+        self.held = Count()
+        self.raised = Count()
+        self.chains = []
+
+    def chain(self, counter, crossing, reason, sure, kind):
+        pages = (len(crossing.records) + 3) // 4
+        pages_hi = (len(crossing.records) + len(crossing.maybe) + 3) // 4
+        self.chains.append({"crossing": crossing.absolute, "cid": crossing.cn % 1024, "kind": kind,
+                            "pages": [pages, pages_hi], "sure": sure and pages == pages_hi})
+        if sure and kind == "descriptor":
+            counter.sure(pages)
+            self.raised.sure()
+        else:
+            counter.maybe(reason, pages)
+            self.raised.maybe(reason)
+        if pages_hi > pages:
+            counter.maybe(f"crossing {crossing.absolute} may hold {pages_hi - pages} more pages", pages_hi - pages)
+
+    def open(self, reason):
+        self.retired.maybe(reason, OPEN)
+        self.held.maybe(reason, OPEN)
+        self.raised.maybe(reason)
+        self.chains.append({"kind": "open", "reason": reason, "sure": False})
+
+    def text(self, counter):
+        high = "any" if counter.high >= NEVER else counter.high
+        return f"{counter.low}" if counter.low == counter.high else f"{counter.low} to {high}"
 
 
 def owner_of_record(model, cycle, data):
@@ -148,10 +197,14 @@ def store_reads(model, cycle, index, data, bits, count):
     owners = owner_of_record(model, cycle, data)
     if len(owners) != 1:
         count.maybe(f"the word matches {len(owners)} stored crossings", OPEN)
+        if bits == 2:
+            model.quarantine.open(f"store word {index} matches {len(owners)} stored crossings")
         return
     crossing = owners[0]
     if crossing.wild and crossing.double_upset != cycle:
         count.maybe("the crossing's contents are not predicted", OPEN)
+        if bits == 2:
+            model.quarantine.open(f"the contents of crossing {crossing.absolute} are not predicted")
         return
 
     # Zone walk. A walk that meets a double upset ends at the word, so it still reads it once.
@@ -173,8 +226,14 @@ def store_reads(model, cycle, index, data, bits, count):
             count.maybe(f"event of the accept at cycle {accepted} may read the word before the upset")
 
     # A reader that found an uncorrectable link has the chain quarantined, so no pop reads the page
+    quarantine = model.quarantine
     if bits == 2 and read:
+        quarantine.chain(quarantine.retired, crossing, f"the walk of crossing {crossing.absolute} may follow the "
+                         f"link of store word {index}", True, "walk")
         return
+    if bits == 2 and count.high > count.low:
+        quarantine.chain(quarantine.retired, crossing, f"a walk of crossing {crossing.absolute} may read the "
+                         "uncorrectable word", False, "walk")
 
     # A pop reads word 0 of a page once its chain is back in a free list and reaches the list head. The
     # splice puts the chain behind every free page of its list, and the lists take pops in turn.
@@ -185,6 +244,9 @@ def store_reads(model, cycle, index, data, bits, count):
             ahead = (PAGES - model.counters.get("store_peak_hi", PAGES)) // 4 - 8
             if taken >= ahead:
                 count.maybe(f"{taken} records stored after the free may pop the page")
+                if bits == 2:
+                    quarantine.retired.maybe("a pop may retire the rest of a free list", OPEN)
+                    quarantine.raised.maybe("a pop may retire the rest of a free list")
 
 
 def desc_reads(model, reads, cycle, index, bits, count):
@@ -216,11 +278,17 @@ def desc_reads(model, reads, cycle, index, bits, count):
             accesses.append((abs(late), "open", f"late hit at cycle {abs(late)}"))
         elif late > cycle:
             accesses.append((late, "modify", None))
+    # The expiry engine reads the entry at its pass, and a crossing with records, or one whose descriptor
+    # cannot tell, then gets its expiry mark, a read that modifies
     if cycle < expiry:
+        mark = "modify" if crossing.records or bits == 2 else "open" if crossing.maybe else None
         if expiry + TICK_DELAY + model.options.slack <= model.timeline.end:
-            accesses.append((expiry, "modify", None))
+            accesses.append((expiry, "read", None))
         elif expiry < model.timeline.end:
-            accesses.append((expiry, "open", "the expiry mark may fall after the end of the run"))
+            accesses.append((expiry, "open", "the expiry pass may fall after the end of the run"))
+            mark = "open" if mark else None
+        if mark:
+            accesses.append((expiry + 1, mark, "the expiry mark is not predicted" if mark == "open" else None))
     for when, table, read_index in reads:
         if table == 4 and read_index == index and cycle < when < upset_until:
             accesses.append((when, "read", None))
@@ -245,6 +313,31 @@ def desc_reads(model, reads, cycle, index, bits, count):
             break
     if reuse < model.timeline.end:
         count.maybe("the entry is written again by a later crossing", OPEN)
+
+
+def desc_quarantine(model, reads, cycle, index):
+    """Chain of an uncorrectable descriptor, quarantined by the expiry engine without a count in RETIRED.
+
+    The engine cannot tell from such a word whether the crossing stored records, so the quarantine is raised
+    for a crossing without records too, and holds no page then.
+    """
+    quarantine = model.quarantine
+    owners = [crossing for crossing in model.crossings.values()
+              if crossing.cn % 1024 == index and crossing.tick <= cycle]
+    if not owners:
+        quarantine.open(f"no crossing owns descriptor entry {index}")
+        return
+    crossing = max(owners, key=lambda entry: entry.absolute)
+    expiry = expiry_tick(model, crossing)
+    reuse = model.timeline.tick.get(crossing.absolute + 1024, NEVER)
+    if cycle < crossing.hi or reuse < expiry:
+        quarantine.chain(quarantine.held, crossing, f"the upset of entry {index} may be overwritten first", False,
+                         "descriptor")
+    elif expiry + TICK_DELAY + model.options.slack <= model.timeline.end:
+        quarantine.chain(quarantine.held, crossing, None, True, "descriptor")
+    elif expiry < model.timeline.end:
+        quarantine.chain(quarantine.held, crossing, f"crossing {crossing.absolute} may expire after the run", False,
+                         "descriptor")
 
 
 def rewrites(table_history, cycle):
