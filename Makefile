@@ -40,9 +40,19 @@ elab: $(addprefix elab-,$(ELAB_UNITS))
 $(addprefix elab-,$(ELAB_UNITS)): elab-%:
 	@dv/scripts/elab_unit.sh $* rtl/$*.f
 
-# Tests that share a top and a file list share one build, a target of its own
-test_key = $(shell printf '%s %s %s' '$($(1)_TOP)' '$($(1)_FILES)' '$(COVERAGE)' | md5sum | cut -c1-16)
-$(foreach test,$(TESTS),$(eval $(test)_KEY := $(call test_key,$(test))))
+# Tests that share a top and a file list share one build, a target of its own. Every key is hashed in
+# one call, because a shell per test cost every make run over two processor seconds.
+define newline
+
+
+endef
+KEY_SPECS := $(shell mktemp)
+$(file >$(KEY_SPECS),$(foreach test,$(TESTS),$(test) $($(test)_TOP) $($(test)_FILES) $(COVERAGE)$(newline)))
+TEST_KEYS := $(shell python3 dv/scripts/test_keys.py $(KEY_SPECS); rm -f $(KEY_SPECS))
+ifneq ($(words $(TEST_KEYS)),$(words $(TESTS)))
+$(error test keys: $(words $(TEST_KEYS)) hashed for $(words $(TESTS)) tests)
+endif
+$(foreach pair,$(TEST_KEYS),$(eval $(subst =,_KEY := ,$(pair))))
 $(foreach test,$(TESTS),$(eval KEY_$($(test)_KEY)_TOP := $($(test)_TOP)))
 $(foreach test,$(TESTS),$(eval KEY_$($(test)_KEY)_FILES := $($(test)_FILES)))
 
