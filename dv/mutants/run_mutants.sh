@@ -57,7 +57,31 @@ rows=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1, $2}' "$table" | while read -r id u
 done)
 echo "[mutant] running $(echo "$rows" | grep -c .) mutants"
 export table
-echo "$rows" | grep . | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
+
+# Share one compiler cache between the copies, also outside make check
+export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
+
+# Run the first mutant of each model before the others. A mutant changes one or two of the model's
+# C++ files, so the later mutants of that model take the rest from the compiler cache.
+tests=$(for id in $rows; do awk -F'\t' -v id="$id" '$1 == id {print $8}' "$table"; done | sort -u)
+declare -A model
+while read -r test key; do
+  model[$test]=$key
+done < <(paste -d ' ' <(echo "$tests") <(make -s --no-print-directory COVERAGE=0 $(sed 's/.*/print-&_KEY/' <<<"$tests")))
+first= rest= seen=
+for id in $rows; do
+  key=${model[$(awk -F'\t' -v id="$id" '$1 == id {print $8}' "$table")]:-}
+  if [ -n "$key" ] && grep -qxF -- "$key" <<<"$seen"; then
+    rest="$rest $id"
+  else
+    first="$first $id"
+    seen="$seen"$'\n'"$key"
+  fi
+done
+echo "[mutant] first mutant of each model:$first"
+for wave in "$first" "$rest"; do
+  echo "$wave" | tr ' ' '\n' | grep . | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
+done
 
 # Count verdicts: waived survivors are listed in waivers.txt, and any other
 # survivor that is not proved equivalent fails
