@@ -30,7 +30,10 @@ targets=$(
   for unit in $(make -s print-ELAB_UNITS); do echo "elab-$unit"; done
   for extra in $(make -s print-ELAB_EXTRA); do echo "$extra"; done
 )
-echo "$targets" | xargs -P "$jobs" -I{} bash -c 'static_check "{}" "{}"'
+(
+  echo "$targets" | xargs -P "$jobs" -I{} bash -c 'static_check "{}" "{}"'
+  times >"$build/static.times"
+)
 for target in $targets; do
   if [ "$(cat "$build/static/$target.result" 2>/dev/null)" = PASS ]; then
     pass=$((pass + 1))
@@ -44,7 +47,7 @@ echo "[check] static checks done after $(($(date +%s) - start)) s"
 export CCACHE_DIR=$(realpath -m "$build")/ccache
 mutants_rc=0
 if [ -x dv/mutants/run_mutants.sh ]; then
-  (dv/mutants/run_mutants.sh 2>&1 | tee "$build/mutants.log") &
+  (dv/mutants/run_mutants.sh 2>&1 | tee "$build/mutants.log"; times >"$build/mutants.times") &
   mutants_pid=$!
 else
   echo "[check] mutant runner missing"
@@ -53,11 +56,15 @@ else
 fi
 
 # Run the proofs beside the tests too
-(make -s --no-print-directory formal >"$build/formal.log" 2>&1; echo "[check] formal runner exit $?" >>"$build/formal.log") &
+(
+  make -s --no-print-directory formal >"$build/formal.log" 2>&1
+  echo "[check] formal runner exit $?" >>"$build/formal.log"
+  times >"$build/formal.times"
+) &
 formal_pid=$!
 
 # Run the tests with coverage on and take their counts
-make -s --no-print-directory COVERAGE=1 test | tee "$build/test.log"
+(make -s --no-print-directory COVERAGE=1 test; times >"$build/test.times") | tee "$build/test.log"
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/test.log" | tail -n 1)
 if [ -z "$line" ]; then
   echo "[check] test summary missing"
@@ -69,7 +76,7 @@ fi
 echo "[check] tests done after $(($(date +%s) - start)) s"
 
 # Merge the coverage files of that run and check them against the target
-if make -s --no-print-directory coverage 2>&1 | tee "$build/coverage.log" | grep -E '^(coverage:|\[coverage\] (FAIL|[0-9]+ coverage files|known misses))'; [ "${PIPESTATUS[0]}" -eq 0 ]; then
+if (make -s --no-print-directory coverage; status=$?; times >"$build/coverage.times"; exit $status) 2>&1 | tee "$build/coverage.log" | grep -E '^(coverage:|\[coverage\] (FAIL|[0-9]+ coverage files|known misses))'; [ "${PIPESTATUS[0]}" -eq 0 ]; then
   pass=$((pass + 1))
   echo "[check] coverage: pass, report in $build/coverage/report.txt"
 else
@@ -112,11 +119,19 @@ if [ -n "$mutants_pid" ]; then
 fi
 
 # Sum the processor time of every step, which sets the wall time on fewer cores
+cpu_seconds() {
+  awk 'END { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+             printf "%d", total }' "$1" 2>/dev/null
+}
 times >"$build/check.times"
-cpu=$(awk 'END { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
-                 printf "%d", total }' "$build/check.times")
+cpu=$(cpu_seconds "$build/check.times")
 wall=$(($(date +%s) - start))
+steps=
+for step in static test coverage formal mutants; do
+  steps="$steps, $step $(cpu_seconds "$build/$step.times" || echo '?') s"
+done
 echo "[check] wall time $wall s"
+echo "[check] CPU time by step:${steps#,}"
 echo "[check] CPU time $cpu s (user and system, every step), so at least $((cpu / 2)) s of wall time on 2 cores"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]

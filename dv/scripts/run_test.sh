@@ -24,18 +24,25 @@ if [ "${COVERAGE:-1}" = 1 ]; then
   cover_args="+verilator+coverage+file+$dir/coverage.dat"
 fi
 
-# Run it from random initial state
+# Run it from random initial state, and keep its processor time with the reference model's
 echo "[test] $name: running"
 start=$(date +%s)
-"$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $cover_args $args >"$dir/run.log" 2>&1
+(
+  "$obj/V$top" +verilator+rand+reset+2 +verilator+seed+1 $cover_args $args >"$dir/run.log" 2>&1
+  status=$?
+  times >"$dir/run.cpu"
+  exit $status
+)
 rc=$?
 took=$(($(date +%s) - start))
+cpu=$(awk 'END { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+                 printf "%d", total }' "$dir/run.cpu")
 echo "$rc" >"$dir/exit_code"
 if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$dir/run.log"; then
-  echo "[test] $name: PASS in $took s"
+  echo "[test] $name: PASS in $took s, CPU $cpu s"
   echo PASS >"$results/$name.result"
 else
-  echo "[test] $name: FAIL in $took s (exit $rc, see $dir/run.log)"
+  echo "[test] $name: FAIL in $took s, CPU $cpu s (exit $rc, see $dir/run.log)"
   tail -n 15 "$dir/run.log" | sed "s/^/[test] $name: /"
   echo FAIL >"$results/$name.result"
 fi
