@@ -35,8 +35,10 @@ fi
     start=$(date +%s)
     touch "$stamp"
     # Compile the run-time code with -O1 and the one-time code with -O0 instead of Verilator's -Os,
-    # to cut the C++ time of the top-level builds
-    if (verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    # to cut the C++ time of the top-level builds. A file over 8 MB is compiled at -O0 too: Verilator
+    # puts the main process of tb_ak_pdc, one coroutine of about 140,000 lines, alone in such a file,
+    # and -O1 takes about 11 processor minutes on it against 1 minute at -O0.
+    if (MAKEFILES=$PWD/dv/scripts/large_files.mk verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -Irtl/include -O2 -j 2 \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
         --Mdir "$obj" --top-module "$top" -o "V$top" $cover_args $files $cover_files >"$obj.build.log" 2>&1
