@@ -66,11 +66,7 @@ test:
 	dv/scripts/summary.sh $(BUILD)/results $(TESTS)
 
 $(addprefix test-,$(TESTS)): test-%: build-model-%
-	@dv/scripts/run_test.sh $* '$($*_TOP)' '$($*_FILES)' '$($*_ARGS)' '$($*_KEY)' \
-	  '$($*_SAME)' '$($($*_SAME)_ARGS)' '$($($*_SAME)_KEY)'
-
-# A test whose run repeats another's exactly (NAME_SAME) waits for that run and takes its result
-$(foreach test,$(TESTS),$(if $($(test)_SAME),$(eval test-$(test): test-$($(test)_SAME))))
+	@dv/scripts/run_test.sh $* '$($*_TOP)' '$($*_FILES)' '$($*_ARGS)' '$($*_KEY)'
 
 $(addprefix build-model-,$(TESTS)): build-model-%: $(BUILD)/objs/$$($$*_KEY).built
 

@@ -1,13 +1,10 @@
 # Top-level tests of ak_pdc
 
-# Every test of the testbench shares one build, with backdoor access to the memory words and every
-# unit checker of dv/sva bound. Each checker file carries its own bind to its unit, so the list follows
-# the checker files by name.
+# Every test of the testbench shares one build, with backdoor access to the memory words
 E2E_BACKDOOR := +define+AK_E2E_BACKDOOR --vpi dv/e2e/ak_e2e_backdoor.vlt dv/e2e/ak_e2e_backdoor.cpp
-E2E_CHECKERS := -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
 E2E_FILES := +incdir+dv/e2e -f rtl/ak_pdc.f dv/tb/ak_tb_pkg.sv dv/tb/ak_tb_link.sv dv/tb/ak_tb_timing.sv dv/tb/ak_tb_sink.sv \
              dv/tb/ak_tb_apb.sv dv/tb/ak_tb_logger.sv dv/e2e/ak_e2e_stall.sv dv/e2e/tb_ak_pdc.sv dv/e2e/ak_e2e_desc_scrub.sv \
-             $(E2E_BACKDOOR) $(E2E_CHECKERS)
+             $(E2E_BACKDOOR)
 
 E2E_TESTS := e2e_one_link e2e_load e2e_w1 e2e_w30 e2e_p8 e2e_p64 e2e_reset e2e_recovery e2e_wrap e2e_accepts \
              e2e_upsets e2e_resync
@@ -88,13 +85,13 @@ top_scrub_ARGS := $(call E2E_ARGS,top_scrub) +seed=41 +crossings=40 +period=48 $
 top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=1260 $(ECC_PATHS)
 top_scrub_drop_ARGS := $(call E2E_ARGS,top_scrub_drop) +seed=44 +crossings=14000 $(ECC_PATHS)
 
-# The runs named for the checkers. The shared build binds them all, so top_mixed_sva is the same run as
-# top_mixed and takes its result and coverage file instead of running again.
+# Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
+# checker file carries its own bind to its unit, so the list follows the checker files by name.
+E2E_SVA_FILES := $(E2E_FILES) -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
 E2E_SVA_TESTS := top_mixed_sva e2e_load_sva
 TESTS += $(E2E_SVA_TESTS)
 $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
-$(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
-top_mixed_sva_SAME := top_mixed
+$(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
 top_mixed_sva_ARGS := +test=top_mixed +dir=$(BUILD)/tests/top_mixed_sva +seed=44 +crossings=5000
 e2e_load_sva_ARGS := +test=e2e_load +dir=$(BUILD)/tests/e2e_load_sva +seed=12 +crossings=2000
 

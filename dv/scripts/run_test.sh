@@ -1,29 +1,11 @@
 #!/usr/bin/env bash
 # Build and run one Verilator test
 set -u
-name=$1 top=$2 files=$3 args=$4 key=$5 same=${6:-} same_args=${7:-} same_key=${8:-}
+name=$1 top=$2 files=$3 args=$4 key=$5
 build=${BUILD:-build}
 dir=$build/tests/$name
 results=$build/results
 mkdir -p "$dir" "$results"
-
-# Take the run of another test that this one repeats exactly, after checking that the build and the
-# arguments, apart from the test's own folder, are the same
-if [ -n "$same" ]; then
-  rm -f "$dir/coverage.dat" "$dir/exit_code" "$dir/run.log"
-  if [ "$key" != "$same_key" ] || [ "${args//$name/$same}" != "$same_args" ]; then
-    echo "[test] $name: FAIL (not the same build and arguments as $same)"
-    echo FAIL >"$results/$name.result"
-    exit 0
-  fi
-  result=$(cat "$results/$same.result" 2>/dev/null || echo MISSING)
-  for file in run.log exit_code coverage.dat; do
-    [ -e "$build/tests/$same/$file" ] && cp "$build/tests/$same/$file" "$dir/$file"
-  done
-  echo "$result" >"$results/$name.result"
-  echo "[test] $name: $result, from the run of $same (same build and arguments)"
-  exit 0
-fi
 
 # Build the model once for every test that shares its top and files (key from the Makefile)
 obj=$build/objs/$key
