@@ -816,11 +816,17 @@ Build cost
 Only line coverage (``--coverage-line``, which also places the branch points)
 and the cover properties (``--coverage-user``) are built, and toggle coverage
 is not. Every model is compiled with ``-O1`` for its run-time code and ``-O0``
-for its one-time code instead of Verilator's default ``-Os``. The 43 tests of
-``tb_ak_pdc`` that do not bind every checker share one build, which makes only
-the memory words public for the backdoor (``dv/e2e/ak_e2e_backdoor.vlt``)
+for its one-time code instead of Verilator's default ``-Os``. A generated file
+over 8 MB is compiled at ``-O0`` as well (``dv/scripts/large_files.mk``).
+Verilator puts the main process of ``tb_ak_pdc``, one coroutine, alone in such a
+file, and ``-O1`` took about 11 processor minutes on it against 1 minute at
+``-O0``, while ``e2e_wrap`` ran in the same time with the same output. The 43
+tests of ``tb_ak_pdc`` that do not bind every checker share one build, which
+makes only the memory words public for the backdoor (``dv/e2e/ak_e2e_backdoor.vlt``)
 instead of every signal. Each build prints its wall and processor time, and
-``ccache`` shares compiled objects between builds where it is installed.
+``ccache`` shares compiled objects between builds where it is installed. The
+mutant runner builds the first mutant of each model before the others, so the
+later mutants of that model compile only the files that their change touches.
 
 The largest model is ``tb_ak_pdc``. Its generated C++ holds the testbench's
 main process as one coroutine of about 142,000 lines in a single file, which
@@ -832,6 +838,15 @@ so the wall times are long against the processor times.
 Build of ``tb_ak_pdc``                                      Wall (s) CPU (s) Peak memory
 Plain, ``-Os``, every signal public (backdoor build before) 2,749    2,977   1.5 GB
 Line and cover-point coverage, ``-O1``, memory words public 1,899    1,221   1.5 GB
+The same with every checker of ``dv/sva`` bound             2,532    1,268   not taken
+=========================================================== ======== ======= ===========
+
+The last row is the build of ``top_mixed_sva`` and ``e2e_load_sva`` (``make
+build-model-top_mixed_sva``), taken at a load average of 18 to 33, with a new
+``ccache`` folder that held only the Verilator run-time objects, and before the
+coroutine file was moved to ``-O0``. A run with the arguments of ``e2e_wrap``
+on that build took 70 s of processor time, 38 s of them in the simulation and
+the rest in the reference model and the checks.
 
 The same model built with coverage, ``-Os`` and every signal public took
 5,600 s of wall time in the full coverage run of the merged tree. The shared
