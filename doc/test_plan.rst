@@ -1,4 +1,6 @@
+=============================
 Ackee-PDC top-level test plan
+=============================
 
 The top-level tests drive ``ak_pdc`` from its ports only. A testbench top
 instantiates the block with the components of ``dv/tb``: sixteen link models,
@@ -12,6 +14,7 @@ Expected values therefore come from the interface reference and never from the
 RTL.
 
 Running the flow
+================
 
 You run a top-level test as a normal test of the build, then the model and the
 comparison on its logs::
@@ -49,11 +52,14 @@ The model prints these cases as it runs and writes them to the expectation
 file, so you can see how much of a run was checked exactly.
 
 Stimulus log
+============
 
 Each line is a record with the cycle of the rising edge at which the DUT
 samples it.
 
+=========================================== ==========================================================
 Record                                      Meaning
+=========================================== ==========================================================
 ``RST cycle value``                         sampled ``ak_rst_n`` when it changes
 ``S cycle mark``                            crossing strobe, with ``ak_bx_mark_i``
 ``A cycle id``                              level-1 accept of crossing id ``id`` (decimal)
@@ -72,11 +78,13 @@ Record                                      Meaning
 ``# random source draws state``             draw count and state (hex) of one random source when the
                                             log closes, one line for each source in name order
 ``E cycle``                                 end of stimulus
+=========================================== ==========================================================
 
 The stream log has ``Z cycle zone beat last`` for zone beats and
 ``R cycle beat last`` for readout beats.
 
 Random stimulus
+===============
 
 Each process of the testbench that draws random values has its own
 generator, an ``ak_tb_random`` object of the testbench package. Its state is
@@ -87,7 +95,9 @@ the other processes run does not change it. A seed is therefore meant to give
 the same stimulus in every build of ``tb_ak_pdc``, and ``top_stim_match``
 checks that for one seed.
 
+======================= ===================================================================
 Source                  Draws
+======================= ===================================================================
 ``linkN.frames``        clusters, malformed words, slips and the corrupted frame of link N
 ``linkN.stream``        valid gaps and corrupted words of link N, a gap draw in every cycle
 ``timing``              random accepts
@@ -98,6 +108,7 @@ Source                  Draws
                         reads of ``top_mixed``
 ``upsets``              backdoor upsets: word, bank and flipped bits
 ``upsets.late``         upsets that ``top_scrub_drop`` places from its falling-edge process
+======================= ===================================================================
 
 Two draws never share one expression, because the order in which operands and
 arguments are evaluated is not defined. The logger closes the stimulus log at
@@ -131,8 +142,11 @@ the shared ``$urandom`` stream through the package functions ``draw``,
 ``chance`` and ``poisson``.
 
 Normal operation
+================
 
+=================== ============================================== ============================================== ==================================================
 Test                Stimulus                                       Cover points                                   Pass criteria
+=================== ============================================== ============================================== ==================================================
 ``top_one_link``    One enabled link per format and hit mode,      every word kind, bit offsets 0, 1, 17 and      comparison passes with no timing-dependent
                     in turn, 2,000 crossings at period 12,         31, clusters of one to four rows, groups       crossing after the first 20, every crossing
                     random offset, every zone ready                with every hit mask, overlap rows              early-closed, no flag
@@ -149,8 +163,10 @@ Test                Stimulus                                       Cover points 
 ``top_period_8``    Target load at period 8, 20,000 crossings      one tick every 8 cycles against the ticks'     comparison passes, latency bound holds
                                                                    16-cycle transport
 ``top_period_64``   Target load at period 64, 5,000 crossings      idle merger, long idle gaps on the links       comparison passes, latency bound holds
+=================== ============================================== ============================================== ==================================================
 
 Faults and recovery
+===================
 
 In the recovery test the link models record every fault they inject and the
 first sync word they send after it. The run fails when a crossing near no
@@ -162,7 +178,9 @@ crossing of that sync word's frame closes without the incomplete flag and its
 end marker leaves within ``3 P + 128`` cycles of the sync word (three periods
 for the frame, 64 cycles of transport and 64 for the zone walk).
 
+====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
 ``top_recovery``       Target load, 20,000 crossings, one corrupted   CRC token, loss of alignment in a gap, two     comparison passes, every fault flagged, no
                        word per 10,000 on every link, a forced        bad frames in a row, relock at a new offset,   unaffected crossing flagged, every link locked
                        misalignment on one link every 2,000           range token after a lost frame                 again within three crossings of the next sync
@@ -175,10 +193,14 @@ Test                   Stimulus                                       Cover poin
                                                                                                                      at least the injected count
 ``top_crossing_wrap``  Crossing counter through 4,095 and 0 twice,    window straddling the wrap, accepts whose      comparison passes across both wraps
                        W = 8, accepts around the wrap                 extension crosses 0
+====================== ============================================== ============================================== ==================================================
 
 Trigger and readout
+===================
 
+==================== ============================================== ============================================== ==================================================
 Test                 Stimulus                                       Cover points                                   Pass criteria
+==================== ============================================== ============================================== ==================================================
 ``top_accept_open``  Accepts of age 0 to W, before the crossing     live accept waiting at the head for close      events carry the full crossing, in accept order
                      closes
 ``top_expiry``       For each cycle of a strobe period, an accept   age ``L`` live, age ``L + 1`` expired, accept  events of age ``L`` full, of age ``L + 1`` empty
@@ -200,10 +222,14 @@ Test                 Stimulus                                       Cover points
                      left to expire, table 4 reads of both, later                                                  event full, every later accept an empty event
                      accepts of both, the readout released, the                                                    flagged expired
                      handed-over entry read and accepted again
+==================== ============================================== ============================================== ==================================================
 
 Store, tables and reset
+=======================
 
+====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
 ``top_store_full``     48 clusters per crossing over 12 links at      full store while a zone read holds a bank and  comparison passes, ``FULL_DROPS`` within the
                        period 64 with L = 1,000, random accepts,      expiry splices pages back                      model's bounds and equal to the records missing
                        zone outputs stalled for four crossings when                                                  on the zones, every crossing that lost a record
@@ -272,6 +298,7 @@ Test                   Stimulus                                       Cover poin
                        slot of each page that took a record in the    for an idle cycle
                        last six crossings, placed as the scrubber is
                        about to read that slot
+====================== ============================================== ============================================== ==================================================
 
 The reference does not say which record of a page gives a walk its link, so
 the model cannot tell whether a walk that reads an uncorrectable record stops
@@ -282,6 +309,7 @@ descriptor is held without a count, so ``STORE_USED`` keeps its pages after
 the tail.
 
 Resets and clears
+=================
 
 The interface reference names six sequences that clear state: the assertion
 of ``ak_rst_n`` with its release edge, the initialization sweep that follows
@@ -294,7 +322,9 @@ clear, which are APB writes themselves, the APB driver starts the next
 transfer with its setup phase in the cycle right after the access phase of the
 write, as APB4 allows.
 
+=================== ======================================== ======================================== ========================================
 Sequence            Alone                                    In traffic                               Access in the first cycle after
+=================== ======================================== ======================================== ========================================
 Reset and release   ``top_table_first``, ``top_reset_first`` ``e2e_reset``, ``top_reset_traffic``     ``e2e_reset`` (ID read in traffic),
 edge                                                                                                  ``top_reset_traffic`` (register write in
                                                                                                       traffic), ``top_table_first`` (table
@@ -314,8 +344,11 @@ enable              strobes)                                 ``top_link_midframe
 Counter clear       ``top_clear_first``                      ``top_clear_first``                      ``top_clear_first`` (counter reads)
 Error-log clear     ``top_clear_first``                      ``top_clear_first`` (log full and        ``top_clear_first`` (log reads, and
                                                              taking entries)                          ``ERRLOG_STATUS`` in traffic)
+=================== ======================================== ======================================== ========================================
 
+====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
 ``top_reset_first``    Four links, then strobes, accepts and link     register write from the cycle after the        the write with no wait state, every register at
                        words stopped and reset asserted for 8         release edge, table write from the cycle       its reset value (``STATUS`` BUSY only) during the
                        cycles, ``MON_PERIOD`` written from the first  after the sweep end, first link words at       sweep, ``SWEEP_DISCARDS`` equal to the link words
@@ -367,6 +400,7 @@ both end in failed checks with no watchdog. ``dv/mutants/planted_tests.txt``
 records the outcome of the last run.
 
 Mixed traffic
+=============
 
 ``top_mixed`` runs every disturbance at once at the target load, so that
 faults which only meet under load are found. Each is drawn from the seed:
@@ -383,15 +417,19 @@ no bound for the end markers of that time, so none is checked. You can leave par
 ``faults``, ``bursts``, ``stalls``, ``reads``, ``swap`` and ``resync`` to narrow a
 failure down.
 
+=================== ============================================== ============================================== ==================================================
 Test                Stimulus                                       Cover points                                   Pass criteria
+=================== ============================================== ============================================== ==================================================
 ``top_mixed``       5,000 crossings at period 12, W = 8, sixteen   faults, bursts, stalls, APB reads, a swap and  comparison passes with the model's flags, every
                     links at the target load with the              a resync in one run                            end marker outside a stall within
                     disturbances above, sinks at 90 % ready                                                       ``(W + 1) P + 64`` cycles, every counter within
                                                                                                                   the model's bounds, counters read in traffic
                                                                                                                   never falling, descriptors read in traffic as the
                                                                                                                   model predicts, every disturbance present
+=================== ============================================== ============================================== ==================================================
 
 Formal proofs
+=============
 
 The SymbiYosys proofs in ``dv/formal`` check the properties that simulation
 misses most easily. Each proof reads the RTL with the slang front end of Yosys
@@ -436,7 +474,9 @@ interface reference, and it drives every other input within the rules below.
 Ports are connected by name, so an output that the unit gains can be left
 open in the wrapper. The proofs run at these sizes:
 
+=================== ======= ===================================================
 Parameter           Value   Effect
+=================== ======= ===================================================
 ``QUEUE_DEPTH``     4       an accept takes no entry while 4 entries are held
 ``PAGES``           8       two pages per bank
 ``CN_W``            4       16 crossing numbers
@@ -445,8 +485,11 @@ Parameter           Value   Effect
 ``OVF_W``           2       up to 3 accepts without an entry are answered
 ``OUT_DEPTH``       4       4 beats in the readout FIFO
 ``STARVE``          1       ``STARVE_LIMIT`` of the grant and free rules
+=================== ======= ===================================================
 
+=================== =============================================================
 Input               Rule
+=================== =============================================================
 reset               asserted in the first cycle only
 configuration       held from reset
 crossing counter    steps by one at a strobe, and is set anew at a restart
@@ -458,6 +501,7 @@ store               a grant only to a requesting bank, and every read returned
 accepts             none that the reference answers with no event, that is a
                     fourth in a row that takes no entry
 sink, free port     ready in any cycle
+=================== =============================================================
 
 ``l1_order`` proves by k-induction that the readout carries exactly one event
 per accept, in accept order. The wrapper numbers the accepts from zero after
@@ -485,6 +529,7 @@ an entry retires in the cycle in which an accept that takes no entry is
 judged, the reader numbers that accept's overflow event after the entry, so
 an accept numbered from zero after a restart carries the old count:
 
+=================== ============================================================
 Stimulus            an accept takes an entry, a resync hold and restart follow,
                     and the first accept numbered after the restart finds the
                     writer lag at its limit and is judged in the cycle in
@@ -492,18 +537,21 @@ Stimulus            an accept takes an entry, a resync hold and restart follow,
 Expected            its event carries event number 0, the first after the
                     restart
 Seen                it carries event number 1, the entry's number plus one
+=================== ============================================================
 
 ``l1_lost`` drops the rule that keeps lost accepts out and checks the one
 that defines them. With ``OVF_W`` of 2, at most 3 accepts in a row that take
 no entry are answered, and ``a_lost_no_event`` fails on an event for the
 fourth. It fails at step 16 and is listed in ``dv/known_failures.txt``:
 
+=================== ============================================================
 Stimulus            the writer lag is at its limit with the queue empty, and
                     accepts arrive while the sink takes the overflow events
 Expected            the fourth accept in a row gets no event (the 1,024th at
                     full size)
 Seen                the reader counts it among its pending overflow events,
                     which never hold more than 3 here, and sends its event
+=================== ============================================================
 
 ``l1_bound`` checks the readout latency of the interface reference,
 ``96 + (STARVE_LIMIT + 1) * N`` ready cycles from an event's start to its
@@ -513,7 +561,9 @@ the close of its crossing when the accept was live and the crossing open.
 ``a_event_bound`` of ``ak_l1_sva`` checks the same bound in simulation. The
 proof adds these input rules:
 
+=================== ============================================================
 Input               Rule
+=================== ============================================================
 state               after the sweep, no resync, no ECC error and no bad link
 strobes             at least 48 cycles apart, and no accept in a strobe cycle
 descriptor table    every read answered within 15 cycles of its request
@@ -525,6 +575,7 @@ descriptors         a record count of at most 5, so a walk spans up to two
 closes              in order, each after the tick of its crossing and only once
                     the expiry engine has passed the crossing 4 before it
 zone reader         finishes closed crossings in order
+=================== ============================================================
 
 The strobe spacing keeps the expiry engine, which may take ``40 + 2 *
 STARVE_LIMIT`` cycles per crossing, from falling a whole counter range behind
@@ -548,6 +599,7 @@ therefore not proved.
 ``l1_cover`` reaches an overflow event behind a queued one, a resync event and
 the trailer of a walk under the rules of ``l1_order``, to show that its
 assumptions leave those paths open.
+
 Page ownership is also checked on the free-list manager alone
 (``wr_free_own``) and the window on the writer (``wr_window``). The bounded
 harness proofs ``store_own``, ``store_event`` and ``store_late`` check that
@@ -561,7 +613,9 @@ A bounded proof checks every input sequence of up to its depth in cycles from
 reset and nothing beyond it. An induction proof holds for every reachable
 state.
 
+======================== ======================== =============== ========== ===== ======== ================
 Property                 Checker                  Proof           Kind       Depth Time (s) Simulation tests
+======================== ======================== =============== ========== ===== ======== ================
 ``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
 ``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
 ``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
@@ -594,6 +648,7 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_splice_tail``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
 ``a_write_splice``       ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
 ``a_window_store``       ``ak_wr_window_formal``  ``wr_window``   induction  1     25       ``wr_*``, ``harness_*``
+======================== ======================== =============== ========== ===== ======== ================
 
 The times are wall-clock seconds of one ``make formal`` run with
 ``FORMAL_JOBS=2`` on the shared 8-core machine at a load average of about 13,
@@ -642,6 +697,7 @@ Every property also runs as a concurrent assertion in simulation, in the tests
 named in the last column.
 
 Unit checkers at the top level
+==============================
 
 The checkers of ``dv/sva`` carry their own bind statements, and one build of
 the testbench compiles all of them with the block. Two runs share that build,
@@ -658,9 +714,12 @@ from the transfer of the trailer of the event that owns it, through the free
 command to the grant of its splice write, and checks the two bounds of the
 interface reference (Expiry) at the ``STARVE_LIMIT`` in force:
 
+============================================ ==========================
 Chain                                        In a free list within
+============================================ ==========================
 taken by no accept, from the due edge        ``44 + 4 * STARVE_LIMIT``
 handed over, from its event's trailer        ``2 * STARVE_LIMIT + 3``
+============================================ ==========================
 
 Quarantined chains, chains on the way during a resync and every chain freed
 after the first ECC report of the run are left out, because the reference
@@ -668,6 +727,7 @@ states the bounds only without them. The run prints how many chains of each
 kind were checked and the worst figure.
 
 Bus, readback, writer lag and long backlogs
+===========================================
 
 These cases live in ``dv/e2e/ak_e2e_bus_cases.svh`` and are checked by
 ``dv/e2e/ak_e2e_bus_check.py`` after the model and the comparison. The model
@@ -682,7 +742,9 @@ one whose upper bound is below it is judged as usual, and crossings open during
 a stall or before the writer has caught up are not compared. Every case with
 accepts also runs the readout bound of the trigger checker.
 
+====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
 ``top_swap_no_wait``   Swap named 2,000 crossings ahead, strobe       shadow write while a swap is pending, second   every shadow write refused with PSLVERR and no
                        stopped, resync written over APB, restart at   swap request, table reads with the strobe      wait state, ``TBL_ADDR`` and the entry unchanged,
                        a marked strobe, period 8                      stopped, resync with a pending swap            resync waits for the mark, swap still pending
@@ -701,6 +763,7 @@ Test                   Stimulus                                       Cover poin
                        two links running, then every word of link 1   a loss of more than 2,047 frames, error-log    one log entry of link 1 on the first crossing of
                        corrupted for 2,100 crossings, period 8        entries of a link                              the model's 32-crossing range and none for open
                                                                                                                      crossings, comparison after the recovery
+====================== ============================================== ============================================== ==================================================
 
 Accept loss and slipped links
 =============================
@@ -745,11 +808,14 @@ Test                   Stimulus                                       Cover poin
 ====================== ============================================== ============================================== ==================================================
 
 Component self-tests
+====================
 
 The components and the model have their own tests, which run without the
 block:
 
+================= ===================================================================================
 Test              What it checks
+================= ===================================================================================
 ``tb_link``       Five link models (each format and hit mode, offsets 0 to 31, corrupted words,
                   slips, valid gaps, late clusters) against an independent checker, the Poisson load
                   of the target, nine sinks at 90 % and 50 % ready, the APB driver, and the model on
@@ -759,16 +825,20 @@ Test              What it checks
 ``tb_refmodel``   Check values of both CRCs, the centroid against the exact center, the zone code
                   table, the marker table cases, clustering, the mask, late hits, expiry, the queue
                   and the comparator
+================= ===================================================================================
 
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all
 with ``make BUILD=build-tb test``.
 
 Error-log queues
+================
 
 Two unit tests fill the queues in front of the error log, which no top-level
 test fills:
 
+========================== =========================================================================
 Test                       What it checks
+========================== =========================================================================
 ``wr_log_full``            Tokens of closed crossings in every free beat of 100 crossings, late hits,
                            and a flipped check bit in every descriptor entry and every list page read
                            with a scrub interval of 1, so that the writer's 16-entry queue fills and
@@ -781,8 +851,10 @@ Test                       What it checks
                            once with 56. Nothing may be lost while the log has room, ``LOST`` must
                            count exactly the entries beyond 32, and the writer's entries must be read
                            back in order from its first.
+========================== =========================================================================
 
 Coverage
+========
 
 Every test model is built with line and cover-point coverage, and each test
 writes its own coverage file, ``build/tests/NAME/coverage.dat``, in the same
@@ -835,7 +907,9 @@ any number of cores. The figures below were taken with ``ccache`` off and two
 compiler jobs, on the shared machine at a load average of 11 to 26 on 8 cores,
 so the wall times are long against the processor times.
 
+=========================================================== ======== ======= ===========
 Build of ``tb_ak_pdc``                                      Wall (s) CPU (s) Peak memory
+=========================================================== ======== ======= ===========
 Plain, ``-Os``, every signal public (backdoor build before) 2,749    2,977   1.5 GB
 Line and cover-point coverage, ``-O1``, memory words public 1,899    1,221   1.5 GB
 The same with every checker of ``dv/sva`` bound             2,532    1,268   not taken
@@ -913,7 +987,9 @@ Cover points
 The cover points of the tables above are written as cover properties and
 covergroups in bind files of their own, beside the unit checkers:
 
+============================ ================ ===========================================================
 File                         Bound to         Cover points
+============================ ================ ===========================================================
 ``dv/sva/ak_cover_pdc.sv``   ``ak_pdc``       beats on each of the eight zones, an event during zone
                                               reads, busy raised and lowered, strobe periods of 8 and 64,
                                               an idle merger, ticks with an incomplete mask and with a
@@ -956,12 +1032,14 @@ File                         Bound to         Cover points
                                               turn, a full store with every list retired
 ``dv/sva/ak_cover_store.sv`` ``ak_scrub``     write-back, corrected and uncorrectable words, a write
                                               between the scrub read and its write-back
+============================ ================ ===========================================================
 
 A cover point counts the hits of every instance it is bound to, in every test,
 the unit tests included. The cover properties of the unit checkers are listed
 in the report too and must be hit as well.
 
 Netlist checks
+==============
 
 The netlist checks run the synthesized ``ak_pdc`` in Icarus with the ASAP7 cell
 models of the flow and the macro models of ``dv/models``. The macro models of
@@ -974,7 +1052,9 @@ A missing netlist, simulator or model fails every check, and the run ends with
 check is counted as failed. Two simulations run at a time, the reference-model
 run beside each of the two short checks in turn.
 
+================== ========= =====================================================================
 Check              Simulator What it checks
+================== ========= =====================================================================
 ``netlist_model``  Icarus    ``dv/netlist/ak_netlist_stim.py`` writes input vectors: reset for 10
                              cycles from unknown state, the sweep, and then 60 crossings at P = 12
                              with one frame per link and crossing, each link at a random bit
@@ -1010,6 +1090,7 @@ Check              Simulator What it checks
                              in two copies must then raise ``ak_irq_o``, change ``LATENCY`` and
                              refuse that write, which shows that the forced flip-flops drive the
                              voter.
+================== ========= =====================================================================
 
 ``make netlist-csr`` runs ``netlist_xreset`` and ``netlist_tmr`` on a netlist of
 ``ak_csr`` alone (``make synth SYNTH_TOP=ak_csr``), in which the unit's own
