@@ -1,14 +1,16 @@
 # Synthesis on ASAP7 with the OpenROAD flow and netlist timing, outside CI.
 # SYNTH_TOP names another unit with a file list rtl/<unit>.f.
 SYNTH_TOP ?= ak_pdc
+# SYNTH_PARAMS sets parameters of the top, for example "PAGES 1024 LEVELS 15"
+SYNTH_PARAMS ?=
 
 # Units laid out one by one by make pnr
-PNR_UNITS := ak_zrd ak_com ak_mrg ak_xlt ak_sto ak_l1 ak_link ak_csr ak_wr ak_mon
+PNR_UNITS := ak_link ak_sto ak_mrg ak_zrd ak_com ak_xlt ak_csr ak_mon ak_l1 ak_wr
 
 .PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS))
 
 synth:
-	@BUILD=$(BUILD) syn/synth.sh $(SYNTH_TOP)
+	@BUILD=$(BUILD) SYNTH_PARAMS='$(SYNTH_PARAMS)' syn/synth.sh $(SYNTH_TOP)
 
 pnr:
 	@fail=0; for unit in $(PNR_UNITS); do BUILD=$(BUILD) syn/pnr.sh $$unit || fail=1; done; exit $$fail

@@ -42,7 +42,6 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
-export AK_CLOCK_LATENCY ?= 0
 
 # Repair hold to 70 ps above zero. The repair after clock-tree synthesis of
 # ak_xlt found no hold violation, yet after routing its macro write-data paths

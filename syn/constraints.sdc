@@ -22,14 +22,11 @@ if {$::env(DESIGN_NAME) eq "ak_pdc"} {
   # same balanced clock tree as the unit's own registers. Taken from the clock
   # port, every input of a unit layout would arrive early by the whole
   # insertion delay, and hold repair would buffer every input path. The
-  # insertion delay (AK_CLOCK_LATENCY, ps) is set per unit by
-  # syn/pnr_units.sh and is 0 for make synth, which times an ideal clock.
-  set latency 0
-  if {[info exists ::env(AK_CLOCK_LATENCY)]} {
-    set latency $::env(AK_CLOCK_LATENCY)
-  }
+  # latency is 0 while the clock is ideal, and after clock-tree synthesis
+  # syn/cts_latency.tcl sets it to the mean insertion delay of the unit's
+  # tree at the slow corner.
   create_clock -name ak_clk_unit -period $clock_period
-  set_clock_latency -source $latency [get_clocks ak_clk_unit]
+  set_clock_latency -source 0 [get_clocks ak_clk_unit]
   set io_clock ak_clk_unit
 }
 set io_max [expr {$clock_period * $io_share}]

@@ -4,13 +4,14 @@ import re
 import sys
 
 SECTIONS = {
+    "Stamp": ["stamp", "commit", "latency_ps"],
     "Cells": ["cells", "macros", "area_um2"],
     "Slack": ["parasitics", "setup_WC", "hold_WC", "setup_BC", "hold_BC"],
     "Routing": ["nets", "unrouted"],
 }
 
 
-def main(report_path, route_log_path):
+def main(report_path, route_log_path, tree_stamp):
     errors = []
     values = {}
     section = None
@@ -56,6 +57,15 @@ def main(report_path, route_log_path):
         errors.append("no violation count in the detailed route log")
     values["drc"] = drc
 
+    # Require the layout to be made from this tree
+    if "stamp" in values and values["stamp"] != tree_stamp:
+        errors.append(f"stamp {values['stamp']} is not the tree's {tree_stamp}")
+    try:
+        if not float(values.get("latency_ps", "1")) > 0:
+            errors.append(f"clock latency {values['latency_ps']} ps is not positive")
+    except ValueError:
+        errors.append(f"unparsed clock latency {values['latency_ps']}")
+
     # Judge the figures
     for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
         try:
@@ -75,4 +85,6 @@ def main(report_path, route_log_path):
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], sys.argv[2]))
+    if len(sys.argv) != 4:
+        sys.exit("usage: pnr_check.py REPORT ROUTE_LOG STAMP")
+    sys.exit(main(sys.argv[1], sys.argv[2], sys.argv[3]))

@@ -4,6 +4,15 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
+# Name the tree and the clock latency the layout was made with
+set latency_file [open $::env(AK_LATENCY_FILE)]
+set latency [string trim [read $latency_file]]
+close $latency_file
+puts "== Stamp"
+puts "stamp $::env(AK_STAMP)"
+puts "commit $::env(AK_COMMIT)"
+puts "latency_ps $latency"
+
 # Take parasitics from extraction where the flow ran it
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef

@@ -5,11 +5,24 @@ top=${1:-ak_pdc}
 work=$(realpath -m "${BUILD:-build}")/synth
 cores=${NUM_CORES:-3}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+settings=()
+[ -n "${SYNTH_PARAMS:-}" ] && settings=("VERILOG_TOP_PARAMS=$SYNTH_PARAMS")
+if ! stamp=$(syn/stamp.sh "$top" "${settings[@]}"); then
+  echo "[synth] $top: FAIL (no stamp)"
+  exit 1
+fi
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
-      DESIGN_NAME="$top" WORK_HOME="$work" NUM_CORES="$cores")
-mkdir -p "$work"
+      DESIGN_NAME="$top" WORK_HOME="$work" NUM_CORES="$cores" "${settings[@]}")
+results=$work/results/asap7/$top/base
 log=$work/$top.synth.log
 report=$work/$top.timing.rpt
+
+# Start from clean folders when the tree differs from the netlist's stamp
+if [ "$(cat "$results/ak_stamp" 2>/dev/null)" != "$stamp" ]; then
+  echo "[synth] $top: stamp $stamp${SYNTH_PARAMS:+, parameters $SYNTH_PARAMS}, starting from clean folders"
+  rm -rf "$work"/{results,logs,objects,reports}/asap7/"$top"
+fi
+mkdir -p "$results"
 
 # Synthesize
 echo "[synth] $top: yosys through the OpenROAD flow, log $log"
@@ -18,6 +31,7 @@ if ! TMPDIR=/tmp "${flow[@]}" synth >"$log" 2>&1; then
   echo "[synth] $top: FAIL (synthesis)"
   exit 1
 fi
+echo "$stamp" >"$results/ak_stamp"
 
 # Time the netlist at the slow corner
 echo "[synth] $top: static timing of the netlist, report $report"
@@ -36,4 +50,4 @@ for section in "Cells" "Setup slack" "Worst paths"; do
   fi
 done
 cat "$report"
-echo "[synth] $top: done"
+echo "[synth] $top: done, stamp $stamp"

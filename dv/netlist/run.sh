@@ -23,6 +23,15 @@ checks=(netlist_xreset netlist_tmr)
 selected=" ${NETLIST_CHECKS:-${checks[*]}} "
 missing=""
 [ -s "$netlist" ] || missing="netlist $netlist not found"
+
+# Require the netlist to be synthesized from this tree at full size
+stamp=$(syn/stamp.sh "$top") || missing="${missing:+$missing, }no stamp of the tree"
+netlist_stamp=$(cat "$(dirname "$netlist")/ak_stamp" 2>/dev/null)
+if [ -z "$netlist_stamp" ]; then
+  missing="${missing:+$missing, }no stamp beside the netlist"
+elif [ "$netlist_stamp" != "$stamp" ]; then
+  missing="${missing:+$missing, }netlist stamp $netlist_stamp is not the tree's $stamp"
+fi
 for tool in iverilog vvp python3; do
   command -v $tool >/dev/null 2>&1 || missing="${missing:+$missing, }$tool not installed"
 done
@@ -35,7 +44,7 @@ if [ -n "$missing" ]; then
   exit 1
 fi
 netlist=$(realpath "$netlist")
-echo "[netlist] $top: $netlist ($(grep -c '_ASAP7_75t_R ' "$netlist") cells, written $(date -r "$netlist" '+%F %T'))"
+echo "[netlist] $top: $netlist ($(grep -c '_ASAP7_75t_R ' "$netlist") cells, written $(date -r "$netlist" '+%F %T'), stamp $stamp)"
 
 # Find the flip-flops to upset by instance name
 echo "[netlist] finding the TMR copy flip-flops"
