@@ -103,12 +103,13 @@ module ak_wr (
   // Crossing number and descriptor index widths
   parameter integer CN_W = AK_CN_W;
   parameter integer CID_W = AK_CID_W;
+  // Open-crossing cache entries, as an index width
+  parameter integer ENTRY_W = (CN_W < 5) ? CN_W : 5;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer IDX_W = PAGE_W - AK_BANK_W;
   localparam integer ADDR_W = PAGE_W;
   localparam integer USED_W = PAGE_W + 1;
-  localparam integer ENTRY_W = (CN_W < 5) ? CN_W : 5;
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer DETAIL_W = 16;
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
