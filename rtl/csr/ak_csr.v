@@ -82,6 +82,8 @@ module ak_csr (
   parameter integer LOG_PORTS = 24;
   // Writer port of ak_log, behind the links, the mask, the hit map and the translator
   parameter integer LOG_WR_PORT = AK_LINKS + 3;
+  // Width of each per-link counter
+  parameter integer LINK_COUNT_W = 32;
 
   localparam integer LOG_W = 38;
   localparam integer LOG_QUEUES = LOG_PORTS + 1;
@@ -450,7 +452,9 @@ module ak_csr (
     cnt_inc[AK_CNT_MASKED*CNT_INC_W+:CNT_INC_W] = masked_inc;
   end
 
-  ak_csr_cnt u_cnt (
+  ak_csr_cnt #(
+      .LINK_COUNT_W(LINK_COUNT_W)
+  ) u_cnt (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_clear(counter_clear),

@@ -21,6 +21,9 @@ module ak_csr_cnt (
   `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Width of each per-link counter, read as a 32-bit value
+  parameter integer LINK_COUNT_W = 32;
+
   localparam integer GLOBAL_COUNTERS = 24;
   localparam integer INC_W = AK_CNT_INC_W;
   localparam integer LINK_COUNTERS = 8;
@@ -72,16 +75,24 @@ module ak_csr_cnt (
 
     // Per-link counters
     for (i = 0; i < LINK_TOTAL; i = i + 1) begin : u_link
+      wire [LINK_COUNT_W-1:0] value;
+
       ak_csr_counter #(
-          .WIDTH(COUNT_W)
+          .WIDTH(LINK_COUNT_W)
       ) u_counter (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
           .ak_clear(ak_clear),
           .ak_inc(ak_link_evt[i]),
-          .ak_value(link_value[i*COUNT_W+:COUNT_W]),
+          .ak_value(value),
           .ak_saturate(link_saturate[i])
       );
+
+      if (LINK_COUNT_W < COUNT_W) begin : g_extend
+        assign link_value[i*COUNT_W+:COUNT_W] = {{(COUNT_W - LINK_COUNT_W) {1'b0}}, value};
+      end else begin : g_full
+        assign link_value[i*COUNT_W+:COUNT_W] = value;
+      end
     end
   endgenerate
 
