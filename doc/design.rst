@@ -356,3 +356,32 @@ a path from a port to its first register or from its last register to a port,
 and 40 % for a path through it. The block's own ports keep the budget of 20 %
 and 5 %. ``syn/pnr_units.sh`` sets the core utilization and placement density
 of each unit.
+
+The port delays of a unit are taken from a virtual clock (``ak_clk_unit``),
+because inside ``ak_pdc`` the register on the far side of a unit port hangs off
+the same balanced tree as the unit's own registers. Its source latency is 0
+while the clock is ideal. After clock-tree synthesis the flow runs
+``syn/cts_latency.tcl`` in place of its own repair step. The script sets the
+latency to the mean insertion delay of the unit's tree at the slow corner,
+writes the figure to ``clock_latency`` in the unit's folder and then repairs
+setup and hold. Hold is repaired to 70 ps above zero in units with macros
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because routing moved the hold
+slack of the macro write-data pins of ``ak_xlt`` by more than 60 ps after the
+repair. Units without macros repair to 20 ps (``syn/pnr_units.sh``), since a
+70 ps margin puts most register-to-register paths of a large unit below it.
+
+Every layout and every netlist carries a stamp. It is a hash of the unit's
+sources and headers from its file lists, ``syn/config.mk``, the SDC, the
+unit's settings and parameters and the flow scripts of ``syn/`` that shape the
+result (``syn/stamp.sh``). ``make pnr`` starts a unit from a clean folder when
+the folder's stamp is not the tree's, and ``syn/pnr_check.py`` fails a layout
+report whose stamp is not the tree's. The report also names the commit the
+folder was started from and the clock latency used. ``make synth`` writes the
+stamp beside the netlist, and ``make netlist`` fails when it is missing or is
+not the stamp of the tree's full-size top.
+
+Units of more than 40,000 cells are laid out at reduced sizes, set by
+parameters of the unit top that ``syn/pnr_units.sh`` passes to synthesis
+(``VERILOG_TOP_PARAMS``). The defaults of these parameters are the full-size
+design. You can check the size of a choice with ``make synth SYNTH_TOP=<unit>
+SYNTH_PARAMS="<name> <value> ..."``, which prints the cells per instance.

@@ -14,3 +14,9 @@ esac
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr) echo "HOLD_SLACK_MARGIN=20" ;;
 esac
+
+# Reduce the units past 40,000 cells to about 30,000
+case "$1" in
+  ak_mrg) echo "VERILOG_TOP_PARAMS=QUEUE_DEPTH 1" ;;
+  ak_l1) echo "VERILOG_TOP_PARAMS=QUEUE_DEPTH 16" ;;
+esac
