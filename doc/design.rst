@@ -385,3 +385,21 @@ parameters of the unit top that ``syn/pnr_units.sh`` passes to synthesis
 (``VERILOG_TOP_PARAMS``). The defaults of these parameters are the full-size
 design. You can check the size of a choice with ``make synth SYNTH_TOP=<unit>
 SYNTH_PARAMS="<name> <value> ..."``, which prints the cells per instance.
+
+The cells below were counted by ``make synth SYNTH_TOP=<unit>`` with and
+without ``SYNTH_PARAMS``. The reduced ``ak_mrg`` holds one beat in each link
+queue and keeps the 31 age levels (``LEVELS``) that its grant compares across
+the links.
+
+=========== =============================================== ========= =======
+Unit        Parameters                                      Full size Reduced
+=========== =============================================== ========= =======
+``ak_csr``  ``LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3``   59,274    32,081
+``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    30,250
+``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    29,630
+``ak_wr``   ``ENTRY_W 3``                                   53,675    33,448
+=========== =============================================== ========= =======
+
+The hit map of ``ak_mon`` has 97,542 cells and no parameter of its own that
+brings it near 30,000. With ``QUEUE_DEPTH 1`` it still has 8 banks of 8,640
+cells each.
