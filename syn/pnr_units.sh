@@ -7,12 +7,12 @@ case "$1" in
   *) echo "CORE_UTILIZATION=30"; echo "PLACE_DENSITY=0.55" ;;
 esac
 
-# Repair hold to 20 ps in units without macros. The 70 ps margin of
-# syn/config.mk is meant for macro data pins, and in ak_zrd it put 6,875
-# register endpoints below the margin, which no repair within the flow's
-# buffer limit can lift.
+# Repair hold to 20 ps where the 70 ps margin of syn/config.mk cannot be met.
+# With 70 ps the repair after clock-tree synthesis reached the flow's buffer
+# limit in ak_zrd (6,875 endpoints below the margin) and in ak_link (1,925),
+# although the worst hold slack was positive in both.
 case "$1" in
-  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr) echo "HOLD_SLACK_MARGIN=20" ;;
+  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link) echo "HOLD_SLACK_MARGIN=20" ;;
 esac
 
 # Reduce the units past 40,000 cells to about 30,000
