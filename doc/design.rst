@@ -364,11 +364,13 @@ while the clock is ideal. After clock-tree synthesis the flow runs
 ``syn/cts_latency.tcl`` in place of its own repair step. The script sets the
 latency to the mean insertion delay of the unit's tree at the slow corner,
 writes the figure to ``clock_latency`` in the unit's folder and then repairs
-setup and hold. Hold is repaired to 70 ps above zero in units with macros
+setup and hold. Hold is repaired to 70 ps above zero by default
 (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because routing moved the hold
 slack of the macro write-data pins of ``ak_xlt`` by more than 60 ps after the
-repair. Units without macros repair to 20 ps (``syn/pnr_units.sh``), since a
-70 ps margin puts most register-to-register paths of a large unit below it.
+repair. ``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``,
+``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mrg`` and ``ak_zrd``. In ``ak_zrd``
+and ``ak_link`` the 70 ps margin put thousands of register and macro endpoints
+below it, and the repair stopped at the flow's buffer limit.
 
 Every layout and every netlist carries a stamp. It is a hash of the unit's
 sources and headers from its file lists, ``syn/config.mk``, the SDC, the
