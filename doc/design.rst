@@ -369,7 +369,7 @@ setup and hold. Hold is repaired to 70 ps above zero by default
 slack of the macro write-data pins of ``ak_xlt`` by more than 60 ps after the
 repair. ``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``,
 ``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mrg`` and ``ak_zrd``. In ``ak_zrd``
-and ``ak_link`` the 70 ps margin put thousands of register and macro endpoints
+and ``ak_link`` the 70 ps margin put 6,875 and 1,925 endpoints
 below it, and the repair stopped at the flow's buffer limit.
 
 Every layout and every netlist carries a stamp. It is a hash of the unit's
