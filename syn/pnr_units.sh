@@ -1,11 +1,24 @@
 #!/usr/bin/env bash
-# Floorplan settings of each unit for make pnr
-# AK_CLOCK_LATENCY is the unit's clock insertion delay at the slow corner in
-# ps: 135 for ak_com and 450 for ak_xlt are read from their clock trees, and
-# the other figures are first estimates from the size and macros of each unit.
+# Layout settings of each unit for make pnr, one a line
+
+# Set the floorplan
 case "$1" in
-  ak_com) echo "CORE_UTILIZATION=45 PLACE_DENSITY=0.60 AK_CLOCK_LATENCY=135" ;;
-  ak_zrd|ak_mrg|ak_l1|ak_csr) echo "CORE_UTILIZATION=45 PLACE_DENSITY=0.60 AK_CLOCK_LATENCY=300" ;;
-  ak_xlt|ak_sto) echo "CORE_UTILIZATION=30 PLACE_DENSITY=0.55 AK_CLOCK_LATENCY=450" ;;
-  *) echo "CORE_UTILIZATION=30 PLACE_DENSITY=0.55 AK_CLOCK_LATENCY=300" ;;
+  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr) echo "CORE_UTILIZATION=45"; echo "PLACE_DENSITY=0.60" ;;
+  *) echo "CORE_UTILIZATION=30"; echo "PLACE_DENSITY=0.55" ;;
+esac
+
+# Repair hold to 20 ps where the 70 ps margin of syn/config.mk cannot be met.
+# With 70 ps the repair after clock-tree synthesis reached the flow's buffer
+# limit in ak_zrd (6,875 endpoints below the margin) and in ak_link (1,925),
+# although the worst hold slack was positive in both.
+case "$1" in
+  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link) echo "HOLD_SLACK_MARGIN=20" ;;
+esac
+
+# Reduce the units past 40,000 cells to about 30,000
+case "$1" in
+  ak_mrg) echo "VERILOG_TOP_PARAMS=QUEUE_DEPTH 1" ;;
+  ak_l1) echo "VERILOG_TOP_PARAMS=QUEUE_DEPTH 16" ;;
+  ak_wr) echo "VERILOG_TOP_PARAMS=ENTRY_W 3" ;;
+  ak_csr) echo "VERILOG_TOP_PARAMS=LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3" ;;
 esac
