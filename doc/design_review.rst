@@ -188,8 +188,8 @@ that cover the case, and says where a covering test still fails.
    * - R32
      - A burst of closes holds the port, so a read waits past ``AK_DT_WAIT_MAX``, and the bound left out the forced scrub read and three write-backs in a row.
      - medium
-     - The writer makes no close for a write-back's port cycle, nor, while a read waits, in the cycle after a close or a write-back. An exhaustive search of the grant rules, with the forced scrub read and the write-backs in flight, bounds the wait at 12 cycles, so ``AK_DT_WAIT_MAX`` stays 12.
-     - ``dv/wr/desc_port_bound.py`` searches the grant and close rules exhaustively (12 cycles for a turn read, 3 port cycles for a forced scrub read). ``wr_desc_full`` and ``wr_desc_burst`` run every requester in every cycle with the scrub interval at 0, the second with bursts of 1 to 10 closes, and assert every wait against ``AK_DT_WAIT_MAX`` in the testbench and in the table checker.
+     - The writer makes no close for a write-back's port cycle, nor, while a read waits, in the cycle after a close or a write-back. An exhaustive search of the grant rules, with the forced scrub read and the write-backs in flight, bounds the wait at 12 cycles, so ``AK_DT_WAIT_MAX`` stays 12. Because that rule let modifying reads every other cycle hold closes back without end, the writer stops holding a close back for waiting reads after 6 cycles in a row without close room, which bounds the hold at 7 cycles (``AK_DT_CLOSE_HOLD_MAX``) and leaves the read bounds unchanged.
+     - ``dv/wr/desc_port_bound.py`` searches the grant and close rules exhaustively from every state reachable after a sweep (12 cycles for a turn read, 3 port cycles for a forced scrub read, 7 for a close hold), and ``make check`` runs it as ``wr-desc-port-bound`` against the include file. ``wr_desc_close_starve`` drives late flags of two crossings in every cycle beside closes and checks every hold against 7 (28 before the change). ``wr_desc_full`` and ``wr_desc_burst`` run every requester in every cycle with the scrub interval at 0, the second with bursts of 1 to 10 closes, and assert every wait against ``AK_DT_WAIT_MAX`` in the testbench and in the table checker.
    * - R33
      - One close after three write-backs delays a forced scrub read to 20 cycles after its interval, past the 16 + 3 of the scrub bound.
      - low

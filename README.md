@@ -46,10 +46,10 @@ its checkers are described in `doc/store_harness.rst`.
 | `make coverage` | merges the coverage files of the last `make test` and prints the line and branch figures of each unit and every cover point, failing below 90 % or on an unhit cover point that is not listed in `dv/coverage/known_misses.txt` (the test plan gives the rules) |
 | `make test-<name>` | one test, for example `make test-common_fifo` |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
-| `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, and `NUM_CORES` sets the flow's threads |
+| `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, `SYNTH_PARAMS` sets its parameters, and `NUM_CORES` sets the flow's threads. The netlist gets the stamp of its RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (frame FIFO, merger, store subsystem at reduced sizes), ending with `formal: N proved, N failed`; an undecided proof or a time-out fails |
-| `make pnr` | the layout of every unit of `PNR_UNITS` on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, outside CI, each followed by `syn/pnr_check.py`, which fails on a missing report or section, an unparsed line, a negative setup or hold slack at either corner, an unrouted net or a DRC violation. `make pnr-<unit>` lays out one unit |
-| `make netlist` | the netlist checks of the synthesized `ak_pdc` in Icarus (a reference-model run, leaving reset from unknown values, a TMR upset), outside CI. It reads the `make synth` output unless `NETLIST=<path>` names another netlist, and fails when the netlist is missing. `make netlist-csr` runs the last two on a netlist of `ak_csr` alone |
+| `make pnr` | the layout of every unit of `PNR_UNITS` on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, outside CI, each started from a clean folder when its stamp differs from the tree's, with port delays from the unit's own clock insertion delay, and each followed by `syn/pnr_check.py`, which fails on a stamp other than the tree's, a missing report or section, an unparsed line, a negative setup or hold slack at either corner, an unrouted net or a DRC violation. `make pnr-<unit>` lays out one unit |
+| `make netlist` | the netlist checks of the synthesized `ak_pdc` in Icarus (a reference-model run, leaving reset from unknown values, a TMR upset), outside CI. It reads the `make synth` output unless `NETLIST=<path>` names another netlist, and fails when the netlist is missing or its stamp is not that of the tree. `make netlist-csr` runs the last two on a netlist of `ak_csr` alone |
 
 The test command for CI is `make check`, called by `.ci/run`.
 
@@ -105,18 +105,22 @@ Each figure comes from the make target named beside it, run on this tree.
 | Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 149 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
 | Descriptor table scrub pass at period 8 | 10 passes, longest 17,013 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
+| Descriptor table close hold | worst 7 cycles in a row with late flags of two crossings in every cycle (28 before the bound); exhaustive search: close hold 7, read wait 12, scrub grant 19 | `AK_DT_CLOSE_HOLD_MAX` 7, `AK_DT_WAIT_MAX` 12, `AK_DT_SCRUB_GRANT_MAX` 19 | `make test-wr_desc_close_starve`, `make wr-desc-port-bound` |
+| Accepts without an entry | 1,155 accepts into a stalled readout: 32 take an entry, 1,023 are answered by overflow events, 100 get no event, and `ACCEPTS_LOST` reads 100; `ACCEPTS` equals `EVENTS` plus `ACCEPTS_LOST` after the drain | each accept without an event counted and logged | `make test-top_accepts_lost` |
+| Stimulus across builds | `top_mixed` at seed 44: stimulus logs of the shared coverage build and of the build with every checker bound identical, line by line | identical | `make test-top_stim_match` |
 | Peak store occupancy at the target load | STORE_PEAK 2,969 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
 | Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 126 cycles against 168, STORE_PEAK 2,112 pages (testbench count 2,122, model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
 | Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, 203,224 records on the zones, no crossing away from a fault flagged, worst end marker 150 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
 | Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 363 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Translator table readback at the target load, 2,178 crossings | 1,760 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 133 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
-| Formal proofs | frame FIFO count, order and RAM collision, merger flow and merger oldest-first by induction; store subsystem ownership, event order and window to depths 20, 20 and 22 (bounded) | every property proved | `make formal` |
+| Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved; `l1_restart` fails | every property proved | `make formal` |
 | Writer unit timing at 450 MHz, slow corner, before placement | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
 | Setup slack at 450 MHz, slow corner, before placement | worst +617.1 ps (`ak_mrg`, a link head valid flag to the head level of the next link, 32 levels), no failing path, worst of every other unit at least +799.1 ps | 333 ps (15 % of the period) | `make synth` |
 | Size | 596,240 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
-| Layout of `ak_com` at 450 MHz | 5,937 cells, 960.1 um2, no macro, every one of 5,965 nets routed, no DRC violation; setup slack +1,091.6 ps (slow) and +1,333.9 ps (fast), hold slack +26.2 ps and +46.6 ps, with port delays from the clock port | no negative slack, every net routed, no DRC violation | `make pnr-ak_com` |
-| Layout of `ak_xlt` at 450 MHz, second attempt | 11,662 cells, 4 macros, 15,239.5 um2, every one of 11,826 nets routed, no DRC violation; setup slack +205.7 ps (slow) and +690.8 ps (fast), hold slack +59.8 ps (slow) and -62.8 ps (fast, a scrubber register to a macro write-data pin) | no negative slack, every net routed, no DRC violation (missed) | `make pnr-ak_xlt` |
+| Layout of `ak_com` at 450 MHz (tree of commit 93b145a, stamp 956b1fd57ac05d24) | 5,931 cells, 959.7 um2, no macro, every one of 5,959 nets routed, no DRC violation; setup slack +970.2 ps (slow) and +1,194.0 ps (fast), hold slack +102.3 ps and +46.6 ps, clock latency 155.8 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_com` |
+| Layout of `ak_link` at 450 MHz (tree of commit 93b145a, stamp dfdd432a6b8cec45), second attempt | 12,570 cells, 1 macro, 2,003.6 um2, every one of 12,477 nets routed, no DRC violation; setup slack +233.0 ps (slow) and +756.3 ps (fast), hold slack +63.1 ps and +7.8 ps, clock latency 243.3 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_link` |
+| Layout of `ak_xlt` at 450 MHz, second attempt (earlier tree, before stamps, clock latency 450 ps) | 11,662 cells, 4 macros, 15,239.5 um2, every one of 11,826 nets routed, no DRC violation; setup slack +205.7 ps (slow) and +690.8 ps (fast), hold slack +59.8 ps (slow) and -62.8 ps (fast, a scrubber register to a macro write-data pin) | no negative slack, every net routed, no DRC violation (missed) | `make pnr-ak_xlt` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
@@ -137,20 +141,20 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_clear_first`: the burst of counter clears written back to back now completes without a wait state, but the checks after the clears fail. `CLUSTERS` reads 358 after the last clear against the model's 353 to 355, and the error-log entries popped after `ERRLOG_CLEAR` include entries of link 1 and incomplete closes that miss links 1 and 2, where only incomplete closes of link 2 are expected. These have not been analysed. `top_upsets`: at its seed the second translator upset drew the entry of the first, whose raw word still held the first flip, and the case stopped (the testbench now draws another entry, which has been linted but not run); run at seeds 40 and 41, `ECC_CORRECTED` equals the model's 13 reads, but `ECC_UNCORRECTABLE` reads 8 against the model's 9, and `RETIRED` reads 130 and 11 against the quarantined chains (2 to 7 and 3 to 7 pages). Both are listed in `dv/known_failures.txt`. |
-| Layout | `make pnr` lays out one unit after another. `ak_com` passes and `ak_xlt` fails hold at the fast corner after two attempts (results table). `ak_com` was laid out with port delays taken from the clock port. With those, the first `ak_xlt` layout stopped in clock-tree synthesis: its inputs arrived early by the whole clock insertion delay (about 450 ps), and hold repair reached the flow's buffer limit after 3,188 buffers. Unit port delays now come from a virtual clock late by the unit's own insertion delay (`AK_CLOCK_LATENCY` in `syn/pnr_units.sh`, 135 ps for `ak_com` and 450 ps for `ak_xlt` read from their trees, 300 or 450 ps estimated for the others). Timed again with that SDC on its routed database, `ak_com` has setup slack of +956.6 ps (slow) and +1,198.9 ps (fast) and hold slack of +102.3 ps and +46.6 ps, but it has not been laid out again with it. The second `ak_xlt` layout, with that SDC, routed every net with no DRC violation and meets setup at both corners and hold at the slow corner, but the write-data paths of its translator macros fail hold by 62.8 ps at the fast corner, although the repair after clock-tree synthesis found no hold violation. The flow now repairs hold to a margin of 70 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). With it, the first `ak_link` layout stopped in clock-tree synthesis at the buffer limit after 2,712 hold buffers on 2,018 endpoints, mostly outputs, whose hold the 300 ps estimate of its insertion delay makes too hard, and the first `ak_sto` layout stopped in the detailed placement of clock-tree synthesis because one clock buffer found no legal site. Run again after the margin was added, `make pnr-ak_xlt` reused the routed results of the second attempt and did not lay the unit out again, because the flow does not see a change of `syn/config.mk`; a build folder must be removed by hand before such a run. `ak_l1` was being laid out when this tree was submitted, `ak_mrg` waits behind it, and `ak_zrd`, `ak_csr`, `ak_wr` and `ak_mon` have not been started. Block synthesis puts `ak_csr`, `ak_l1`, `ak_mrg`, `ak_wr`, `ak_zrd` and the hit map past 40,000 cells, so they need reduced parameters, which are not chosen yet. |
-| Netlist checks | `make netlist` was run in Icarus on the block netlist of `make synth` (594,308 standard cells and 62 macros), made from the RTL of the merged tree at the time of that synthesis. RTL merged later is not in it. Each check ran on its own with `NETLIST_CHECKS` on a machine at a load average of 12 to 25 on 8 cores. The Icarus build took 175 to 275 s and each simulation holds 2.5 GB. `netlist_xreset` passes in 507 s: from every flip-flop and macro word unknown, every control output is known from the first cycle in reset over 331 falling edges. `netlist_tmr` passes in 397 s: with one copy of `IRQ_ENABLE` or `LATENCY` upset by forcing a flip-flop output, the register reads and takes writes correctly and the `WINDOW` range check uses the right `LATENCY`, while two upset copies change the voted value. `netlist_model` passes in 4,338 s (5,532 cycles: reset from unknown values, the 4,096-cycle sweep, then 60 crossings with hits on four links and 9 accepts). The transaction model finds no mismatch in 488 end markers, 260 records and 9 events, the register reads are as expected, and the zone and readout streams are identical, cycle for cycle, to those of the RTL on the same vectors in Icarus. Every hit goes to zone 1, because the translator tables keep their reset values, so the other zones carry end markers only. The Verilator build of the netlist was replaced by the Icarus run and was not tried again on the block with `-O0`. The macro models are those of `dv/models`, because the platform models OR a write into the old word, and the cell models have no delays. |
-| Synthesis figures | The block synthesis of this tree meets the 333 ps margin before placement (results table). Timing after placement and routing is known only from the unit layouts. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
+| Failing tests | Listed in `dv/known_failures.txt` with their reasons. `top_upsets`: `RETIRED` and `STORE_USED` now equal the model, but each of the two upset mask words is hit by three clusters of one frame and leaves one counted read and one error-log entry, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster. `ECC_CORRECTED` and `ECC_UNCORRECTABLE` therefore read 2 below the model each. The RTL's mask lookup shares a read between consecutive clusters on one word, and it has not been changed. `top_slipped_link`: one hit of crossing 195 is stored and flagged late, where the model has every hit of the slipped link late (`LATE_HITS` 20,399 against 20,400). It passed before the close-hold bound of the descriptor table and the trigger-unit changes were merged and has not been analysed. `top_slipped_pair` passes. `top_scrub_drop`: with the per-source generators, seed 44 places 60 store upsets and none of their write-backs is dropped, so the test no longer reaches the path it was written for (Untested paths). `formal-l1_restart`: an overflow event counted on a queued entry is numbered after that entry, so the first accept after a resync restart can carry event number 1 instead of 0 (found by the proof at step 10). A fix that keeps the first number of each count and the break of a restart passed the other trigger-unit proofs and tests on its own, but it implements the run limit of lost accepts differently from the tree's and was not merged. `top_clear_first` passes since link 1 is disabled and enabled again after its silence, which the test had not done, and since `CLUSTERS` is bounded by the hits stored before the read. |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Port delays come from a virtual clock late by the unit's own clock insertion delay, measured at the slow corner after clock-tree synthesis of that layout and set before timing repair. `ak_com` and `ak_link` pass (results table). Hold is repaired to 20 ps in units without fakeram macros and to 70 ps in the others, because with 70 ps the repair after clock-tree synthesis of `ak_zrd` (6,875 endpoints) and of the first `ak_link` layout (1,925 endpoints) reached the flow's buffer limit although no hold slack was negative before repair. `ak_link` passes with hold slack of +7.8 ps at the fast corner. Not laid out on this tree: `ak_sto` (a run was started when this tree was submitted), `ak_xlt` (its second layout on an earlier tree failed hold at the fast corner by 62.8 ps), `ak_mrg`, `ak_zrd`, `ak_csr`, `ak_mon`, `ak_l1` and `ak_wr`. The reduced sizes for layout are chosen for four units and described in the design guide (Layout): `ak_csr` with `LINK_COUNT_W` 12, `LOG_PORTS` 4 and `LOG_WR_PORT` 3 (32,081 cells against 59,274), `ak_l1` with `QUEUE_DEPTH` 16 (30,250 against 43,568), `ak_mrg` with `QUEUE_DEPTH` 1 (29,630 against 45,947) and `ak_wr` with `ENTRY_W` 3 (33,448 against 53,675), counted by `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...` before the trigger-unit changes of this tree. The hit map of `ak_mon` (97,542 cells) has no parameter that brings it near 30,000, so it needs a layout of one bank or fewer banks, which is not built. The release is therefore not made. |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of an earlier tree passed `netlist_xreset`, `netlist_tmr` and `netlist_model` in Icarus (the figures of that run: 507 s, 397 s and 4,338 s, on 594,308 cells and 62 macros), but no block netlist of this tree has been made, so the netlist checks have not run on it. `make netlist-csr` passes on a full-size `ak_csr` netlist of this tree's control unit before the `ACCEPTS_LOST` counter was added (`netlist_xreset` in 36 s, `netlist_tmr` in 25 s). |
+| Synthesis figures | The block synthesis figures in the results table come from an earlier tree and have not been taken again on this one. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
-| Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. In a local `.ci/run` of this tree (before the last two fixes below), 208 coverage files were read with none missing, and the figures were 99.4 % of lines and 98.6 % of branches, with 160 of 164 cover points hit. Four cover points are listed in `dv/coverage/known_misses.txt` with their reasons and do not fail the check: the cut zone walk, the held free-list log entry and the log drop of the writer in the store harness build, and the lock at offset 17 (`cg_offset.lock_offset.offset_17`). That bin was hit in the full coverage run of the tree before, and in this run `e2e_one_link`, which drives its link at offset 17, samples no bin of the covergroup; this has not been analysed. That run failed the coverage check on that bin and `top_masked_links` on a check that belongs to `top_counters` only. After both fixes a second local `.ci/run` passed with the same figures (306 passed, 0 failed). A seed does not give the same stimulus in the shared coverage build as in the plain build. Verilator draws every `$urandom` of the testbench from one generator shared by all processes, and it removes a draw whose result cannot matter and merges adjacent draws into one wide draw. In the generated C++ of the shared build the link models' `chance(gap_per_million)` is gone, because its rate of 0 is never written and is no longer public, and the six bit-field draws of a translator entry are one 64-bit draw. While the translator is written, 25 draws are made in each cycle in the shared build and 41 in the plain build, 16 more, one for each link model. The first random translator word of `top_upsets_free` is draw 104,551 after the seed in the shared build and draw 171,671 in the plain build, and every later draw differs. With that stimulus the test failed its splice checks: the original tail page of retired list 1 kept its sweep link to page 1025, which was the tail of the chain spliced first onto list 2, and the follower counted that unchanged page as a splice. An unchanged tail page is now taken as spliced only when no rewritten head or tail page names the same chain, and the test passes on the shared build. The stimulus of every top-level test still depends on the build in this way. |
-| Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 35 processor minutes against 13.5 for the plain build. The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` now reads the log 8 crossings after the clear and compares every entry with the model's incomplete closes, but the run stops at the counter-clear hang before it. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
-| Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and any further one gets no event. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
-| Descriptor table | While a read waits, the writer holds a close back after a close or write-back, so modifying reads granted every other cycle without a pause could hold closes back without end; no traffic of the tests comes near it. The wait bounds (`AK_DT_WAIT_MAX` 12, a scrub read within 19 cycles of its interval) come from an exhaustive search of the grant rules by `dv/wr/desc_port_bound.py`, which is not run by any make target. |
+| Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. The unit testbenches `tb_ak_front_chain` and `tb_link_selftest` still draw from the shared `$urandom` stream. |
+| Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). Binding every checker into the shared coverage build instead would save that build, but in such a build `e2e_recovery` failed at crossing 17,000: `a_free_taken` of `ak_l1_sva` fired when a free command for crossing 025 waited 18 cycles for the writer. The checker uses the bound for a single starved request, and whether the wait breaks the interface reference (Expiry) has not been analysed. `e2e_recovery` therefore runs without the checkers. The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
+| Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead, and no unit test reaches that drop. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
+| Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` and `top_slipped_pair` an end marker came up to 184 cycles after the earliest close the model allows, and the reference gives no end-marker bound for late flags above the budget rates. |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log takes the writer's queue ahead of the other sources, so a writer entry that leaves `ak_wr_log` is lost only at a full log (`csr_errlog_sources`). While the writer sends an entry in every cycle the other sources wait, and a third entry of one of them in that time is lost. `wr_log_full` fills the writer's queue with tokens of closed crossings and corrected table and free-list results, and checks its drops against a model of the queue. |
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
-| Untested paths | A scrub write-back dropped because a store word was written after the scrub read is reached at the top level only rarely. `top_scrub_drop` places single upsets on the next free slot of filling pages just before the store scrubber reads them, and all but a few of them are written back or overwritten before the read. With seed 44 one write-back is dropped in 14,000 crossings (58 upsets), while it waited for an idle cycle, and seed 43 dropped none in 40,000 crossings (148 upsets), so a change of seed or of the writer's timing can leave the test without a drop, which it then reports as a failure. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
-| Uncorrectable descriptor | The expiry engine quarantines the chain of an uncorrectable descriptor with the head, tail and count read from that descriptor, so RETIRED counts whatever the upset left, and the pages stay lost until the next resync. |
+| Untested paths | A scrub write-back dropped because a store word was written after the scrub read is reached at the top level only rarely. `top_scrub_drop` places single upsets on the next free slot of filling pages just before the store scrubber reads them, and all but a few of them are written back or overwritten before the read. With seed 44 one write-back is dropped in 14,000 crossings (58 upsets), while it waited for an idle cycle, and seed 43 dropped none in 40,000 crossings (148 upsets), so a change of seed or of the writer's timing can leave the test without a drop, which it then reports as a failure. With the per-source generators of the testbench that has happened at seed 44 (60 upsets, 45 written back, none dropped), and the test is listed as failing. The seed has not been changed to find another drop. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
+| Uncorrectable descriptor | A quarantine whose descriptor is uncorrectable now adds nothing to `RETIRED` and is logged with the crossing id, as the interface reference (ECC) states (`l1_ecc`, `wr_quarantine_unknown`, `top_upsets`). Every quarantine also leaves an entry of the trigger unit (cause 16, source 21) beside the writer's, which the reference does not name. The reference does not say which record of a page gives a walk its link: an uncorrectable record in slot 1 did not cut the walk in `top_upsets`, so a chain quarantined with a correctable descriptor is not reached at the top level. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker recovers too, because the parser keeps `e` stale for the rest of the pending state; `front_prs_long_loss` runs it for a link 21 crossings behind that loses 4,090 frames, and no top-level test does. The receiver's frame-too-long log entry is checked in `top_counters`. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
 | Review cases | R29 (several starved requesters on one bank) is answered in the reference and tested by `store_sto_starve` and the store checker. The test reaches three starved requests at once, the most the arbitration allows, and not five, because the scrubber is never starved. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
