@@ -542,16 +542,13 @@ Seen                it carries event number 1, the entry's number plus one
 ``l1_lost`` drops the rule that keeps lost accepts out and checks the one
 that defines them. With ``OVF_W`` of 2, at most 3 accepts in a row that take
 no entry are answered, and ``a_lost_no_event`` fails on an event for the
-fourth. It fails at step 16 and is listed in ``dv/known_failures.txt``:
-
-=================== ============================================================
-Stimulus            the writer lag is at its limit with the queue empty, and
-                    accepts arrive while the sink takes the overflow events
-Expected            the fourth accept in a row gets no event (the 1,024th at
-                    full size)
-Seen                the reader counts it among its pending overflow events,
-                    which never hold more than 3 here, and sends its event
-=================== ============================================================
+fourth. On the earlier reader, which limited its pending overflow events
+rather than the run of accepts, it failed at step 16: with the writer lag at
+its limit, the queue empty and the sink taking the overflow events, the fourth
+accept in a row was counted among the pending events and got an event. The
+trigger unit now counts the run of accepts without an entry since the last
+one that took an entry, and ``l1_lost`` passes to depth 20 (876 s at a load
+average of about 13).
 
 ``l1_bound`` checks the readout latency of the interface reference,
 ``96 + (STARVE_LIMIT + 1) * N`` ready cycles from an event's start to its
@@ -641,7 +638,7 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
 ``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    15       none
 ``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    10       none, fails (listed)
-``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    18       none, fails (listed)
+``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    876      ``l1_lost``
 ``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   51       ``l1_*``, ``harness_*``
 ``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
 ``a_pop_head``           ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
