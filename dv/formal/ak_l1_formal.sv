@@ -473,6 +473,7 @@ module ak_l1_formal #(
     end
     if (fill == '0 && (OVF_W + 1)'(rd_ovf_left) > run_q) err_queue[4] = 1'b1;
     if (run_q > (OVF_W + 1)'(OVF_MAX)) err_queue[5] = 1'b1;
+    if ((OVF_W + 1)'(u_l1.run_q) != run_q) err_queue[6] = 1'b1;
 
     // Accepts in the input stages
     if (u_l1.acc_valid_s2) begin

@@ -17,6 +17,7 @@ module ak_wr_free_formal #(
     input logic [$clog2(PAGES)-1:0] ak_free_tail,
     input logic ak_free_quarantine,
     input logic [13:0] ak_free_count,
+    input logic [3:0] ak_free_cn,
     input logic ak_peak_reset,
     input logic ak_log_ready,
     input logic env_link_we,
@@ -66,7 +67,8 @@ module ak_wr_free_formal #(
 
   ak_wr_free #(
       .PAGES(PAGES),
-      .CN_W (4)
+      .CN_W (4),
+      .CID_W(2)
   ) u_free (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
@@ -96,6 +98,7 @@ module ak_wr_free_formal #(
       .ak_free_tail(ak_free_tail),
       .ak_free_quarantine(ak_free_quarantine),
       .ak_free_count(ak_free_count),
+      .ak_free_cn(ak_free_cn),
       .ak_pop_first(ak_pop_first),
       .ak_peak_reset(ak_peak_reset),
       .ak_used(ak_used),
