@@ -102,22 +102,22 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer rate with late hits | 2,200 late hits of 200 crossings at 11 per 12 cycles, no stall | 1 hit per cycle | `make test-wr_late_burst` |
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
-| Target load, 20,000 crossings | 202,235 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 149 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Descriptor table scrub pass at period 8 | 10 passes, longest 17,013 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
+| Target load, 20,000 crossings | 203,175 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
+| End-marker latency at the target load | worst 142 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| Descriptor table scrub pass at period 8 | 11 passes, longest 17,035 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
 | Descriptor table close hold | worst 7 cycles in a row with late flags of two crossings in every cycle (28 before the bound); exhaustive search: close hold 7, read wait 12, scrub grant 19 | `AK_DT_CLOSE_HOLD_MAX` 7, `AK_DT_WAIT_MAX` 12, `AK_DT_SCRUB_GRANT_MAX` 19 | `make test-wr_desc_close_starve`, `make wr-desc-port-bound` |
 | Accepts without an entry | 1,155 accepts into a stalled readout: 32 take an entry, 1,023 are answered by overflow events, 100 get no event, and `ACCEPTS_LOST` reads 100; `ACCEPTS` equals `EVENTS` plus `ACCEPTS_LOST` after the drain | each accept without an event counted and logged | `make test-top_accepts_lost` |
 | Stimulus across builds | `top_mixed` at seed 44: stimulus logs of the shared coverage build and of the build with every checker bound identical, line by line | identical | `make test-top_stim_match` |
-| Peak store occupancy at the target load | STORE_PEAK 2,969 pages (testbench count 2,978, model 2,974 to 2,990) | printed | `make test-e2e_load` |
-| Period 8, 20,000 crossings | 134,985 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 126 cycles against 168, STORE_PEAK 2,112 pages (testbench count 2,122, model 2,120 to 2,136) | no cluster dropped | `make test-e2e_p8` |
-| Recovery, 20,000 crossings | every fault flagged and every link realigned within its bound, 203,224 records on the zones, no crossing away from a fault flagged, worst end marker 150 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
-| Window of 30 crossings, 5,000 crossings | 50,388 records on the zones, no mismatch, worst end marker 363 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
+| Peak store occupancy at the target load | STORE_PEAK 2,981 pages (testbench count 2,991, model 2,988 to 3,004) | printed | `make test-e2e_load` |
+| Period 8, 20,000 crossings | 135,513 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 125 cycles against 168, STORE_PEAK 2,116 pages (testbench count 2,125, model 2,122 to 2,140) | no cluster dropped | `make test-e2e_p8` |
+| Recovery, 20,000 crossings | 445 faults, every one flagged, no crossing away from a fault flagged, every realignment within 164 cycles of the next sync word, 19,574 unflagged crossings equal to the model, 202,871 records on the zones, worst end marker 152 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
+| Window of 30 crossings, 5,000 crossings | 50,202 records on the zones, no mismatch, worst end marker 356 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
-| Translator table readback at the target load, 2,178 crossings | 1,760 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 133 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
+| Translator table readback at the target load, 2,201 crossings | 1,784 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 128 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
 | Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved; `l1_restart` fails | every property proved | `make formal` |
-| Writer unit timing at 450 MHz, slow corner, before placement | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
-| Setup slack at 450 MHz, slow corner, before placement | worst +617.1 ps (`ak_mrg`, a link head valid flag to the head level of the next link, 32 levels), no failing path, worst of every other unit at least +799.1 ps | 333 ps (15 % of the period) | `make synth` |
-| Size | 596,240 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
+| Writer unit timing at 450 MHz, slow corner, before placement (earlier tree) | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
+| Setup slack at 450 MHz, slow corner, before placement (earlier tree, commit 10f3d64) | worst +617.1 ps (`ak_mrg`, a link head valid flag to the head level of the next link, 32 levels), no failing path, worst of every other unit at least +799.1 ps | 333 ps (15 % of the period) | `make synth` |
+| Size (earlier tree, commit 10f3d64) | 596,240 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
 | Layout of `ak_com` at 450 MHz (tree of commit 93b145a, stamp 956b1fd57ac05d24) | 5,931 cells, 959.7 um2, no macro, every one of 5,959 nets routed, no DRC violation; setup slack +970.2 ps (slow) and +1,194.0 ps (fast), hold slack +102.3 ps and +46.6 ps, clock latency 155.8 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_com` |
 | Layout of `ak_link` at 450 MHz (tree of commit 93b145a, stamp dfdd432a6b8cec45), second attempt | 12,570 cells, 1 macro, 2,003.6 um2, every one of 12,477 nets routed, no DRC violation; setup slack +233.0 ps (slow) and +756.3 ps (fast), hold slack +63.1 ps and +7.8 ps, clock latency 243.3 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_link` |
 | Layout of `ak_xlt` at 450 MHz, second attempt (earlier tree, before stamps, clock latency 450 ps) | 11,662 cells, 4 macros, 15,239.5 um2, every one of 11,826 nets routed, no DRC violation; setup slack +205.7 ps (slow) and +690.8 ps (fast), hold slack +59.8 ps (slow) and -62.8 ps (fast, a scrubber register to a macro write-data pin) | no negative slack, every net routed, no DRC violation (missed) | `make pnr-ak_xlt` |
@@ -125,13 +125,13 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 2,482 s wall for a local `.ci/run` of this tree with `JOBS=6` beside a unit layout and a cold compiler cache, with 14,247 s of processor time added up over every step, which puts a 2-core machine at about 7,100 s or more, at the 2-hour limit. A second run after the last two fixes, with the compiler cache of the first copied in, took 1,113 s wall and 6,625 s of processor time and ended 306 passed, 0 failed. The last submitted tree took 2,558 s on the CI machine. The 30-minute aim is missed with a cold cache | 30 minutes on 8 cores | `.ci/run` |
+| CI time | 1,950 s wall for a local `.ci/run` of this tree on 8 cores with a cold compiler cache, beside a unit layout, and 12,371 s of processor time added up over every step (static checks 117 s, tests 6,906 s, coverage 6 s, proofs 1,430 s, mutants 3,909 s), which puts a 2-core machine at 6,185 s of wall time at least. That run ended 318 passed, 2 failed, on two proof wrappers that did not yet follow the trigger-unit and free-list changes, fixed after it and run alone | 7,200 s of processor time (missed) | `.ci/run` |
 
-The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30` and
-`top_smoke` come from a local run of `make check` on the merged tree, before the last two
-branches (top-level bus, lag and backlog tests, and the netlist checks) and the
-last fixes were merged; the unit figures come from the branch that changed the
-unit.
+The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke`,
+`top_xlt_readback` and the CI time come from the local `.ci/run` of this tree
+before its last fixes (two proof wrappers and documents). The unit figures come
+from the branch that changed the unit, and the layout and synthesis figures
+name their tree.
 
 ## Known issues
 
@@ -148,6 +148,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. The unit testbenches `tb_ak_front_chain` and `tb_link_selftest` still draw from the shared `$urandom` stream. |
+| CI time | A cold-cache `.ci/run` of this tree took 12,371 s of processor time against the 7,200 s that keeps a 2-core machine within the 2-hour limit, so that limit is missed after two attempts. This tree compiles the one generated file of `tb_ak_pdc` over 8 MB at `-O0` (61 s against more than 10 minutes at `-O1`, same simulation time in `e2e_wrap`), hashes the test keys in one call, and lets later mutants of a model share the compiler cache of the first. The largest steps are the tests (6,906 s), the mutants (3,909 s) and the proofs (1,430 s, with `store_event` at 947 s and `l1_lost` at 618 s). Binding every checker into the shared build would save the second `tb_ak_pdc` build, but `e2e_recovery` then fails (Top-level checks). Building the mutants with coverage, so that they share objects with the unit tests, and `-O0` for short unit tests are not tried. On 2 cores the proofs' 1,500 s time-out may be reached by `store_event`. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). Binding every checker into the shared coverage build instead would save that build, but in such a build `e2e_recovery` failed at crossing 17,000: `a_free_taken` of `ak_l1_sva` fired when a free command for crossing 025 waited 18 cycles for the writer. The checker uses the bound for a single starved request, and whether the wait breaks the interface reference (Expiry) has not been analysed. `e2e_recovery` therefore runs without the checkers. The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead, and no unit test reaches that drop. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` and `top_slipped_pair` an end marker came up to 184 cycles after the earliest close the model allows, and the reference gives no end-marker bound for late flags above the budget rates. |
