@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams          # noqa: E402
 from ak_e2e_check import align               # noqa: E402
-from ak_e2e_trig_check import kind, readout_bound  # noqa: E402
+from ak_e2e_trig_check import kind, read_notes, readout_bound, split_events  # noqa: E402
 
 QUEUE = 32
 ANSWERED = 1023
@@ -40,26 +40,8 @@ class Run:
                     self.accepts.append((int(fields[1]), int(fields[2])))
                 elif fields[0] == "W":
                     self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[5])))
-        self.notes = defaultdict(list)
-        self.values = {}
-        with open(os.path.join(folder, "limit.log")) as log:
-            for line in log:
-                fields = line.split()
-                if not fields:
-                    continue
-                if fields[0] == "V":
-                    self.values[fields[1]] = int(fields[2])
-                else:
-                    self.notes[fields[0]].append(fields[1:])
-
-        # Events as header cycle, header, records, trailer, trailer cycle
-        self.events, current = [], []
-        for cycle, beat, last in readout:
-            current.append((cycle, beat))
-            if last:
-                self.events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
-                                    current[-1][0]))
-                current = []
+        self.notes, self.values = read_notes(os.path.join(folder, "limit.log"))
+        self.events = split_events(readout)
         self.errors = []
 
     def fail(self, text):

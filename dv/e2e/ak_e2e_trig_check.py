@@ -31,6 +31,33 @@ def report(text):
     print(f"[trig] {text}", flush=True)
 
 
+def read_notes(path):
+    """Notes of a case log by key, and its V lines as named values."""
+    notes, values = defaultdict(list), {}
+    with open(path) as log:
+        for line in log:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "V":
+                values[fields[1]] = int(fields[2])
+            else:
+                notes[fields[0]].append(fields[1:])
+    return notes, values
+
+
+def split_events(readout):
+    """Events as header cycle, header, records, trailer, trailer cycle."""
+    events, current = [], []
+    for cycle, beat, last in readout:
+        current.append((cycle, beat))
+        if last:
+            events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
+                           current[-1][0]))
+            current = []
+    return events
+
+
 class Run:
     def __init__(self, args):
         folder = args.folder
@@ -53,26 +80,8 @@ class Run:
                     fields = line.split()
                     self.upsets.append((int(fields[1]), fields[2], int(fields[3]), int(fields[4], 16),
                                         int(fields[5], 16)))
-        self.notes = defaultdict(list)
-        self.values = {}
-        with open(os.path.join(folder, "trig.log")) as log:
-            for line in log:
-                fields = line.split()
-                if not fields:
-                    continue
-                if fields[0] == "V":
-                    self.values[fields[1]] = int(fields[2])
-                else:
-                    self.notes[fields[0]].append(fields[1:])
-
-        # Events as header cycle, header, records, trailer, trailer cycle
-        self.events, current = [], []
-        for cycle, beat, last in readout:
-            current.append((cycle, beat))
-            if last:
-                self.events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
-                                    current[-1][0]))
-                current = []
+        self.notes, self.values = read_notes(os.path.join(folder, "trig.log"))
+        self.events = split_events(readout)
         self.crossings = {entry["crossing"]: entry for entry in self.expected["crossings"]}
         self.errors = []
 
