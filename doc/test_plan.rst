@@ -613,51 +613,47 @@ state.
 ======================== ======================== =============== ========== ===== ======== ================
 Property                 Checker                  Proof           Kind       Depth Time (s) Simulation tests
 ======================== ======================== =============== ========== ===== ======== ================
-``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
-``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
-``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     57       ``lrx_*``
-``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  3     230      ``mrg_*``
-``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  3     230      ``mrg_*``
-``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     171      ``mrg_*``
-``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    163      ``harness_*``
-``a_event_order``        ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
-``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    20    472      ``harness_*``
+``a_fifo_count``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     132      ``lrx_*``
+``a_fifo_order``         ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     132      ``lrx_*``
+``a_fifo_ram_collision`` ``ak_lrx_fifo_sva``      ``lrx_fifo``    induction  –     132      ``lrx_*``
+``a_mrg_flow_count``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  3     416      ``mrg_*``
+``a_mrg_flow_order``     ``ak_mrg_flow_sva``      ``mrg_flow``    induction  3     416      ``mrg_*``
+``a_mrg_oldest``         ``ak_mrg_flow_sva``      ``mrg_oldest``  induction  3     375      ``mrg_*``
+``a_own_sweep``          ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_pop``            ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_pop_data``       ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_write``          ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_close``          ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_free``           ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_splice``         ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_read``           ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_lists``          ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_own_used``           ``ak_store_harness_sva`` ``store_own``   bounded    20    293      ``harness_*``
+``a_event_order``        ``ak_store_harness_sva`` ``store_event`` bounded    20    947      ``harness_*``
+``a_accept_capacity``    ``ak_store_harness_sva`` ``store_event`` bounded    20    947      ``harness_*``
 ``a_event_bound``        ``ak_store_harness_sva`` none            not proved                ``harness_*``
-``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    114      ``harness_*``
-``a_order_owed``         ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
-``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
-``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     12       ``l1_*``, ``harness_*``
-``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    15       none
-``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    10       none, fails (listed)
-``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    876      ``l1_lost``
-``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   51       ``l1_*``, ``harness_*``
-``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
-``a_pop_head``           ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
-``a_splice_tail``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
-``a_write_splice``       ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    274      none
-``a_window_store``       ``ak_wr_window_formal``  ``wr_window``   induction  1     25       ``wr_*``, ``harness_*``
+``a_no_late_store``      ``ak_store_harness_sva`` ``store_late``  bounded    22    178      ``harness_*``
+``a_order_owed``         ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
+``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
+``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
+``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    32       none
+``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    17       none, fails (listed)
+``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    618      ``l1_lost``
+``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   262      ``l1_*``, ``harness_*``
+``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
+``a_pop_head``           ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
+``a_splice_tail``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
+``a_write_splice``       ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
+``a_window_store``       ``ak_wr_window_formal``  ``wr_window``   induction  1     39       ``wr_*``, ``harness_*``
 ======================== ======================== =============== ========== ===== ======== ================
 
-The times are wall-clock seconds of one ``make formal`` run with
-``FORMAL_JOBS=2`` on the shared 8-core machine at a load average of about 13,
-which took 12 min 24 s in all (12 min 47 s of processor time). ``mrg_flow`` is a
-k-induction whose step is closed by the wrapper's ``a_helper`` (see above), and
-``mrg_oldest`` leaves that helper out.
-
-The trigger unit rows come from single runs of ``dv/formal/run_proof.sh``,
-which ``make formal-<name>`` calls, beside other jobs at a load average of
-about 13. The processor time of those runs, as ``time`` reports it, was 11 s
-for ``l1_order``, 7 s for ``l1_restart``, 16 s for ``l1_lost``, 13 s for
-``l1_cover`` and 41 s for ``l1_bound``.
+The times are wall-clock seconds of the ``make formal`` run inside a local
+``.ci/run`` of this tree (four proofs at a time beside the tests on 8 cores).
+In that run ``l1_order`` and ``wr_free_own`` failed because their wrappers
+did not yet follow the trigger unit's run count and the free-list manager's
+new crossing-id port. After the fix they were run alone and took 11 s and
+95 s. ``mrg_flow`` is a k-induction whose step is closed by the wrapper's
+``a_helper`` (see above), and ``mrg_oldest`` leaves that helper out.
 
 ``store_event`` ran to depth 22 and failed ``a_event_order`` at step 19. With
 the proof's 4-entry trigger queue, an accept that found every entry held while
@@ -670,10 +666,7 @@ loaded machine (step 21 alone was still running after 850 s), so the proof
 runs to depth 20, with the time of a run of ``make formal-store_event`` alone
 in the table.
 
-The times of ``wr_free_own`` and ``wr_window`` come from runs of ``make
-formal-wr_free_own`` and ``make formal-wr_window`` alone, on the same machine
-at a load average of about 12, and not from a whole ``make formal`` run. At
-depth 20, ``wr_free_own`` does not reach a list that is down to its last page:
+At depth 20, ``wr_free_own`` does not reach a list that is down to its last page:
 a copy of ``ak_wr_free`` that pops a list's last page still passes it, while a
 copy whose take leaves the page in the buffer fails the helper
 ``a_inv_buffer`` at step 17, and ``a_take_buffer`` at step 18 when the helpers
