@@ -1,12 +1,16 @@
 // Hit map testbench
 `timescale 1ns / 1ps
-module tb_ak_mon_hmap;
+module tb_ak_mon_hmap #(
+    // Chips held by the map, 64 in the product and fewer in the layout setting
+    parameter int CHIPS = 64
+);
 
   `include "ak_pdc_defs.vh"
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int STROBE_PERIOD = 12;
   localparam int WORDS = 2048;
+  localparam int BANKS = CHIPS / 8;
   localparam int QUEUE_DEPTH = 6;
 
   logic ak_clk = 1'b0;
@@ -34,7 +38,9 @@ module tb_ak_mon_hmap;
   wire log_valid;
   wire [37:0] log_entry;
 
-  ak_mon_hmap u_dut (
+  ak_mon_hmap #(
+      .CHIPS(CHIPS)
+  ) u_dut (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_strobe(strobe),
@@ -82,8 +88,8 @@ module tb_ak_mon_hmap;
 
   // Coverage of merged updates
   int merges = 0;
-  logic [7:0] bank_merges;
-  for (genvar k = 0; k < 8; k++) begin : g_merge
+  logic [BANKS-1:0] bank_merges;
+  for (genvar k = 0; k < BANKS; k++) begin : g_merge
     assign bank_merges[k] = u_dut.u_bank[k].u_bank.merge;
   end
   always @(posedge ak_clk) if (ak_rst_n && bank_merges != 0) merges <= merges + 1;
@@ -169,8 +175,8 @@ module tb_ak_mon_hmap;
 
   // Pick a word of one bank, the column bits that select it undone by the device bits
   function automatic int word_of_bank(input int bank);
-    int device = $urandom_range(0, 63);
-    int column = {2'($urandom), 3'(bank ^ device)};
+    int device = $urandom_range(0, CHIPS - 1);
+    int column = {2'($urandom), 3'((bank ^ device) % BANKS)};
     return device * 32 + column;
   endfunction
 
@@ -202,7 +208,8 @@ module tb_ak_mon_hmap;
     mrg_valid <= ($urandom_range(0, 99) < fire_percent + 10);
     mrg_ready <= ($urandom_range(0, 99) < 90);
     clu_valid <= ($urandom_range(0, 99) < 90);
-    word = ($urandom_range(0, 99) < hot_percent) ? hot_words[$urandom_range(0, 3)] :
+    // Keep the hot words on chips that the map holds
+    word = ($urandom_range(0, 99) < hot_percent) ? hot_words[$urandom_range(0, 3)] % (CHIPS * 32) :
         $urandom_range(0, WORDS - 1);
     if (one_bank >= 0 && $urandom_range(0, 99) >= hot_percent) word = word_of_bank(one_bank);
     mask = 4'($urandom_range(1, 15));
@@ -232,7 +239,8 @@ module tb_ak_mon_hmap;
         u.bits = cluster_bits(clu[AK_CLU_ROW_LSB+:8], clu[AK_CLU_HMASK_LSB+:4]);
         u.cn = clu[11:0];
         u.dropped = 1'b0;
-        current_updates.push_back(u);
+        // A chip beyond the map leaves no update
+        if (u.word < CHIPS * 32) current_updates.push_back(u);
         fired++;
         serial <= serial + 1;
       end
@@ -448,7 +456,7 @@ module tb_ak_mon_hmap;
     strobes_on   = 1'b1;
     fire_percent = 95;
     hot_percent  = 0;
-    one_bank     = 3;
+    one_bank     = 3 % BANKS;
     $display("[%0d] updates of one bank faster than its queue drains", cycle);
     wait_swaps(2);
     check_idle(100);

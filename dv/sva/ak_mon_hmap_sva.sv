@@ -1,5 +1,7 @@
 // Hit map checker
-module ak_mon_hmap_sva (
+module ak_mon_hmap_sva #(
+    parameter int BANKS = 8
+) (
     input logic ak_clk,
     input logic ak_rst_n,
     input logic ak_strobe,
@@ -13,8 +15,8 @@ module ak_mon_hmap_sva (
     input logic swap,
     input logic drop,
     input logic tbl_issue,
-    input logic [7:0] bank_drop,
-    input logic [7:0] bank_pending
+    input logic [BANKS-1:0] bank_drop,
+    input logic [BANKS-1:0] bank_pending
 );
 
   localparam int QUEUE_DEPTH = 6;
@@ -31,7 +33,7 @@ module ak_mon_hmap_sva (
   // Updates of the period just finished drain within a bounded time
   a_idle_drains :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    swap |-> ##[1:DRAIN_MAX] bank_pending == 8'd0);
+    swap |-> ##[1:DRAIN_MAX] bank_pending == '0);
 
   // Swap at a strobe
   a_swap_at_strobe :
@@ -54,7 +56,9 @@ module ak_mon_hmap_sva (
 
 endmodule
 
-bind ak_mon_hmap ak_mon_hmap_sva u_sva (
+bind ak_mon_hmap ak_mon_hmap_sva #(
+    .BANKS(BANKS)
+) u_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
     .ak_strobe(ak_strobe),

@@ -46,6 +46,9 @@ module ak_mon (
   `include "ak_front_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Chips held by the hit map, a power of two from 8 to 64
+  parameter integer HMAP_CHIPS = 1 << AK_DEV_W;
+
   localparam integer PORTS = AK_LINKS;
   localparam integer ADDR_W = AK_MASK_PORT_ADDR_W;
   localparam integer DATA_W = AK_MASK_WORD_W;
@@ -142,7 +145,9 @@ module ak_mon (
       .ak_mask_log(ak_mask_log)
   );
 
-  ak_mon_hmap u_hmap (
+  ak_mon_hmap #(
+      .CHIPS(HMAP_CHIPS)
+  ) u_hmap (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_strobe(ak_strobe),

@@ -30,12 +30,20 @@ module ak_mon_hmap (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer QUEUE_DEPTH = AK_HMAP_QUEUE_DEPTH;
+  // Chips held, a power of two from 8 to 64, eight to each RAM pair
+  parameter integer CHIPS = 1 << AK_DEV_W;
 
   localparam integer WORD_IDX_W = AK_DEV_W + AK_COL_W;
   localparam integer ROWS = AK_HMAP_WORD_W;
-  localparam integer BANKS = AK_HMAP_BANKS;
-  localparam integer BANK_W = $clog2(BANKS);
-  localparam integer BANK_ADDR_W = WORD_IDX_W - BANK_W;
+  localparam integer CHIP_W = $clog2(CHIPS);
+  localparam integer BANK_WORDS = AK_HMAP_WORDS / AK_HMAP_BANKS;
+  localparam integer BANKS = (CHIPS << AK_COL_W) / BANK_WORDS;
+  localparam integer BANK_SHIFT = $clog2(BANKS);
+  localparam integer BANK_W = (BANKS > 1) ? BANK_SHIFT : 1;
+  localparam integer BANK_LAST = BANKS - 1;
+  localparam [BANK_W-1:0] BANK_MASK = BANK_LAST[BANK_W-1:0];
+  localparam integer BANK_ADDR_W = CHIP_W + AK_COL_W - BANK_SHIFT;
+  localparam [AK_DEV_W:0] CHIP_COUNT = CHIPS[AK_DEV_W:0];
   localparam integer TBL_SEL_W = 3;
   localparam integer TBL_IDX_W = 24;
   localparam integer TBL_DATA_W = 64;
@@ -126,10 +134,11 @@ module ak_mon_hmap (
 
   assign ak_hmap_idle = idle_buf;
 
-  // Take the pixels of each cluster
-  wire fire = ak_mrg_valid && ak_mrg_ready && ak_mrg_clu_valid;
+  // Take the pixels of each cluster on a chip that the map holds
   wire [AK_DEV_W-1:0] clu_dev = ak_mrg_clu[AK_CLU_DEV_LSB+:AK_DEV_W];
   wire [AK_COL_W-1:0] clu_col = ak_mrg_clu[AK_CLU_COL_LSB+:AK_COL_W];
+  wire clu_held = ({1'b0, clu_dev} < CHIP_COUNT);
+  wire fire = ak_mrg_valid && ak_mrg_ready && ak_mrg_clu_valid && clu_held;
   wire [AK_ROW_W-1:0] clu_row = ak_mrg_clu[AK_CLU_ROW_LSB+:AK_ROW_W];
   wire [AK_NPH-1:0] clu_mask = ak_mrg_clu[AK_CLU_HMASK_LSB+:AK_NPH];
 
@@ -138,8 +147,8 @@ module ak_mon_hmap (
   wire [SPAN_W-1:0] clu_bits = {{(SPAN_W - AK_NPH) {1'b0}}, clu_mask} << clu_row[OFFSET_W-1:0];
 
   // Spread the columns of a chip, and the same column of neighbouring chips, over the banks
-  wire [BANK_W-1:0] clu_bank = clu_col[BANK_W-1:0] ^ clu_dev[BANK_W-1:0];
-  wire [BANK_ADDR_W-1:0] clu_addr = {clu_dev, clu_col[AK_COL_W-1:BANK_W]};
+  wire [BANK_W-1:0] clu_bank = (clu_col[BANK_W-1:0] ^ clu_dev[BANK_W-1:0]) & BANK_MASK;
+  wire [BANK_ADDR_W-1:0] clu_addr = {clu_dev[CHIP_W-1:0], clu_col[AK_COL_W-1:BANK_SHIFT]};
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -151,11 +160,11 @@ module ak_mon_hmap (
 
   always @(posedge ak_clk) begin
     if (fire) begin
-      upd_buf_s1  <= active_buf;
+      upd_buf_s1 <= active_buf;
       upd_bank_s1 <= clu_bank;
       upd_addr_s1 <= clu_addr;
       upd_word_s1 <= {clu_dev, clu_col};
-      upd_cn_s1   <= ak_mrg_clu[AK_CLU_CN_LSB+:AK_CN_W];
+      upd_cn_s1 <= ak_mrg_clu[AK_CLU_CN_LSB+:AK_CN_W];
       upd_quarter_s1 <= clu_quarter;
       upd_bits_s1 <= clu_bits;
     end
@@ -181,12 +190,13 @@ module ak_mon_hmap (
   end
 
   // Hold a table read while its bank has updates of the idle buffer outstanding
-  wire tbl_in_range = (ak_tbl_sel == AK_TBL_HMAP) && !ak_tbl_we &&
-      (ak_tbl_idx[TBL_IDX_W-1:WORD_IDX_W+CHUNK_W] == {(TBL_IDX_W - WORD_IDX_W - CHUNK_W) {1'b0}});
   wire [AK_DEV_W-1:0] tbl_dev = ak_tbl_idx[CHUNK_W+AK_COL_W+:AK_DEV_W];
   wire [AK_COL_W-1:0] tbl_col = ak_tbl_idx[CHUNK_W+:AK_COL_W];
-  wire [BANK_W-1:0] tbl_bank = tbl_col[BANK_W-1:0] ^ tbl_dev[BANK_W-1:0];
-  wire [BANK_ADDR_W-1:0] tbl_addr = {tbl_dev, tbl_col[AK_COL_W-1:BANK_W]};
+  wire tbl_in_range = (ak_tbl_sel == AK_TBL_HMAP) && !ak_tbl_we &&
+      (ak_tbl_idx[TBL_IDX_W-1:WORD_IDX_W+CHUNK_W] == {(TBL_IDX_W - WORD_IDX_W - CHUNK_W) {1'b0}}) &&
+      ({1'b0, tbl_dev} < CHIP_COUNT);
+  wire [BANK_W-1:0] tbl_bank = (tbl_col[BANK_W-1:0] ^ tbl_dev[BANK_W-1:0]) & BANK_MASK;
+  wire [BANK_ADDR_W-1:0] tbl_addr = {tbl_dev[CHIP_W-1:0], tbl_col[AK_COL_W-1:BANK_SHIFT]};
   wire tbl_issue = (tbl_state_q == TBL_WAIT) && !bank_pending[tbl_bank];
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -232,7 +242,7 @@ module ak_mon_hmap (
   assign ak_tbl_corr = 1'b0;
   assign ak_tbl_unc  = 1'b0;
 
-  // Eight banks, each with its own queue and engine
+  // One bank per eight chips, each with its own queue and engine
   genvar k;
   generate
     for (k = 0; k < BANKS; k = k + 1) begin : u_bank
