@@ -407,10 +407,14 @@ Unit        Parameters                                      Full size Reduced
 =========== =============================================== ========= =======
 ``ak_csr``  ``LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3``   59,274    32,081
 ``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    30,250
+``ak_mon``  ``HMAP_CHIPS 8``                                112,392   27,731
 ``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    29,630
 ``ak_wr``   ``ENTRY_W 3``                                   53,675    33,448
 =========== =============================================== ========= =======
 
-The hit map of ``ak_mon`` has 97,542 cells and no parameter of its own that
-brings it near 30,000. With ``QUEUE_DEPTH 1`` it still has 8 banks of 8,640
-cells each.
+The hit map of ``ak_mon`` takes one pair of RAMs, with its queue and engine,
+for every eight chips that it holds (``HMAP_CHIPS``, 64 by default). The
+reduced ``ak_mon`` holds eight chips in one pair (12,854 cells and 2 macros)
+and keeps the full noisy-pixel mask (14,711 cells and 8 macros). Clusters of
+the other chips leave no update, and table reads of them return zero. The hit
+map's unit tests run at this size too (``csr_hmap_chips8_*``).
