@@ -407,7 +407,7 @@ Unit        Parameters                                      Full size Reduced
 =========== =============================================== ========= =======
 ``ak_csr``  ``LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3``   59,274    32,081
 ``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    30,250
-``ak_mon``  ``HMAP_CHIPS 8``                                112,392   27,731
+``ak_mon``  ``HMAP_CHIPS 8``                                112,649   27,731
 ``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    29,630
 ``ak_wr``   ``ENTRY_W 3``                                   53,675    33,448
 =========== =============================================== ========= =======
