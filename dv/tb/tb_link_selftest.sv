@@ -43,6 +43,10 @@ module tb_link_selftest;
   longint      source_beats[9];
 
   for (genvar sink = 0; sink < 9; sink++) begin : g_sink
+    ak_tb_random source_random;
+
+    initial source_random = new($sformatf("source%0d", sink));
+
     ak_tb_sink #(.ZONE(sink < 8), .INDEX(sink)) sink_model (
       .clk, .rst_n, .tvalid(source_valid[sink]), .tready(sink_ready[sink]), .tdata(source_data[sink]),
       .tlast(source_last[sink]));
@@ -55,9 +59,9 @@ module tb_link_selftest;
         source_beats[sink] = 0;
       end else if (!source_valid[sink] || sink_ready[sink]) begin
         if (source_valid[sink]) source_beats[sink]++;
-        source_valid[sink] <= chance(700000);
-        source_data[sink] <= {$urandom, $urandom};
-        source_last[sink] <= chance(200000);
+        source_valid[sink] <= source_random.chance(700000);
+        source_data[sink] <= source_random.next64();
+        source_last[sink] <= source_random.chance(200000);
       end
     end
   end
@@ -70,6 +74,9 @@ module tb_link_selftest;
   logic [2:0]  pprot;
   logic [31:0] slave_regs[4];
   int          slave_wait;
+  ak_tb_random slave_random;
+
+  initial slave_random = new("apb.slave");
 
   ak_tb_apb apb (.clk, .rst_n, .psel, .penable, .pwrite, .paddr, .pwdata, .pstrb, .pprot, .prdata, .pready,
                  .pslverr);
@@ -84,7 +91,7 @@ module tb_link_selftest;
       pready <= 1'b0;
       pslverr <= 1'b0;
       if (psel && penable && !pready) begin
-        if (slave_wait == 0) slave_wait = 1 + draw(3);
+        if (slave_wait == 0) slave_wait = 1 + slave_random.draw(3);
         if (--slave_wait == 0) begin
           pready <= 1'b1;
           if (paddr[15:4] != 12'h001) pslverr <= 1'b1;
@@ -101,11 +108,12 @@ module tb_link_selftest;
 
   // Poisson load of the target: fifteen links at 9/16 and one at 27/16
   task automatic check_occupancy();
+    ak_tb_random occupancy_random = new("occupancy");
     int draws = 4000;
     real sum = 0.0, squares = 0.0, mean, variance;
     for (int crossing = 0; crossing < draws; crossing++) begin
       int total = 0;
-      for (int link = 0; link < 16; link++) total += poisson(link == 15 ? 27.0 / 16.0 : 9.0 / 16.0);
+      for (int link = 0; link < 16; link++) total += occupancy_random.poisson(link == 15 ? 27.0 / 16.0 : 9.0 / 16.0);
       sum += total;
       squares += total * total;
     end
@@ -168,7 +176,6 @@ module tb_link_selftest;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 3000;
     if (!$value$plusargs("period=%d", timing.period)) timing.period = 12;
     if (!$value$plusargs("window=%d", window)) window = 8;
