@@ -154,6 +154,19 @@ module tb_ak_front_chain;
     return mask_mem.exists(index) ? mask_mem[index][row & 63] : 1'b0;
   endfunction
 
+  // Random sources: frame contents, link gaps, backpressure and the test sequence
+  ak_tb_random frames_random;
+  ak_tb_random stream_random;
+  ak_tb_random ready_random;
+  ak_tb_random test_random;
+
+  initial begin
+    frames_random = new("frames");
+    stream_random = new("stream");
+    ready_random = new("ready");
+    test_random = new("test");
+  end
+
   // Print the cycle and crossing, then fail
   task automatic die(string reason);
     $display("[chain] cycle %0d crossing %0d: %s", cycle, cn, reason);
@@ -197,9 +210,9 @@ module tb_ak_front_chain;
     foreach (mask_mem[index]) if (mask_mem[index] != 0 && !blocked.exists(index)) list.push_back(index);
     if (list.size() == 0) return 1'b0;
     begin
-      int index = list[draw(list.size())];
+      int index = list[frames_random.draw(list.size())];
       int bit_index;
-      do bit_index = draw(64); while (!mask_mem[index][bit_index]);
+      do bit_index = frames_random.draw(64); while (!mask_mem[index][bit_index]);
       device = index >> 7;
       column = (index >> 2) & 31;
       row = ((index & 3) << 6) | bit_index;
@@ -225,7 +238,7 @@ module tb_ak_front_chain;
   task automatic put_run(int ts, int device, int column, int row, int size);
     put_context(ts, device);
     for (int i = 0; i < size; i++) begin
-      int pulse = 1 + draw(15);
+      int pulse = 1 + frames_random.draw(15);
       body.push_back(context_format ? context_hit(column, row + i, pulse)
                                     : fixed_hit(ts, device, column, row + i, pulse));
     end
@@ -233,35 +246,39 @@ module tb_ak_front_chain;
 
   // One cluster of pixel hits, possibly on masked pixels or past the size limit
   task automatic put_unit(int n);
-    int at = n - ((draw(10) < 3) ? draw((n < 12 ? n : 12) + 1) : 0);
+    int early = frames_random.draw(10);
+    int at = n - ((early < 3) ? frames_random.draw((n < 12 ? n : 12) + 1) : 0);
     int ts = stamp(at);
-    int device = DEV_BASE + draw(4);
-    int column = draw(COLUMNS);
-    int size = (draw(10) < 7) ? 1 + draw(4) : 5 + draw(3);
+    int device = DEV_BASE + frames_random.draw(4);
+    int column = frames_random.draw(COLUMNS);
+    int spread = frames_random.draw(10);
+    int size = (spread < 7) ? 1 + frames_random.draw(4) : 5 + frames_random.draw(3);
+    int aim = frames_random.draw(10);
     int row, mdev, mcol, mrow;
-    bit aimed = draw(10) < 3 && pick_masked(mdev, mcol, mrow);
+    bit aimed = aim < 3 && pick_masked(mdev, mcol, mrow);
     if (group_mode) begin
       logic [15:0] pulses = '0;
-      int group = draw(64);
+      int group = frames_random.draw(64);
       if (aimed) begin
         device = mdev;
         column = mcol;
         group = mrow >> 2;
       end
-      for (int i = 0; i < 4; i++) if (draw(100) < 65) pulses[15 - 4*i -: 4] = 4'(1 + draw(15));
-      if (aimed && draw(2)) begin
+      for (int i = 0; i < 4; i++)
+        if (frames_random.draw(100) < 65) pulses[15 - 4*i -: 4] = 4'(1 + frames_random.draw(15));
+      if (aimed && frames_random.draw(2)) begin
         pulses = '0;
-        pulses[15 - 4*(mrow & 3) -: 4] = 4'(1 + draw(15));
+        pulses[15 - 4*(mrow & 3) -: 4] = 4'(1 + frames_random.draw(15));
       end
-      if (draw(100) < 3) pulses = '0;
+      if (frames_random.draw(100) < 3) pulses = '0;
       for (int i = 0; i < 4; i++) if (pixel_blocked(device, column, 4*group + i)) return;
       put_group(ts, device, column, group, pulses);
     end else begin
-      row = draw(257 - size);
+      row = frames_random.draw(257 - size);
       if (aimed) begin
         device = mdev;
         column = mcol;
-        row = mrow - draw(size);
+        row = mrow - frames_random.draw(size);
         if (row < 0) row = 0;
         if (row > 256 - size) row = 256 - size;
       end
@@ -272,34 +289,42 @@ module tb_ak_front_chain;
 
   // A word that breaks the format, chosen for the link's format and mode
   task automatic put_malformed(int n);
-    int choice = draw(5);
+    int choice = frames_random.draw(5);
     int ts = stamp(n);
-    int device = DEV_BASE + draw(4);
+    int device = DEV_BASE + frames_random.draw(4);
+    int column, row, pulse, group;
+    logic [31:0] data;
+
+    // Draw every field first, in a fixed order, so no expression holds two draws
+    column = frames_random.draw(32);
+    row = frames_random.draw(256);
+    pulse = 1 + frames_random.draw(15);
+    group = frames_random.draw(64);
+    data = frames_random.next();
     case (choice)
-      0: body.push_back({4'h4, 28'($urandom)});
+      0: body.push_back({4'h4, data[27:0]});
       1: body.push_back(32'h0);
       default: begin
         if (context_format) begin
           case (choice)
-            2: body.push_back(context_word(ts, device) | 32'(1 + draw(16383)));
-            3: body.push_back(group_mode ? context_hit(draw(32), draw(256), 1 + draw(15))
-                                         : context_group(draw(32), draw(64), 16'($urandom)));
-            default: body.push_back(fixed_hit(ts, device, draw(32), draw(256), 1 + draw(15)));
+            2: body.push_back(context_word(ts, device) | 32'(1 + data % 16383));
+            3: body.push_back(group_mode ? context_hit(column, row, pulse) : context_group(column, group, data[15:0]));
+            default: body.push_back(fixed_hit(ts, device, column, row, pulse));
           endcase
         end else if (group_mode) begin
           case (choice)
-            2: body.push_back(fixed_hit(ts, device, draw(32), draw(256), 1 + draw(15)));
-            3: body.push_back(context_group(draw(32), draw(64), 16'h1111));
+            2: body.push_back(fixed_hit(ts, device, column, row, pulse));
+            3: body.push_back(context_group(column, group, 16'h1111));
             default: begin
               body.push_back(fixed_td(ts, device));
-              body.push_back(context_group(draw(32), draw(64), 16'h2222) | 32'h0001_0000);
+              body.push_back(context_group(column, group, 16'h2222) | 32'h0001_0000);
             end
           endcase
         end else begin
           case (choice)
             2: body.push_back(context_word(ts, device));
-            3: body.push_back(context_hit(draw(32), draw(256), 1 + draw(15)));
-            default: body.push_back(context_group(draw(32), draw(64), 16'h3333));
+            3: body.push_back(context_hit(column, row, pulse));
+            default: body.push_back(context_group(column, group, 16'h3333));
           endcase
         end
       end
@@ -308,21 +333,23 @@ module tb_ak_front_chain;
 
   // A hit whose crossing is too old for the window
   task automatic put_out_of_range(int n);
-    int ts = stamp(n - 40 - draw(20));
-    int device = DEV_BASE + draw(4);
-    if (group_mode) put_group(ts, device, draw(COLUMNS), draw(64), 16'h5555);
-    else put_run(ts, device, draw(COLUMNS), draw(250), 1);
+    int ts = stamp(n - 40 - frames_random.draw(20));
+    int device = DEV_BASE + frames_random.draw(4);
+    int column = frames_random.draw(COLUMNS);
+    int place = group_mode ? frames_random.draw(64) : frames_random.draw(250);
+    if (group_mode) put_group(ts, device, column, place, 16'h5555);
+    else put_run(ts, device, column, place, 1);
   endtask
 
   // Send two hits, an error and the next row, so the error cuts the cluster
   task automatic put_cut(int n);
     int ts = stamp(n);
-    int device = DEV_BASE + draw(4);
-    int column = draw(COLUMNS);
-    int row = draw(250);
+    int device = DEV_BASE + frames_random.draw(4);
+    int column = frames_random.draw(COLUMNS);
+    int row = frames_random.draw(250);
     for (int i = 0; i < 3; i++) if (masked(device, column, row + i) || pixel_blocked(device, column, row + i)) return;
     put_run(ts, device, column, row, 2);
-    if (draw(2)) put_malformed(n);
+    if (frames_random.draw(2)) put_malformed(n);
     else put_out_of_range(n);
     last_ts = -1;
     put_run(ts, device, column, row + 2, 1);
@@ -346,12 +373,12 @@ module tb_ak_front_chain;
     last_ts = -1;
     last_device = -1;
     if (hits_on && tx_word.size() < 2 * period && rx_fill < 24) begin
-      int units = draw(3);
+      int units = frames_random.draw(3);
       if (n == cut_at || n == corrupt_at || n == slip_at) units = units + 2;
       for (int u = 0; u < units && body.size() < cap; u++) begin
         if (n == cut_at && u == 0) put_cut(n);
-        else if (chance(malformed_pm)) put_malformed(n);
-        else if (chance(range_pm)) put_out_of_range(n);
+        else if (frames_random.chance(malformed_pm)) put_malformed(n);
+        else if (frames_random.chance(range_pm)) put_out_of_range(n);
         else put_unit(n);
       end
     end
@@ -364,16 +391,16 @@ module tb_ak_front_chain;
     // Inject faults
     if (n == corrupt_at) begin
       if (body.size() > 0) begin
-        flip_index = draw(body.size());
-        flip = 32'd1 << draw(28);
+        flip_index = frames_random.draw(body.size());
+        flip = 32'd1 << frames_random.draw(28);
       end else begin
         flip_index = body.size();
-        flip = 32'd1 << draw(16);
+        flip = 32'd1 << frames_random.draw(16);
       end
       $display("[chain] crossing %0d: flip 0x%08h in word %0d of %0d", n, flip, flip_index, body.size());
     end
     if (n == slip_at) begin
-      slip_index = draw(body.size() + 1);
+      slip_index = frames_random.draw(body.size() + 1);
       $display("[chain] crossing %0d: slip of %0d bits before word %0d of %0d", n, slip_bits, slip_index,
                body.size());
     end
@@ -381,17 +408,9 @@ module tb_ak_front_chain;
     push_word(SYNC_WORD, 1, '0, 0);
     foreach (body[i]) push_word(body[i], 2, (i == flip_index) ? flip : '0, (i == slip_index) ? slip_bits : 0);
     push_word(marker, 3, (flip_index == body.size()) ? flip : '0, (slip_index == body.size()) ? slip_bits : 0);
-    if (draw(4) == 0) push_word(32'h0, 0, '0, 0);
+    if (frames_random.draw(4) == 0) push_word(32'h0, 0, '0, 0);
     frames_built++;
   endtask
-
-  // Skip frames near the end of the sweep so that the first frame after it is whole
-  always @(posedge clk) begin
-    longint ready_at;
-    ready_at = release_cycle + AK_SWEEP_CYCLES;
-    if (strobe && frames_on && !(cycle > ready_at - 6 * period && cycle < ready_at + 2 * period))
-      build_frame(int'(cn));
-  end
 
   // Send one raw word per valid cycle, earliest bit in bit 31
   initial begin
@@ -399,9 +418,16 @@ module tb_ak_front_chain;
     repeat (offset) tx_bits.push_back(1'b0);
   end
 
+  // Build a frame at each strobe and send in one process, so that the frame's words and the backlog that
+  // limits the hits do not depend on the order in which the simulator runs processes. Frames near the end
+  // of the sweep are skipped so that the first frame after it is whole.
   always @(posedge clk) begin
     logic [31:0] raw;
-    if (!no_gaps && chance(gap_pm)) begin
+    longint ready_at;
+    ready_at = release_cycle + AK_SWEEP_CYCLES;
+    if (strobe && frames_on && !(cycle > ready_at - 6 * period && cycle < ready_at + 2 * period))
+      build_frame(int'(cn));
+    if (!no_gaps && stream_random.chance(gap_pm)) begin
       link_valid <= 1'b0;
     end else begin
       while (tx_bits.size() < 32) begin
@@ -907,10 +933,33 @@ module tb_ak_front_chain;
       stall--;
       lb_ready <= 1'b0;
     end else begin
-      if (draw(400) == 0) stall = draw(24);
-      lb_ready <= draw(100) < ready_pct;
+      if (ready_random.draw(400) == 0) stall = ready_random.draw(24);
+      lb_ready <= ready_random.draw(100) < ready_pct;
     end
   end
+
+  // Stimulus log: the inputs as the units sample them at each rising edge, and at the end the draw count
+  // and state of every random source, so that two builds can be compared line by line
+  int stim_log = 0;
+
+  always @(posedge clk) begin
+    if (stim_log != 0)
+      $fwrite(stim_log, "%0d %0d %0d %0d %08x %0d %0d %0d %06x %016x\n", cycle, rst_n, strobe, link_valid, link_data,
+              lb_ready, tbl_req, tbl_we, tbl_idx, tbl_wdata);
+  end
+
+  task automatic close_stim_log();
+    string lines[$];
+    if (stim_log == 0) return;
+    @(negedge clk);
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $fwrite(stim_log, "%s\n", lines[i]);
+    $fwrite(stim_log, "E %0d\n", cycle);
+    $fclose(stim_log);
+    stim_log = 0;
+  endtask
 
   // Test sequence
 
@@ -926,10 +975,18 @@ module tb_ak_front_chain;
     tbl_wdata = data;
     do @(posedge clk); while (!tbl_ack);
     rdata = tbl_rdata;
-    if (write) mask_mem[index] = data;
     @(negedge clk);
+    if (write) mask_mem[index] = data;
     tbl_req = 1'b0;
   endtask
+
+  // Mask word of a random device, column and row quarter of the generator's domain
+  function automatic int test_mask_index();
+    int device = DEV_BASE + test_random.draw(4);
+    int column = test_random.draw(COLUMNS);
+    int quarter = test_random.draw(4);
+    return mask_index(device, column, 64 * quarter);
+  endfunction
 
   // Sparse noisy pixels over the generator's devices and columns
   task automatic load_mask(int words);
@@ -937,8 +994,8 @@ module tb_ak_front_chain;
     int index;
     for (int i = 0; i < words; i++) begin
       logic [63:0] data = '0;
-      index = mask_index(DEV_BASE + draw(4), draw(COLUMNS), 64 * draw(4));
-      repeat (1 + draw(6)) data[draw(64)] = 1'b1;
+      index = test_mask_index();
+      repeat (1 + test_random.draw(6)) data[test_random.draw(64)] = 1'b1;
       table_access(1'b1, index, data, rdata);
     end
     table_access(1'b0, index, '0, rdata);
@@ -960,20 +1017,24 @@ module tb_ak_front_chain;
     @(posedge clk iff sweep_ready);
     load_mask(mask_words);
     wait_crossings(2);
+    @(negedge clk);
     hits_on = 1'b1;
   endtask
 
-  // Change a mask word while no hit uses it
+  // Change a mask word while no hit uses it. The blocked set changes at a falling edge, away from the
+  // frame builder at the rising edge.
   task automatic rewrite_mask_word();
     logic [63:0] data = '0;
     logic [63:0] rdata;
-    int index = mask_index(DEV_BASE + draw(4), draw(COLUMNS), 64 * draw(4));
+    int index = test_mask_index();
+    @(negedge clk);
     blocked[index] = 1'b1;
     wait_crossings(6);
-    repeat (1 + draw(8)) data[draw(64)] = 1'b1;
+    repeat (1 + test_random.draw(8)) data[test_random.draw(64)] = 1'b1;
     table_access(1'b1, index, data, rdata);
     $display("[chain] crossing %0d: mask word %0d rewritten to %016h", cn, index, data);
     wait_crossings(2);
+    @(negedge clk);
     blocked.delete(index);
   endtask
 
@@ -987,6 +1048,7 @@ module tb_ak_front_chain;
   endtask
 
   task automatic drain();
+    @(negedge clk);
     frames_on = 1'b0;
     wait_crossings(10);
     if (expected.size() != 0) die($sformatf("%0d expected beats never arrived, next %s", expected.size(),
@@ -1004,24 +1066,26 @@ module tb_ak_front_chain;
   end
 
   initial begin
-    int seed = 1;
+    string stim_path;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("period=%d", period));
     void'($value$plusargs("crossings=%d", crossings));
-    void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("context=%d", context_format));
     void'($value$plusargs("group=%d", group_mode));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("malformed=%d", malformed_pm));
     void'($value$plusargs("range=%d", range_pm));
-    void'($urandom(seed));
+    if ($value$plusargs("stimlog=%s", stim_path)) begin
+      stim_log = $fopen(stim_path, "w");
+      if (stim_log == 0) fail($sformatf("cannot write %s", stim_path));
+    end
     ak_tb_pkg::clock_period = 2;
     $display("[chain] %s: %s format, %s mode, period %0d, offset %0d", test_name,
              context_format ? "context" : "fixed", group_mode ? "group" : "single", period, offset);
 
     // Hold a long reset over random link words
     if (test_name == "chain_random_init") begin
-      repeat (256) push_word($urandom, 0, '0, 0);
+      repeat (256) push_word(test_random.next(), 0, '0, 0);
       push_word(SYNC_WORD, 1, '0, 0);
       repeat (2) @(negedge clk);
       armed = 1'b1;
@@ -1044,7 +1108,7 @@ module tb_ak_front_chain;
     end else if (test_name == "chain_slip") begin
       run_crossings(60);
       for (int i = 0; i < 4; i++) begin
-        slip_bits = 1 + draw(31);
+        slip_bits = 1 + test_random.draw(31);
         slip_at = int'(cn) + 2;
         run_crossings(40);
       end
@@ -1074,6 +1138,7 @@ module tb_ak_front_chain;
       rst_n = 1'b1;
       @(posedge clk);
       if (!link_valid || link_data == 0) die("no link word in the first cycle after reset");
+      @(negedge clk);
       no_gaps = 1'b0;
       start_traffic(24);
       run_crossings(crossings);
@@ -1095,6 +1160,7 @@ module tb_ak_front_chain;
     require(seen_clusters > 50 && seen_frame_end > 50, "traffic");
     $display("[chain] %0d clusters (%0d cut), %0d frame ends, %0d errors, %0d ranges, %0d masked hits",
              seen_clusters, seen_cut, seen_frame_end, seen_error, seen_range, model_masked);
+    close_stim_log();
     $display("TEST PASSED");
     $finish;
   end

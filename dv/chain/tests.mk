@@ -25,3 +25,6 @@ chain_cut_ARGS           := +test=chain_cut +context=0 +group=0 +offset=3 +seed=
 chain_reset_ARGS         := +test=chain_reset +context=0 +group=1 +offset=26 +seed=25 +crossings=200
 chain_random_init_ARGS   := +test=chain_random_init +context=1 +group=0 +offset=11 +seed=26 +crossings=200 \
                             +verilator+seed+26
+
+# Each test writes its stimulus log, for comparing builds
+$(foreach test,$(CHAIN_TESTS),$(eval $(test)_ARGS += +stimlog=$(BUILD)/tests/$(test)/stim.log))
