@@ -532,12 +532,13 @@
     end
   endtask
 
-  // Port writes that land between a store scrub read and its write-back. A single upset is placed on the
-  // next free slot of a page that took a record in the last few crossings, just before the scrubber reads
-  // that slot, so the crossing's next record can land between the read and the write-back. Few do, and
-  // the run must be long enough for one. Nothing but the writer reads a slot before its record is
-  // written, so no crossing sees these upsets.
-  localparam int LATE_RECENT_CROSSINGS = 6;
+  // Port writes that land between a store scrub read and its write-back. Every page that the free-list
+  // manager pops for the writer's buffer is written by the writer soon after, slot 0 when the page is taken
+  // and the other slots as the crossing's next records arrive. A single upset is placed on every such slot
+  // that is still unwritten when a scrubber is about to read it, so each record write that follows a scrub
+  // read of its slot within the write-back's wait meets an upset word. Nothing but the writer reads a slot
+  // of a popped page before its record is written, so no crossing sees these upsets.
+  localparam int LATE_OWNED_CROSSINGS = 4;
   localparam int LATE_SETTLE = 8;
 
   bit          late_watch = 1'b0;
@@ -549,6 +550,8 @@
   longint      late_written[4][4096];
   logic [63:0] late_data[4][4096];
   longint      late_planted[4][4096];
+  logic [63:0] late_original[4][4096];
+  longint      late_popped[4][1024];
   int          late_check_bank[$];
   int          late_check_address[$];
   longint      late_check_at[$];
@@ -619,9 +622,11 @@
     return view;
   endfunction
 
-  // Note the store writes granted in this cycle, as the RAM takes them at the next edge
+  // Note the store writes and pop reads granted in this cycle, as the RAM takes them at the next edge
   task automatic late_note_writes();
     for (int bank = 0; bank < 4; bank++) begin
+      if (dut.u_sto.ak_fl_gnt[bank] && !dut.u_sto.ak_fl_we[bank])
+        late_popped[bank][dut.u_sto.ak_fl_addr[bank*12+:12] / 4] = now();
       if (dut.u_sto.ak_wrq_gnt[bank] && dut.u_sto.ak_wrq_we[bank]) begin
         late_written[bank][dut.u_sto.ak_wrq_addr[bank*12+:12]] = now();
         late_data[bank][dut.u_sto.ak_wrq_addr[bank*12+:12]] = dut.u_sto.ak_wrq_wdata[bank*64+:64];
@@ -633,20 +638,22 @@
     end
   endtask
 
-  // Place an upset on the slot a scrubber is about to read when it is the next slot of a filling page
+  // Place an upset on the slot a scrubber is about to read when it is an unwritten slot of a page popped in
+  // the last few crossings. Slot 0 waits until the pop read has returned its link.
   task automatic late_plant(int bank, int address);
     bit [71:0] word;
-    int slot = address % 4;
-    longint recent = longint'(LATE_RECENT_CROSSINGS) * period;
-    if (slot == 0 || late_planted[bank][address] > late_written[bank][address]) return;
-    if (late_written[bank][address - 1] <= late_written[bank][address]) return;
-    if (late_written[bank][address - 1] == 0 || now() - late_written[bank][address - 1] > recent) return;
+    longint popped = late_popped[bank][address / 4];
+    longint owned = longint'(window + LATE_OWNED_CROSSINGS) * period;
+    if (popped == 0 || now() - popped > owned) return;
+    if (late_written[bank][address] > popped || late_planted[bank][address] >= popped) return;
+    if (address % 4 == 0 && now() - popped < LATE_SETTLE) return;
     ecc_peek(ecc_bank_path(ecc_store_path, bank), address, word);
+    late_original[bank][address] = word[63:0];
     word[plant_random.draw(64)] ^= 1'b1;
     void'(ak_e2e_poke(ecc_bank_path(ecc_store_path, bank), address, {24'h0, word}));
     late_planted[bank][address] = now();
     late_plants++;
-    ecc_note($sformatf("L %0d plant %0d %0d", now(), bank, address));
+    ecc_note($sformatf("L %0d plant %0d %0d %0d", now(), bank, address, popped));
   endtask
 
   // A dropped write-back must leave the port's data in the word
@@ -654,6 +661,8 @@
     bit [71:0] word;
     ecc_peek(ecc_bank_path(ecc_store_path, bank), address, word);
     late_checked++;
+    ecc_note($sformatf("W %0d %0d %0d %0d %016x %016x", now(), bank, address, late_written[bank][address],
+                       late_original[bank][address], word[63:0]));
     if (late_written[bank][address] < late_planted[bank][address])
       problem($sformatf("store bank %0d word %0d: write-back dropped with no port write after the upset", bank,
                         address));
@@ -691,8 +700,9 @@
       late_written[bank][address] = 0;
       late_planted[bank][address] = 0;
     end
+    foreach (late_popped[bank, index]) late_popped[bank][index] = 0;
     late_watch = 1'b1;
-    $display("[tb] upsets on filling store slots ahead of the scrubber from cycle %0d", now());
+    $display("[tb] upsets on unwritten slots of popped store pages ahead of the scrubber from cycle %0d", now());
   endtask
 
   task automatic late_finish();
@@ -701,10 +711,14 @@
       late_check_word(late_check_bank.pop_front(), late_check_address.pop_front());
       void'(late_check_at.pop_front());
     end
+    ecc_drain_log();
+    ecc_note_counters("after");
     $display("[tb] store scrub: %0d upsets placed, %0d written back, %0d write-backs dropped (%0d while waiting), %0d words checked",
              late_plants, late_write_backs, late_drops, late_drops_waiting, late_checked);
     ecc_note($sformatf("V late_plants %0d", late_plants));
+    ecc_note($sformatf("V late_write_backs %0d", late_write_backs));
     ecc_note($sformatf("V late_drops %0d", late_drops));
+    ecc_note($sformatf("V late_drops_waiting %0d", late_drops_waiting));
     if (late_plants == 0) problem("no upset placed ahead of the store scrubber");
     if (late_drops == 0) problem("no store scrub write-back dropped by a later port write");
     if (late_checked != late_drops) problem("dropped write-backs left unchecked");
@@ -735,6 +749,7 @@
     end
     if (test == "top_upsets_free") ecc_free_crossing(crossing);
     else if (test == "top_scrub" && crossing == ecc_start) ecc_scrub();
+    else if (test == "top_scrub_drop" && crossing % 5 == 0) ecc_drain_log();
   endtask
 
   task automatic ecc_finish();
@@ -744,9 +759,8 @@
   endtask
 
   task automatic ecc_check();
-    if (test == "top_scrub_drop") return;
     run_python("checks of the case", $sformatf(
-               "python3 dv/e2e/ak_e2e_ecc_check.py %s --case %s --period %0d --full-drops %0d --store-used %0d --retired %0d > %s/ecc_check.log 2>&1",
-               folder, test, period, full_drops, store_used, retired, folder), {folder, "/ecc_check.log"},
+               "python3 dv/e2e/ak_e2e_ecc_check.py %s --case %s --period %0d --window %0d --full-drops %0d --store-used %0d --retired %0d > %s/ecc_check.log 2>&1",
+               folder, test, period, window, full_drops, store_used, retired, folder), {folder, "/ecc_check.log"},
                "^\\[ecc\\]");
   endtask

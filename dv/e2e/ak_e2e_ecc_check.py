@@ -2,9 +2,14 @@
 """Ackee-PDC scrubber and free-list upset checks"""
 
 import argparse
+import json
 import os
 import sys
 from collections import Counter, defaultdict
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
+
+from ak_model import translate_record   # noqa: E402
 
 CAUSE_CORRECTED, CAUSE_UNCORRECTABLE, CAUSE_RETIRED = 8, 9, 16
 SCRUB_INTERVAL = 8
@@ -37,6 +42,7 @@ class Run:
     def __init__(self, folder):
         self.upsets, self.entries, self.words, self.drops, self.tails = [], [], defaultdict(list), [], {}
         self.chains = []
+        self.plants, self.late_drops, self.late_words = defaultdict(list), [], []
         self.values, self.phases, self.heads = {}, {}, defaultdict(dict)
         self.retire_expected = None
         self.errors = []
@@ -77,6 +83,15 @@ class Run:
                                         "after": int(fields[6], 16)})
                 elif kind == "R":
                     self.retire_expected = int(fields[1])
+                elif kind == "L" and fields[2] == "plant":
+                    self.plants[(int(fields[3]), int(fields[4]))].append((int(fields[1]), int(fields[5])))
+                elif kind == "L" and fields[2] == "drop":
+                    self.late_drops.append({"cycle": int(fields[1]), "bank": int(fields[3]),
+                                            "address": int(fields[4]), "state": int(fields[5])})
+                elif kind == "W":
+                    self.late_words.append({"cycle": int(fields[1]), "bank": int(fields[2]),
+                                            "address": int(fields[3]), "written": int(fields[4]),
+                                            "original": int(fields[5], 16), "word": int(fields[6], 16)})
                 else:
                     self.fail(f"unknown line in ecc.log: {line.strip()}")
 
@@ -418,11 +433,93 @@ def check_free(run, args):
                      "empty and every freed chain is quarantined")
 
 
+def check_scrub_drop(run, args):
+    """Store write-backs dropped for a later port write: the word holds a record the model expects."""
+    with open(os.path.join(args.folder, "expected.json")) as source:
+        expected = json.load(source)
+    span = (args.window + 3) * args.period
+    by_record = defaultdict(list)
+    for entry in expected["crossings"]:
+        if entry["tick"] is None or entry["optional"] or entry["wild"]:
+            continue
+        for record in entry["records"] + entry["maybe"]:
+            by_record[tuple(record)].append(entry)
+
+    plants = sum(len(times) for times in run.plants.values())
+    report(f"store scrub: {plants} upsets placed, {run.value('late_write_backs')} written back, "
+           f"{len(run.late_drops)} write-backs dropped ({run.value('late_drops_waiting')} while waiting), "
+           f"{len(run.late_words)} words read after a drop")
+    if plants != run.value("late_plants") or len(run.late_drops) != run.value("late_drops"):
+        run.fail(f"ecc.log lists {plants} upsets and {len(run.late_drops)} drops, the testbench counted "
+                 f"{run.value('late_plants')} and {run.value('late_drops')}")
+    if not run.late_drops:
+        run.fail("no store scrub write-back dropped by a later port write")
+    if len(run.late_words) != len(run.late_drops):
+        run.fail(f"{len(run.late_drops)} drops and {len(run.late_words)} words read after them")
+
+    changed = 0
+    for drop, word in zip(run.late_drops, run.late_words):
+        name = f"store bank {drop['bank']} word {drop['address']}, write-back dropped at cycle {drop['cycle']}"
+        if (word["bank"], word["address"]) != (drop["bank"], drop["address"]):
+            run.fail(f"{name}: read back as bank {word['bank']} word {word['address']}")
+            continue
+        planted = [cycle for cycle, _ in run.plants.get((drop["bank"], drop["address"]), []) if cycle <= drop["cycle"]]
+        if not planted:
+            run.fail(f"{name}: no upset placed on the word before the drop")
+            continue
+        if word["written"] < planted[-1]:
+            run.fail(f"{name}: no port write after the upset at cycle {planted[-1]}")
+            continue
+
+        # The port's record against the model's records of the crossings open at the write
+        record = translate_record(word["word"])
+        owners = [e for e in by_record.get(record, []) if e["tick"] <= word["written"] <= e["tick"] + span]
+        if not owners:
+            run.fail(f"{name}: holds 0x{word['word']:016x} after the port write at cycle {word['written']}, "
+                     "which is no record the model expects of a crossing open then")
+            continue
+        if word["word"] != word["original"]:
+            changed += 1
+        report(f"{name}: port write at cycle {word['written']}, record of crossing "
+               f"{owners[0]['cn']} kept, the write-back would have put back "
+               f"0x{word['original']:016x}{'' if word['word'] != word['original'] else ' (the same word)'}")
+    report(f"{changed} dropped write-backs would have changed their word")
+    if run.late_drops and not changed:
+        run.fail("no dropped write-back would have changed its word, so a write-back made anyway goes unseen")
+
+    # Error log: one corrected store entry per scrub read of an upset word, nothing else
+    placed = Counter()
+    for (bank, address), times in run.plants.items():
+        placed[(bank * 4096 + address) & 0xFFFF] += len(times)
+    logged = Counter()
+    for cycle, cause, source, crossing, detail in run.entries:
+        if cause not in (CAUSE_CORRECTED, CAUSE_UNCORRECTABLE):
+            continue
+        if cause == CAUSE_CORRECTED and source == SOURCES["store"] and detail in placed:
+            logged[detail] += 1
+            continue
+        run.fail(f"error-log entry at cycle {cycle}: cause {cause}, source {source}, crossing {crossing}, "
+                 f"detail 0x{detail:04x}, which names no upset placed")
+    over = [detail for detail, count in logged.items() if count > placed[detail]]
+    if over:
+        run.fail(f"{len(over)} store words logged corrected more often than they were upset, first 0x{over[0]:04x}")
+    corrected = sum(1 for e in run.entries if e[1] == CAUSE_CORRECTED)
+    uncorrectable = sum(1 for e in run.entries if e[1] == CAUSE_UNCORRECTABLE)
+    report(f"error log: {corrected} corrected and {uncorrectable} uncorrectable entries, {sum(logged.values())} "
+           f"of them on upset store words; ECC_CORRECTED {run.value('after_corrected')}, ECC_UNCORRECTABLE "
+           f"{run.value('after_uncorrectable')}, ERRLOG_STATUS.LOST {run.value('after_lost')}")
+    if run.value("after_lost") != 0:
+        run.fail(f"ERRLOG_STATUS.LOST {run.value('after_lost')}, the log was drained often enough to lose nothing")
+    if run.value("after_corrected") != corrected or run.value("after_uncorrectable") != uncorrectable:
+        run.fail("ECC counters differ from the error log")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
     parser.add_argument("--case", required=True)
     parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--window", type=int, default=8)
     parser.add_argument("--latency", type=int, default=1000)
     parser.add_argument("--full-drops", type=int, default=-1)
     parser.add_argument("--store-used", type=int, default=-1)
@@ -435,9 +532,11 @@ def main():
         check_scrub(run, args)
     elif args.case == "top_upsets_free":
         check_free(run, args)
+    elif args.case == "top_scrub_drop":
+        check_scrub_drop(run, args)
     else:
         run.fail(f"unknown case {args.case}")
-    if not run.upsets:
+    if not run.upsets and not run.plants:
         run.fail("no upset placed")
     if run.errors:
         print(f"TEST FAILED: {len(run.errors)} check failures")
