@@ -221,32 +221,40 @@ module ak_l1 (
   wire [CNHI_W-1:0] acc_hi = ak_cn[CN_W-1:CID_W] - acc_wrap_pad[CNHI_W-1:0];
   wire [CID_W-1:0] acc_age = cn_low - acc_id_s1;
 
-  // Number every accept
+  // Number every accept, and mark the first one numbered after a restart, where the
+  // numbers of a run of overflowed accepts start again at zero
   reg [NUM_W-1:0] num_q;
+  reg renum_q;
   wire [NUM_W-1:0] acc_num = ak_resync_restart ? {NUM_W{1'b0}} : num_q;
+  wire acc_renum = ak_resync_restart || renum_q;
 
   reg acc_valid_s2;
   reg [CN_W-1:0] acc_cn_s2;
   reg [CID_W-1:0] acc_age_s2;
   reg acc_resync_s2;
   reg [NUM_W-1:0] acc_num_s2;
+  reg acc_renum_s2;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       num_q <= {NUM_W{1'b0}};
+      renum_q <= 1'b0;
       acc_valid_s2 <= 1'b0;
       acc_cn_s2 <= {CN_W{1'b0}};
       acc_age_s2 <= {CID_W{1'b0}};
       acc_resync_s2 <= 1'b0;
       acc_num_s2 <= {NUM_W{1'b0}};
+      acc_renum_s2 <= 1'b0;
       ak_l1_cnt_accept <= 1'b0;
     end else begin
       num_q <= acc_num + {{(NUM_W - 1) {1'b0}}, acc_valid_s1};
+      renum_q <= acc_renum && !acc_valid_s1;
       acc_valid_s2 <= acc_valid_s1;
       acc_cn_s2 <= {acc_hi, acc_id_s1};
       acc_age_s2 <= acc_age;
       acc_resync_s2 <= !ak_ready || resync;
       acc_num_s2 <= acc_num;
+      acc_renum_s2 <= acc_renum;
       ak_l1_cnt_accept <= acc_valid_s1;
     end
   end
@@ -259,6 +267,8 @@ module ak_l1 (
   wire [CN_W-1:0] head_cn;
   wire [NUM_W-1:0] head_num;
   wire [OVF_W-1:0] head_ovf;
+  wire head_ovf_break;
+  wire [OVF_W-1:0] head_ovf_split;
   wire head_copied;
   wire [1:0] head_stat;
   wire head_duty;
@@ -361,6 +371,7 @@ module ak_l1 (
       .ak_push_cn(acc_cn_s2),
       .ak_push_num(acc_num_s2),
       .ak_ovf_inc(ovf_inc),
+      .ak_ovf_renum(acc_renum_s2),
       .ak_pop(pop),
       .ak_resync(resync),
       .ak_head_started(started),
@@ -382,6 +393,8 @@ module ak_l1 (
       .ak_head_cn(head_cn),
       .ak_head_num(head_num),
       .ak_head_ovf(head_ovf),
+      .ak_head_ovf_break(head_ovf_break),
+      .ak_head_ovf_split(head_ovf_split),
       .ak_head_copied(head_copied),
       .ak_head_stat(head_stat),
       .ak_head_duty(head_duty),
@@ -468,8 +481,11 @@ module ak_l1 (
       .ak_head_cn(head_cn),
       .ak_head_num(head_num),
       .ak_head_ovf(head_ovf),
+      .ak_head_ovf_break(head_ovf_break),
+      .ak_head_ovf_split(head_ovf_split),
       .ak_ovf_add(ovf_add),
       .ak_ovf_add_num(acc_num_s2),
+      .ak_ovf_add_renum(acc_renum_s2),
       .ak_head_copied(head_copied),
       .ak_head_stat(head_stat),
       .ak_head_tail(head_tail),

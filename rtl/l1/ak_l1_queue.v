@@ -7,6 +7,7 @@ module ak_l1_queue (
     ak_push_cn,
     ak_push_num,
     ak_ovf_inc,
+    ak_ovf_renum,
     ak_pop,
     ak_resync,
     ak_head_started,
@@ -28,6 +29,8 @@ module ak_l1_queue (
     ak_head_cn,
     ak_head_num,
     ak_head_ovf,
+    ak_head_ovf_break,
+    ak_head_ovf_split,
     ak_head_copied,
     ak_head_stat,
     ak_head_duty,
@@ -65,6 +68,7 @@ module ak_l1_queue (
   input wire [CN_W-1:0] ak_push_cn;
   input wire [NUM_W-1:0] ak_push_num;
   input wire ak_ovf_inc;
+  input wire ak_ovf_renum;
   input wire ak_pop;
   input wire ak_resync;
   input wire ak_head_started;
@@ -86,6 +90,8 @@ module ak_l1_queue (
   output wire [CN_W-1:0] ak_head_cn;
   output wire [NUM_W-1:0] ak_head_num;
   output wire [OVF_W-1:0] ak_head_ovf;
+  output wire ak_head_ovf_break;
+  output wire [OVF_W-1:0] ak_head_ovf_split;
   output wire ak_head_copied;
   output wire [1:0] ak_head_stat;
   output wire ak_head_duty;
@@ -102,6 +108,8 @@ module ak_l1_queue (
   reg [CN_W-1:0] cn_q[0:DEPTH-1];
   reg [NUM_W-1:0] num_q[0:DEPTH-1];
   reg [OVF_W-1:0] ovf_q[0:DEPTH-1];
+  reg [DEPTH-1:0] break_q;
+  reg [OVF_W-1:0] split_q[0:DEPTH-1];
   reg [DEPTH-1:0] copied_q;
   reg [1:0] stat_q[0:DEPTH-1];
   reg [DEPTH-1:0] duty_q;
@@ -116,6 +124,8 @@ module ak_l1_queue (
   // Entries after this cycle's updates, before the shift
   reg [1:0] kind_m[0:DEPTH-1];
   reg [OVF_W-1:0] ovf_m[0:DEPTH-1];
+  reg [DEPTH-1:0] break_m;
+  reg [OVF_W-1:0] split_m[0:DEPTH-1];
   reg [DEPTH-1:0] copied_m;
   reg [1:0] stat_m[0:DEPTH-1];
   reg [DEPTH-1:0] duty_m;
@@ -152,6 +162,8 @@ module ak_l1_queue (
     for (i = 0; i < DEPTH; i = i + 1) begin
       kind_m[i] = kind_q[i];
       ovf_m[i] = ovf_q[i];
+      break_m[i] = break_q[i];
+      split_m[i] = split_q[i];
       copied_m[i] = copied_q[i];
       stat_m[i] = stat_q[i];
       duty_m[i] = duty_q[i];
@@ -174,7 +186,17 @@ module ak_l1_queue (
           quar_m[i] = ak_commit_quar;
         end
       end
-      if (ak_ovf_inc && i[FILL_W-1:0] == newest && ovf_q[i] != OVF_MAX) ovf_m[i] = ovf_q[i] + 1'b1;
+
+      // Count an accept on the newest entry. The first one numbered after a restart breaks
+      // the count, and the accepts from the break on are numbered from zero.
+      if (ak_ovf_inc && i[FILL_W-1:0] == newest && ovf_q[i] != OVF_MAX) begin
+        ovf_m[i] = ovf_q[i] + 1'b1;
+        if (ak_ovf_renum && !break_q[i]) begin
+          break_m[i] = 1'b1;
+          split_m[i] = ovf_q[i];
+        end
+      end
+
       if (ak_resync && !(i == 0 && ak_head_started)) begin
         kind_m[i] = KIND_RESYNC;
         duty_m[i] = 1'b0;
@@ -188,6 +210,7 @@ module ak_l1_queue (
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       valid_q  <= {DEPTH{1'b0}};
+      break_q  <= {DEPTH{1'b0}};
       copied_q <= {DEPTH{1'b0}};
       duty_q   <= {DEPTH{1'b0}};
       quar_q   <= {DEPTH{1'b0}};
@@ -197,6 +220,7 @@ module ak_l1_queue (
         cn_q[i] <= {CN_W{1'b0}};
         num_q[i] <= {NUM_W{1'b0}};
         ovf_q[i] <= {OVF_W{1'b0}};
+        split_q[i] <= {OVF_W{1'b0}};
         stat_q[i] <= STAT_OK;
         page_q[i] <= {PAGE_W{1'b0}};
         tail_q[i] <= {PAGE_W{1'b0}};
@@ -213,6 +237,8 @@ module ak_l1_queue (
           cn_q[i] <= ak_push_cn;
           num_q[i] <= ak_push_num;
           ovf_q[i] <= {OVF_W{1'b0}};
+          break_q[i] <= 1'b0;
+          split_q[i] <= {OVF_W{1'b0}};
           copied_q[i] <= 1'b0;
           stat_q[i] <= STAT_OK;
           duty_q[i] <= 1'b0;
@@ -223,6 +249,8 @@ module ak_l1_queue (
           cn_q[i] <= cn_q[i+1];
           num_q[i] <= num_q[i+1];
           ovf_q[i] <= ovf_m[i+1];
+          break_q[i] <= break_m[i+1];
+          split_q[i] <= split_m[i+1];
           copied_q[i] <= copied_m[i+1];
           stat_q[i] <= stat_m[i+1];
           duty_q[i] <= duty_m[i+1];
@@ -234,12 +262,15 @@ module ak_l1_queue (
           flags_q[i] <= flags_m[i+1];
         end else if (ak_pop) begin
           valid_q[i]  <= 1'b0;
+          break_q[i]  <= 1'b0;
           copied_q[i] <= 1'b0;
           duty_q[i]   <= 1'b0;
           quar_q[i]   <= 1'b0;
         end else begin
           kind_q[i] <= kind_m[i];
           ovf_q[i] <= ovf_m[i];
+          break_q[i] <= break_m[i];
+          split_q[i] <= split_m[i];
           copied_q[i] <= copied_m[i];
           stat_q[i] <= stat_m[i];
           duty_q[i] <= duty_m[i];
@@ -260,6 +291,8 @@ module ak_l1_queue (
   assign ak_head_cn = cn_q[0];
   assign ak_head_num = num_q[0];
   assign ak_head_ovf = ovf_q[0];
+  assign ak_head_ovf_break = break_q[0];
+  assign ak_head_ovf_split = split_q[0];
   assign ak_head_copied = copied_q[0];
   assign ak_head_stat = stat_q[0];
   assign ak_head_duty = duty_q[0];

@@ -7,8 +7,11 @@ module ak_l1_reader (
     ak_head_cn,
     ak_head_num,
     ak_head_ovf,
+    ak_head_ovf_break,
+    ak_head_ovf_split,
     ak_ovf_add,
     ak_ovf_add_num,
+    ak_ovf_add_renum,
     ak_head_copied,
     ak_head_stat,
     ak_head_tail,
@@ -109,8 +112,11 @@ module ak_l1_reader (
   input wire [CN_W-1:0] ak_head_cn;
   input wire [NUM_W-1:0] ak_head_num;
   input wire [OVF_W-1:0] ak_head_ovf;
+  input wire ak_head_ovf_break;
+  input wire [OVF_W-1:0] ak_head_ovf_split;
   input wire ak_ovf_add;
   input wire [NUM_W-1:0] ak_ovf_add_num;
+  input wire ak_ovf_add_renum;
   input wire ak_head_copied;
   input wire [1:0] ak_head_stat;
   input wire [PAGE_W-1:0] ak_head_tail;
@@ -170,6 +176,8 @@ module ak_l1_reader (
   reg cut_q;
   reg [OVF_W-1:0] ovf_left_q;
   reg [NUM_W-1:0] ovf_num_q;
+  reg ovf_break_q;
+  reg [OVF_W-1:0] ovf_split_q;
 
   // Beat stage ahead of the readout FIFO
   reg p_valid_q;
@@ -261,15 +269,6 @@ module ak_l1_reader (
     plan_walk = plan_count != {AK_COUNT_W{1'b0}};
   end
 
-  // Add an accept that took no entry to the overflow events still to send
-  function [OVF_W-1:0] ovf_after;
-    input [OVF_W-1:0] left;
-    input add;
-    begin
-      ovf_after = (add && left != {OVF_W{1'b1}}) ? left + 1'b1 : left;
-    end
-  endfunction
-
   // Start events when the FIFO has room for a header and a trailer
   wire room_two = used_q <= USED_TWO;
   wire room_one = used_q <= USED_ONE;
@@ -282,6 +281,21 @@ module ak_l1_reader (
   wire otrail_go = state_q == ST_OTRAIL;
   wire walk_done = state_q == ST_WALK && !pos_valid_q && !issue_valid_q && !tag_s1_valid_q
       && !tag_s2_valid_q && !tag_s3_valid_q;
+
+  // Overflow events still to send after this cycle's trailer. A retiring head hands over the
+  // accepts counted on it. The events from a break on are numbered from zero, so the break
+  // is dropped once the next event is the first of them.
+  wire [OVF_W-1:0] ovf_left = trail_go ? ak_head_ovf : ovf_left_q - {{(OVF_W - 1) {1'b0}}, otrail_go};
+  wire [NUM_W-1:0] ovf_num = trail_go ? ak_head_num + 1'b1 : ovf_num_q + {{(NUM_W - 1) {1'b0}}, otrail_go};
+  wire ovf_break = trail_go ? ak_head_ovf_break : ovf_break_q;
+  wire [OVF_W-1:0] ovf_split = trail_go ? ak_head_ovf_split :
+      ovf_split_q - {{(OVF_W - 1) {1'b0}}, otrail_go};
+  wire ovf_at_break = ovf_break && ovf_split == {OVF_W{1'b0}};
+
+  // Add an accept that took no entry, numbered on its own when no event is left before it
+  wire ovf_first = ak_ovf_add && ovf_left == {OVF_W{1'b0}};
+  wire ovf_renum = ak_ovf_add && ak_ovf_add_renum && !ovf_first && !(ovf_break && !ovf_at_break);
+  wire ovf_more = ak_ovf_add && ovf_left != {OVF_W{1'b1}};
 
   assign ak_pop = trail_go;
   assign ak_started = state_q == ST_WALK || state_q == ST_TRAIL;
@@ -325,6 +339,8 @@ module ak_l1_reader (
       ev_flags_q <= {FLAGS_W{1'b0}};
       ovf_left_q <= {OVF_W{1'b0}};
       ovf_num_q <= {NUM_W{1'b0}};
+      ovf_break_q <= 1'b0;
+      ovf_split_q <= {OVF_W{1'b0}};
       cut_q <= 1'b0;
       ak_bad_valid <= 1'b0;
       ak_bad_cn <= {CN_W{1'b0}};
@@ -361,22 +377,18 @@ module ak_l1_reader (
           if (walk_done) state_q <= ST_TRAIL;
         end
         ST_TRAIL: begin
-          if (trail_go) begin
-            state_q <= ST_IDLE;
-            ovf_left_q <= ovf_after(ak_head_ovf, ak_ovf_add);
-            ovf_num_q <= ak_head_num + 1'b1;
-          end
+          if (trail_go) state_q <= ST_IDLE;
         end
         default: begin
           state_q <= ST_IDLE;
-          ovf_left_q <= ovf_after(ovf_left_q - 1'b1, ak_ovf_add);
-          ovf_num_q <= ovf_num_q + 1'b1;
         end
       endcase
-      if (ak_ovf_add && !trail_go && !otrail_go) begin
-        ovf_left_q <= ovf_after(ovf_left_q, 1'b1);
-        if (ovf_left_q == {OVF_W{1'b0}}) ovf_num_q <= ak_ovf_add_num;
-      end
+
+      // Step the overflow events still to send
+      ovf_left_q  <= ovf_left + {{(OVF_W - 1) {1'b0}}, ovf_more};
+      ovf_num_q   <= ovf_first ? ak_ovf_add_num : (ovf_at_break ? {NUM_W{1'b0}} : ovf_num);
+      ovf_break_q <= ovf_renum || (ovf_break && !ovf_at_break && !ovf_first);
+      ovf_split_q <= ovf_renum ? ovf_left : ovf_split;
     end
   end
 
