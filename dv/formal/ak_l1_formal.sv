@@ -475,6 +475,14 @@ module ak_l1_formal #(
     if (run_q > (OVF_W + 1)'(OVF_MAX)) err_queue[5] = 1'b1;
     if ((OVF_W + 1)'(u_l1.run_q) != run_q) err_queue[6] = 1'b1;
 
+    // No count is broken, because a restart finds nothing owed and the first accept after it
+    // finds nothing queued
+    if (u_l1.u_queue.break_q != '0 || u_l1.u_reader.ovf_break_q) err_queue[7] = 1'b1;
+    if (u_l1.renum_q && (u_l1.acc_valid_s2 || fill != '0 || rd_ovf_left != '0 || rd_state != RD_IDLE))
+      err_queue[7] = 1'b1;
+    if (u_l1.acc_valid_s2 && u_l1.acc_renum_s2 && (fill != '0 || rd_ovf_left != '0 || rd_state != RD_IDLE))
+      err_queue[7] = 1'b1;
+
     // Accepts in the input stages
     if (u_l1.acc_valid_s2) begin
       if (u_l1.acc_num_s2 != number) err_order[8] = 1'b1;
