@@ -339,6 +339,7 @@ module tb_l1;
   int retired_log_cn[$];
   int retired_log_detail[$];
   logic [21:0] lost_expect[$];
+  logic [21:0] log_expect[$];
   int log_unc = 0;
   int log_corr = 0;
   int log_retired = 0;
@@ -669,14 +670,23 @@ module tb_l1;
     expq.push_back(e);
   endtask
 
+  // Take the model's next lost accept at each count of one, and expect its log entry unless
+  // the unit reports it dropped in the same cycle
+  task automatic take_lost();
+    logic [21:0] want;
+    if (lost_expect.size() == 0) fail("ACCEPTS_LOST counted an accept that the model answers");
+    want = lost_expect.pop_front();
+    if (!log_drop) log_expect.push_back(want);
+  endtask
+
   // A lost accept is logged with its crossing id and the crossing current when it was judged,
   // or the next one when a strobe fell in between
   task automatic check_lost_log();
     logic [21:0] want;
-    if (lost_expect.size() == 0)
+    if (log_expect.size() == 0)
       fail($sformatf("trigger-overflow entry (crossing %03h, detail %04h) with no accept lost",
                      log_entry[11:0], log_entry[37:22]));
-    want = lost_expect.pop_front();
+    want = log_expect.pop_front();
     if (log_entry[37:22] != 16'(want[9:0]) || (log_entry[11:0] != want[21:10] && log_entry[11:0] != want[21:10] + 12'd1))
       fail($sformatf("trigger-overflow entry has crossing %03h and detail %04h, expected crossing %03h and id %03h",
                      log_entry[11:0], log_entry[37:22], want[21:10], want[9:0]));
@@ -703,6 +713,8 @@ module tb_l1;
       accepts_counted += cnt_accept;
       lost_counted += cnt_lost;
       log_drops += log_drop;
+      if (log_drop && !cnt_lost) fail("lost-accept log drop without a lost accept");
+      if (cnt_lost) take_lost();
       events_counted += cnt_event;
       for (int f = 0; f < 3; f++) flag_counted[f] += cnt_flag[f];
       ecc_results += ecc_corr + ecc_unc;
@@ -939,7 +951,7 @@ module tb_l1;
     if (accepts_counted != events_counted + lost_counted)
       fail($sformatf("ACCEPTS %0d is not EVENTS %0d plus ACCEPTS_LOST %0d", accepts_counted, events_counted,
                      lost_counted));
-    if (lost_logged + log_drops != lost_model || lost_expect.size() != log_drops)
+    if (lost_logged + log_drops != lost_model || lost_expect.size() != 0 || log_expect.size() != 0)
       fail($sformatf("%0d lost accepts logged and %0d dropped, the model lost %0d", lost_logged, log_drops,
                      lost_model));
     if (events_counted != events_seen)
@@ -1460,6 +1472,120 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // Lost accepts that find the unit's own lost-accept entry still waiting behind the ECC
+  // results of a walk are counted, and each entry not logged is reported as dropped
+  task automatic test_lost_drop();
+    int n;
+    int m;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    interfere_pct = 0;
+    free_ready_pct = 100;
+    ready_pct = 100;
+    close_gate = 1;
+
+    // Hold crossing m open so its accept waits at the head, with the upset walk of crossing n behind it
+    n = close_next + 2;
+    m = n + 1;
+    fixed_count[n] = 14;
+    close_hold = m;
+    wait_crossing(m + 2);
+    while (close_next < m) @(negedge ak_clk);
+    for (int k = 0; k < 14; k++) upset_record(n, k, 1);
+    cmd_q.push_back(id_of(m));
+    cmd_q.push_back(id_of(n));
+    repeat (10) @(negedge ak_clk);
+    $display("[tb] crossing %0d open at the head, 14 upset records of crossing %0d behind it, writer held", m, n);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    wait_crossing(wr_hold + LAG_MAX + 4);
+
+    // Answer 1,023 accepts without an entry, then lose one per cycle while the head closes and
+    // the walk reports a corrected error in each record
+    $display("[tb] lag limit: %0d accepts answered without an entry, then 300 lost ones", OVF_ANSWERED);
+    for (int i = 0; i < OVF_ANSWERED; i++) cmd_q.push_back(id_of(cn_total - 3 - i % 20));
+    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    close_hold = 1 << 30;
+    for (int i = 0; i < 300; i++) cmd_q.push_back(id_of(cn_total - 3 - i % 20));
+    drain(100000);
+    repeat (40) @(negedge ak_clk);
+    $display("[tb] %0d lost by the model, %0d counted, %0d logged, %0d log drops, %0d store ECC results",
+             lost_model, lost_counted, lost_logged, log_drops, store_ecc_reads);
+    if (log_drops == 0) fail("no lost-accept entry was dropped, so the drop path was not reached");
+    if (lost_model != 300 || lost_counted != lost_model)
+      fail($sformatf("%0d lost accepts counted, the model lost %0d of 300", lost_counted, lost_model));
+    if (lost_logged + log_drops != lost_model || log_expect.size() != 0)
+      fail($sformatf("%0d lost accepts logged and %0d dropped, %0d entries still expected", lost_logged,
+                     log_drops, log_expect.size()));
+
+    wr_hold_en = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
+    while (12'(cn - expiry_cn) > 12'(cfg_latency + 8)) @(negedge ak_clk);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  // Fill every entry with the readout stalled, count overflowed accepts on the newest entry
+  // before and after a resync restart, then release the readout
+  task automatic restart_full(input int ahead, input int behind);
+    int seen;
+    wait_crossing(cn_total + 40);
+    drain(20000);
+    $display("[tb] readout stalled, %0d entries held, %0d accepts counted on the newest, then a resync", DEPTH,
+             ahead);
+    ready_pct = 0;
+    close_hold = cn_total;
+    wait_crossing(cn_total + 2);
+    seen = events_seen;
+    expect_overflow_model = 1;
+    model_fill = 0;
+    for (int i = 0; i < DEPTH + ahead; i++) cmd_q.push_back(id_of(cn_total - 1 - i % 5));
+    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    repeat (20) @(negedge ak_clk);
+    foreach (expq[i]) if (expq[i].kind != EV_OVERFLOW) expq[i].kind = EV_RESYNC;
+    hold <= 1'b1;
+    repeat (50) @(negedge ak_clk);
+    while (!l1_idle) @(negedge ak_clk);
+    rebuild();
+    close_hold = 1 << 30;
+    hold <= 1'b0;
+    repeat (20) @(negedge ak_clk);
+
+    // Restart the counters, then count more accepts on the same entry
+    restart <= 1'b1;
+    epoch++;
+    cn <= '0;
+    wr_cn <= '0;
+    cn_total = 0;
+    strobe_count = 0;
+    close_next = 0;
+    zdone_next = 0;
+    accept_number = 0;
+    @(negedge ak_clk);
+    in_resync = 0;
+    wait_crossing(40);
+    $display("[tb] restart, %0d accepts counted on the newest entry, numbered from zero", behind);
+    for (int i = 0; i < behind; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
+    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    repeat (20) @(negedge ak_clk);
+    expect_overflow_model = 0;
+    if (events_seen != seen) fail("an event left with the readout stalled");
+    if (model_fill != DEPTH) fail($sformatf("model holds %0d entries, expected %0d", model_fill, DEPTH));
+
+    $display("[tb] readout released");
+    ready_pct = 90;
+    drain(40000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  task automatic test_restart_count();
+    restart_full(2, 3);
+    restart_full(0, 2);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     $display("[tb] test %s", test_name);
@@ -1495,6 +1621,8 @@ module tb_l1;
       "handover": test_handover();
       "lag": test_lag();
       "lost": test_lost();
+      "lost_drop": test_lost_drop();
+      "restart_count": test_restart_count();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));
