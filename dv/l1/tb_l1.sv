@@ -340,6 +340,7 @@ module tb_l1;
   int retired_log_detail[$];
   logic [21:0] lost_expect[$];
   logic [21:0] log_expect[$];
+  int stall_seen;
   int log_unc = 0;
   int log_corr = 0;
   int log_retired = 0;
@@ -1528,33 +1529,35 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
-  // Fill every entry with the readout stalled, count overflowed accepts on the newest entry
-  // before and after a resync restart, then release the readout
-  task automatic restart_full(input int ahead, input int behind);
-    int seen;
+  // Fill every entry with the readout stalled, and count overflowed accepts on the newest
+  task automatic stall_full(input int ahead);
     wait_crossing(cn_total + 40);
     drain(20000);
-    $display("[tb] readout stalled, %0d entries held, %0d accepts counted on the newest, then a resync", DEPTH,
-             ahead);
+    $display("[tb] readout stalled, %0d entries held, %0d accepts counted on the newest", DEPTH, ahead);
     ready_pct = 0;
     close_hold = cn_total;
     wait_crossing(cn_total + 2);
-    seen = events_seen;
+    stall_seen = events_seen;
     expect_overflow_model = 1;
     model_fill = 0;
     for (int i = 0; i < DEPTH + ahead; i++) cmd_q.push_back(id_of(cn_total - 1 - i % 5));
     while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
     repeat (20) @(negedge ak_clk);
+  endtask
+
+  // Resync with the readout still stalled, restart the counters, and count more accepts on the
+  // same entry, numbered from zero
+  task automatic restart_stalled(input int behind);
+    $display("[tb] resync with the readout stalled");
     foreach (expq[i]) if (expq[i].kind != EV_OVERFLOW) expq[i].kind = EV_RESYNC;
+    close_hold = close_next;
     hold <= 1'b1;
     repeat (50) @(negedge ak_clk);
-    while (!l1_idle) @(negedge ak_clk);
+    while (!l1_idle || zdone_next != close_next) @(negedge ak_clk);
     rebuild();
     close_hold = 1 << 30;
     hold <= 1'b0;
     repeat (20) @(negedge ak_clk);
-
-    // Restart the counters, then count more accepts on the same entry
     restart <= 1'b1;
     epoch++;
     cn <= '0;
@@ -1567,14 +1570,17 @@ module tb_l1;
     @(negedge ak_clk);
     in_resync = 0;
     wait_crossing(40);
-    $display("[tb] restart, %0d accepts counted on the newest entry, numbered from zero", behind);
+    $display("[tb] restart, %0d accepts counted on the newest entry", behind);
     for (int i = 0; i < behind; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
     while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
     repeat (20) @(negedge ak_clk);
-    expect_overflow_model = 0;
-    if (events_seen != seen) fail("an event left with the readout stalled");
-    if (model_fill != DEPTH) fail($sformatf("model holds %0d entries, expected %0d", model_fill, DEPTH));
+  endtask
 
+  // Release the readout and check every event in order
+  task automatic release_stalled();
+    expect_overflow_model = 0;
+    if (events_seen != stall_seen) fail("an event left with the readout stalled");
+    if (model_fill != DEPTH) fail($sformatf("model holds %0d entries, expected %0d", model_fill, DEPTH));
     $display("[tb] readout released");
     ready_pct = 90;
     drain(40000);
@@ -1582,8 +1588,20 @@ module tb_l1;
   endtask
 
   task automatic test_restart_count();
-    restart_full(2, 3);
-    restart_full(0, 2);
+    stall_full(2);
+    restart_stalled(3);
+    release_stalled();
+    stall_full(0);
+    restart_stalled(2);
+    release_stalled();
+  endtask
+
+  // Two restarts while the same entry is the newest, each followed by overflowed accepts
+  task automatic test_restart_twice();
+    stall_full(1);
+    restart_stalled(2);
+    restart_stalled(2);
+    release_stalled();
   endtask
 
   initial begin
@@ -1623,6 +1641,7 @@ module tb_l1;
       "lost": test_lost();
       "lost_drop": test_lost_drop();
       "restart_count": test_restart_count();
+      "restart_twice": test_restart_twice();
       "reset": test_reset();
       "resync": test_resync();
       default: fail($sformatf("unknown test %s", test_name));
