@@ -524,20 +524,32 @@ numbered one further in a copy of the RTL, the induction step fails, which
 ``a_held_count``.
 
 ``l1_restart`` is the same check with a restart allowed at any point of a
-resync. It fails at step 10 and is listed in ``dv/known_failures.txt``. When
-an entry retires in the cycle in which an accept that takes no entry is
-judged, the reader numbers that accept's overflow event after the entry, so
-an accept numbered from zero after a restart carries the old count:
+resync. The numbers start again at zero after a restart, so the trigger unit
+marks the first accept numbered after each one. When that accept takes no entry
+and is counted behind earlier accepts, on the newest entry or among the
+reader's pending overflow events, the count keeps the place of this break, and
+its events from the break on are numbered from zero. A count keeps one break.
+The proof fails at step 17 (330 s, run alone) and is listed in
+``dv/known_failures.txt``, because with restarts in consecutive cycles one
+count is broken twice:
 
 =================== ============================================================
-Stimulus            an accept takes an entry, a resync hold and restart follow,
-                    and the first accept numbered after the restart finds the
-                    writer lag at its limit and is judged in the cycle in
-                    which that entry retires
-Expected            its event carries event number 0, the first after the
-                    restart
-Seen                it carries event number 1, the entry's number plus one
+Stimulus            an accept takes an entry, and while the writer lag is at
+                    its limit a restart comes in each of four cycles in a row,
+                    so two accepts that are each the first after a restart are
+                    counted on that entry
+Expected            both overflow events carry event number 0
+Seen                the second carries 1, numbered on from the first break
 =================== ============================================================
+
+The unit test ``l1_restart_twice`` reaches the same case in the full unit,
+with the readout stalled across two resyncs and 32 entries held, and fails
+(listed) with event 35 numbered 2 where its accept had 0. ``l1_restart_count``
+counts accepts on the newest entry before and after one restart, and after a
+restart alone, and passes. On the unit before the break was kept it failed
+with event 34 numbered 34 where its accept had 0, and ``l1_restart`` failed at
+step 10 on an accept judged in the cycle in which the entry before it retired,
+which the reader numbered after that entry.
 
 ``l1_lost`` drops the rule that keeps lost accepts out and checks the one
 that defines them. With ``OVF_W`` of 2, at most 3 accepts in a row that take
@@ -549,6 +561,12 @@ accept in a row was counted among the pending events and got an event. The
 trigger unit now counts the run of accepts without an entry since the last
 one that took an entry, and ``l1_lost`` passes to depth 20 (876 s at a load
 average of about 13).
+
+In simulation, ``l1_lost_drop`` loses 300 accepts, one per cycle, while a walk
+reports a corrected error in each of 14 records. The 14 lost accepts that find
+the unit's lost-accept entry still waiting behind those results are counted in
+``ACCEPTS_LOST`` and raise ``ak_l1_log_drop``, and the other 286 are logged
+with their crossing and crossing id. The test fails when no entry is dropped.
 
 ``l1_bound`` checks the readout latency of the interface reference,
 ``96 + (STARVE_LIMIT + 1) * N`` ready cycles from an event's start to its
@@ -637,7 +655,7 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
 ``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
 ``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    32       none
-``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    17       none, fails (listed)
+``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    330      ``l1_restart_*``, fails (listed)
 ``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    618      ``l1_lost``
 ``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   262      ``l1_*``, ``harness_*``
 ``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
@@ -652,7 +670,8 @@ The times are wall-clock seconds of the ``make formal`` run inside a local
 In that run ``l1_order`` and ``wr_free_own`` failed because their wrappers
 did not yet follow the trigger unit's run count and the free-list manager's
 new crossing-id port. After the fix they were run alone and took 11 s and
-95 s. ``mrg_flow`` is a k-induction whose step is closed by the wrapper's
+95 s. ``l1_restart`` was run alone after the restart break was added and
+failed in 330 s. ``mrg_flow`` is a k-induction whose step is closed by the wrapper's
 ``a_helper`` (see above), and ``mrg_oldest`` leaves that helper out.
 
 ``store_event`` ran to depth 22 and failed ``a_event_order`` at step 19. With
