@@ -188,7 +188,8 @@ module ak_l1_queue (
       end
 
       // Count an accept on the newest entry. The first one numbered after a restart breaks
-      // the count, and the accepts from the break on are numbered from zero.
+      // the count, and the accepts from the break on are numbered from zero. Only the first
+      // break is kept, so a second restart within one count numbers on from the first.
       if (ak_ovf_inc && i[FILL_W-1:0] == newest && ovf_q[i] != OVF_MAX) begin
         ovf_m[i] = ovf_q[i] + 1'b1;
         if (ak_ovf_renum && !break_q[i]) begin

@@ -292,7 +292,7 @@ module ak_l1_reader (
       ovf_split_q - {{(OVF_W - 1) {1'b0}}, otrail_go};
   wire ovf_at_break = ovf_break && ovf_split == {OVF_W{1'b0}};
 
-  // Add an accept that took no entry, numbered on its own when no event is left before it
+  // Add an accept that took no entry, numbered on its own when none is left, one break kept
   wire ovf_first = ak_ovf_add && ovf_left == {OVF_W{1'b0}};
   wire ovf_renum = ak_ovf_add && ak_ovf_add_renum && !ovf_first && !(ovf_break && !ovf_at_break);
   wire ovf_more = ak_ovf_add && ovf_left != {OVF_W{1'b1}};
