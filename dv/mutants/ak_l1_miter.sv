@@ -186,11 +186,11 @@ module ak_l1_miter (
   always @(*) begin
     a_resync: assert (gold.resync_q == gate.resync_q);
     a_acc_s1: assert ({gold.acc_valid_s1, gold.acc_id_s1} == {gate.acc_valid_s1, gate.acc_id_s1});
-    a_num: assert (gold.num_q == gate.num_q);
+    a_num: assert ({gold.num_q, gold.renum_q} == {gate.num_q, gate.renum_q});
     a_acc_s2: assert ({gold.acc_valid_s2, gold.acc_cn_s2, gold.acc_age_s2, gold.acc_resync_s2,
-                       gold.acc_num_s2, gold.ak_l1_cnt_accept}
+                       gold.acc_num_s2, gold.acc_renum_s2, gold.ak_l1_cnt_accept}
                       == {gate.acc_valid_s2, gate.acc_cn_s2, gate.acc_age_s2, gate.acc_resync_s2,
-                          gate.acc_num_s2, gate.ak_l1_cnt_accept});
+                          gate.acc_num_s2, gate.acc_renum_s2, gate.ak_l1_cnt_accept});
     a_closed: assert (gold.closed_q == gate.closed_q);
     a_dt: assert ({gold.dt_owner_q, gold.dt_last_q, gold.dt_cn_q}
                   == {gate.dt_owner_q, gate.dt_last_q, gate.dt_cn_q});
@@ -210,14 +210,16 @@ module ak_l1_miter (
       always @(*) begin
         a_entry: assert ({gold.u_queue.valid_q[entry], gold.u_queue.kind_q[entry],
                           gold.u_queue.cn_q[entry], gold.u_queue.num_q[entry],
-                          gold.u_queue.ovf_q[entry], gold.u_queue.copied_q[entry],
+                          gold.u_queue.ovf_q[entry], gold.u_queue.break_q[entry],
+                          gold.u_queue.split_q[entry], gold.u_queue.copied_q[entry],
                           gold.u_queue.stat_q[entry], gold.u_queue.duty_q[entry],
                           gold.u_queue.quar_q[entry], gold.u_queue.page_q[entry],
                           gold.u_queue.tail_q[entry], gold.u_queue.prev_q[entry],
                           gold.u_queue.count_q[entry], gold.u_queue.flags_q[entry]}
                          == {gate.u_queue.valid_q[entry], gate.u_queue.kind_q[entry],
                              gate.u_queue.cn_q[entry], gate.u_queue.num_q[entry],
-                             gate.u_queue.ovf_q[entry], gate.u_queue.copied_q[entry],
+                             gate.u_queue.ovf_q[entry], gate.u_queue.break_q[entry],
+                             gate.u_queue.split_q[entry], gate.u_queue.copied_q[entry],
                              gate.u_queue.stat_q[entry], gate.u_queue.duty_q[entry],
                              gate.u_queue.quar_q[entry], gate.u_queue.page_q[entry],
                              gate.u_queue.tail_q[entry], gate.u_queue.prev_q[entry],
@@ -247,7 +249,8 @@ module ak_l1_miter (
                              gold.u_reader.ev_flags_q, gold.u_reader.sent_q,
                              gold.u_reader.walk_corr_q, gold.u_reader.walk_unc_q,
                              gold.u_reader.cut_q, gold.u_reader.ovf_left_q,
-                             gold.u_reader.ovf_num_q, gold.u_reader.ak_bad_valid,
+                             gold.u_reader.ovf_num_q, gold.u_reader.ovf_break_q,
+                             gold.u_reader.ovf_split_q, gold.u_reader.ak_bad_valid,
                              gold.u_reader.ak_bad_cn}
                             == {gate.u_reader.state_q, gate.u_reader.res_valid_q,
                                 gate.u_reader.res_q, gate.u_reader.res_corr_q,
@@ -255,6 +258,7 @@ module ak_l1_miter (
                                 gate.u_reader.sent_q, gate.u_reader.walk_corr_q,
                                 gate.u_reader.walk_unc_q, gate.u_reader.cut_q,
                                 gate.u_reader.ovf_left_q, gate.u_reader.ovf_num_q,
+                                gate.u_reader.ovf_break_q, gate.u_reader.ovf_split_q,
                                 gate.u_reader.ak_bad_valid, gate.u_reader.ak_bad_cn});
     a_reader_beat: assert ({gold.u_reader.p_valid_q, gold.u_reader.p_kind_q,
                             gold.u_reader.p_data_q, gold.u_reader.crc_q, gold.u_reader.used_q}
