@@ -843,6 +843,21 @@ Test                       What it checks
                            back in order from its first.
 ========================== =========================================================================
 
+Free take wait
+==============
+
+``a_free_taken`` of ``ak_l1_sva`` cannot see the store banks, so it checks
+only the wider bound of the interface reference (Expiry), ``STARVE_LIMIT + 4``
+cycles for the writer to take a free command. The writer's unit test
+``wr_free_wait`` checks both bounds. It sends expiry frees back to back while
+trigger-unit reads, late flags and a scrub interval of 1 keep the descriptor
+table busy and zone reads hold the banks, so many frees wait for the
+expiry-mark register. Each free that is not a quarantine must be taken within
+``STARVE_LIMIT + 2`` cycles of its first offered cycle, or ``STARVE_LIMIT + 4``
+when the arbiter of its splice bank had several starved requests at once
+during the wait. The test fails unless 1,000 frees were checked and 50 of them
+waited for the expiry-mark register.
+
 Coverage
 ========
 

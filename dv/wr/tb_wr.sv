@@ -1153,6 +1153,16 @@ module tb_wr;
   bit desc_taken = 1'b0;
   bit free_taken = 1'b0;
   logic [NB-1:0] zrd_gnt_seen = '0;
+
+  // Free take wait of the trigger unit's commands, against the bound of the interface reference
+  bit free_wait_on = 1'b0;
+  int free_wait = 0;
+  bit free_wait_several = 1'b0;
+  bit free_wait_mark = 1'b0;
+  int free_wait_checked = 0;
+  int free_wait_longest = 0;
+  int free_wait_marks = 0;
+  int free_wait_steals = 0;
   event sampled;
 
   always begin
@@ -1316,6 +1326,46 @@ module tb_wr;
     lq_fill = lq_fill + taken + free_in - pop;
   endtask
 
+  // Starved requests of one bank in this cycle
+  function automatic int starved_of(int b);
+    case (b)
+      0: return $countones(u_sto.u_bank[0].u_arb.starved_req);
+      1: return $countones(u_sto.u_bank[1].u_arb.starved_req);
+      2: return $countones(u_sto.u_bank[2].u_arb.starved_req);
+      default: return $countones(u_sto.u_bank[3].u_arb.starved_req);
+    endcase
+  endfunction
+
+  // Time a free command from its first offered cycle to its take
+  // The reference bounds the take at STARVE_LIMIT + 2 cycles, and at STARVE_LIMIT + 4 while
+  // several requests are starved at once in the bank of the splice. A quarantine waits for the
+  // log port and is left out.
+  task automatic check_free_wait();
+    int bound;
+    if (!free_wait_on || !free_valid || free_quarantine) begin
+      free_wait = 0;
+      free_wait_several = 1'b0;
+      free_wait_mark = 1'b0;
+      return;
+    end
+    free_wait++;
+    if (starved_of(int'(dut.u_free.splice_bank)) > 1) free_wait_several = 1'b1;
+    if (!dut.exp_ready) free_wait_mark = 1'b1;
+    if (!dut.exp_ready && dut.u_free.pop_fire && dut.u_free.pop_bank == dut.u_free.splice_bank)
+      free_wait_steals++;
+    if (!free_taken) return;
+    bound = free_wait_several ? AK_DEFAULT_STARVE + 4 : AK_DEFAULT_STARVE + 2;
+    if (free_wait > bound)
+      tb_fail($sformatf("free command of crossing %0d taken in its cycle %0d, bound %0d (several starved %0b, waited for its expiry mark %0b, %0d pops into a held splice bank so far)",
+                        free_cur.k, free_wait, bound, free_wait_several, free_wait_mark, free_wait_steals + 0));
+    if (free_wait > free_wait_longest) free_wait_longest = free_wait;
+    if (free_wait_mark) free_wait_marks++;
+    free_wait_checked++;
+    free_wait = 0;
+    free_wait_several = 1'b0;
+    free_wait_mark = 1'b0;
+  endtask
+
   task automatic sample();
     cycle++;
     if (cycle > WATCHDOG) tb_fail("watchdog expired");
@@ -1330,6 +1380,7 @@ module tb_wr;
     zrd_gnt_seen = zrd_gnt;
     if (!ak_rst_n) lq_fill = 0;
     if (!ak_rst_n) return;
+    check_free_wait();
 
     // Banks of the first pages and records after a sweep or a rebuild
     if (spread_on && dut.u_free.take_fire && spread_takes.size() < 4)
@@ -1740,6 +1791,29 @@ module tb_wr;
     if (dt_done < 500) tb_fail("too few descriptor reads");
     if (n_late < 1000) tb_fail("too few late hits");
     finish_checks("starve");
+  endtask
+
+  // Expiry frees back to back while the descriptor table is kept busy and zone reads hold the
+  // banks, so a free often waits for the expiry-mark register while pops run
+  task automatic test_free_wait();
+    bank_busy_p = 0.06;
+    dt_read_p = 1.0;
+    cfg_scrub_interval = 16'd1;
+    free_delay_min = 0;
+    free_delay_max = 300;
+    hits_min = 4;
+    hits_max = 14;
+    late_p = 0.05;
+    late_span = 40;
+    free_wait_on = 1'b1;
+    run_crossings(1500);
+    $display("[tb_wr] free_wait: %0d frees checked, longest take in cycle %0d, %0d waited for the expiry-mark register",
+             free_wait_checked, free_wait_longest, free_wait_marks);
+    $display("[tb_wr] free_wait: %0d pops issued into the splice bank of a free held for its expiry mark",
+             free_wait_steals);
+    if (free_wait_checked < 1000) tb_fail($sformatf("only %0d frees checked", free_wait_checked));
+    if (free_wait_marks < 50) tb_fail($sformatf("only %0d frees waited for the expiry-mark register", free_wait_marks));
+    finish_checks("free_wait");
   endtask
 
   // Links lag past the window, so crossings close at the latest tick with a mask
@@ -2330,6 +2404,7 @@ module tb_wr;
       "late": test_late();
       "late_burst": test_late_burst();
       "starve": test_starve();
+      "free_wait": test_free_wait();
       "window1": test_window(1);
       "window30": test_window(30);
       "wrap": test_wrap();
