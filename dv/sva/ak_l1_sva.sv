@@ -10,7 +10,7 @@ module ak_l1_sva #(
     parameter integer STARVE = 16,
     parameter integer EVENT_FIXED = 96,
     parameter integer PASS_MAX = 40 + 2 * STARVE,
-    parameter integer TAKE_MAX = STARVE + 2,
+    parameter integer TAKE_MAX = STARVE + 4,
     parameter integer DT_READ_MAX = 12 + 3
 ) (
     input logic ak_clk,
@@ -322,6 +322,9 @@ module ak_l1_sva #(
 
   // The writer's share of a chain's return: it takes a free command within TAKE_MAX cycles,
   // except a quarantine, which waits for its log port
+  // The reference allows STARVE + 2 cycles, and STARVE + 4 while several requests are starved
+  // at once in the bank of the splice. This unit cannot see the bank, so the wider bound is
+  // checked here and the tighter one in the writer's unit test of the free wait.
   int unsigned take_wait;
   int unsigned take_wait_max;
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
