@@ -1356,8 +1356,8 @@ module tb_wr;
     if (!free_taken) return;
     bound = free_wait_several ? AK_DEFAULT_STARVE + 4 : AK_DEFAULT_STARVE + 2;
     if (free_wait > bound)
-      tb_fail($sformatf("free command of crossing %0d taken in its cycle %0d, bound %0d (several starved %0b, waited for its expiry mark %0b, %0d pops into a held splice bank so far)",
-                        free_cur.k, free_wait, bound, free_wait_several, free_wait_mark, free_wait_steals + 0));
+      tb_fail($sformatf("free of crossing %0d taken in its cycle %0d, bound %0d (several starved %0b, mark wait %0b)",
+                        free_cur.k, free_wait, bound, free_wait_several, free_wait_mark));
     if (free_wait > free_wait_longest) free_wait_longest = free_wait;
     if (free_wait_mark) free_wait_marks++;
     free_wait_checked++;
@@ -1807,7 +1807,7 @@ module tb_wr;
     late_span = 40;
     free_wait_on = 1'b1;
     run_crossings(1500);
-    $display("[tb_wr] free_wait: %0d frees checked, longest take in cycle %0d, %0d waited for the expiry-mark register",
+    $display("[tb_wr] free_wait: %0d frees checked, longest take in cycle %0d, %0d behind an expiry mark",
              free_wait_checked, free_wait_longest, free_wait_marks);
     $display("[tb_wr] free_wait: %0d pops issued into the splice bank of a free held for its expiry mark",
              free_wait_steals);
