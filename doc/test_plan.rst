@@ -690,11 +690,13 @@ Unit checkers at the top level
 ==============================
 
 The checkers of ``dv/sva`` carry their own bind statements, and one build of
-the testbench compiles all of them with the block. Two runs share that build,
-so the checkers see the mixed disturbances and the target load together:
-``top_mixed_sva`` is ``top_mixed`` with its seed, and ``e2e_load_sva`` is the
-target load of ``e2e_load`` over 2,000 crossings. Both have the pass criteria
-of the runs they repeat, and a checker that fires fails the run.
+the testbench compiles all of them with the block. Three runs share that
+build, so the checkers see the mixed disturbances, the target load and the
+link faults together: ``top_mixed_sva`` is ``top_mixed`` with its seed,
+``e2e_load_sva`` is the target load of ``e2e_load`` over 2,000 crossings, and
+``e2e_recovery_sva`` is ``e2e_recovery`` with its seed over 8,000 crossings.
+They have the pass criteria of the runs they repeat, and a checker that fires
+fails the run.
 
 The return of a chain after expiry runs through the trigger unit and the
 writer's free-list manager, so no unit checker sees all of it. The checker
