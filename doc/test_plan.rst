@@ -709,11 +709,13 @@ Unit checkers at the top level
 ==============================
 
 The checkers of ``dv/sva`` carry their own bind statements, and one build of
-the testbench compiles all of them with the block. Two runs share that build,
-so the checkers see the mixed disturbances and the target load together:
-``top_mixed_sva`` is ``top_mixed`` with its seed, and ``e2e_load_sva`` is the
-target load of ``e2e_load`` over 2,000 crossings. Both have the pass criteria
-of the runs they repeat, and a checker that fires fails the run.
+the testbench compiles all of them with the block. Three runs share that
+build, so the checkers see the mixed disturbances, the target load and the
+link faults together: ``top_mixed_sva`` is ``top_mixed`` with its seed,
+``e2e_load_sva`` is the target load of ``e2e_load`` over 2,000 crossings, and
+``e2e_recovery_sva`` is ``e2e_recovery`` with its seed over 8,000 crossings.
+They have the pass criteria of the runs they repeat, and a checker that fires
+fails the run.
 
 The return of a chain after expiry runs through the trigger unit and the
 writer's free-list manager, so no unit checker sees all of it. The checker
@@ -861,6 +863,21 @@ Test                       What it checks
                            count exactly the entries beyond 32, and the writer's entries must be read
                            back in order from its first.
 ========================== =========================================================================
+
+Free take wait
+==============
+
+``a_free_taken`` of ``ak_l1_sva`` cannot see the store banks, so it checks
+only the wider bound of the interface reference (Expiry), ``STARVE_LIMIT + 4``
+cycles for the writer to take a free command. The writer's unit test
+``wr_free_wait`` checks both bounds. It sends expiry frees back to back while
+trigger-unit reads, late flags and a scrub interval of 1 keep the descriptor
+table busy and zone reads hold the banks, so many frees wait for the
+expiry-mark register. Each free that is not a quarantine must be taken within
+``STARVE_LIMIT + 2`` cycles of its first offered cycle, or ``STARVE_LIMIT + 4``
+when the arbiter of its splice bank had several starved requests at once
+during the wait. The test fails unless 1,000 frees were checked and 50 of them
+waited for the expiry-mark register.
 
 Coverage
 ========
