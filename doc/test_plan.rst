@@ -51,6 +51,14 @@ event as timing-dependent and the comparison accepts every allowed outcome:
 The model prints these cases as it runs and writes them to the expectation
 file, so you can see how much of a run was checked exactly.
 
+Note that the grant slack is the model's own assumption and not a bound of the
+reference. The model takes a hit committed more than the slack after the last
+frame end of its crossing as surely late, which holds only while the merger
+passes that frame end within the slack. The merger grants the oldest head
+first and no wait behind older heads is bounded, so a test whose stimulus keeps
+the merger busy with old heads must name its late hits past the tick that
+closes their crossing at the latest.
+
 Stimulus log
 ============
 
@@ -766,11 +774,16 @@ entry, and an accept beyond 1,023 then carries a ``lost`` outcome, which the
 comparator passes over when the next event does not match it. The case checker
 knows that the readout was stalled, so it checks the exact split of the burst.
 
-The reference bounds end markers only at the budget rates, and it gives no bound
-on how long a close waits behind late flags. ``top_slipped_link`` runs far above
-the budget of two late-flag port cycles per crossing, so it checks the
-end-marker bound of the reference and reports the longest wait of a close,
-without a bound of its own.
+A slipped link that sends old hits at close to one per cycle holds the heads of
+every other link, because the merger grants the oldest head first. Their
+clusters and frame ends wait, progress comes late, and so does every early
+close, by an amount that the reference does not bound. The slipped links
+therefore name crossings ``W + 2`` and ``W + 3`` before their marker, so each
+hit is committed after tick ``n + W + 1`` of its crossing ``n`` and is late
+whatever the merger's order and the progress. The checker confirms this for
+every hit of the model's decoded clusters before it compares ``LATE_HITS``
+with the hits sent. It checks the end-marker bound of the reference and reports
+the longest wait of an early close, without a bound of its own.
 
 ====================== ============================================== ============================================== ==================================================
 Test                   Stimulus                                       Cover points                                   Pass criteria
@@ -785,12 +798,14 @@ Test                   Stimulus                                       Cover poin
                                                                                                                      ``ACCEPTS`` equal to ``EVENTS`` plus
                                                                                                                      ``ACCEPTS_LOST`` after the drain, readout bound,
                                                                                                                      comparison passes
-``top_slipped_link``   Four links at period 64, link 0 in fixed       late flags of two crossings in turn at about   every crossing closed with its end marker on all
-                       single mode sending 60 hits per frame, all     one per cycle beside closes                    eight zones, ``CLOSED`` and ``LATE_HITS`` equal to
-                       for the crossings two and three before its                                                    the model's, every hit of link 0 late, end
-                       marker, accepts of age 4 to 40 at random                                                      markers within ``(W + 1) P + 64``, events that
-                                                                                                                     read a crossing after its late hits carry the
-                                                                                                                     late flag, comparison passes
+``top_slipped_link``   Four links at period 64, link 0 in fixed       late flags of two crossings in turn at about   every hit of link 0 committed after its
+                       single mode sending 60 hits per frame, all     one per cycle beside closes, early closes      crossing's latest close, every crossing closed
+                       for the crossings ``W + 2`` and ``W + 3``      held back by merger progress                   with its end marker on all eight zones, ``CLOSED``
+                       before its marker, accepts of age 4 to 40 at                                                  and ``LATE_HITS`` equal to the model's, every hit
+                       random                                                                                        of link 0 late, end markers within
+                                                                                                                     ``(W + 1) P + 64``, events that read a crossing
+                                                                                                                     after its late hits carry the late flag,
+                                                                                                                     comparison passes
 ``top_slipped_pair``   As ``top_slipped_link`` with links 0 and 1     late flags with no gap between frames          as ``top_slipped_link``
                        slipped, 30 hits per frame each, link 1
                        delayed by half a period so that its frames

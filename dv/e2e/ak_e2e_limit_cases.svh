@@ -159,11 +159,17 @@
   // Late hits of two closed crossings in turn, filling each frame of the slipped links
   task automatic limit_late_frame();
     int current = g_link[0].model.crossing;
+    int back = window + 2;
+
+    // Name crossings that tick current - 1 has already closed at the latest. The frame leaves after
+    // strobe current + 1, so its hits are late however long the merger holds the other links' frame
+    // ends, and the early close, which nothing bounds, never decides them.
     for (int hit = 0; hit < limit_late_per_frame; hit++) begin
-      g_link[0].model.add_cluster(current - 2 - hit % 2, draw(4), draw(32), draw(256), 16'(1 + draw(15)), 0);
+      g_link[0].model.add_cluster(current - back - hit % 2, draw(4), draw(32), draw(256), 16'(1 + draw(15)), 0);
       limit_late_hits++;
       if (!limit_pair) continue;
-      g_link[1].model.add_cluster(current - 3 + hit % 2, 4 + draw(4), draw(32), draw(256), 16'(1 + draw(15)), 0);
+      g_link[1].model.add_cluster(current - back - 1 + hit % 2, 4 + draw(4), draw(32), draw(256),
+                                  16'(1 + draw(15)), 0);
       limit_late_hits++;
     end
   endtask

@@ -19,6 +19,7 @@ QUEUE = 32
 ANSWERED = 1023
 CAUSE_OVERFLOW, SOURCE_TRIGGER = 10, 21
 F_LATE = 1 << 6
+BEHIND_TICK = 2
 
 
 def report(text):
@@ -161,6 +162,30 @@ def check_late_link(run, args):
     crossings = [entry for entry in run.expected["crossings"] if entry["tick"] is not None and not entry["optional"]]
     sent, late = run.value("late_sent"), run.value("late_hits")
     model_late = run.expected["counters"]["late_hits"]
+
+    # Every hit of a slipped link must be committed after the tick that closes its crossing at the
+    # latest. Only then is it late whatever the merger's order and the progress, so the reference
+    # alone decides it and the counts below can be exact.
+    slipped = (0, 1) if args.case == "top_slipped_pair" else (0,)
+    ticks = {entry["crossing"]: entry["tick"] for entry in run.expected["crossings"]}
+    hits = [(cycle, crossing) for cycle, link, crossing, *_ in run.expected["clusters"] if link in slipped]
+    undecided = []
+    margins = []
+    for cycle, crossing in hits:
+        closer = ticks.get(crossing + args.window + 1)
+        if closer is None or cycle < closer + BEHIND_TICK:
+            undecided.append((cycle, crossing))
+        else:
+            margins.append(cycle - closer)
+    report(f"{len(hits)} hits of links {list(slipped)} committed, {len(margins)} at least {BEHIND_TICK} cycles "
+           f"after tick n + W + 1 of their crossing n, least margin {min(margins, default=0)} cycles")
+    if len(hits) != sent:
+        run.fail(f"the model decoded {len(hits)} hits of links {list(slipped)}, the testbench sent {sent}")
+    if undecided:
+        cycle, crossing = undecided[0]
+        run.fail(f"{len(undecided)} hits committed before their crossing's latest close, which the reference "
+                 f"does not make late, first of crossing {crossing} at cycle {cycle}")
+
     report(f"{sent} hits sent for closed crossings, LATE_HITS {late}, model {model_late}")
     if late != sent or model_late != sent:
         run.fail(f"LATE_HITS {late}, {sent} hits sent for closed crossings and {model_late} late in the model")
@@ -188,8 +213,8 @@ def check_late_link(run, args):
     report(f"late phase: {len(phase)} crossings, worst end marker {worst} cycles after its strobe against "
            f"(W + 1) P + 64 = {bound}")
     report(f"late phase: first end marker at most {max(waits, default=0)} cycles after the earliest close the "
-           f"model allows, over {len(waits)} early closes; the reference gives no bound for a close held back "
-           "by late flags")
+           f"model allows, over {len(waits)} early closes; the reference bounds no merger wait behind older "
+           "heads, so the progress that closes a crossing early has no bound of its own")
     if worst > bound:
         run.fail(f"an end marker of the late phase came {worst} cycles after its strobe, bound {bound}")
     if not phase:
