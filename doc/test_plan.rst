@@ -52,7 +52,7 @@ The model prints these cases as it runs and writes them to the expectation
 file, so you can see how much of a run was checked exactly.
 
 Note that the grant slack is the model's own assumption and not a bound of the
-reference. The model takes a hit committed more than the slack after the last
+reference. The model takes a hit committed at least the slack after the last
 frame end of its crossing as surely late, which holds only while the merger
 passes that frame end within the slack. The merger grants the oldest head
 first and no wait behind older heads is bounded, so a test whose stimulus keeps
