@@ -94,6 +94,7 @@ module ak_wr_free_formal #(
       .ak_store_full(ak_store_full),
       .ak_free_valid(ak_free_valid),
       .ak_free_ready(ak_free_ready),
+      .ak_free_hold(1'b0),
       .ak_free_head(ak_free_head),
       .ak_free_tail(ak_free_tail),
       .ak_free_quarantine(ak_free_quarantine),

@@ -24,6 +24,7 @@ module ak_wr_free (
     ak_store_full,
     ak_free_valid,
     ak_free_ready,
+    ak_free_hold,
     ak_free_head,
     ak_free_tail,
     ak_free_quarantine,
@@ -101,6 +102,7 @@ module ak_wr_free (
   output wire ak_store_full;
   input wire ak_free_valid;
   output wire ak_free_ready;
+  input wire ak_free_hold;
   input wire [PAGE_W-1:0] ak_free_head;
   input wire [PAGE_W-1:0] ak_free_tail;
   input wire ak_free_quarantine;
@@ -305,8 +307,13 @@ module ak_wr_free (
   wire splice_retire = ak_free_quarantine || !splice_live;
   // Hold a retiring free until the previous retired chain has been logged
   assign ak_free_ready = ak_ready && (splice_retire ? !log_chain_q : !req_q[splice_bank]);
-  wire splice_fire = ak_free_valid && ak_free_ready && !splice_retire;
-  wire retire_fire = ak_free_valid && ak_free_ready && splice_retire;
+  wire free_fire = ak_free_valid && ak_free_ready && !ak_free_hold;
+  wire splice_fire = free_fire && !splice_retire;
+  wire retire_fire = free_fire && splice_retire;
+
+  // Keep pops out of the splice bank while a free waits, also while it is held outside, so that
+  // its write waits at most for the one access already there
+  wire splice_wait = ak_free_valid && !splice_retire;
   wire [AK_COUNT_W:0] chain_pages_full = ({1'b0, ak_free_count} + 3) >> AK_SLOT_W;
 
   // A quarantine of count zero comes from an uncorrectable descriptor. Its pages are unknown,
@@ -331,7 +338,7 @@ module ak_wr_free (
       pop_ok[i] = ak_ready && live_q[i] && !popping_q[i] && head_q[i] != tail_q[i]
           && !(&buf_valid_q[i*SLOTS_PER_LIST+:SLOTS_PER_LIST])
           && !req_q[head_bank[i]]
-          && !(splice_fire && splice_bank == head_bank[i])
+          && !(splice_wait && splice_bank == head_bank[i])
           && !log_ecc_q[i] && !log_ret_q[i];
     end
     pop_list = {LIST_W{1'b0}};
