@@ -119,9 +119,16 @@ module ak_l1_formal #(
     end
   end
 
+  // Restart only after the unit was seen idle in this resync, as the sequencer does
+  logic idle_seen_q;
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) idle_seen_q <= 1'b0;
+    else idle_seen_q <= resync && !ak_resync_restart && (idle_seen_q || ak_l1_idle);
+  end
+
   always @(*) begin
     if (!ak_resync_restart) assume (!ak_wr_step || ak_wr_cn != ak_cn);
-    assume (!ak_resync_restart || resync);
+    assume (!ak_resync_restart || (resync && idle_seen_q));
   end
 
   // Answer descriptor reads only while one is requested

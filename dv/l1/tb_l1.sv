@@ -1545,16 +1545,51 @@ module tb_l1;
     repeat (20) @(negedge ak_clk);
   endtask
 
-  // Resync with the readout still stalled, restart the counters, and count more accepts on the
-  // same entry, numbered from zero
-  task automatic restart_stalled(input int behind);
+  // Resync with the readout stalled. The finish step must wait while events owed from before
+  // the resync cannot leave, and may end once they have left. Then fill every entry with the
+  // readout stalled again before the restart, and count more accepts on the newest entry,
+  // numbered from zero.
+  task automatic restart_stalled(input int ahead, input int behind);
+    int owed_before;
+    int seen_before;
+    int left;
     $display("[tb] resync with the readout stalled");
     foreach (expq[i]) if (expq[i].kind != EV_OVERFLOW) expq[i].kind = EV_RESYNC;
+    owed_before = expq.size();
+    seen_before = events_seen;
     close_hold = close_next;
     hold <= 1'b1;
     repeat (50) @(negedge ak_clk);
-    while (!l1_idle || zdone_next != close_next) @(negedge ak_clk);
+    while (zdone_next != close_next) @(negedge ak_clk);
+
+    // Check that the finish step holds while the owed events cannot leave
+    $display("[tb] %0d events owed from before the resync, finish step held for 400 cycles", owed_before);
+    repeat (400) begin
+      @(negedge ak_clk);
+      if (l1_idle) fail($sformatf("idle with the readout stalled and %0d events owed", owed_before));
+    end
+    if (events_seen != seen_before) fail("an event left with the readout stalled");
+
+    // Release the readout, then check that the owed events have gone at the idle. The 16
+    // beats of the readout FIFO hold at most 8 empty events that have not reached the sink.
+    ready_pct = 90;
+    while (!l1_idle) @(negedge ak_clk);
+    left = owed_before - (events_seen - seen_before);
+    $display("[tb] idle with %0d of the %0d owed events not yet at the sink", left, owed_before);
+    if (left > 8)
+      fail($sformatf("idle with %0d events owed from before the resync still to leave", left));
+    drain(20000);
     rebuild();
+
+    // Fill every entry again between the idle and the restart
+    $display("[tb] readout stalled before the restart, %0d entries held, %0d accepts counted on the newest",
+             DEPTH, ahead);
+    ready_pct = 0;
+    stall_seen = events_seen;
+    model_fill = 0;
+    for (int i = 0; i < DEPTH + ahead; i++) cmd_q.push_back(id_of(cn_total - 1 - i % 5));
+    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    repeat (20) @(negedge ak_clk);
     close_hold = 1 << 30;
     hold <= 1'b0;
     repeat (20) @(negedge ak_clk);
@@ -1589,18 +1624,20 @@ module tb_l1;
 
   task automatic test_restart_count();
     stall_full(2);
-    restart_stalled(3);
+    restart_stalled(2, 3);
     release_stalled();
     stall_full(0);
-    restart_stalled(2);
+    restart_stalled(0, 2);
     release_stalled();
   endtask
 
-  // Two restarts while the same entry is the newest, each followed by overflowed accepts
+  // Two resyncs with the readout stalled, each with accepts counted on the newest entry
+  // before and after its restart. The second finish step waits until the count broken by
+  // the first restart has gone.
   task automatic test_restart_twice();
     stall_full(1);
-    restart_stalled(2);
-    restart_stalled(2);
+    restart_stalled(1, 2);
+    restart_stalled(1, 2);
     release_stalled();
   endtask
 

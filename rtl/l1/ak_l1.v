@@ -298,6 +298,7 @@ module ak_l1 (
 
   wire pop;
   wire started;
+  wire started_event;
   wire trail;
   wire sent;
   wire reader_busy;
@@ -496,6 +497,7 @@ module ak_l1 (
       .ak_retire_ok(retire_ok),
       .ak_pop(pop),
       .ak_started(started),
+      .ak_started_event(started_event),
       .ak_trail(trail),
       .ak_sent(sent),
       .ak_busy(reader_busy),
@@ -704,6 +706,33 @@ module ak_l1 (
     end
   end
 
-  assign ak_l1_idle = resync_q && !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req && expiry_idle;
+  // Count events owed and not yet started, and keep the count that stood when the resync
+  // began. Events start in accept order, so the kept count reaches zero once every accept
+  // judged before the resync has its event started. Accepts that keep arriving during the
+  // resync therefore never hold the rebuild, and a count of overflowed accepts that was open
+  // before the resync carries no break into the next restart.
+  localparam integer OWED_W = $clog2((QUEUE_DEPTH + 1) * (1 << OVF_W) + 1);
+  reg [OWED_W-1:0] owed_q;
+  reg [OWED_W-1:0] owed_old_q;
+  wire owed_add = acc_valid_s2 && !lost;
+  wire owed_sub = started_event;
+  wire [OWED_W-1:0] owed_next = owed_q + {{(OWED_W - 1) {1'b0}}, owed_add}
+      - {{(OWED_W - 1) {1'b0}}, owed_sub};
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      owed_q <= {OWED_W{1'b0}};
+      owed_old_q <= {OWED_W{1'b0}};
+    end else begin
+      owed_q <= owed_next;
+      if (!resync) owed_old_q <= owed_next;
+      else if (owed_sub && owed_old_q != {OWED_W{1'b0}}) owed_old_q <= owed_old_q - 1'b1;
+    end
+  end
+
+  wire owed_old_none = owed_old_q == {OWED_W{1'b0}};
+
+  assign ak_l1_idle = resync_q && owed_old_none && !reader_busy && !ak_l1_free_valid && !ak_l1_dt_req
+      && expiry_idle;
 
 endmodule

@@ -22,6 +22,7 @@ module ak_l1_reader (
     ak_retire_ok,
     ak_pop,
     ak_started,
+    ak_started_event,
     ak_trail,
     ak_sent,
     ak_busy,
@@ -127,6 +128,7 @@ module ak_l1_reader (
   input wire ak_retire_ok;
   output wire ak_pop;
   output wire ak_started;
+  output wire ak_started_event;
   output wire ak_trail;
   output wire ak_sent;
   output wire ak_busy;
@@ -299,6 +301,7 @@ module ak_l1_reader (
 
   assign ak_pop = trail_go;
   assign ak_started = state_q == ST_WALK || state_q == ST_TRAIL;
+  assign ak_started_event = ovf_start || start;
   assign ak_trail = state_q == ST_TRAIL;
   assign ak_busy = state_q == ST_DT || state_q == ST_WALK || state_q == ST_TRAIL;
   assign ak_dt_req = state_q == ST_DT;
