@@ -710,7 +710,9 @@ module ak_l1 (
   // began. Events start in accept order, so the kept count reaches zero once every accept
   // judged before the resync has its event started. Accepts that keep arriving during the
   // resync therefore never hold the rebuild, and a count of overflowed accepts that was open
-  // before the resync carries no break into the next restart.
+  // before the resync carries no break into the next restart. The count is kept from
+  // resync_q, which the restart clears, so a resync that starts right after a restart still
+  // takes its own count.
   localparam integer OWED_W = $clog2((QUEUE_DEPTH + 1) * (1 << OVF_W) + 1);
   reg [OWED_W-1:0] owed_q;
   reg [OWED_W-1:0] owed_old_q;
@@ -725,7 +727,7 @@ module ak_l1 (
       owed_old_q <= {OWED_W{1'b0}};
     end else begin
       owed_q <= owed_next;
-      if (!resync) owed_old_q <= owed_next;
+      if (!resync_q) owed_old_q <= owed_next;
       else if (owed_sub && owed_old_q != {OWED_W{1'b0}}) owed_old_q <= owed_old_q - 1'b1;
     end
   end
