@@ -143,6 +143,11 @@ cluster and its output register are empty.
 and ``ak_link`` ANDs the three into ``ak_link_idle``. ``ak_front_idle`` is
 formed in ``ak_pdc`` from the sixteen ``ak_link_idle`` bits and
 ``ak_mrg_idle``.
+``ak_l1`` counts the events it owes and has not started, keeps that count as
+it stood when ``ak_resync_hold`` rose, and counts the kept value down as
+events start. ``ak_l1_idle`` waits for the kept count to reach zero besides
+the event in progress, the free port, the table read and the expiry engine,
+so accepts that arrive during the resync never hold the rebuild.
 ``ak_wr`` raises ``ak_rebuild_done`` only when the free lists have been
 rebuilt and the descriptor sweep has ended, and holds it until the restart.
 The sweep starts in the first cycle of ``ak_resync_rebuild`` and the rebuild

@@ -1397,7 +1397,9 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
 7. Rebuild the free lists from every page, retired ones included, and
    invalidate the descriptor table. The rebuild starts once the writer has
    closed, the zone reader has no closed crossing left, the event in progress
-   has been sent, no pop is in flight and no splice request is pending.
+   has been sent, the trigger unit has started the event of every accept
+   sampled before the resync began, overflow events included, no pop is in
+   flight and no splice request is pending.
 8. Wait for the next strobe with ``ak_bx_mark_i``. At that strobe the crossing
    counter restarts at 0, together with the writer's crossing, the expiry
    pointer and the zone reader's finished pointer, the parsers enter adopt
@@ -1407,10 +1409,36 @@ From step 3 to the restart, the writer closes every newly ticked crossing at
 once with the resync flag and no records, so the zone outputs keep receiving
 an end marker for every crossing. Event numbers restart at 0 at the restart.
 
+Accepts that arrive during the resync do not hold step 7, but every event
+owed when the resync began must have been started first. At the restart the
+trigger unit therefore owes events only for accepts sampled after that
+resync began, and the accepts that are counted on its newest entry or among
+its pending overflow events after the restart are numbered from 0 behind at
+most one earlier run of numbers. For this rule the resync
+begins at the edge that completes the write to ``CTRL.RESYNC``, and an accept
+sampled at an earlier edge is sampled before it.
+
+While the readout is ready, the trigger unit starts an empty event every 2
+cycles, and every queued accept that is not being read is answered by an
+empty resync event. Its part of step 7 therefore ends within ``2 E`` cycles
+after the event in progress, where ``E`` is the number of events owed when
+the resync began. With 32 entries queued and 1,023 overflow events owed
+(``E`` = 1,055), that is 2,110 cycles, and the drain runs beside steps 1 to
+6. The queue can hold more only while accepts arrive faster than one every 2
+cycles for a long time, because every entry can then carry 1,023 overflowed
+accepts. At the largest ``E`` of 33,791 (32 entries of 1,024 events and
+1,023 pending overflow events) the trigger unit alone needs 67,582 cycles, so
+steps 1 to 7 can then take longer than ``AK_RESYNC_MAX``.
+
+A stalled readout holds step 7 until the owed events have been started, as
+it already holds it for an event in progress that cannot finish. Release the
+readout to let the resync go on.
+
 ``STATUS.RESYNC_BUSY`` is set from the write to the restart. Steps 1 to 7 take
-at most 40,000 cycles (``AK_RESYNC_MAX``) while every output is ready, and
-step 8 then waits for the marked strobe. The ``RESYNC_DONE`` interrupt is set
-at the restart. A write to ``CTRL.RESYNC`` during a resync is ignored.
+at most 40,000 cycles (``AK_RESYNC_MAX``) while every output is ready and the
+trigger unit owes at most 1,055 events when the resync begins, and step 8
+then waits for the marked strobe. The ``RESYNC_DONE`` interrupt is set at the
+restart. A write to ``CTRL.RESYNC`` during a resync is ignored.
 
 Registers
 =========
