@@ -65,6 +65,8 @@ module ak_l1_sva #(
     input logic [2:0] reader_state,
     input logic reader_res_valid,
     input logic [9:0] reader_ovf_left,
+    input logic reader_ovf_break,
+    input logic [DEPTH-1:0] q_break,
     input logic [4:0] reader_used,
     input logic [4:0] reader_fifo_count,
     input logic [3:0] reader_reads,
@@ -108,6 +110,13 @@ module ak_l1_sva #(
 
   c_idle :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_l1_idle);
+
+  // Check that a restart finds no count still broken by the restart before it
+  a_restart_unbroken :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      resync_restart |-> (q_break & q_valid) == '0 && !reader_ovf_break)
+  else $error("ak_l1: restart while a count holds an earlier restart's break (entries %b, reader %b)",
+              q_break & q_valid, reader_ovf_break);
 
   // Queue bounds
   a_fill :
@@ -475,6 +484,8 @@ bind ak_l1 ak_l1_sva #(
     .reader_state(u_reader.state_q),
     .reader_res_valid(u_reader.res_valid_q),
     .reader_ovf_left(u_reader.ovf_left_q),
+    .reader_ovf_break(u_reader.ovf_break_q),
+    .q_break(u_queue.break_q),
     .reader_used(u_reader.used_q),
     .reader_fifo_count(u_reader.unused_fifo_count),
     .reader_reads({u_reader.issue_valid_q, u_reader.tag_s1_valid_q, u_reader.tag_s2_valid_q, u_reader.tag_s3_valid_q}),
