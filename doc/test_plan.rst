@@ -510,7 +510,8 @@ still owed an event. ``a_order_owed`` fails on a header that no accept is owed,
 and ``a_order_number`` fails on a header whose event number is not the next
 one owed. Because the numbers are consecutive and fewer than 256 events are
 ever owed, a lost, repeated or reordered event breaks one of the two. In this
-proof a restart comes only after every event owed has left whole. The step is
+proof a restart comes only after every event owed has left whole and after
+the unit was seen idle in the resync. The step is
 closed by seven helper assertions (``a_helper_*``), proved with it. They place
 every event owed, in order and with consecutive numbers, in the readout FIFO,
 the beat stage, the reader's pending overflow events, the queue entries with
@@ -524,32 +525,39 @@ numbered one further in a copy of the RTL, the induction step fails, which
 ``a_held_count``.
 
 ``l1_restart`` is the same check with a restart allowed at any point of a
-resync. The numbers start again at zero after a restart, so the trigger unit
-marks the first accept numbered after each one. When that accept takes no entry
-and is counted behind earlier accepts, on the newest entry or among the
-reader's pending overflow events, the count keeps the place of this break, and
-its events from the break on are numbered from zero. A count keeps one break.
-The proof fails at step 17 (330 s, run alone) and is listed in
-``dv/known_failures.txt``, because with restarts in consecutive cycles one
-count is broken twice:
+resync after the unit's idle, as the sequencer allows it. The numbers start
+again at zero after a restart, so the trigger unit marks the first accept
+numbered after each one. When that accept takes no entry and is counted
+behind earlier accepts, on the newest entry or among the reader's pending
+overflow events, the count keeps the place of this break, and its events from
+the break on are numbered from zero. A count keeps one break. The idle of a
+resync waits until every accept judged before the resync has its event
+started, so a count that holds a break has been read out before the next
+restart can come. Without that wait the proof failed at step 17 (330 s, run
+alone), with restarts in consecutive cycles that broke one count twice.
+With the wait and the restart held back until the idle, ``make
+formal-l1_restart``, run alone at a load average of about 13, found no failure
+in steps 0 to 17 and reached its time-out of 1,500 s in step 18, so the proof
+is undecided to depth 24, fails and stays listed in ``dv/known_failures.txt``.
+The same task with ``smtbmc bitwuzla`` instead of ``abc bmc3``, run once
+outside ``make``, found no failure in steps 0 to 20 within 19 minutes.
 
-=================== ============================================================
-Stimulus            an accept takes an entry, and while the writer lag is at
-                    its limit a restart comes in each of four cycles in a row,
-                    so two accepts that are each the first after a restart are
-                    counted on that entry
-Expected            both overflow events carry event number 0
-Seen                the second carries 1, numbered on from the first break
-=================== ============================================================
-
-The unit test ``l1_restart_twice`` reaches the same case in the full unit,
-with the readout stalled across two resyncs and 32 entries held, and fails
-(listed) with event 35 numbered 2 where its accept had 0. ``l1_restart_count``
-counts accepts on the newest entry before and after one restart, and after a
-restart alone, and passes. On the unit before the break was kept it failed
-with event 34 numbered 34 where its accept had 0, and ``l1_restart`` failed at
-step 10 on an accept judged in the cycle in which the entry before it retired,
-which the reader numbered after that entry.
+The unit test ``l1_restart_twice`` runs two resyncs with the readout
+stalled. In each, 32 entries are held and one accept is counted on the newest
+before the resync. The test checks that ``ak_l1_idle`` stays low for 400
+cycles while the readout is stalled, releases the readout, and checks at the
+idle that at most 8 of the events owed from before the resync (what the
+readout FIFO holds) have not reached the sink. Between the idle and the
+restart it stalls the readout again, fills the 32 entries and counts one more
+accept on the newest, and after the restart it counts 2 accepts there,
+numbered from zero. Every event is checked in order after the release. The
+earlier form of the test, whose two resyncs passed their idle with the
+readout still stalled, failed on the unit before this wait with event 35
+numbered 2 where its accept had 0. ``l1_restart_count`` runs the same resync with 2 and
+then no accept counted before the restart and 3 and 2 after it. In every test
+that binds ``ak_l1_sva`` (``l1_*`` and ``harness_*``), ``a_restart_unbroken``
+fails when a restart finds a queue entry or the reader still holding the
+break of the restart before it.
 
 ``l1_lost`` drops the rule that keeps lost accepts out and checks the one
 that defines them. With ``OVF_W`` of 2, at most 3 accepts in a row that take
@@ -655,7 +663,7 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
 ``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
 ``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    32       none
-``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    330      ``l1_restart_*``, fails (listed)
+``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    1,502    ``l1_restart_*``, time-out (listed)
 ``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    618      ``l1_lost``
 ``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   262      ``l1_*``, ``harness_*``
 ``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
@@ -670,8 +678,10 @@ The times are wall-clock seconds of the ``make formal`` run inside a local
 In that run ``l1_order`` and ``wr_free_own`` failed because their wrappers
 did not yet follow the trigger unit's run count and the free-list manager's
 new crossing-id port. After the fix they were run alone and took 11 s and
-95 s. ``l1_restart`` was run alone after the restart break was added and
-failed in 330 s. ``mrg_flow`` is a k-induction whose step is closed by the wrapper's
+95 s. ``l1_restart`` was run alone after the idle was made to wait for the
+owed events and timed out in 1,502 s. In the same tree, ``l1_order``,
+``l1_bound``, ``l1_cover`` and ``l1_lost`` were run alone and passed in 11 s,
+31 s, 18 s and 266 s. ``mrg_flow`` is a k-induction whose step is closed by the wrapper's
 ``a_helper`` (see above), and ``mrg_oldest`` leaves that helper out.
 
 ``store_event`` ran to depth 22 and failed ``a_event_order`` at step 19. With

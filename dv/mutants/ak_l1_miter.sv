@@ -199,6 +199,7 @@ module ak_l1_miter (
     a_lostlog: assert ({gold.lostlog_valid_q, gold.lostlog_q} == {gate.lostlog_valid_q, gate.lostlog_q});
     a_run: assert (gold.run_q == gate.run_q);
     a_held: assert (gold.held_q == gate.held_q);
+    a_owed: assert ({gold.owed_q, gold.owed_old_q} == {gate.owed_q, gate.owed_old_q});
     a_lag: assert ({gold.restart_q, gold.lag_q, gold.lag_wraps_q, gold.lag_block_q, gold.lag_busy_q}
                    == {gate.restart_q, gate.lag_q, gate.lag_wraps_q, gate.lag_block_q, gate.lag_busy_q});
   end
