@@ -907,6 +907,21 @@ module tb_l1;
   endtask
 
   // Wait, at a falling edge, until a condition holds
+  // Restart the crossing counter and the testbench's own counts at a strobe
+  task automatic restart_counters();
+    restart <= 1'b1;
+    epoch++;
+    cn <= '0;
+    wr_cn <= '0;
+    cn_total = 0;
+    strobe_count = 0;
+    close_next = 0;
+    zdone_next = 0;
+    accept_number = 0;
+    @(negedge ak_clk);
+    in_resync = 0;
+  endtask
+
   task automatic wait_crossing(input int total);
     while (cn_total < total) @(negedge ak_clk);
   endtask
@@ -1455,17 +1470,7 @@ module tb_l1;
     cmd_q.push_back(id_of(cn_total - 1));
     repeat (20) @(negedge ak_clk);
     drain(20000);
-    restart <= 1'b1;
-    epoch++;
-    cn <= '0;
-    wr_cn <= '0;
-    cn_total = 0;
-    strobe_count = 0;
-    close_next = 0;
-    zdone_next = 0;
-    accept_number = 0;
-    @(negedge ak_clk);
-    in_resync = 0;
+    restart_counters();
     wait_crossing(40);
     $display("[tb] accepts after the restart");
     for (int i = 0; i < 10; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
@@ -1593,17 +1598,7 @@ module tb_l1;
     close_hold = 1 << 30;
     hold <= 1'b0;
     repeat (20) @(negedge ak_clk);
-    restart <= 1'b1;
-    epoch++;
-    cn <= '0;
-    wr_cn <= '0;
-    cn_total = 0;
-    strobe_count = 0;
-    close_next = 0;
-    zdone_next = 0;
-    accept_number = 0;
-    @(negedge ak_clk);
-    in_resync = 0;
+    restart_counters();
     wait_crossing(40);
     $display("[tb] restart, %0d accepts counted on the newest entry", behind);
     for (int i = 0; i < behind; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
