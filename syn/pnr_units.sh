@@ -4,6 +4,10 @@
 # Set the floorplan
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr) echo "CORE_UTILIZATION=45"; echo "PLACE_DENSITY=0.60" ;;
+  # Fit the 16 store macros in one row under a strip of standard cells. They
+  # are 97 % of the cell area, and a square core at 30 % spread the unit over
+  # a 435 um die with long clock and port wires.
+  ak_sto) echo "CORE_UTILIZATION=55"; echo "CORE_ASPECT_RATIO=0.55"; echo "PLACE_DENSITY=0.55" ;;
   *) echo "CORE_UTILIZATION=30"; echo "PLACE_DENSITY=0.55" ;;
 esac
 
@@ -13,6 +17,12 @@ esac
 # although the worst hold slack was positive in both.
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link) echo "HOLD_SLACK_MARGIN=20" ;;
+esac
+
+# Give every store macro a clock leaf of its own. In clusters of four a leaf
+# wire took up to 390 ps at the slow corner, so some macro clock pins came late.
+case "$1" in
+  ak_sto) echo "CTS_ARGS=-sink_clustering_enable -repair_clock_nets -macro_clustering_size 1" ;;
 esac
 
 # Reduce the units past 40,000 cells to about 30,000
