@@ -19,10 +19,10 @@ case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link) echo "HOLD_SLACK_MARGIN=20" ;;
 esac
 
-# Give every store macro a clock leaf of its own. In clusters of four a leaf
-# wire took up to 390 ps at the slow corner, so some macro clock pins came late.
+# Keep the store ports off the edges that the macro row lines. The pin placer
+# put 1,527 of 2,416 ports on the bottom edge, under the macros.
 case "$1" in
-  ak_sto) echo "CTS_ARGS=-sink_clustering_enable -repair_clock_nets -macro_clustering_size 1" ;;
+  ak_sto) echo "PLACE_PINS_ARGS=-exclude bottom:* -exclude left:0-175 -exclude right:0-175" ;;
 esac
 
 # Reduce the units past 40,000 cells to about 30,000
