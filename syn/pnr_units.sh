@@ -4,6 +4,10 @@
 # Set the floorplan
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr) echo "CORE_UTILIZATION=45"; echo "PLACE_DENSITY=0.60" ;;
+  # Fit the 16 store macros in one row under a strip of standard cells. They
+  # are 97 % of the cell area, and a square core at 30 % spread the unit over
+  # a 435 um die with long clock and port wires.
+  ak_sto) echo "CORE_UTILIZATION=55"; echo "CORE_ASPECT_RATIO=0.55"; echo "PLACE_DENSITY=0.55" ;;
   *) echo "CORE_UTILIZATION=30"; echo "PLACE_DENSITY=0.55" ;;
 esac
 
@@ -13,6 +17,12 @@ esac
 # although the worst hold slack was positive in both.
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link) echo "HOLD_SLACK_MARGIN=20" ;;
+esac
+
+# Keep the store ports off the edges that the macro row lines. The pin placer
+# put 1,527 of 2,416 ports on the bottom edge, under the macros.
+case "$1" in
+  ak_sto) echo "PLACE_PINS_ARGS=-exclude bottom:* -exclude left:0-175 -exclude right:0-175" ;;
 esac
 
 # Reduce the units past 40,000 cells to about 30,000
