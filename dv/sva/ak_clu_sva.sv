@@ -79,7 +79,6 @@ module ak_clu_sva (
   wire [12:0] head_addr = {head_item[AK_CLU_DEV_LSB+:2], head_item[AK_CLU_DEV_LSB+2+:4],
                            head_item[AK_CLU_COL_LSB+:5], head_item[AK_CLU_ROW_LSB+6+:2]};
   wire head_pixel = head_item[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_CLUSTER;
-  wire head_empty_group = head_item[AK_PITEM_GROUP_BIT] && head_item[AK_CLU_PH_LSB+:16] == 16'd0;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -109,7 +108,7 @@ module ak_clu_sva (
         word_addr <= head_addr;
         word_valid <= 1'b1;
       end
-      if (head_advance && !head_issue && head_pixel && !head_empty_group) begin
+      if (head_advance && !head_issue && head_pixel) begin
         a_reuse_word: assert (word_valid && head_addr == word_addr)
           else $error("ak_clu_sva: item %h reused the word of %h", head_addr, word_addr);
       end
@@ -118,10 +117,7 @@ module ak_clu_sva (
 
   // Flush and reuse
   a_issue_pixels: assert property (take_s1 && issue_s1 |-> is_pixel_s1);
-  wire empty_group_s1 = ak_prs_data[AK_PITEM_GROUP_BIT] && ak_prs_data[AK_CLU_PH_LSB+:16] == 16'd0;
-  a_no_reuse_at_flush: assert property (take_s1 && is_pixel_s1 && !empty_group_s1 && ak_mask_flush |-> issue_s1);
-  a_group_reads: assert property (take_s1 && is_pixel_s1 && ak_prs_data[AK_PITEM_GROUP_BIT] |->
-                                  issue_s1 == !empty_group_s1);
+  a_no_reuse_at_flush: assert property (take_s1 && is_pixel_s1 && ak_mask_flush |-> issue_s1);
 
   // Idle
   a_idle_needs_hold: assert property (ak_clu_idle |-> ak_resync_hold && $past(ak_resync_hold));

@@ -84,14 +84,9 @@ module ak_clu (
     end
   endfunction
 
-  // Run of single hits as it would cluster with no pixel masked, and current word
-  reg run_valid_q;
-  reg [AK_CN_W-1:0] run_cn_q;
-  reg [AK_DEV_W-1:0] run_dev_q;
-  reg [AK_COL_W-1:0] run_col_q;
-  reg [AK_ROW_W:0] run_next_row_q;
-  reg [COUNT_W-1:0] run_size_q;
-  reg word_valid_q;
+  // Issue tag and current word
+  reg tag_valid_q;
+  reg [AK_MASK_PORT_ADDR_W-1:0] tag_q;
   reg [AK_MASK_WORD_W-1:0] word_q;
   reg word_corr_q;
   reg word_unc_q;
@@ -129,22 +124,10 @@ module ak_clu (
   wire [AK_COL_W-1:0] col_s1 = ak_prs_data[AK_CLU_COL_LSB+:AK_COL_W];
   wire [1:0] block_s1 = ak_prs_data[AK_CLU_ROW_LSB+6+:2];
   wire [AK_MASK_PORT_ADDR_W-1:0] addr_s1 = {dev_s1[1:0], dev_s1[5:2], col_s1, block_s1};
-  wire [AK_CN_W-1:0] cn_s1 = ak_prs_data[AK_CLU_CN_LSB+:AK_CN_W];
-  wire [AK_ROW_W-1:0] row_s1 = ak_prs_data[AK_CLU_ROW_LSB+:AK_ROW_W];
-  wire [AK_PHS_W-1:0] ph_s1 = ak_prs_data[AK_CLU_PH_LSB+:AK_PHS_W];
-  wire is_group_s1 = ak_prs_data[AK_PITEM_GROUP_BIT];
-  wire is_single_s1 = is_pixel_s1 && !is_group_s1;
 
-  // Share the word of the hit before only within its unmasked run and mask word
-  wire joins_s1 = is_single_s1 && run_valid_q && (cn_s1 == run_cn_q) && (dev_s1 == run_dev_q) &&
-      (col_s1 == run_col_q) && ({1'b0, row_s1} == run_next_row_q) && (run_size_q < FULL_SIZE);
-  wire same_word_s1 = (row_s1[5:0] != 6'd0);
-
-  // A bank write flushes the shared word, so that a later hit sees the new one
-  wire reuse_s1 = joins_s1 && same_word_s1 && word_valid_q && !ak_mask_flush;
-
-  // A group without a pulse height reads nothing
-  wire issue_s1 = is_pixel_s1 && !reuse_s1 && (is_single_s1 || (ph_s1 != {AK_PHS_W{1'b0}}));
+  // Reuse the newest request's word, unless a bank write is flushing it
+  wire reuse_s1 = is_pixel_s1 && tag_valid_q && !ak_mask_flush && (tag_q == addr_s1);
+  wire issue_s1 = is_pixel_s1 && !reuse_s1;
 
   // Take an item while both queues have room
   wire item_room;
@@ -233,40 +216,23 @@ module ak_clu (
       .ak_count(answer_count)
   );
 
-  // Track the reads in flight and whether the newest word still holds
+  // Track the tag and the reads in flight
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      word_valid_q <= 1'b0;
+      tag_valid_q <= 1'b0;
+      tag_q <= {AK_MASK_PORT_ADDR_W{1'b0}};
       inflight_q <= {INFLIGHT_W{1'b0}};
       hold_q <= 1'b0;
     end else begin
       inflight_q <= inflight_next;
       hold_q <= ak_resync_hold;
       if (ak_mask_flush) begin
-        word_valid_q <= 1'b0;
+        tag_valid_q <= 1'b0;
       end
       if (take_s1 && issue_s1) begin
-        word_valid_q <= 1'b1;
+        tag_valid_q <= 1'b1;
+        tag_q <= addr_s1;
       end
-    end
-  end
-
-  // Follow the run; every token and group ends it
-  always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      run_valid_q <= 1'b0;
-      run_cn_q <= {AK_CN_W{1'b0}};
-      run_dev_q <= {AK_DEV_W{1'b0}};
-      run_col_q <= {AK_COL_W{1'b0}};
-      run_next_row_q <= {(AK_ROW_W + 1) {1'b0}};
-      run_size_q <= {COUNT_W{1'b0}};
-    end else if (take_s1) begin
-      run_valid_q <= is_single_s1;
-      run_cn_q <= cn_s1;
-      run_dev_q <= dev_s1;
-      run_col_q <= col_s1;
-      run_next_row_q <= {1'b0, row_s1} + {{AK_ROW_W{1'b0}}, 1'b1};
-      run_size_q <= joins_s1 ? run_size_q + COUNT_ONE : COUNT_ONE;
     end
   end
 
