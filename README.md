@@ -114,13 +114,13 @@ Each figure comes from the make target named beside it, run on this tree.
 | Window of 30 crossings, 5,000 crossings | 50,202 records on the zones, no mismatch, worst end marker 356 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
 | Translator table readback at the target load, 2,201 crossings | 1,784 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 128 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
-| Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved; `l1_restart` fails | every property proved | `make formal` |
+| Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved; `l1_restart` undecided at its 1,500 s time-out (step 18) | every property proved | `make formal` |
 | Writer unit timing at 450 MHz, slow corner, before placement (earlier tree) | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
-| Setup slack at 450 MHz, slow corner, before placement (earlier tree, commit 10f3d64) | worst +617.1 ps (`ak_mrg`, a link head valid flag to the head level of the next link, 32 levels), no failing path, worst of every other unit at least +799.1 ps | 333 ps (15 % of the period) | `make synth` |
-| Size (earlier tree, commit 10f3d64) | 596,240 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
-| Layout of `ak_com` at 450 MHz (tree of commit 93b145a, stamp 956b1fd57ac05d24) | 5,931 cells, 959.7 um2, no macro, every one of 5,959 nets routed, no DRC violation; setup slack +970.2 ps (slow) and +1,194.0 ps (fast), hold slack +102.3 ps and +46.6 ps, clock latency 155.8 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_com` |
-| Layout of `ak_link` at 450 MHz (tree of commit 93b145a, stamp dfdd432a6b8cec45), second attempt | 12,570 cells, 1 macro, 2,003.6 um2, every one of 12,477 nets routed, no DRC violation; setup slack +233.0 ps (slow) and +756.3 ps (fast), hold slack +63.1 ps and +7.8 ps, clock latency 243.3 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_link` |
-| Layout of `ak_xlt` at 450 MHz, second attempt (earlier tree, before stamps, clock latency 450 ps) | 11,662 cells, 4 macros, 15,239.5 um2, every one of 11,826 nets routed, no DRC violation; setup slack +205.7 ps (slow) and +690.8 ps (fast), hold slack +59.8 ps (slow) and -62.8 ps (fast, a scrubber register to a macro write-data pin) | no negative slack, every net routed, no DRC violation (missed) | `make pnr-ak_xlt` |
+| Setup slack at 450 MHz, slow corner, before placement (commit f5544e5) | worst +740.7 ps (`ak_csr`, an APB address bit to the read-data register, 21 levels), no failing path, worst of every other unit at least +755.5 ps (`ak_mrg`) | 333 ps (15 % of the period) | `make synth` |
+| Size (commit f5544e5) | 596,821 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
+| Layout of `ak_com` at 450 MHz (this tree, stamp 8f03c18f43c36c8c) | 5,931 cells, 959.7 um2, no macro, every one of 5,959 nets routed, no DRC violation; setup slack +970.2 ps (slow) and +1,194.0 ps (fast), hold slack +102.3 ps and +46.6 ps, clock latency 155.8 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_com` |
+| Layout of `ak_link` at 450 MHz (commit 00c2b47, stamp ba3ff2c8c4e875b9, with the one-read-per-cluster clusterizer that was taken back, so not this tree's stamp) | 12,848 cells, 1 macro, 2,030.3 um2, every one of 12,761 nets routed, no DRC violation; setup slack +277.4 ps (slow) and +753.1 ps (fast), hold slack +61.4 ps and +23.3 ps, clock latency 241.9 ps from the unit's tree, hold repaired to 20 ps. An earlier tree's link slice passed on commit 93b145a (stamp dfdd432a6b8cec45: setup +233.0 ps and +756.3 ps, hold +63.1 ps and +7.8 ps) | no negative slack, every net routed, no DRC violation | `make pnr-ak_link` |
+| Layout of `ak_xlt` at 450 MHz, second attempt (earlier tree, before stamps, clock latency 450 ps) | 11,662 cells, 4 macros, 15,239.5 um2, every one of 11,826 nets routed, no DRC violation; setup slack +205.7 ps (slow) and +690.8 ps (fast), hold slack +59.8 ps (slow) and -62.8 ps (fast, a scrubber register to a macro write-data pin). The third attempt, on this tree with hold repaired to 70 ps, stopped in clock-tree synthesis at the flow's buffer limit (Known issues, Layout) | no negative slack, every net routed, no DRC violation (missed) | `make pnr-ak_xlt` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
@@ -141,20 +141,22 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | Listed in `dv/known_failures.txt` with their reasons. `top_upsets`: `RETIRED` and `STORE_USED` now equal the model, but each of the two upset mask words is hit by three clusters of one frame and leaves one counted read and one error-log entry, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster. `ECC_CORRECTED` and `ECC_UNCORRECTABLE` therefore read 2 below the model each. The RTL's mask lookup shares a read between consecutive clusters on one word, and it has not been changed. `top_slipped_link`: one hit of crossing 195 is stored and flagged late, where the model has every hit of the slipped link late (`LATE_HITS` 20,399 against 20,400). It passed before the close-hold bound of the descriptor table and the trigger-unit changes were merged and has not been analysed. `top_slipped_pair` passes. `top_scrub_drop`: with the per-source generators, seed 44 places 60 store upsets and none of their write-backs is dropped, so the test no longer reaches the path it was written for (Untested paths). `formal-l1_restart`: an overflow event counted on a queued entry is numbered after that entry, so the first accept after a resync restart can carry event number 1 instead of 0 (found by the proof at step 10). A fix that keeps the first number of each count and the break of a restart passed the other trigger-unit proofs and tests on its own, but it implements the run limit of lost accepts differently from the tree's and was not merged. `top_clear_first` passes since link 1 is disabled and enabled again after its silence, which the test had not done, and since `CLUSTERS` is bounded by the hits stored before the read. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Port delays come from a virtual clock late by the unit's own clock insertion delay, measured at the slow corner after clock-tree synthesis of that layout and set before timing repair. `ak_com` and `ak_link` pass (results table). Hold is repaired to 20 ps in units without fakeram macros and to 70 ps in the others, because with 70 ps the repair after clock-tree synthesis of `ak_zrd` (6,875 endpoints) and of the first `ak_link` layout (1,925 endpoints) reached the flow's buffer limit although no hold slack was negative before repair. `ak_link` passes with hold slack of +7.8 ps at the fast corner. Not laid out on this tree: `ak_sto` (a run was started when this tree was submitted), `ak_xlt` (its second layout on an earlier tree failed hold at the fast corner by 62.8 ps), `ak_mrg`, `ak_zrd`, `ak_csr`, `ak_mon`, `ak_l1` and `ak_wr`. The reduced sizes for layout are chosen for four units and described in the design guide (Layout): `ak_csr` with `LINK_COUNT_W` 12, `LOG_PORTS` 4 and `LOG_WR_PORT` 3 (32,081 cells against 59,274), `ak_l1` with `QUEUE_DEPTH` 16 (30,250 against 43,568), `ak_mrg` with `QUEUE_DEPTH` 1 (29,630 against 45,947) and `ak_wr` with `ENTRY_W` 3 (33,448 against 53,675), counted by `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...` before the trigger-unit changes of this tree. The hit map of `ak_mon` (97,542 cells) has no parameter that brings it near 30,000, so it needs a layout of one bank or fewer banks, which is not built. The release is therefore not made. |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of an earlier tree passed `netlist_xreset`, `netlist_tmr` and `netlist_model` in Icarus (the figures of that run: 507 s, 397 s and 4,338 s, on 594,308 cells and 62 macros), but no block netlist of this tree has been made, so the netlist checks have not run on it. `make netlist-csr` passes on a full-size `ak_csr` netlist of this tree's control unit before the `ACCEPTS_LOST` counter was added (`netlist_xreset` in 36 s, `netlist_tmr` in 25 s). |
-| Synthesis figures | The block synthesis figures in the results table come from an earlier tree and have not been taken again on this one. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
+| Failing tests | Listed in `dv/known_failures.txt` with their reasons. `formal-l1_restart` is undecided: with step 7 of a resync waiting for the events owed from before the resync, and restarts only after the trigger unit's idle, `abc bmc3` found no failure in steps 0 to 17 and reached the 1,500 s time-out at step 18 of 24 (run alone). Before that rule the proof found two accepts of one overflow count that followed two different restarts, the second numbered 1 instead of 0. `top_upsets` fails as before (Mask). `top_slipped_link` (its hits now name crossings past their latest close), `top_scrub_drop` (upsets placed on slots the writer fills next), `l1_restart_twice` and `wr_free_wait` pass on this tree. |
+| Mask | The clusterizer shares one mask read between consecutive clusters on one word, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). A clusterizer that read once per cluster was built and passed `top_upsets`, the front-end tests and every other test of the CI run, but at the target load its extra reads held links back until crossings 606 to 616 of `e2e_load` closed incomplete with late hits (82 mismatches), so it was taken back. Meeting the reference at the target load needs more mask read bandwidth, which is not built. `HMAP_CHIPS` must be a power of two from 8 to 64, which nothing checks, and the reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. |
+| Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Port delays come from a virtual clock late by the unit's own clock insertion delay, measured at the slow corner after clock-tree synthesis and set before timing repair. That figure comes from placement-stage wire estimates and stays fixed for both corners: on the store it was 705.8 ps at the slow corner against 511.9 ps measured again after global routing (486.7 ps against 328.1 ps at the fast corner), so every unit output is held about 200 ps longer for hold than it needs and every input loses about as much setup. Measuring the latency after global routing, per corner, is not built. On this tree `ak_com` passes (results table). The other units did not reach a passing layout in this tree's runs, on a machine shared by up to six layouts, a CI run and the netlist checks: `ak_link` passed on commit 00c2b47 (12,848 cells, 1 macro, 2,030.3 um2, every one of 12,761 nets routed, no DRC violation, setup slack +277.4 ps slow and +753.1 ps fast, hold slack +61.4 ps and +23.3 ps, clock latency 241.9 ps), but that run had the clusterizer that reads the mask once per cluster, which was then taken back (Mask), so this tree's link slice has no layout of its own stamp. `ak_zrd` (38,286 cells) passed global routing with setup slack +651.8 ps and hold slack +20.3 ps at the slow corner (37,252 instances) and was stopped in detailed routing, with 2,177 violations open at 30 % of the first iteration, to leave the machine to the CI run. `ak_csr` at its reduced size reached global routing with setup slack +361.4 ps and hold slack +35.4 ps at the slow corner and no violation (34,929 instances), and its detailed routing was killed by the kernel for memory after 47 minutes at 9.3 GB, with 3,107 violations open in the first iteration. `ak_xlt` failed a third time, now in clock-tree synthesis: the hold repair to 70 ps (raised after its second layout failed hold at the fast corner by 62.8 ps on a scrubber-to-macro write-data path) found 2,210 endpoints below the margin (worst -8.0 ps), stalled at +14.4 ps on `clu_s2[21]` and reached the flow's buffer limit after 3,188 buffers. `ak_sto` got new floorplan settings (one row of the 16 macros in a 434 x 240 um die, no ports on the macro edges): its layout reached global routing with setup repaired to +0.28 ps (a bank 1 macro write-data pin) and hold repaired to +20.6 ps, below the 70 ps margin, and the run was stopped at the end of global routing. Its earlier layout failed in hold repair, not setup: the -232 ps to -100 ps figures of that run were hold slacks on macro address pins and read-data outputs, from clock leaf wires of up to 390 ps to the macros and the fixed port latency above. An encoding of each source's write data beside the grant, which moves the SECDED tree out of the request-to-macro path (synthesis +940.1 ps on that path against +755.1 ps, 2,281 cells more), passed the store tests and `e2e_load` but is not in this tree, because it has not been laid out. `ak_l1` and `ak_wr` were started on this tree and stopped for memory after the `ak_csr` routing was killed, `ak_mon` was stopped in its floorplan for the same reason, and `ak_mrg` was not started. The reduced sizes are `ak_csr` with `LINK_COUNT_W` 12, `LOG_PORTS` 4 and `LOG_WR_PORT` 3 (32,081 cells against 59,274), `ak_l1` with `QUEUE_DEPTH` 16 (30,250 against 43,568, before the restart-break and resync changes), `ak_mrg` with `QUEUE_DEPTH` 1 (29,630 against 45,947), `ak_wr` with `ENTRY_W` 3 (33,448 against 53,675) and `ak_mon` with `HMAP_CHIPS` 8 (27,731 against 112,649), each counted by `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...`. Hold is repaired to 20 ps in units without fakeram macros and to 70 ps in the others. The release is not marked, because most units have no passing layout. |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of commit f5544e5 (596,821 cells, 62 macros) passed `netlist_xreset` (490 s) and `netlist_tmr` (611 s) in Icarus, run from a copy of that commit. `netlist_model` was stopped after 3,291 s at cycle 1,014 of 5,532, to free memory for the layouts, so it is not a pass. This tree changes the clusterizer, the hit map, the trigger unit and the free-list manager since that commit, and it has not been synthesized, so no netlist check has run on it. |
+| Synthesis figures | The block synthesis figures in the results table come from commit f5544e5, before this tree's changes to the clusterizer, the hit map, the trigger unit and the free-list manager. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
-| Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. The unit testbenches `tb_ak_front_chain` and `tb_link_selftest` still draw from the shared `$urandom` stream. |
+| Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. `tb_ak_front_chain` and `tb_link_selftest` now draw from per-source generators too, and their plain and coverage builds gave byte-identical stimulus logs in all 15 of their tests. Twenty-three other unit testbenches (for example `tb_l1`, `tb_wr`, `tb_ak_clu`) and two checkers (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) still draw from `$urandom`, so their stimulus can differ between the plain and the coverage build. |
 | CI time | A cold-cache `.ci/run` of this tree took 12,371 s of processor time against the target of 7,200 s, which is missed after two attempts. On 2 cores that run needs at least 6,185 s of wall time, close to the 2-hour limit. This tree compiles the one generated file of `tb_ak_pdc` over 8 MB at `-O0` (61 s against more than 10 minutes at `-O1`, same simulation time in `e2e_wrap`), hashes the test keys in one call, and lets later mutants of a model share the compiler cache of the first. The largest steps are the tests (6,906 s), the mutants (3,909 s) and the proofs (1,430 s, with `store_event` at 947 s and `l1_lost` at 618 s). Binding every checker into the shared build would save the second `tb_ak_pdc` build, but `e2e_recovery` then fails (Top-level checks). Building the mutants with coverage, so that they share objects with the unit tests, and `-O0` for short unit tests are not tried. On 2 cores the proofs' 1,500 s time-out may be reached by `store_event`. |
-| Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva` and `e2e_load_sva` (2,000 crossings). Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). Binding every checker into the shared coverage build instead would save that build, but in such a build `e2e_recovery` failed at crossing 17,000: `a_free_taken` of `ak_l1_sva` fired when a free command for crossing 025 waited 18 cycles for the writer. The checker uses the bound for a single starved request, and whether the wait breaks the interface reference (Expiry) has not been analysed. `e2e_recovery` therefore runs without the checkers. The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
-| Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead, and no unit test reaches that drop. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
-| Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` and `top_slipped_pair` an end marker came up to 184 cycles after the earliest close the model allows, and the reference gives no end-marker bound for late flags above the budget rates. |
+| Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings) and `e2e_recovery_sva` (8,000 crossings). Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
+| Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
+| Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log takes the writer's queue ahead of the other sources, so a writer entry that leaves `ak_wr_log` is lost only at a full log (`csr_errlog_sources`). While the writer sends an entry in every cycle the other sources wait, and a third entry of one of them in that time is lost. `wr_log_full` fills the writer's queue with tokens of closed crossings and corrected table and free-list results, and checks its drops against a model of the queue. |
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
-| Untested paths | A scrub write-back dropped because a store word was written after the scrub read is reached at the top level only rarely. `top_scrub_drop` places single upsets on the next free slot of filling pages just before the store scrubber reads them, and all but a few of them are written back or overwritten before the read. With seed 44 one write-back is dropped in 14,000 crossings (58 upsets), while it waited for an idle cycle, and seed 43 dropped none in 40,000 crossings (148 upsets), so a change of seed or of the writer's timing can leave the test without a drop, which it then reports as a failure. With the per-source generators of the testbench that has happened at seed 44 (60 upsets, 45 written back, none dropped), and the test is listed as failing. The seed has not been changed to find another drop. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
+| Untested paths | `top_scrub_drop` now places a single upset on each unwritten slot of a page popped for the writer in the last W + 4 crossings (slot 0 from 8 cycles after the pop), as the store scrubber is about to read it, so that record writes land between scrub reads and their write-backs. At seed 44 it placed 189 upsets, 153 were written back and 21 dropped, and every dropped word holds a record that the model expects. The test fails when no write-back is dropped, and a run of fewer than about 2,500 crossings places none. It tells a dropped write-back from the scrubber's state and port signals, so its detection rests on internal names. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Uncorrectable descriptor | A quarantine whose descriptor is uncorrectable now adds nothing to `RETIRED` and is logged with the crossing id, as the interface reference (ECC) states (`l1_ecc`, `wr_quarantine_unknown`, `top_upsets`). Every quarantine also leaves an entry of the trigger unit (cause 16, source 21) beside the writer's, which the reference does not name. The reference does not say which record of a page gives a walk its link: an uncorrectable record in slot 1 did not cut the walk in `top_upsets`, so a chain quarantined with a correctable descriptor is not reached at the top level. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker recovers too, because the parser keeps `e` stale for the rest of the pending state; `front_prs_long_loss` runs it for a link 21 crossings behind that loses 4,090 frames, and no top-level test does. The receiver's frame-too-long log entry is checked in `top_counters`. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
