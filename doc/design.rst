@@ -386,6 +386,18 @@ repair. ``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``,
 and ``ak_link`` the 70 ps margin put 6,875 and 1,925 endpoints
 below it, and the repair stopped at the flow's buffer limit.
 
+The store is mostly macros, so its floorplan is set apart. A utilization of 55 %
+with an aspect ratio of 0.55 gives a die of 434 by 240 um, in which the macro
+placer puts the 16 macros in one row and leaves a channel for the logic, and
+``PLACE_PINS_ARGS`` keeps the ports off the bottom edge and off the sides beside
+the macros. The default pin placement had put most ports under the macro row.
+
+The latency that the script sets comes from placement-stage wire estimates and
+is kept for both corners. The routed tree is faster: on the store the mean
+latency was 705.8 ps before routing and 511.9 ps after global routing at the
+slow corner. Unit outputs are therefore held longer for hold, and unit inputs
+lose setup, by the difference.
+
 Every layout and every netlist carries a stamp. It is a hash of the unit's
 sources and headers from its file lists, ``syn/config.mk``, the SDC, the
 unit's settings and parameters and the flow scripts of ``syn/`` that shape the
