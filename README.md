@@ -103,13 +103,13 @@ Each figure comes from the make target named beside it, run on this tree.
 | Hit map at the target load | 162,804 updates at 0.844 per cycle, none dropped | no update dropped | `make test-csr_hmap_rate` |
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
 | Target load, 20,000 crossings | 203,175 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
-| End-marker latency at the target load | worst 142 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
+| End-marker latency at the target load | worst 145 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
 | Descriptor table scrub pass at period 8 | 11 passes, longest 17,035 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
 | Descriptor table close hold | worst 7 cycles in a row with late flags of two crossings in every cycle (28 before the bound); exhaustive search: close hold 7, read wait 12, scrub grant 19 | `AK_DT_CLOSE_HOLD_MAX` 7, `AK_DT_WAIT_MAX` 12, `AK_DT_SCRUB_GRANT_MAX` 19 | `make test-wr_desc_close_starve`, `make wr-desc-port-bound` |
 | Accepts without an entry | 1,155 accepts into a stalled readout: 32 take an entry, 1,023 are answered by overflow events, 100 get no event, and `ACCEPTS_LOST` reads 100; `ACCEPTS` equals `EVENTS` plus `ACCEPTS_LOST` after the drain | each accept without an event counted and logged | `make test-top_accepts_lost` |
 | Stimulus across builds | `top_mixed` at seed 44: stimulus logs of the shared coverage build and of the build with every checker bound identical, line by line | identical | `make test-top_stim_match` |
 | Peak store occupancy at the target load | STORE_PEAK 2,981 pages (testbench count 2,991, model 2,988 to 3,004) | printed | `make test-e2e_load` |
-| Period 8, 20,000 crossings | 135,513 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 125 cycles against 168, STORE_PEAK 2,116 pages (testbench count 2,125, model 2,122 to 2,140) | no cluster dropped | `make test-e2e_p8` |
+| Period 8, 20,000 crossings | 135,513 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 127 cycles against 168, STORE_PEAK 2,116 pages (testbench count 2,125, model 2,122 to 2,140) | no cluster dropped | `make test-e2e_p8` |
 | Recovery, 20,000 crossings | 445 faults, every one flagged, no crossing away from a fault flagged, every realignment within 164 cycles of the next sync word, 19,574 unflagged crossings equal to the model, 202,871 records on the zones, worst end marker 152 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
 | Window of 30 crossings, 5,000 crossings | 50,202 records on the zones, no mismatch, worst end marker 356 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
@@ -125,11 +125,11 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 1,950 s wall for a local `.ci/run` of this tree on 8 cores with a cold compiler cache, beside a unit layout, and 12,371 s of processor time added up over every step (static checks 117 s, tests 6,906 s, coverage 6 s, proofs 1,430 s, mutants 3,909 s), which puts a 2-core machine at 6,185 s of wall time at least. That run ended 318 passed, 2 failed, on two proof wrappers that did not yet follow the trigger-unit and free-list changes, fixed after it and run alone | 7,200 s of processor time (missed) | `.ci/run` |
+| CI time | 1,877 s wall for a local `.ci/run` of commit 7a6b51d (this tree's RTL and tests) on 8 cores with a cold compiler cache, ending 331 passed, 0 failed, and 12,690 s of processor time added up over every step (static checks 112 s, tests 7,271 s, coverage 7 s, proofs 2,520 s, mutants 2,775 s), which puts a 2-core machine at 6,345 s of wall time at least | 7,200 s of processor time (missed) | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke`,
-`top_xlt_readback` and the CI time come from the local `.ci/run` of this tree
-before its last fixes (two proof wrappers and documents). The unit figures come
+`top_xlt_readback` and the CI time come from the local `.ci/run` of commit 7a6b51d,
+which has this tree's RTL and tests (later commits change documents only). The unit figures come
 from the branch that changed the unit, and the layout and synthesis figures
 name their tree.
 
@@ -150,7 +150,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. `tb_ak_front_chain` and `tb_link_selftest` now draw from per-source generators too, and their plain and coverage builds gave byte-identical stimulus logs in all 15 of their tests. Twenty-three other unit testbenches (for example `tb_l1`, `tb_wr`, `tb_ak_clu`) and two checkers (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) still draw from `$urandom`, so their stimulus can differ between the plain and the coverage build. |
-| CI time | A cold-cache `.ci/run` of this tree took 12,371 s of processor time against the target of 7,200 s, which is missed after two attempts. On 2 cores that run needs at least 6,185 s of wall time, close to the 2-hour limit. This tree compiles the one generated file of `tb_ak_pdc` over 8 MB at `-O0` (61 s against more than 10 minutes at `-O1`, same simulation time in `e2e_wrap`), hashes the test keys in one call, and lets later mutants of a model share the compiler cache of the first. The largest steps are the tests (6,906 s), the mutants (3,909 s) and the proofs (1,430 s, with `store_event` at 947 s and `l1_lost` at 618 s). Binding every checker into the shared build would save the second `tb_ak_pdc` build, but `e2e_recovery` then fails (Top-level checks). Building the mutants with coverage, so that they share objects with the unit tests, and `-O0` for short unit tests are not tried. On 2 cores the proofs' 1,500 s time-out may be reached by `store_event`. |
+| CI time | A cold-cache `.ci/run` of this tree took 12,690 s of processor time against the target of 7,200 s, which is missed after two attempts. On 2 cores that run needs at least 6,345 s of wall time, close to the 2-hour limit. The largest steps are the tests (7,271 s), the mutants (2,775 s) and the proofs (2,520 s). An earlier local run of this tree's predecessor, on a machine shared with up to six layouts and the netlist checks, took 3,604 s of wall time and 15,779 s of processor time, and four proofs (`store_event`, `store_own`, `store_late`, `mrg_flow`) reached the 1,500 s time-out there, so on 2 cores or a loaded machine the proofs may time out. Binding every checker into the shared build would save the second `tb_ak_pdc` build, which is not tried. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings) and `e2e_recovery_sva` (8,000 crossings). Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the bounds for a single starved request, and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
