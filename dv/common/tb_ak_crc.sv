@@ -27,9 +27,11 @@ module tb_ak_crc;
   endtask
 
   initial begin
+    ak_tb_pkg::ak_tb_random vector_random;
     logic [71:0] msg = "123456789";
     logic [15:0] s16;
     logic [31:0] s32;
+    vector_random = new("vectors");
     // check values: whole words first, last byte through the 8-bit instance
     c16_in = 16'hFFFF; din = {32'd0, msg[71:40]}; #1 s16 = c16_32;
     c16_in = s16;      din = {32'd0, msg[39:8]};  #1 s16 = c16_32;
@@ -43,7 +45,7 @@ module tb_ak_crc;
     cmp(s32 ^ 32'hFFFFFFFF, 32'hFC891918, "CRC-32/BZIP2 check");
     // random states and data
     for (int t = 0; t < 20000; t++) begin
-      c16_in = 16'($urandom); c32_in = $urandom; din = {$urandom, $urandom};
+      c16_in = 16'(vector_random.next()); c32_in = vector_random.next(); din = vector_random.next64();
       if (t < 64) begin din = 64'd1 << t; c16_in = 0; c32_in = 0; end
       #1;
       cmp({16'd0, c16_8},  {16'd0, ref16(c16_in, din, 8)},  "crc16/8");
@@ -52,6 +54,7 @@ module tb_ak_crc;
       cmp(c32_8,  ref32(c32_in, din, 8),  "crc32/8");
       cmp(c32_64, ref32(c32_in, din, 64), "crc32/64");
     end
+    $display("source %s: %0d draws", vector_random.name, vector_random.draws);
     if (errors == 0) $display("TEST PASSED"); else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end

@@ -29,7 +29,7 @@ common_secded_TOP   := tb_ak_secded
 common_secded_FILES := -f rtl/common.f dv/common/tb_ak_secded.sv
 
 common_crc_TOP   := tb_ak_crc
-common_crc_FILES := -f rtl/common.f dv/common/tb_ak_crc.sv
+common_crc_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_crc.sv
 
 common_tmr_TOP   := tb_ak_tmr_reg
 common_tmr_FILES := -f rtl/common.f dv/common/tb_ak_tmr_reg.sv
