@@ -3,7 +3,7 @@ TESTS += common_fifo common_pipe common_ram common_ram_asap7 common_rst_sync \
          common_secded common_crc common_tmr common_arb
 
 common_fifo_TOP   := tb_ak_fifo
-common_fifo_FILES := -f rtl/common.f dv/sva/ak_fifo_sva.sv dv/common/tb_ak_fifo.sv
+common_fifo_FILES := -f rtl/common.f dv/sva/ak_fifo_sva.sv dv/tb/ak_tb_pkg.sv dv/common/tb_ak_fifo.sv
 
 common_pipe_TOP   := tb_ak_pipe_reg
 common_pipe_FILES := -f rtl/common.f dv/sva/ak_pipe_reg_sva.sv dv/common/tb_ak_pipe_reg.sv
