@@ -8,7 +8,14 @@ module tb_ak_pipe_reg;
   logic [W-1:0] in_data = 0, out_data;
   logic [W-1:0] sb[$];
   int errors = 0, pops = 0, pin = 50, pout = 50;
+  ak_tb_pkg::ak_tb_random push_random;
+  ak_tb_pkg::ak_tb_random ready_random;
   always #5 clk = ~clk;
+
+  initial begin
+    push_random = new("push");
+    ready_random = new("ready");
+  end
 
   ak_pipe_reg #(.WIDTH(W)) u_pipe (
     .ak_clk(clk), .ak_rst_n(rst_n), .ak_in_valid(in_valid), .ak_in_ready(in_ready), .ak_in_data(in_data),
@@ -25,10 +32,10 @@ module tb_ak_pipe_reg;
     end
     #1;
     if (!in_valid || in_ready) begin
-      in_valid <= ($urandom % 100) < pin;
-      in_data  <= W'($urandom);
+      in_valid <= push_random.draw(100) < pin;
+      in_data  <= W'(push_random.next());
     end
-    out_ready <= ($urandom % 100) < pout;
+    out_ready <= ready_random.draw(100) < pout;
   end
 
   initial begin
@@ -44,6 +51,8 @@ module tb_ak_pipe_reg;
     pin = 60; pout = 30;
     repeat (1000) @(posedge clk);
     $display("pops %0d", pops);
+    foreach (ak_tb_pkg::sources[i])
+      $display("source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     if (errors == 0 && pops > 1000) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -6,7 +6,7 @@ common_fifo_TOP   := tb_ak_fifo
 common_fifo_FILES := -f rtl/common.f dv/sva/ak_fifo_sva.sv dv/tb/ak_tb_pkg.sv dv/common/tb_ak_fifo.sv
 
 common_pipe_TOP   := tb_ak_pipe_reg
-common_pipe_FILES := -f rtl/common.f dv/sva/ak_pipe_reg_sva.sv dv/common/tb_ak_pipe_reg.sv
+common_pipe_FILES := -f rtl/common.f dv/sva/ak_pipe_reg_sva.sv dv/tb/ak_tb_pkg.sv dv/common/tb_ak_pipe_reg.sv
 
 common_ram_TOP   := tb_ak_ram_sp
 common_ram_FILES := -f rtl/common.f dv/common/tb_ak_ram_sp.sv
