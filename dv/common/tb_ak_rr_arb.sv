@@ -5,6 +5,7 @@ module arb_h #(parameter int N = 4) (input logic clk, input logic rst_n, input i
   logic [N-1:0] req, gnt, gnt_hist[$];
   logic         adv;
   int           last;
+  ak_tb_pkg::ak_tb_random request_random;
 
   ak_rr_arb #(.N(N)) u_arb (.ak_clk(clk), .ak_rst_n(rst_n), .ak_req(req), .ak_advance(adv), .ak_gnt(gnt));
 
@@ -13,11 +14,14 @@ module arb_h #(parameter int N = 4) (input logic clk, input logic rst_n, input i
     return '0;
   endfunction
 
-  initial begin errors = 0; last = N - 1; req = '0; adv = 0; end
+  initial begin
+    errors = 0; last = N - 1; req = '0; adv = 0;
+    request_random = new($sformatf("arb%0d.request", N));
+  end
 
   always @(negedge clk) begin
-    req = (mode == 0) ? {N{1'b1}} : N'($urandom);
-    adv = (mode == 0) ? 1'b1 : ($urandom % 3) != 0;
+    req = (mode == 0) ? {N{1'b1}} : N'(request_random.next());
+    adv = (mode == 0) ? 1'b1 : request_random.draw(3) != 0;
   end
 
   always @(posedge clk) begin
@@ -60,6 +64,8 @@ module tb_ak_rr_arb;
       mode = k % 2;
       repeat (1000) @(posedge clk);
     end
+    foreach (ak_tb_pkg::sources[i])
+      $display("source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     if (e1 + e3 + e5 + e8 == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", e1 + e3 + e5 + e8);
     $finish;
