@@ -8,6 +8,8 @@ module tb_ak_secded;
   logic        corr, unc;
   logic [7:0]  col [0:71];
   int          errors = 0, checks = 0;
+  ak_tb_pkg::ak_tb_random word_random;
+  ak_tb_pkg::ak_tb_random error_random;
 
   ak_secded_enc u_enc (.ak_data(enc_in), .ak_code(enc_out));
   ak_secded_dec u_dec (.ak_code(dec_in), .ak_data(dec_data), .ak_corrected(corr), .ak_uncorrectable(unc));
@@ -42,11 +44,13 @@ module tb_ak_secded;
   endtask
 
   function automatic logic [63:0] rnd64();
-    return {$urandom, $urandom};
+    return word_random.next64();
   endfunction
 
   initial begin
     int n = 0;
+    word_random = new("words");
+    error_random = new("errors");
     for (int v = 0; v < 256; v++) if ($countones(v) == 3) col[n++] = 8'(v);
     for (int k = 0; k < 8; k++) col[56+k] = 8'((8'h1F << k) | (8'h1F >> (8 - k)));
     for (int j = 0; j < 8; j++) col[64+j] = 8'(1 << j);
@@ -77,20 +81,22 @@ module tb_ak_secded;
     end
     // random double errors
     for (int t = 0; t < 20000; t++) begin
-      automatic int p = $urandom % 72, q;
+      automatic int p = error_random.draw(72), q;
       logic [71:0] w;
-      do q = $urandom % 72; while (q == p);
+      do q = error_random.draw(72); while (q == p);
       enc_in = rnd64(); #1;
       w = enc_out ^ (72'd1 << p) ^ (72'd1 << q);
       check_dec(w, w[63:0], 0, 1, "double-rnd");
     end
     // random words: compare with the reference decoder
     for (int t = 0; t < 20000; t++) begin
-      automatic logic [71:0] w = {8'($urandom), rnd64()};
+      automatic logic [71:0] w = {8'(word_random.next()), rnd64()};
       automatic logic [65:0] r = ref_decode(w);
       check_dec(w, r[63:0], r[64], r[65], "garbage");
     end
     $display("%0d decodes checked", checks);
+    foreach (ak_tb_pkg::sources[i])
+      $display("source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     if (errors == 0) $display("TEST PASSED"); else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end

@@ -26,7 +26,7 @@ common_rst_sync_TOP   := tb_ak_rst_sync
 common_rst_sync_FILES := -f rtl/common.f dv/common/tb_ak_rst_sync.sv
 
 common_secded_TOP   := tb_ak_secded
-common_secded_FILES := -f rtl/common.f dv/common/tb_ak_secded.sv
+common_secded_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_secded.sv
 
 common_crc_TOP   := tb_ak_crc
 common_crc_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_crc.sv
