@@ -7,6 +7,8 @@ module tb_ak_tmr_reg;
   logic clk = 0, rst_n = 0, en = 0, mism;
   logic [W-1:0] d = 0, q, exp_q;
   int errors = 0, pulses = 0;
+  ak_tb_pkg::ak_tb_random load_random;
+  ak_tb_pkg::ak_tb_random upset_random;
   always #5 clk = ~clk;
 
   ak_tmr_reg #(.WIDTH(W), .RESET_VALUE(RV)) u_tmr (
@@ -37,6 +39,8 @@ module tb_ak_tmr_reg;
   always @(posedge clk) if (rst_n && mism) pulses++;
 
   initial begin
+    load_random = new("loads");
+    upset_random = new("upsets");
     @(posedge clk); #1;             // rst_n low from time 0: reset at the edge
     exp_q = RV; check("reset");
     @(posedge clk);
@@ -44,18 +48,18 @@ module tb_ak_tmr_reg;
     for (int k = 0; k < 200; k++) begin
       int n, b, hold;
       // load a new value
-      @(negedge clk); en = 1; d = W'($urandom);
-      @(negedge clk); en = 0; exp_q = d; d = W'($urandom);
+      @(negedge clk); en = 1; d = W'(load_random.next());
+      @(negedge clk); en = 0; exp_q = d; d = W'(load_random.next());
       check("load");
       // upset one bit of one copy mid-cycle (k odd: during an enable, where
       // the new value overwrites it)
-      n = $urandom % 3; b = $urandom % W; hold = k % 2;
+      n = upset_random.draw(3); b = upset_random.draw(W); hold = k % 2;
       @(posedge clk); #2;
       upset(n, b);
       #1;
       if (q !== exp_q) begin errors++; $display("upset: q %h, expected %h", q, exp_q); end
       if (copy(n) === exp_q) begin errors++; $display("upset did not land"); end
-      if (hold) begin en = 1; d = W'($urandom); end
+      if (hold) begin en = 1; d = W'(load_random.next()); end
       @(posedge clk); #1;
       if (hold) begin en = 0; exp_q = d; end
       check("repaired");
@@ -63,6 +67,8 @@ module tb_ak_tmr_reg;
       @(posedge clk); #1;
       if (mism !== 0) begin errors++; $display("ak_mismatch longer than one cycle"); end
     end
+    foreach (ak_tb_pkg::sources[i])
+      $display("source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     if (pulses != 200) begin errors++; $display("pulses %0d, expected 200", pulses); end
     if (errors == 0) $display("TEST PASSED"); else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -32,7 +32,7 @@ common_crc_TOP   := tb_ak_crc
 common_crc_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_crc.sv
 
 common_tmr_TOP   := tb_ak_tmr_reg
-common_tmr_FILES := -f rtl/common.f dv/common/tb_ak_tmr_reg.sv
+common_tmr_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_tmr_reg.sv
 
 common_arb_TOP   := tb_ak_rr_arb
 common_arb_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_rr_arb.sv
