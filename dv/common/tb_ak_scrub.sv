@@ -76,6 +76,8 @@ module tb_ak_scrub;
   logic pending_corr;
   logic pending_stale;
   logic [ADDR_W-1:0] pending_addr;
+  ak_tb_pkg::ak_tb_random traffic_random;
+  ak_tb_pkg::ak_tb_random upset_random;
 
   task automatic fail(string why);
     $display("TEST FAILED: %s", why);
@@ -109,9 +111,9 @@ module tb_ak_scrub;
   // Check the scrubber's requests against the memory model
   always @(posedge clk) begin
     if (rst_n) begin
-      busy_other <= ($urandom_range(0, 3) == 0);
-      mem_wr <= ($urandom_range(0, 7) == 0);
-      mem_wr_addr <= $urandom_range(0, DEPTH - 1);
+      busy_other <= traffic_random.draw(4) == 0;
+      mem_wr <= traffic_random.draw(8) == 0;
+      mem_wr_addr <= ADDR_W'(traffic_random.draw(DEPTH));
       if (mem_wr) begin
         mem_err[mem_wr_addr] = 0;
         if (pending_corr && mem_wr_addr == pending_addr) begin
@@ -171,6 +173,8 @@ module tb_ak_scrub;
   end
 
   initial begin
+    traffic_random = new("traffic");
+    upset_random = new("upsets");
     enable = 1'b1;
     interval = INTERVAL[15:0];
     next_addr = 0;
@@ -183,7 +187,7 @@ module tb_ak_scrub;
     mem_wr = 1'b0;
     mem_wr_addr = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      mem_data[i] = {$urandom, $urandom};
+      mem_data[i] = upset_random.next64();
       mem_err[i] = 0;
     end
     busy_other = 1'b0;
@@ -194,11 +198,13 @@ module tb_ak_scrub;
     // Upset random words while the scrubber runs
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
-      if ($urandom_range(0, 40) == 0) mem_err[$urandom_range(0, DEPTH - 1)] = $urandom_range(1, 2);
+      if (upset_random.draw(41) == 0) mem_err[upset_random.draw(DEPTH)] = 1 + upset_random.draw(2);
     end
 
     $display("[scrub] reads %0d, write-backs %0d, dropped %0d, corrected %0d, uncorrectable %0d", reads,
              writebacks, dropped, corr_seen, unc_seen);
+    foreach (ak_tb_pkg::sources[i])
+      $display("[scrub] source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     if (reads < CYCLES / (INTERVAL + LATENCY + 8)) fail("scrubber made too few reads");
     if (writebacks == 0 || corr_seen == 0 || unc_seen == 0) fail("a case was not exercised");
     if (writebacks > corr_seen) fail("more write-backs than corrected reads");

@@ -39,4 +39,4 @@ common_arb_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_rr_arb.sv
 
 TESTS += common_scrub
 common_scrub_TOP   := tb_ak_scrub
-common_scrub_FILES := -f rtl/common.f dv/common/tb_ak_scrub.sv
+common_scrub_FILES := -f rtl/common.f dv/tb/ak_tb_pkg.sv dv/common/tb_ak_scrub.sv
