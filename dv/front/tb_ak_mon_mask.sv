@@ -81,6 +81,7 @@ module tb_ak_mon_mask;
   int corr_lookups;
   int lookups, table_writes, table_reads, flushes, corr_events, unc_events;
   logic [37:0] logq[$];
+  ak_tb_pkg::ak_tb_random table_random;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
@@ -111,6 +112,9 @@ module tb_ak_mon_mask;
     logic [63:0] expect_data;
     logic [63:0] alt_data;
     bit racy;
+    ak_tb_pkg::ak_tb_random port_random;
+
+    initial port_random = new($sformatf("port%0d", p));
 
     assign mask_req[p] = req_q;
     assign mask_addr[p*13+:13] = addr_q;
@@ -142,9 +146,9 @@ module tb_ak_mon_mask;
           req_q <= 1'b1;
           addr_q <= direct_addr;
           direct_go = 0;
-        end else if (!req_q && !pending && ($urandom % 100) < ports_pct) begin
+        end else if (!req_q && !pending && port_random.draw(100) < ports_pct) begin
           req_q <= 1'b1;
-          addr_q <= ($urandom % 4 == 0) ? 13'($urandom) : 13'($urandom % 64);
+          addr_q <= (port_random.draw(4) == 0) ? 13'(port_random.next()) : 13'(port_random.draw(64));
         end
       end
     end
@@ -267,13 +271,16 @@ module tb_ak_mon_mask;
   task automatic random_traffic(input int accesses);
     ports_pct = 40;
     for (int i = 0; i < accesses; i++) begin
-      logic [12:0] index = ($urandom % 2) ? 13'($urandom) : {4'($urandom % 2), 2'($urandom), 5'($urandom % 2), 2'($urandom)};
-      if ($urandom % 3 != 0) begin
-        tbl_write(index, {$urandom, $urandom});
+      logic [12:0] index;
+      if (table_random.draw(2) != 0) index = 13'(table_random.next());
+      else
+        index = {4'(table_random.draw(2)), 2'(table_random.next()), 5'(table_random.draw(2)), 2'(table_random.next())};
+      if (table_random.draw(3) != 0) begin
+        tbl_write(index, table_random.next64());
       end else begin
         tbl_read_check(index);
       end
-      repeat ($urandom % 8) @(negedge clk);
+      repeat (table_random.draw(8)) @(negedge clk);
     end
   endtask
 
@@ -360,9 +367,11 @@ module tb_ak_mon_mask;
     for (int k = 0; k < 7; k++) begin
       logic [10:0] word;
       logic [12:0] index;
-      logic [63:0] old_value = {$urandom, $urandom};
-      logic [63:0] new_value = {$urandom, $urandom};
+      logic [63:0] old_value;
+      logic [63:0] new_value;
       int read_at, write_at, waited;
+      old_value = table_random.next64();
+      new_value = table_random.next64();
       repeat (20) @(negedge clk);
       word = u_dut.u_bank[0].u_scrub.addr_q + 11'd3;
       index = {word[10:7], 2'd0, word[6:0]};
@@ -399,12 +408,13 @@ module tb_ak_mon_mask;
   endtask
 
   initial begin
+    table_random = new("table");
     $display("[mask] reset from random state");
     reset_and_sweep(0);
     $display("[mask] lookups from every port with table traffic");
     random_traffic(1500);
     quiesce();
-    for (int i = 0; i < 200; i++) tbl_read_check(13'($urandom));
+    for (int i = 0; i < 200; i++) tbl_read_check(13'(table_random.next()));
     $display("[mask] %0d lookups, %0d table writes, %0d reads, %0d flushes", lookups, table_writes, table_reads, flushes);
     if (flushes < table_writes) fail("a table write sent no flush");
     ecc_cases();
@@ -417,6 +427,8 @@ module tb_ak_mon_mask;
     quiesce();
     if (lookups < 20000) fail($sformatf("only %0d lookups", lookups));
     $display("[mask] %0d lookups, %0d table writes, %0d reads", lookups, table_writes, table_reads);
+    foreach (ak_tb_pkg::sources[i])
+      $display("[mask] source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     $display("TEST PASSED");
     $finish;
   end

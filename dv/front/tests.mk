@@ -23,7 +23,7 @@ front_clu_TOP   := tb_ak_clu
 front_clu_FILES := -f rtl/ak_clu.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv dv/front/tb_ak_clu.sv
 
 front_mon_mask_TOP   := tb_ak_mon_mask
-front_mon_mask_FILES := -f rtl/ak_mon_mask.f +incdir+rtl/front dv/sva/ak_mon_mask_sva.sv dv/front/tb_ak_mon_mask.sv
+front_mon_mask_FILES := -f rtl/ak_mon_mask.f +incdir+rtl/front dv/sva/ak_mon_mask_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_mon_mask.sv
 
 # Sixteen clusterizers on the mask at the target load, at period 12 and 8
 TESTS += front_clu_load front_clu_load_p8
