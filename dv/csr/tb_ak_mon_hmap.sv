@@ -76,6 +76,19 @@ module tb_ak_mon_hmap #(
   int hot_percent = 30;
   int hot_words[4] = '{5, 700, 701, 2047};
 
+  // Random sources: handshakes, cluster contents, the target load and the table reads
+  ak_tb_pkg::ak_tb_random handshake_random;
+  ak_tb_pkg::ak_tb_random cluster_random;
+  ak_tb_pkg::ak_tb_random load_random;
+  ak_tb_pkg::ak_tb_random table_random;
+
+  initial begin
+    handshake_random = new("handshake");
+    cluster_random = new("clusters");
+    load_random = new("load");
+    table_random = new("table");
+  end
+
   task automatic fail(input string reason);
     $display("TEST FAILED: %s", reason);
     $fatal(1, "%s", reason);
@@ -129,26 +142,15 @@ module tb_ak_mon_hmap #(
   logic [AK_CLU_W-1:0] backlog[$];
   int backlog_peak = 0;
 
-  function automatic int poisson(input real mean);
-    real limit = $exp(-mean);
-    real product = 1.0;
-    int count = -1;
-    do begin
-      product = product * ($urandom / 4294967296.0);
-      count++;
-    end while (product > limit);
-    return count;
-  endfunction
-
   function automatic logic [AK_CLU_W-1:0] make_cluster(input int word, input int cn);
-    int row = $urandom_range(0, 255);
-    logic [3:0] mask = 4'($urandom_range(1, 15));
+    int row = load_random.draw(256);
+    logic [3:0] mask = 4'(1 + load_random.draw(15));
     return {
-      4'($urandom),
-      3'($urandom),
-      1'($urandom),
+      4'(load_random.next()),
+      3'(load_random.next()),
+      1'(load_random.next()),
       mask,
-      16'($urandom),
+      16'(load_random.next()),
       8'(row),
       5'(word),
       6'(word >> 5),
@@ -160,23 +162,30 @@ module tb_ak_mon_hmap #(
   task automatic queue_crossing();
     logic [AK_CLU_W-1:0] crossing[$];
     for (int link = 0; link < 16; link++) begin
-      int count = poisson(link == HOT_LINK ? 3.0 * LINK_MEAN : LINK_MEAN);
+      int count = load_random.poisson(link == HOT_LINK ? 3.0 * LINK_MEAN : LINK_MEAN);
       for (int i = 0; i < count; i++) begin
-        int device = link * CHIPS_PER_LINK + $urandom_range(0, CHIPS_PER_LINK - 1);
-        int column = $urandom_range(0, 31);
+        int device = link * CHIPS_PER_LINK + load_random.draw(CHIPS_PER_LINK);
+        int column = load_random.draw(32);
         crossing.push_back(make_cluster(device * 32 + column, load_crossing));
       end
     end
-    crossing.shuffle();
+
+    // Shuffle by swaps from the top
+    for (int i = crossing.size() - 1; i > 0; i--) begin
+      int other = load_random.draw(i + 1);
+      logic [AK_CLU_W-1:0] held = crossing[i];
+      crossing[i] = crossing[other];
+      crossing[other] = held;
+    end
     foreach (crossing[i]) backlog.push_back(crossing[i]);
     if (backlog.size() > backlog_peak) backlog_peak = backlog.size();
     load_crossing++;
   endtask
 
   // Pick a word of one bank, the column bits that select it undone by the device bits
-  function automatic int word_of_bank(input int bank);
-    int device = $urandom_range(0, CHIPS - 1);
-    int column = {2'($urandom), 3'((bank ^ device) % BANKS)};
+  function automatic int word_of_bank(input int bank, input ak_tb_pkg::ak_tb_random source);
+    int device = source.draw(CHIPS);
+    int column = {2'(source.next()), 3'((bank ^ device) % BANKS)};
     return device * 32 + column;
   endfunction
 
@@ -205,22 +214,22 @@ module tb_ak_mon_hmap #(
       mrg_valid <= (backlog.size() != 0);
       if (backlog.size() != 0) clu <= backlog.pop_front();
     end else begin
-    mrg_valid <= ($urandom_range(0, 99) < fire_percent + 10);
-    mrg_ready <= ($urandom_range(0, 99) < 90);
-    clu_valid <= ($urandom_range(0, 99) < 90);
+    mrg_valid <= (handshake_random.draw(100) < fire_percent + 10);
+    mrg_ready <= (handshake_random.draw(100) < 90);
+    clu_valid <= (handshake_random.draw(100) < 90);
     // Keep the hot words on chips that the map holds
-    word = ($urandom_range(0, 99) < hot_percent) ? hot_words[$urandom_range(0, 3)] % (CHIPS * 32) :
-        $urandom_range(0, WORDS - 1);
-    if (one_bank >= 0 && $urandom_range(0, 99) >= hot_percent) word = word_of_bank(one_bank);
-    mask = 4'($urandom_range(1, 15));
-    row = $urandom_range(0, 252);
-    if ($urandom_range(0, 9) == 0) row = 252;
+    word = (cluster_random.draw(100) < hot_percent) ? hot_words[cluster_random.draw(4)] % (CHIPS * 32) :
+        cluster_random.draw(WORDS);
+    if (one_bank >= 0 && cluster_random.draw(100) >= hot_percent) word = word_of_bank(one_bank, cluster_random);
+    mask = 4'(1 + cluster_random.draw(15));
+    row = cluster_random.draw(253);
+    if (cluster_random.draw(10) == 0) row = 252;
     clu <= {
-      4'($urandom),
-      3'($urandom),
-      1'($urandom),
+      4'(cluster_random.next()),
+      3'(cluster_random.next()),
+      1'(cluster_random.next()),
       mask,
-      16'($urandom),
+      16'(cluster_random.next()),
       8'(row),
       5'(word),
       6'(word >> 5),
@@ -304,7 +313,7 @@ module tb_ak_mon_hmap #(
     tbl_we = write;
     tbl_sel = sel;
     tbl_idx = 24'(index);
-    tbl_wdata = {$urandom, $urandom};
+    tbl_wdata = table_random.next64();
     do begin
       @(negedge ak_clk);
       if (++waited > 200) fail("table access never acknowledged");
@@ -328,9 +337,14 @@ module tb_ak_mon_hmap #(
       for (int w = 0; w < WORDS; w++) words.push_back(w);
     end else begin
       foreach (expected[w]) words.push_back(w);
-      words.shuffle();
+      for (int i = words.size() - 1; i > 0; i--) begin
+        int other = table_random.draw(i + 1);
+        int held = words[i];
+        words[i] = words[other];
+        words[other] = held;
+      end
       while (words.size() > sample_words) void'(words.pop_back());
-      for (int i = 0; i < 8; i++) words.push_back($urandom_range(0, WORDS - 1));
+      for (int i = 0; i < 8; i++) words.push_back(table_random.draw(WORDS));
     end
     foreach (words[i]) begin
       logic [255:0] want = expected.exists(words[i]) ? expected[words[i]] : '0;
@@ -471,7 +485,7 @@ module tb_ak_mon_hmap #(
     wait_swaps(2);
     for (int i = 0; i < 200; i++) begin
       started = cycle;
-      table_access(1'b0, 3'd3, word_of_bank(one_bank) * 4 + $urandom_range(0, 3), data);
+      table_access(1'b0, 3'd3, word_of_bank(one_bank, table_random) * 4 + table_random.draw(4), data);
       checks++;
       if (cycle - started > 2 * QUEUE_DEPTH + 12)
         fail($sformatf("table read waited %0d cycles", cycle - started));
@@ -523,6 +537,8 @@ module tb_ak_mon_hmap #(
     endcase
     $display("[%0d] %0d checks, %0d updates, %0d merged, %0d drops, %0d swaps", cycle, checks,
              fired, merges, drops, swaps);
+    foreach (ak_tb_pkg::sources[i])
+      $display("[%0d] source %s: %0d draws", cycle, ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     $display("TEST PASSED");
     $finish;
   end
