@@ -1,5 +1,6 @@
 // Hit map checker
 module ak_mon_hmap_sva #(
+    parameter int CHIPS = 64,
     parameter int BANKS = 8
 ) (
     input logic ak_clk,
@@ -18,6 +19,14 @@ module ak_mon_hmap_sva #(
     input logic [BANKS-1:0] bank_drop,
     input logic [BANKS-1:0] bank_pending
 );
+
+  // Chips held by the map (HMAP_CHIPS of ak_mon) must be a power of two from 8 to 64. The build runs
+  // with -Wno-fatal, which turns the elaboration task into a warning, so the same check also stops the
+  // simulation at time 0.
+  if (CHIPS < 8 || CHIPS > 64 || (CHIPS & (CHIPS - 1)) != 0) begin : g_chips_range
+    $fatal(1, "ak_mon_hmap: HMAP_CHIPS %0d is not a power of two from 8 to 64", CHIPS);
+    initial $fatal(1, "ak_mon_hmap: HMAP_CHIPS %0d is not a power of two from 8 to 64", CHIPS);
+  end
 
   localparam int QUEUE_DEPTH = 6;
   // A full queue, the update registered before the swap, and the write in flight
@@ -57,6 +66,7 @@ module ak_mon_hmap_sva #(
 endmodule
 
 bind ak_mon_hmap ak_mon_hmap_sva #(
+    .CHIPS(CHIPS),
     .BANKS(BANKS)
 ) u_sva (
     .ak_clk(ak_clk),
