@@ -97,6 +97,19 @@ module tb_ak_lrx;
   int valid_pct;
   int ready_pct;
 
+  // Random sources: link words, receiver ready, frame contents and the test sequence
+  ak_tb_pkg::ak_tb_random link_random;
+  ak_tb_pkg::ak_tb_random ready_random;
+  ak_tb_pkg::ak_tb_random frames_random;
+  ak_tb_pkg::ak_tb_random traffic_random;
+
+  initial begin
+    link_random = new("link");
+    ready_random = new("ready");
+    frames_random = new("frames");
+    traffic_random = new("traffic");
+  end
+
   // Bits waiting to be cut into raw words, earliest first
   bit stream[$];
 
@@ -140,8 +153,8 @@ module tb_ak_lrx;
   function automatic logic [31:0] random_body_word();
     logic [31:0] word;
     int kind;
-    word = $urandom;
-    kind = $urandom_range(4);
+    word = frames_random.next();
+    kind = frames_random.draw(5);
     case (kind)
       0: word[31] = 1'b1;
       1: word[31:28] = AK_KIND_CHIT;
@@ -164,7 +177,7 @@ module tb_ak_lrx;
     frame_words.push_back(AK_WORD_SYNC);
     crc = crc_bits(AK_CRC16_INIT, AK_WORD_SYNC, 32);
     for (int i = 0; i < body; i++) begin
-      word = hits_only ? {AK_KIND_CHIT, 28'($urandom)} : random_body_word();
+      word = hits_only ? {AK_KIND_CHIT, 28'(frames_random.next())} : random_body_word();
       frame_words.push_back(word);
       crc = crc_bits(crc, word, 32);
     end
@@ -195,12 +208,12 @@ module tb_ak_lrx;
     int bit_index;
     build_frame(body);
     if (options & F_BAD_CRC) begin
-      bit_index = $urandom_range(15);
+      bit_index = frames_random.draw(16);
       frame_words[body+1][bit_index] = ~frame_words[body+1][bit_index];
     end
     if (options & F_BAD_MARK) frame_words[body+1][31:28] = AK_KIND_CTX;
     if (options & F_FLIP) begin
-      bit_index = $urandom_range(32 * (body + 2) - 1);
+      bit_index = frames_random.draw(32 * (body + 2));
       frame_words[bit_index/32][31-bit_index%32] = ~frame_words[bit_index/32][31-bit_index%32];
     end
     if ((options & (F_BAD_CRC | F_BAD_MARK | F_FLIP | F_SLIP_DEL | F_SLIP_INS)) == 0) begin
@@ -210,9 +223,9 @@ module tb_ak_lrx;
     foreach (frame_words[i]) push_word(frame_words[i]);
     // Slip one bit somewhere after the sync word
     if (options & (F_SLIP_DEL | F_SLIP_INS)) begin
-      bit_index = start + 32 + $urandom_range(32 * (body + 1) - 1);
+      bit_index = start + 32 + frames_random.draw(32 * (body + 1));
       if (options & F_SLIP_DEL) stream.delete(bit_index);
-      else stream.insert(bit_index, 1'($urandom_range(1)));
+      else stream.insert(bit_index, 1'(frames_random.draw(2)));
     end
     frames_sent++;
   endfunction
@@ -531,9 +544,9 @@ module tb_ak_lrx;
     ak_cfg_enable = tb_enable;
     ak_ready = tb_ready;
     ak_resync_hold = tb_hold;
-    ak_rx_ready = $urandom_range(99) < ready_pct;
-    send = link_on && $urandom_range(99) < valid_pct;
-    raw = $urandom;
+    ak_rx_ready = ready_random.draw(100) < ready_pct;
+    send = link_on && link_random.draw(100) < valid_pct;
+    raw = link_random.next();
     if (send) begin
       if (stream.size() < 32) push_idle(1);
       for (int i = 31; i >= 0; i--) raw[i] = stream.pop_front();
@@ -719,8 +732,8 @@ module tb_ak_lrx;
   task automatic traffic(int frames, int period, int body_min, int body_max, int gap_max,
                          int options);
     for (int n = 0; n < frames; n++) begin
-      send_frame($urandom_range(body_max, body_min), options);
-      if (gap_max > 0) push_idle($urandom_range(gap_max));
+      send_frame(body_min + traffic_random.draw(body_max - body_min + 1), options);
+      if (gap_max > 0) push_idle(traffic_random.draw(gap_max + 1));
       if (period > 0) run(period);
       else while (stream.size() > 256) run(1);
     end
@@ -748,7 +761,7 @@ module tb_ak_lrx;
       tb_enable = 1'b0;
       run(4);
       stream.delete();
-      push_shift($urandom_range(31));
+      push_shift(traffic_random.draw(32));
       tb_enable = 1'b1;
       traffic(60, 0, 0, AK_FRAME_BODY_MAX, 0, 0);
       drain("segment");
@@ -775,7 +788,7 @@ module tb_ak_lrx;
     push_shift(7);
     for (int body = 0; body <= AK_FRAME_BODY_MAX; body++) begin
       send_frame(body, 0);
-      push_idle($urandom_range(2));
+      push_idle(traffic_random.draw(3));
       flush_stream();
     end
     drain("bodies 0 to 62");
@@ -788,7 +801,7 @@ module tb_ak_lrx;
       foreach (frame_words[i]) push_word(frame_words[i]);
       push_idle(2);
       longs++;
-      send_frame($urandom_range(10), 0);
+      send_frame(traffic_random.draw(11), 0);
       push_idle(1);
       flush_stream();
     end
@@ -811,11 +824,11 @@ module tb_ak_lrx;
     bad_before = 1'b0;
     foreach (pattern[i]) begin
       if (pattern[i] == "g") begin
-        send_frame($urandom_range(6), 0);
+        send_frame(traffic_random.draw(7), 0);
         locked = 1'b1;
         bad_before = 1'b0;
       end else begin
-        send_frame($urandom_range(6), bad_option);
+        send_frame(traffic_random.draw(7), bad_option);
         if (locked) begin
           if (bad_before) begin
             want_crc_align++;
@@ -897,7 +910,7 @@ module tb_ak_lrx;
     mark_bit = bits_out + stream.size() + 31;
     mark_time = -1;
     first = got.size();
-    send_frame($urandom_range(4, 1), 0);
+    send_frame(1 + traffic_random.draw(4), 0);
     marker = {1'b0, frame_words[frame_words.size()-1]};
 
     // Find the cycle of its sync word
@@ -926,7 +939,7 @@ module tb_ak_lrx;
     push_shift(3);
     traffic(4, PERIOD, 0, 4, 0, 0);
     for (slips = 0; slips < 24; slips++) begin
-      send_frame($urandom_range(4, 1), (slips % 2) ? F_SLIP_INS : F_SLIP_DEL);
+      send_frame(1 + traffic_random.draw(4), (slips % 2) ? F_SLIP_INS : F_SLIP_DEL);
       run(PERIOD);
       send_relock($sformatf("slip %0d", slips));
       traffic(2, PERIOD, 0, 4, 0, 0);
@@ -1073,7 +1086,7 @@ module tb_ak_lrx;
       link_on = 1'b0;
       run(GUARD);
       ready_pct = 100;
-      run($urandom_range(40, 5));
+      run(5 + traffic_random.draw(36));
       ready_pct = 0;
       run(GUARD);
       link_on = 1'b1;
@@ -1093,14 +1106,14 @@ module tb_ak_lrx;
     for (int n = 0; n < 12; n++) begin
       // Disable in the middle of a long frame body
       send_frame(40, 0);
-      run(20 + $urandom_range(4));
+      run(20 + traffic_random.draw(5));
       tb_enable = 1'b0;
       run(1);
       if (ak_rx_valid) fail("output valid after disable");
-      run($urandom_range(30, 2));
+      run(2 + traffic_random.draw(29));
       if (ak_rx_fill != 0) fail("FIFO not empty while disabled");
       stream.delete();
-      push_shift($urandom_range(31));
+      push_shift(traffic_random.draw(32));
       tb_enable = 1'b1;
       traffic(4, PERIOD, 0, 6, 0, 0);
       checkpoint($sformatf("enable %0d", n));
@@ -1239,12 +1252,12 @@ module tb_ak_lrx;
       traffic(3, PERIOD, 0, 6, 0, 0);
       checkpoint($sformatf("before reset %0d", n));
       send_frame(20, 0);
-      run($urandom_range(5, 15));
+      run(5 + traffic_random.draw(11));
       tb_rst_n = 1'b0;
-      run($urandom_range(1, 3));
+      run(1 + traffic_random.draw(3));
       stream.delete();
       // The first word after the release starts a frame
-      push_shift($urandom_range(31));
+      push_shift(traffic_random.draw(32));
       valid_pct = 100;
       tb_rst_n  = 1'b1;
       traffic(4, PERIOD, 0, 6, 0, 0);
@@ -1272,21 +1285,21 @@ module tb_ak_lrx;
     deadline_on = 1'b0;
     valid_pct   = 90;
     ready_pct   = 85;
-    push_shift($urandom_range(31));
+    push_shift(traffic_random.draw(32));
     for (int n = 0; n < 1500; n++) begin
       options = 0;
-      pick = $urandom_range(39);
+      pick = traffic_random.draw(40);
       case (pick)
         0: options = F_BAD_CRC;
         1: options = F_BAD_MARK;
         2: options = F_FLIP;
         3: options = F_SLIP_DEL;
         4: options = F_SLIP_INS;
-        5: push_shift($urandom_range(1, 31));
+        5: push_shift(1 + traffic_random.draw(31));
         default: options = 0;
       endcase
-      body = ($urandom_range(9) == 0) ? $urandom_range(AK_FRAME_BODY_MAX) : $urandom_range(8);
-      if ($urandom_range(49) == 0) body = AK_FRAME_BODY_MAX + $urandom_range(1, 10);
+      body = (traffic_random.draw(10) == 0) ? traffic_random.draw(AK_FRAME_BODY_MAX + 1) : traffic_random.draw(9);
+      if (traffic_random.draw(50) == 0) body = AK_FRAME_BODY_MAX + 1 + traffic_random.draw(10);
       if (body > 24) calm();
       if (body > AK_FRAME_BODY_MAX) begin
         build_frame(body);
@@ -1299,14 +1312,14 @@ module tb_ak_lrx;
         while (exp_word.size() > 16) run(1);
         ready_pct = 85;
       end
-      push_idle($urandom_range(3));
+      push_idle(traffic_random.draw(4));
       while (stream.size() > 96) run(1);
       // Held phases, then safe edges with the link paused
-      pick = $urandom_range(99);
+      pick = traffic_random.draw(100);
       case (pick)
         0: begin
           ready_pct = 0;
-          run($urandom_range(50, 150));
+          run(50 + traffic_random.draw(101));
           link_on = 1'b0;
           run(GUARD);
           drain("random hold");
@@ -1317,7 +1330,7 @@ module tb_ak_lrx;
           link_on = 1'b0;
           run(GUARD);
           tb_enable = 1'b0;
-          run($urandom_range(1, 10));
+          run(1 + traffic_random.draw(10));
           tb_enable = 1'b1;
           link_on   = 1'b1;
         end
@@ -1327,7 +1340,7 @@ module tb_ak_lrx;
           tb_hold = 1'b1;
           run(GUARD);
           link_on = 1'b1;
-          traffic($urandom_range(1, 4), 0, 0, 8, 2, 0);
+          traffic(1 + traffic_random.draw(4), 0, 0, 8, 2, 0);
           link_on = 1'b0;
           run(GUARD);
           tb_hold = 1'b0;
@@ -1410,6 +1423,8 @@ module tb_ak_lrx;
     if (exp_word.size() != 0 || m_pending) fail("entries left in the model at the end");
     $display("[%s] %0d cycles, %0d words delivered, %0d frames, %0d tokens", test_name, cyc,
              got.size(), m_commits, m_tokens);
+    foreach (ak_tb_pkg::sources[i])
+      $display("[%s] source %s: %0d draws", test_name, ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     $display("TEST PASSED");
     $finish;
   end
