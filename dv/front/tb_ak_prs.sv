@@ -56,6 +56,23 @@ module tb_ak_prs;
   int valid_pct = 90;
   int ready_pct = 80;
   int cycle = 0;
+  ak_tb_pkg::ak_tb_random rx_random;
+  ak_tb_pkg::ak_tb_random ready_random;
+  ak_tb_pkg::ak_tb_random frames_random;
+  ak_tb_pkg::ak_tb_random traffic_random;
+
+  initial begin
+    rx_random = new("rx");
+    ready_random = new("ready");
+    frames_random = new("frames");
+    traffic_random = new("traffic");
+  end
+
+  // Print the draws of every random source
+  task automatic print_sources();
+    foreach (ak_tb_pkg::sources[i])
+      $display("[prs] source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
+  endtask
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
@@ -74,16 +91,16 @@ module tb_ak_prs;
     end else begin
       if (rx_valid && rx_ready) void'(inq.pop_front());
       if (!rx_valid || rx_ready) begin
-        if (inq.size() > (rx_valid && rx_ready ? 0 : 0) && ($urandom % 100) < valid_pct) begin
+        if (inq.size() > (rx_valid && rx_ready ? 0 : 0) && rx_random.draw(100) < valid_pct) begin
           rx_valid <= 1'b1;
           rx_word  <= inq[0][32:0];
           rx_cn    <= inq[0][44:33];
         end else begin
           rx_valid <= 1'b0;
-          rx_word  <= 33'($urandom);
+          rx_word  <= 33'(rx_random.next());
         end
       end
-      prs_ready <= ($urandom % 100) < ready_pct;
+      prs_ready <= ready_random.draw(100) < ready_pct;
     end
   end
 
@@ -307,7 +324,7 @@ module tb_ak_prs;
     return {1'b1, c[7:0], dev, col, row, ph};
   endfunction
   function automatic logic [31:0] w_marker(input logic [11:0] c);
-    return {4'h7, 4'h0, c[7:0], 16'($urandom)};
+    return {4'h7, 4'h0, c[7:0], 16'(frames_random.next())};
   endfunction
 
   task automatic push(input logic [32:0] x);
@@ -317,59 +334,71 @@ module tb_ak_prs;
 
   // Corrupt a word so that it breaks the format
   function automatic logic [31:0] corrupt(input logic [31:0] w);
-    case ($urandom % 9)
+    case (frames_random.draw(9))
       0: return 32'h0000_0000;
       1: return AK_WORD_SYNC;
-      2: return {4'h4, 28'($urandom)};
-      3: return w_ctx(cn, 6'($urandom)) | 32'(1 << ($urandom % 14));
-      4: return w_chit(5'($urandom), 8'($urandom), 4'($urandom)) | 32'(1 << ($urandom % 11));
-      5: return w_cgrp(5'($urandom), 6'($urandom), 16'($urandom)) | 32'h0001_0000;
-      6: return w_ftd(cn, 6'($urandom)) | 32'(1 << ($urandom % 14));
-      7: return cfg_format ? w_fhit(cn - 1, 6'($urandom), 5'($urandom), 8'($urandom), 4'($urandom)) :
-                             w_chit(5'($urandom), 8'($urandom), 4'($urandom));
-      default: return cfg_group ? w_fhit(cn - 1, 6'($urandom), 5'($urandom), 8'($urandom), 4'($urandom)) :
-                                  w_cgrp(5'($urandom), 6'($urandom), 16'($urandom));
+      2: return {4'h4, 28'(frames_random.next())};
+      3: return w_ctx(cn, 6'(frames_random.next())) | 32'(1 << frames_random.draw(14));
+      4:
+      return w_chit(5'(frames_random.next()), 8'(frames_random.next()), 4'(frames_random.next())) |
+          32'(1 << frames_random.draw(11));
+      5:
+      return w_cgrp(5'(frames_random.next()), 6'(frames_random.next()), 16'(frames_random.next())) |
+          32'h0001_0000;
+      6: return w_ftd(cn, 6'(frames_random.next())) | 32'(1 << frames_random.draw(14));
+      7:
+      return cfg_format ? w_fhit(cn - 1, 6'(frames_random.next()), 5'(frames_random.next()),
+                                 8'(frames_random.next()), 4'(frames_random.next())) :
+                          w_chit(5'(frames_random.next()), 8'(frames_random.next()), 4'(frames_random.next()));
+      default:
+      return cfg_group ? w_fhit(cn - 1, 6'(frames_random.next()), 5'(frames_random.next()),
+                                8'(frames_random.next()), 4'(frames_random.next())) :
+                         w_cgrp(5'(frames_random.next()), 6'(frames_random.next()), 16'(frames_random.next()));
     endcase
   endfunction
 
   // Pick a hit crossing: mostly on time, sometimes out of range
   function automatic logic [11:0] hit_cn(input logic [11:0] m, input int bad_pct);
-    if (($urandom % 100) < bad_pct) begin
-      case ($urandom % 3)
-        0: return m + 12'(1 + $urandom % 3);
-        1: return m - 12'(32 + $urandom % 20);
+    if (frames_random.draw(100) < bad_pct) begin
+      case (frames_random.draw(3))
+        0: return m + 12'(1 + frames_random.draw(3));
+        1: return m - 12'(32 + frames_random.draw(20));
         default: return cn;
       endcase
     end
-    return m - 12'($urandom % 4);
+    return m - 12'(frames_random.draw(4));
   endfunction
 
   // Send one frame for crossing m in the current format and hit mode
   task automatic frame(input logic [11:0] m, input int err_pct, input int bad_ts_pct);
-    int words = $urandom % 12;
+    int words = frames_random.draw(12);
     int n = 0;
     logic [11:0] h;
     while (n < words) begin
-      if (($urandom % 100) < err_pct) begin
-        push({1'b0, corrupt(32'($urandom))});
+      if (frames_random.draw(100) < err_pct) begin
+        push({1'b0, corrupt(32'(frames_random.next()))});
         n++;
       end else if (cfg_format) begin
         h = hit_cn(m, bad_ts_pct);
-        push({1'b0, w_ctx(h, 6'($urandom))});
+        push({1'b0, w_ctx(h, 6'(frames_random.next()))});
         n++;
-        repeat (1 + $urandom % 4) begin
-          if (cfg_group) push({1'b0, w_cgrp(5'($urandom), 6'($urandom), ($urandom % 4 == 0) ? 16'd0 : 16'($urandom))});
-          else push({1'b0, w_chit(5'($urandom), 8'($urandom), 4'($urandom))});
+        repeat (1 + frames_random.draw(4)) begin
+          if (cfg_group)
+            push({1'b0, w_cgrp(5'(frames_random.next()), 6'(frames_random.next()),
+                               (frames_random.draw(4) == 0) ? 16'd0 : 16'(frames_random.next()))});
+          else push({1'b0, w_chit(5'(frames_random.next()), 8'(frames_random.next()), 4'(frames_random.next()))});
           n++;
         end
       end else if (cfg_group) begin
         h = hit_cn(m, bad_ts_pct);
-        push({1'b0, w_ftd(h, 6'($urandom))});
-        if (($urandom % 100) >= err_pct) push({1'b0, w_cgrp(5'($urandom), 6'($urandom), 16'($urandom))});
+        push({1'b0, w_ftd(h, 6'(frames_random.next()))});
+        if (frames_random.draw(100) >= err_pct)
+          push({1'b0, w_cgrp(5'(frames_random.next()), 6'(frames_random.next()), 16'(frames_random.next()))});
         n += 2;
       end else begin
         h = hit_cn(m, bad_ts_pct);
-        push({1'b0, w_fhit(h, 6'($urandom), 5'($urandom), 8'($urandom), 4'($urandom))});
+        push({1'b0, w_fhit(h, 6'(frames_random.next()), 5'(frames_random.next()), 8'(frames_random.next()),
+                           4'(frames_random.next()))});
         n++;
       end
     end
@@ -377,7 +406,7 @@ module tb_ak_prs;
   endtask
 
   task automatic token(input logic [3:0] causes);
-    push({1'b1, 28'($urandom) << 4 | 32'(causes)});
+    push({1'b1, 28'(frames_random.next()) << 4 | 32'(causes)});
   endtask
 
   // Wait until every word is taken and every expected item has left
@@ -803,25 +832,25 @@ module tb_ak_prs;
   // Random frames, losses, slips and resets
   task automatic random_traffic(input int frames);
     for (int i = 0; i < frames; i++) begin
-      int pick = $urandom % 100;
-      if (i % 50 == 0) set_mode($urandom % 2, $urandom % 2);
-      valid_pct = 30 + $urandom % 71;
-      ready_pct = 20 + $urandom % 81;
+      int pick = traffic_random.draw(100);
+      if (i % 50 == 0) set_mode(traffic_random.draw(2), traffic_random.draw(2));
+      valid_pct = 30 + traffic_random.draw(71);
+      ready_pct = 20 + traffic_random.draw(81);
       if (pick < 70) begin
         frame(m_adopt ? cn - 1 : m_e, 5, 5);
       end else if (pick < 80) begin
-        int lost = 1 + $urandom % 6;
-        token(4'($urandom % 16));
+        int lost = 1 + traffic_random.draw(6);
+        token(4'(traffic_random.draw(16)));
         strobe(lost);
         frame(m_adopt ? cn - 1 : m_e + 12'(lost), 5, 5);
       end else if (pick < 85) begin
-        frame(cn - 12'($urandom % 64), 5, 5);
+        frame(cn - 12'(traffic_random.draw(64)), 5, 5);
       end else if (pick < 90) begin
-        token(4'($urandom % 16));
+        token(4'(traffic_random.draw(16)));
       end else if (pick < 93) begin
         // Reset in the middle of a frame
         frame(m_adopt ? cn - 1 : m_e, 0, 0);
-        repeat ($urandom % 20) @(posedge clk);
+        repeat (traffic_random.draw(20)) @(posedge clk);
         do_reset();
         got_malformed = exp_malformed;
         got_ts = exp_ts;
@@ -841,18 +870,21 @@ module tb_ak_prs;
     if ($test$plusargs("long_wait")) begin
       $display("[prs] frames that wait more than 255 crossings");
       long_wait_case();
+      print_sources();
       $display("TEST PASSED");
       $finish;
     end
     if ($test$plusargs("long_loss")) begin
       $display("[prs] losses of more than 2,047 frames in a row");
       long_loss_case();
+      print_sources();
       $display("TEST PASSED");
       $finish;
     end
     if ($test$plusargs("backlog")) begin
       $display("[prs] link far behind with a long loss");
       backlog_case();
+      print_sources();
       $display("TEST PASSED");
       $finish;
     end
@@ -868,6 +900,7 @@ module tb_ak_prs;
     random_traffic(3000);
     if (ranges_checked < 20 || errors_checked < 200 || tokens_checked < 2000)
       fail("random traffic did not cover ranges, errors and frame ends");
+    print_sources();
     $display("TEST PASSED");
     $finish;
   end

@@ -2,7 +2,7 @@
 TESTS += front_prs front_clu front_mon_mask
 
 front_prs_TOP   := tb_ak_prs
-front_prs_FILES := -f rtl/ak_prs.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_prs_sva.sv dv/front/tb_ak_prs.sv
+front_prs_FILES := -f rtl/ak_prs.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_prs_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_prs.sv
 
 # A link far behind that loses a long run of frames
 TESTS += front_prs_backlog
