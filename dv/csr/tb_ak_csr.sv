@@ -200,6 +200,7 @@ module tb_ak_csr;
 
   // Test state
   string test_name;
+  ak_tb_pkg::ak_tb_random test_random;
   int unsigned cycle = 0;
   int unsigned checks = 0;
   bit strobes_on = 1'b0;
@@ -437,12 +438,15 @@ module tb_ak_csr;
   endfunction
 
   for (genvar o = 0; o < 4; o++) begin : g_owner
+    ak_tb_pkg::ak_tb_random owner_random;
+
     initial begin
+      owner_random = new($sformatf("owner%0d", o));
       forever begin
         @(negedge ak_clk);
         if (ak_rst_n && tbl_req[o]) begin
           int delay;
-          delay = $urandom_range(0, owner_max_delay);
+          delay = owner_random.draw(owner_max_delay + 1);
           if (owner_of(int'(tbl_sel)) != o)
             fail($sformatf("table %0d sent to owner %0d", tbl_sel, o));
           owner_waits += delay;
@@ -452,7 +456,7 @@ module tb_ak_csr;
           end
           if (ak_rst_n && tbl_req[o]) begin
             logic [1:0] ecc;
-            ecc = 2'($urandom_range(0, 2));
+            ecc = 2'(owner_random.draw(3));
             if (tbl_we) begin
               tables[tbl_sel][tbl_idx] = tbl_wdata;
               tables_written[tbl_sel][tbl_idx] = 1'b1;
@@ -604,61 +608,61 @@ module tb_ak_csr;
 
     $display("[%0d] read back written values", cycle);
     for (int round = 0; round < 20; round++) begin
-      value = $urandom & 32'hFFFF;
+      value = test_random.next() & 32'hFFFF;
       write_reg(AK_REG_LINK_ENABLE, value);
       check_reg(AK_REG_LINK_ENABLE, value);
       expect_eq("ak_cfg_link_enable", 32'(cfg_link_enable), value);
-      value = $urandom & 32'hFFFF;
+      value = test_random.next() & 32'hFFFF;
       write_reg(AK_REG_LINK_FORMAT, value);
       check_reg(AK_REG_LINK_FORMAT, value);
       expect_eq("ak_cfg_link_format", 32'(cfg_link_format), value);
-      value = $urandom & 32'hFFFF;
+      value = test_random.next() & 32'hFFFF;
       write_reg(AK_REG_HIT_MODE, value);
       check_reg(AK_REG_HIT_MODE, value);
       expect_eq("ak_cfg_hit_mode", 32'(cfg_hit_mode), value);
-      value = $urandom_range(1, 30);
+      value = 1 + test_random.draw(30);
       write_reg(AK_REG_WINDOW, value);
       check_reg(AK_REG_WINDOW, value);
       expect_eq("ak_cfg_window", 32'(cfg_window), value);
-      value = $urandom_range(32, 1000);
+      value = 32 + test_random.draw(969);
       write_reg(AK_REG_LATENCY, value);
       check_reg(AK_REG_LATENCY, value);
       expect_eq("ak_cfg_latency", 32'(cfg_latency), value);
-      value = $urandom & 32'h7F;
+      value = test_random.next() & 32'h7F;
       write_reg(AK_REG_MRG_BUSY_THRESH, value);
       check_reg(AK_REG_MRG_BUSY_THRESH, value);
       expect_eq("ak_cfg_mrg_busy", 32'(cfg_mrg_busy), value);
-      value = $urandom & 32'h3F;
+      value = test_random.next() & 32'h3F;
       write_reg(AK_REG_L1_BUSY_THRESH, value);
       check_reg(AK_REG_L1_BUSY_THRESH, value);
       expect_eq("ak_cfg_l1_busy", 32'(cfg_l1_busy), value);
-      value = $urandom_range(1, 255);
+      value = 1 + test_random.draw(255);
       last_starve = value;
       write_reg(AK_REG_STARVE_LIMIT, value);
       check_reg(AK_REG_STARVE_LIMIT, value);
       expect_eq("ak_cfg_starve", 32'(cfg_starve), value);
-      value = $urandom & 32'hFFFF;
+      value = test_random.next() & 32'hFFFF;
       if (value == 1) value = 2;
       write_reg(AK_REG_MON_PERIOD, value);
       check_reg(AK_REG_MON_PERIOD, value);
       expect_eq("ak_cfg_mon_period", 32'(cfg_mon_period), value);
-      value = {16'($urandom_range(8, 65535)), 15'd0, 1'($urandom)};
+      value = {16'(8 + test_random.draw(65528)), 15'd0, 1'(test_random.next())};
       write_reg(AK_REG_SCRUB, value);
       check_reg(AK_REG_SCRUB, value);
       expect_eq("ak_cfg_scrub_interval", 32'(cfg_scrub_interval), 32'(value[31:16]));
       expect_eq("ak_cfg_scrub_enable", 32'(cfg_scrub_enable), 32'(value[0]));
-      value = $urandom & 32'hFFF;
+      value = test_random.next() & 32'hFFF;
       write_reg(AK_REG_XLT_SWAP_CN, value);
       check_reg(AK_REG_XLT_SWAP_CN, value);
       expect_eq("ak_swap_cn", 32'(swap_cn), value);
-      value = $urandom & 32'h3F;
+      value = test_random.next() & 32'h3F;
       write_reg(AK_REG_IRQ_ENABLE, value);
       check_reg(AK_REG_IRQ_ENABLE, value);
-      value = {$urandom & 32'h7, 4'd0, 24'($urandom)};
+      value = {test_random.next() & 32'h7, 4'd0, 24'(test_random.next())};
       if (value[30:28] > 4) value[30:28] = 3'd4;
       write_reg(AK_REG_TBL_ADDR, value);
       check_reg(AK_REG_TBL_ADDR, value);
-      value = $urandom;
+      value = test_random.next();
       write_reg(AK_REG_TBL_WDATA_LO, value);
       check_reg(AK_REG_TBL_WDATA_LO, value);
     end
@@ -776,8 +780,8 @@ module tb_ak_csr;
     for (int i = 0; i < LINK_TOTAL; i++) model_link[i] = 0;
     for (int step = 0; step < 3000; step++) begin
       @(negedge ak_clk);
-      cnt_evt = {$urandom, $urandom} & {$urandom, $urandom};
-      link_evt = {$urandom, $urandom, $urandom, $urandom} & {$urandom, $urandom, $urandom, $urandom};
+      cnt_evt = test_random.next64() & test_random.next64();
+      link_evt = {test_random.next64(), test_random.next64()} & {test_random.next64(), test_random.next64()};
       for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] += cnt_evt[i];
       for (int i = 0; i < LINK_TOTAL; i++) model_link[i] += link_evt[i];
     end
@@ -796,10 +800,10 @@ module tb_ak_csr;
     for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] = 0;
     for (int step = 0; step < 2000; step++) begin
       @(negedge ak_clk);
-      cnt_evt = {$urandom, $urandom} & {$urandom, $urandom};
-      ecc_corr_evt = AK_ECC_SOURCES'($urandom);
-      ecc_unc_evt = AK_ECC_SOURCES'($urandom);
-      discard_evt = 16'($urandom);
+      cnt_evt = test_random.next64() & test_random.next64();
+      ecc_corr_evt = AK_ECC_SOURCES'(test_random.next());
+      ecc_unc_evt = AK_ECC_SOURCES'(test_random.next());
+      discard_evt = 16'(test_random.next());
       // Every source at once on some cycles
       if (step % 50 == 0) begin
         cnt_evt = '1;
@@ -809,7 +813,7 @@ module tb_ak_csr;
       end
       for (int l = 0; l < 16; l++)
       masked_evt[l*AK_MASKED_W+:AK_MASKED_W] = (step % 50 == 0) ? AK_MASKED_W'(4) :
-          AK_MASKED_W'($urandom_range(0, 4));
+          AK_MASKED_W'(test_random.draw(5));
       for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] += cnt_evt[i];
       model_global[AK_CNT_ECC_CORR] += $countones(ecc_corr_evt);
       model_global[AK_CNT_ECC_UNC] += $countones(ecc_unc_evt);
@@ -1389,16 +1393,16 @@ module tb_ak_csr;
     reset_dut(1'b1);
     $display("[%0d] random table accesses with auto-increment", cycle);
     for (int round = 0; round < 150; round++) begin
-      int table_number = $urandom_range(0, 4);
-      int index = $urandom_range(0, limits[table_number] - 1);
-      int length = $urandom_range(1, 5);
-      if ($urandom_range(0, 3) == 0) index = limits[table_number] - $urandom_range(1, 3);
+      int table_number = test_random.draw(5);
+      int index = test_random.draw(limits[table_number]);
+      int length = 1 + test_random.draw(5);
+      if (test_random.draw(4) == 0) index = limits[table_number] - 1 - test_random.draw(3);
       write_reg(AK_REG_TBL_ADDR, {4'(table_number), 4'd0, 24'(index)});
       for (int i = 0; i < length; i++) begin
         bit beyond = (index + i) >= limits[table_number];
-        if ($urandom_range(0, 1) == 0) begin
+        if (test_random.draw(2) == 0) begin
           bit read_only = !(table_number inside {0, 2});
-          value = {$urandom, $urandom};
+          value = test_random.next64();
           table_write(table_number, index + i, value, beyond || read_only);
           waits_seen += last_waits;
           if (beyond || read_only) begin
@@ -1445,7 +1449,7 @@ module tb_ak_csr;
     table_write(AK_TBL_DESC, 17, 64'h0123_4567_89AB_CDEF, 1'b1);
     check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'd17});
     for (int i = 0; i < 40; i++) begin
-      int index = $urandom_range(0, 1023);
+      int index = test_random.draw(1024);
       write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_DESC), 4'd0, 24'(index)});
       table_read(AK_TBL_DESC, index, 1'b0);
     end
@@ -1595,11 +1599,11 @@ module tb_ak_csr;
     read_reg(AK_REG_CROSSING, data);
     expect_eq("CROSSING", data, 32'(setup_cn));
     for (int round = 0; round < 3; round++) begin
-      front_delay = $urandom_range(0, 30);
-      wr_delay = $urandom_range(0, 30);
-      zrd_delay = $urandom_range(0, 30);
-      l1_delay = $urandom_range(0, 30);
-      rebuild_delay = $urandom_range(20, 300);
+      front_delay = test_random.draw(31);
+      wr_delay = test_random.draw(31);
+      zrd_delay = test_random.draw(31);
+      l1_delay = test_random.draw(31);
+      rebuild_delay = 20 + test_random.draw(281);
       $display("[%0d] resync %0d from crossing %0d", cycle, round, cn);
       write_reg(AK_REG_CTRL, 32'h1);
       check_reg(AK_REG_STATUS, 32'h0B);
@@ -1792,7 +1796,7 @@ module tb_ak_csr;
       begin
         for (int i = 0; i < 8; i++) begin
           write_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'(40 + i)});
-          table_write(AK_TBL_XLT_SHADOW, 40 + i, {$urandom, $urandom}, 1'b1);
+          table_write(AK_TBL_XLT_SHADOW, 40 + i, test_random.next64(), 1'b1);
           if (last_waits != 0) fail($sformatf("refused write took %0d wait states", last_waits));
           check_reg(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'd0, 24'(40 + i)});
           if (tables_written[AK_TBL_XLT_SHADOW].exists(40 + i)) fail("refused write reached the translator");
@@ -1846,11 +1850,15 @@ module tb_ak_csr;
 
   // Counter events in every cycle while events_on is set
   bit events_on = 1'b0;
+  ak_tb_pkg::ak_tb_random events_random;
+
+  initial events_random = new("events");
+
   always @(negedge ak_clk) begin
     if (events_on) begin
-      cnt_evt <= GLOBAL_COUNTERS'($urandom) | GLOBAL_COUNTERS'(1);
-      link_evt <= {$urandom, $urandom, $urandom, $urandom};
-      discard_evt <= 16'($urandom);
+      cnt_evt <= GLOBAL_COUNTERS'(events_random.next()) | GLOBAL_COUNTERS'(1);
+      link_evt <= {events_random.next64(), events_random.next64()};
+      discard_evt <= 16'(events_random.next());
     end
   end
 
@@ -1928,6 +1936,7 @@ module tb_ak_csr;
   endtask
 
   initial begin
+    test_random = new("test");
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     $display("[0] csr test %s", test_name);
     case (test_name)
@@ -1948,6 +1957,8 @@ module tb_ak_csr;
     endcase
     repeat (5) @(negedge ak_clk);
     $display("[%0d] %0d checks", cycle, checks);
+    foreach (ak_tb_pkg::sources[i])
+      $display("[%0d] source %s: %0d draws", cycle, ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     $display("TEST PASSED");
     $finish;
   end
