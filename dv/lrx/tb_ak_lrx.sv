@@ -1054,8 +1054,12 @@ module tb_ak_lrx;
     // Fill the FIFO while the merger holds the link back
     ready_pct = 0;
     traffic(12, PERIOD, 6, 12, 0, 0);
+
+    // Send more frames until a token waits for room, so that the next two merge into it
+    for (int extra = 0; extra < 16 && !m_pending; extra++) traffic(1, PERIOD, 6, 12, 0, 0);
     checkpoint("filled");
     if (m_cnt_ovf == 0) fail("no overflow while held");
+    if (!m_pending) fail("no pending token after the fill");
     merged_before = m_merged;
     // A CRC error and a long frame, both merged into the pending token
     traffic(1, PERIOD, 3, 6, 0, F_BAD_CRC);
