@@ -320,12 +320,42 @@ module ak_l1_formal #(
     end
   end
 
+  // Mark the first accept after each restart, and keep the number of the last header
+  logic first_fifo[32];
+  logic pend_q;
+  logic [7:0] last_num_q;
+  wire port_first = ak_resync_restart || pend_q;
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      pend_q <= 1'b0;
+      last_num_q <= 8'hFF;
+    end else begin
+      pend_q <= port_first && !port_q;
+      if (port_q) first_fifo[num_wr_q] <= port_first;
+      if (header) last_num_q <= header_num;
+    end
+  end
+
   always @(posedge ak_clk) begin
     if (!first_q) begin
       a_order_owed: assert (!header || owed_q != '0);
       a_order_number: assert (!header || header_num == num_fifo[num_rd_q]);
     end
   end
+
+`ifdef AK_L1_COVER
+  // Reach a restart with events owed, a count broken in the queue and in the reader, and an
+  // overflow event for the first accept after a restart, numbered zero behind an earlier header
+  always @(posedge ak_clk) begin
+    if (!first_q) begin
+      c_restart_owed: cover (ak_resync_restart && owed_q >= 6'd2);
+      c_restart_queue_break: cover ((u_l1.u_queue.break_q & u_l1.u_queue.valid_q) != '0);
+      c_restart_reader_break: cover (u_l1.u_reader.ovf_break_q);
+      c_restart_break_sent: cover (header && ak_ro_tdata[30] && header_num == 8'd0 && last_num_q != 8'hFF
+          && first_fifo[num_rd_q]);
+    end
+  end
+`endif
 `else
   // Restart only once every event owed has left whole, where the numbering starts again at
   // zero. A restart beside an accept that is still owed its event is run by l1_restart.
@@ -352,12 +382,12 @@ module ak_l1_formal #(
 `endif
 `endif
 
-`ifndef AK_L1_RESTART_ANY
-  // Helper invariants for the induction step. Every event owed is placed in order, with
-  // consecutive numbers from expect_num_q: headers in the readout FIFO and the beat stage,
-  // overflow events waiting in the reader, queue entries with the accepts counted on them,
-  // and the accepts in the two input stages. The beat counts behind the FIFO's room and the
-  // held entries are tied to the same beats.
+`ifndef AK_L1_LOST
+  // Helper invariants for the induction step. Every event owed is placed in order: headers in
+  // the readout FIFO and the beat stage, overflow events waiting in the reader, queue entries
+  // with the accepts counted on each, and the accepts in the two input stages. Each number
+  // follows the one before it, or is zero for the first accept after a restart. The beat
+  // counts behind the FIFO's room and the held entries are tied to the same beats.
   localparam integer BEAT_W = 65;
   localparam integer TRIG_BIT = 42;
   localparam integer FILL_W = $clog2(QUEUE_DEPTH + 1);
@@ -374,6 +404,8 @@ module ak_l1_formal #(
   wire rd_open = rd_head_started || rd_state == RD_OTRAIL;
   wire [OVF_W-1:0] rd_ovf_left = u_l1.u_reader.ovf_left_q;
   wire [7:0] rd_ovf_num = u_l1.u_reader.ovf_num_q;
+  wire rd_break = u_l1.u_reader.ovf_break_q;
+  wire [OVF_W-1:0] rd_split = u_l1.u_reader.ovf_split_q;
   wire p_valid = u_l1.u_reader.p_valid_q;
   wire [1:0] p_kind = u_l1.u_reader.p_kind_q;
   wire [63:0] p_beat = u_l1.u_reader.beat;
@@ -385,6 +417,22 @@ module ak_l1_formal #(
   wire [3:0] tag_bank_s2 = 4'(1) << u_l1.u_reader.tag_s2_q[PAGE_W+:2];
   wire [3:0] tag_bank_s3 = 4'(1) << u_l1.u_reader.tag_s3_q[PAGE_W+:2];
 
+  // Number of the event before the first one owed, and the recorded accepts behind the sink
+`ifdef AK_L1_RESTART_ANY
+  wire [7:0] start_prev = last_num_q;
+  `define AK_OWED_FIRST(index) first_fifo[5'(num_rd_q + 5'(index))]
+  `define AK_OWED_WRONG(index, value) (num_fifo[5'(num_rd_q + 5'(index))] != (value))
+`else
+  wire [7:0] start_prev = expect_num_q - 8'd1;
+  `define AK_OWED_FIRST(index) 1'b0
+  `define AK_OWED_WRONG(index, value) 1'b0
+`endif
+
+  function automatic logic number_wrong(input logic [7:0] value, input logic [7:0] prev,
+                                        input logic first);
+    number_wrong = value != (first ? 8'd0 : prev + 8'd1);
+  endfunction
+
   logic err_fifo;
   logic err_stream;
   logic [11:0] err_order;
@@ -392,15 +440,21 @@ module ak_l1_formal #(
   logic err_held;
   logic [7:0] err_queue;
   logic err_walk;
+  logic [9:0] err_break;
 
   always @(*) begin
     logic open;
-    logic [7:0] number;
+    logic first;
+    logic [7:0] prev;
+    logic [7:0] value;
     logic [GHOST_W-1:0] owed;
+    logic [GHOST_W-1:0] unstarted;
+    logic [GHOST_W-1:0] before_break;
+    logic [2:0] breaks;
+    logic renum_next;
     logic [FILL_W:0] held;
     logic [OUT_CW+2:0] used;
     logic [BEAT_W-1:0] entry;
-    logic [OVF_W:0] waiting;
 
     err_fifo = 1'b0;
     err_stream = 1'b0;
@@ -409,6 +463,7 @@ module ak_l1_formal #(
     err_held = 1'b0;
     err_queue = '0;
     err_walk = 1'b0;
+    err_break = '0;
 
     // Readout FIFO pointers and flags
     if (out_count > OUT_CW'(OUT_DEPTH)) err_fifo = 1'b1;
@@ -418,16 +473,21 @@ module ak_l1_formal #(
 
     // Walk the beats from the sink back to the reader
     open = in_event_q;
-    number = expect_num_q;
+    prev = start_prev;
     owed = '0;
+    unstarted = '0;
+    before_break = '0;
+    breaks = '0;
     held = '0;
     for (int k = 0; k < OUT_DEPTH; k++) begin
       entry = u_l1.u_reader.u_out.mem[OUT_PW'(out_rd + OUT_PW'(k))];
       if (OUT_CW'(k) < out_count) begin
         if (!open) begin
           if (entry[64] || entry[63:60] != 4'hE) err_stream = 1'b1;
-          if (entry[19:12] != number) err_order[0] = 1'b1;
-          number = number + 8'd1;
+          value = entry[19:12];
+          if (number_wrong(value, prev, `AK_OWED_FIRST(owed)) || `AK_OWED_WRONG(owed, value))
+            err_order[0] = 1'b1;
+          prev = value;
           owed = owed + GHOST_W'(1);
         end
         if (entry[64] && !entry[TRIG_BIT]) held = held + 1'b1;
@@ -438,8 +498,10 @@ module ak_l1_formal #(
       if ((p_kind == 2'd0) == open || p_kind == 2'd3) err_stream = 1'b1;
       if (p_kind == 2'd0) begin
         if (p_beat[63:60] != 4'hE) err_stream = 1'b1;
-        if (p_beat[19:12] != number) err_order[1] = 1'b1;
-        number = number + 8'd1;
+        value = p_beat[19:12];
+        if (number_wrong(value, prev, `AK_OWED_FIRST(owed)) || `AK_OWED_WRONG(owed, value))
+          err_order[1] = 1'b1;
+        prev = value;
         owed = owed + GHOST_W'(1);
       end
       if (p_kind == 2'd2 && !p_beat[TRIG_BIT]) held = held + 1'b1;
@@ -448,17 +510,27 @@ module ak_l1_formal #(
     if (open != rd_open) err_stream = 1'b1;
 
     // Overflow events waiting in the reader, one of them started in RD_OTRAIL
-    waiting = (OVF_W + 1)'(rd_ovf_left);
     if (rd_state == RD_OTRAIL) begin
       if (rd_ovf_left == '0) err_order[2] = 1'b1;
-      if (rd_ovf_num != number - 8'd1) err_order[3] = 1'b1;
-      waiting = waiting - 1'b1;
-    end else if (rd_ovf_left != '0 && rd_ovf_num != number) begin
-      err_order[4] = 1'b1;
+      if (rd_ovf_num != prev) err_order[3] = 1'b1;
     end
     if ((rd_head_started || rd_state == RD_DT) && rd_ovf_left != '0) err_order[5] = 1'b1;
-    number = number + 8'(waiting);
-    owed = owed + GHOST_W'(waiting);
+    if (rd_break) begin
+      breaks = breaks + 3'd1;
+      if (rd_split == '0 || rd_split >= rd_ovf_left) err_break[0] = 1'b1;
+    end
+    for (int k = 0; k < OVF_MAX; k++) begin
+      if (OVF_W'(k) < rd_ovf_left && !(k == 0 && rd_state == RD_OTRAIL)) begin
+        value = (rd_break && OVF_W'(k) >= rd_split) ? 8'(OVF_W'(k) - rd_split) : rd_ovf_num + 8'(k);
+        first = `AK_OWED_FIRST(owed);
+        if (number_wrong(value, prev, first) || `AK_OWED_WRONG(owed, value)) err_order[4] = 1'b1;
+        if (k != 0 && first != (rd_break && OVF_W'(k) == rd_split)) err_break[1] = 1'b1;
+        if (rd_break && OVF_W'(k) == rd_split) before_break = unstarted;
+        prev = value;
+        owed = owed + GHOST_W'(1);
+        unstarted = unstarted + GHOST_W'(1);
+      end
+    end
 
     // Queue entries and the accepts counted on each
     if (fill > FILL_W'(QUEUE_DEPTH)) err_queue[0] = 1'b1;
@@ -467,14 +539,34 @@ module ak_l1_formal #(
       if (u_l1.u_queue.valid_q[i] != (FILL_W'(i) < fill)) err_queue[2] = 1'b1;
       if (FILL_W'(i) < fill) begin
         if (i == 0 && rd_head_started) begin
-          if (u_l1.u_queue.num_q[i] != number - 8'd1) err_order[6] = 1'b1;
+          if (u_l1.u_queue.num_q[i] != prev) err_order[6] = 1'b1;
         end else begin
-          if (u_l1.u_queue.num_q[i] != number) err_order[7] = 1'b1;
-          number = number + 8'd1;
+          value = u_l1.u_queue.num_q[i];
+          if (number_wrong(value, prev, `AK_OWED_FIRST(owed)) || `AK_OWED_WRONG(owed, value))
+            err_order[7] = 1'b1;
+          prev = value;
           owed = owed + GHOST_W'(1);
+          unstarted = unstarted + GHOST_W'(1);
         end
-        number = number + 8'(u_l1.u_queue.ovf_q[i]);
-        owed = owed + GHOST_W'(u_l1.u_queue.ovf_q[i]);
+        if (u_l1.u_queue.break_q[i]) begin
+          breaks = breaks + 3'd1;
+          if (u_l1.u_queue.split_q[i] >= u_l1.u_queue.ovf_q[i]) err_break[2] = 1'b1;
+        end
+        for (int k = 0; k < OVF_MAX; k++) begin
+          if (OVF_W'(k) < u_l1.u_queue.ovf_q[i]) begin
+            value = (u_l1.u_queue.break_q[i] && OVF_W'(k) >= u_l1.u_queue.split_q[i]) ?
+                8'(OVF_W'(k) - u_l1.u_queue.split_q[i]) : u_l1.u_queue.num_q[i] + 8'(k + 1);
+            first = `AK_OWED_FIRST(owed);
+            if (number_wrong(value, prev, first) || `AK_OWED_WRONG(owed, value)) err_order[8] = 1'b1;
+            if (first != (u_l1.u_queue.break_q[i] && OVF_W'(k) == u_l1.u_queue.split_q[i]))
+              err_break[3] = 1'b1;
+            if (u_l1.u_queue.break_q[i] && OVF_W'(k) == u_l1.u_queue.split_q[i] && breaks == 3'd1)
+              before_break = unstarted;
+            prev = value;
+            owed = owed + GHOST_W'(1);
+            unstarted = unstarted + GHOST_W'(1);
+          end
+        end
         if (FILL_W'(i) == fill - 1'b1 && run_q != (OVF_W + 1)'(u_l1.u_queue.ovf_q[i])) err_queue[3] = 1'b1;
       end
     end
@@ -482,6 +574,7 @@ module ak_l1_formal #(
     if (run_q > (OVF_W + 1)'(OVF_MAX)) err_queue[5] = 1'b1;
     if ((OVF_W + 1)'(u_l1.run_q) != run_q) err_queue[6] = 1'b1;
 
+`ifndef AK_L1_RESTART_ANY
     // No count is broken, because a restart finds nothing owed and the first accept after it
     // finds nothing queued
     if (u_l1.u_queue.break_q != '0 || u_l1.u_reader.ovf_break_q) err_queue[7] = 1'b1;
@@ -489,16 +582,45 @@ module ak_l1_formal #(
       err_queue[7] = 1'b1;
     if (u_l1.acc_valid_s2 && u_l1.acc_renum_s2 && (fill != '0 || rd_ovf_left != '0 || rd_state != RD_IDLE))
       err_queue[7] = 1'b1;
+`endif
 
     // Accepts in the input stages
     if (u_l1.acc_valid_s2) begin
-      if (u_l1.acc_num_s2 != number) err_order[8] = 1'b1;
-      number = number + 8'd1;
+      value = u_l1.acc_num_s2;
+      first = `AK_OWED_FIRST(owed);
+      if (number_wrong(value, prev, first) || `AK_OWED_WRONG(owed, value)) err_order[9] = 1'b1;
+`ifdef AK_L1_RESTART_ANY
+      if (first != u_l1.acc_renum_s2) err_order[9] = 1'b1;
+`endif
+      prev = value;
       owed = owed + GHOST_W'(1);
     end
-    if (u_l1.acc_valid_s1 != port_q || u_l1.num_q != next_num_q) err_order[9] = 1'b1;
-    if (next_num_q != number) err_order[10] = 1'b1;
+    if (u_l1.acc_valid_s1 != port_q || u_l1.num_q != next_num_q) err_order[10] = 1'b1;
     if (owed != owed_q) err_order[11] = 1'b1;
+`ifdef AK_L1_RESTART_ANY
+    if (u_l1.renum_q != pend_q || (pend_q && u_l1.acc_valid_s2)) err_order[10] = 1'b1;
+    if (next_num_q != (pend_q ? 8'd0 : prev + 8'd1)) err_order[10] = 1'b1;
+    if (5'(num_wr_q - num_rd_q) != 5'(owed) || owed[GHOST_W-1]) err_order[11] = 1'b1;
+
+    // One break at most, none while the next accept is the first after a restart, and none
+    // once the unit was idle in this resync. The events before a break were owed when the
+    // resync began, and so were all events waiting while the first accept after a restart is
+    // still to come.
+    renum_next = pend_q || (u_l1.acc_valid_s2 && u_l1.acc_renum_s2);
+    if (GHOST_W'(u_l1.owed_q) != unstarted) err_break[4] = 1'b1;
+    if (u_l1.owed_old_q > u_l1.owed_q) err_break[4] = 1'b1;
+    if (resync_q != u_l1.resync_q) err_break[5] = 1'b1;
+    if (breaks > 3'd1) err_break[6] = 1'b1;
+    if (renum_next && breaks != '0) err_break[6] = 1'b1;
+    if (idle_seen_q && (breaks != '0 || !resync_q)) err_break[7] = 1'b1;
+    if (idle_seen_q && renum_next
+        && !(fill == '0 && (rd_ovf_left == '0 || (rd_state == RD_OTRAIL && rd_ovf_left == OVF_W'(1)))))
+      err_break[8] = 1'b1;
+    if (resync_q && renum_next && u_l1.owed_old_q != u_l1.owed_q) err_break[9] = 1'b1;
+    if (resync_q && breaks != '0 && GHOST_W'(u_l1.owed_old_q) < before_break) err_break[9] = 1'b1;
+`else
+    if (next_num_q != prev + 8'd1) err_order[10] = 1'b1;
+`endif
 
     // Entries held until their trailers leave
     if ((FILL_W + 1)'(u_l1.held_q) != held + (FILL_W + 1)'(fill)) err_held = 1'b1;
@@ -522,6 +644,9 @@ module ak_l1_formal #(
     if (read_s3_q != (u_l1.u_reader.tag_s3_valid_q ? tag_bank_s3 : 4'd0)) err_walk = 1'b1;
   end
 
+  `undef AK_OWED_FIRST
+  `undef AK_OWED_WRONG
+
   always @(posedge ak_clk) begin
     if (!first_q) begin
       a_helper_fifo: assert (!err_fifo);
@@ -531,6 +656,9 @@ module ak_l1_formal #(
       a_helper_held: assert (!err_held);
       a_helper_queue: assert (!err_queue);
       a_helper_walk: assert (!err_walk);
+`ifdef AK_L1_RESTART_ANY
+      a_helper_break: assert (!err_break);
+`endif
     end
   end
 `endif

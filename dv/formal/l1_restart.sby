@@ -1,10 +1,10 @@
 [options]
-mode bmc
-depth 24
+mode prove
+depth 2
 timeout 1500
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DAK_L1_RESTART_ANY -I. ak_fifo.v ak_crc32.v ak_l1_queue.v ak_l1_expiry.v ak_l1_reader.v ak_l1.v ak_l1_formal.sv --top ak_l1_formal
