@@ -417,7 +417,8 @@ module ak_l1_formal #(
   wire [3:0] tag_bank_s2 = 4'(1) << u_l1.u_reader.tag_s2_q[PAGE_W+:2];
   wire [3:0] tag_bank_s3 = 4'(1) << u_l1.u_reader.tag_s3_q[PAGE_W+:2];
 
-  // Number of the event before the first one owed, and the recorded accepts behind the sink
+  // Start from the last header at the sink, and compare each event owed with the accept
+  // recorded for it. The order proof records none, so its numbers only follow one another.
 `ifdef AK_L1_RESTART_ANY
   wire [7:0] start_prev = last_num_q;
   `define AK_OWED_FIRST(index) first_fifo[5'(num_rd_q + 5'(index))]
@@ -428,6 +429,7 @@ module ak_l1_formal #(
   `define AK_OWED_WRONG(index, value) 1'b0
 `endif
 
+  // Check a number against the one before it
   function automatic logic number_wrong(input logic [7:0] value, input logic [7:0] prev,
                                         input logic first);
     number_wrong = value != (first ? 8'd0 : prev + 8'd1);
