@@ -543,12 +543,25 @@ resync waits until every accept judged before the resync has its event
 started, so a count that holds a break has been read out before the next
 restart can come. Without that wait the proof failed at step 17 (330 s, run
 alone), with restarts in consecutive cycles that broke one count twice.
-With the wait and the restart held back until the idle, ``make
-formal-l1_restart``, run alone at a load average of about 13, found no failure
-in steps 0 to 17 and reached its time-out of 1,500 s in step 18, so the proof
-is undecided to depth 24, fails and stays listed in ``dv/known_failures.txt``.
-The same task with ``smtbmc bitwuzla`` instead of ``abc bmc3``, run once
-outside ``make``, found no failure in steps 0 to 20 within 19 minutes.
+With the wait and the restart held back until the idle, ``abc bmc3`` found no
+failure in steps 0 to 17 and reached the 1,500 s time-out in step 18. The
+proof is now a k-induction on ``smtbmc bitwuzla`` at induction depth 2, at a
+4-entry queue, 8 pages, 16 crossings, a 2-bit overflow count and 4 readout
+FIFO beats. The wrapper tracks the first accept after each restart and the
+number of the last header at the sink, and shares the helper invariants of
+``l1_order``, which follow every owed event in order through restarts and
+breaks. ``a_helper_break`` adds that a count holds at most one break, none
+while the next accept is the first after a restart and none once the unit was
+idle in the resync, that the trigger unit's owed count equals the events not
+yet started, and that during a resync the count owed from before it covers
+every event ahead of a break. It is asserted, not assumed. Run alone through
+``make formal-l1_restart`` at a load average of 18 to 24 it was proved in
+190 s. ``l1_restart_cover`` reaches a restart with two events owed, a break in
+the queue and in the reader, and an overflow event numbered 0 for the first
+accept after a restart. The proof still assumes no lost accepts, and restarts
+only after the idle. Three copies of the RTL with the fault planted (the queue
+or the reader never keeping a break, and the idle not waiting for the owed
+events) each failed the induction in 8 to 10 s.
 
 The unit test ``l1_restart_twice`` runs two resyncs with the readout
 stalled. In each, 32 entries are held and one accept is counted on the newest
@@ -671,7 +684,7 @@ Property                 Checker                  Proof           Kind       Dep
 ``a_order_number``       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
 ``a_helper_*`` (7)       ``ak_l1_formal``         ``l1_order``    induction  2     11       ``l1_*``, ``harness_*``
 ``c_order_*`` (3)        ``ak_l1_formal``         ``l1_cover``    cover      20    32       none
-``a_order_number``       ``ak_l1_formal``         ``l1_restart``  bounded    24    1,502    ``l1_restart_*``, time-out (listed)
+``a_order_number``       ``ak_l1_formal``         ``l1_restart``  induction  2     190      ``l1_restart_*``
 ``a_lost_no_event``      ``ak_l1_formal``         ``l1_lost``     bounded    20    618      ``l1_lost``
 ``a_bound_event``        ``ak_l1_formal``         ``l1_bound``    bounded    100   262      ``l1_*``, ``harness_*``
 ``a_take_buffer``        ``ak_wr_free_formal``    ``wr_free_own`` bounded    20    95       none
@@ -686,8 +699,8 @@ The times are wall-clock seconds of the ``make formal`` run inside a local
 In that run ``l1_order`` and ``wr_free_own`` failed because their wrappers
 did not yet follow the trigger unit's run count and the free-list manager's
 new crossing-id port. After the fix they were run alone and took 11 s and
-95 s. ``l1_restart`` was run alone after the idle was made to wait for the
-owed events and timed out in 1,502 s. In the same tree, ``l1_order``,
+95 s. ``l1_restart`` was run alone as the k-induction above and was proved in
+190 s. In an earlier tree, ``l1_order``,
 ``l1_bound``, ``l1_cover`` and ``l1_lost`` were run alone and passed in 11 s,
 31 s, 18 s and 266 s. ``mrg_flow`` is a k-induction whose step is closed by the wrapper's
 ``a_helper`` (see above), and ``mrg_oldest`` leaves that helper out.
