@@ -1,6 +1,9 @@
 // Centroid testbench
 module tb_ak_com;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
 
   localparam int WATCHDOG_CYCLES = 6_000_000;
@@ -102,7 +105,22 @@ module tb_ak_com;
 
   record_t expected_queue[$];
 
+  // Random sources: input beats, output ready and the test sequence
+  ak_tb_random beat_random = new("beat");
+  ak_tb_random ready_random = new("ready");
+  ak_tb_random test_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
   task automatic fail(input string reason);
+    print_random();
     $display("TEST FAILED: %s", reason);
     $fatal(1, "%s", reason);
   endtask
@@ -194,18 +212,18 @@ module tb_ak_com;
     beat_t beat;
     int row;
     beat = '0;
-    beat.tick_valid = ($urandom % 100) < side_percent;
-    beat.tick_cn = AK_CN_W'($urandom);
-    beat.tick_mask = AK_LINKS'($urandom);
-    beat.prog_valid = ($urandom % 100) < side_percent;
-    beat.prog_cn = AK_CN_W'($urandom);
-    beat.tok_valid = ($urandom % 100) < side_percent;
-    beat.tok = AK_TOK_W'({$urandom, $urandom});
-    beat.clu = AK_CLU_W'({$urandom, $urandom});
-    beat.entry = {$urandom, $urandom};
-    beat.zone = AK_ZONE_W'($urandom);
+    beat.tick_valid = beat_random.draw(100) < side_percent;
+    beat.tick_cn = AK_CN_W'(beat_random.next());
+    beat.tick_mask = AK_LINKS'(beat_random.next());
+    beat.prog_valid = beat_random.draw(100) < side_percent;
+    beat.prog_cn = AK_CN_W'(beat_random.next());
+    beat.tok_valid = beat_random.draw(100) < side_percent;
+    beat.tok = AK_TOK_W'(beat_random.next64());
+    beat.clu = AK_CLU_W'(beat_random.next64());
+    beat.entry = beat_random.next64();
+    beat.zone = AK_ZONE_W'(beat_random.next());
     beat.clu_valid = 1'b1;
-    if (($urandom % 100) < side_percent) beat.clu_valid = 1'b0;
+    if (beat_random.draw(100) < side_percent) beat.clu_valid = 1'b0;
     if (beat.clu_valid) begin
       if (exhaustive) begin
         beat.clu[AK_CLU_PH_LSB+:AK_PHS_W] = AK_PHS_W'(pattern);
@@ -222,7 +240,7 @@ module tb_ak_com;
         end
         if (pattern == 0 && mask == 16) generating = 1'b0;
       end else begin
-        row = $urandom % 256;
+        row = beat_random.draw(256);
       end
       beat.clu[AK_CLU_ROW_LSB+:AK_ROW_W] = AK_ROW_W'(row);
       if (beat.clu[AK_CLU_PH_LSB+:AK_PHS_W] == 0 && beat.clu[AK_CLU_HMASK_LSB+:4] == 0)
@@ -281,16 +299,16 @@ module tb_ak_com;
     if (!ak_rst_n) begin
       in_valid <= 1'b0;
     end else if (!in_valid || moved) begin
-      if (generating && ($urandom % 100) < valid_percent) begin
+      if (generating && beat_random.draw(100) < valid_percent) begin
         in_beat  <= next_beat();
         in_valid <= 1'b1;
       end else begin
-        junk = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        for (int word = 0; word < 7; word++) junk[32*word+:32] = beat_random.next();
         in_beat  <= junk[$bits(beat_t)-1:0];
         in_valid <= 1'b0;
       end
     end
-    out_ready <= ($urandom % 100) < ready_percent;
+    out_ready <= ready_random.draw(100) < ready_percent;
   end
 
   // Wait until every beat sent has come out
@@ -306,7 +324,7 @@ module tb_ak_com;
   // Reset with beats in flight
   task automatic reset_in_traffic();
     #3 ak_rst_n = 1'b0;
-    repeat (1 + $urandom % 4) @(posedge ak_clk);
+    repeat (1 + test_random.draw(4)) @(posedge ak_clk);
     expected_queue.delete();
     #3 ak_rst_n = 1'b1;
   endtask
@@ -356,7 +374,7 @@ module tb_ak_com;
         side_percent = 20;
         generating = 1'b1;
         for (int round = 0; round < 8; round++) begin
-          repeat (2000 + $urandom % 2000) @(posedge ak_clk);
+          repeat (2000 + test_random.draw(2000)) @(posedge ak_clk);
           $display("[%0d] reset with %0d beats in flight", cycle, expected_queue.size());
           reset_in_traffic();
         end
@@ -372,16 +390,16 @@ module tb_ak_com;
         side_percent = 20;
         for (int round = 0; round < 8; round++) begin
           generating = 1'b1;
-          repeat (200 + $urandom % 800) @(posedge ak_clk);
+          repeat (200 + test_random.draw(800)) @(posedge ak_clk);
           #1 resync_hold = 1'b1;
           $display("[%0d] hold raised with %0d beats held", cycle, expected_queue.size());
-          repeat ($urandom % 50) @(posedge ak_clk);
+          repeat (test_random.draw(50)) @(posedge ak_clk);
           generating = 1'b0;
           drain(1000);
-          repeat (5 + $urandom % 20) @(posedge ak_clk);
+          repeat (5 + test_random.draw(20)) @(posedge ak_clk);
           if (!com_idle) fail("not idle after the drain under hold");
           #1 resync_hold = 1'b0;
-          repeat (2 + $urandom % 10) @(posedge ak_clk);
+          repeat (2 + test_random.draw(10)) @(posedge ak_clk);
         end
         if (busy_hold_cycles == 0) fail("hold never seen with beats held");
         $display("[%0d] %0d idle cycles, %0d busy cycles under hold", cycle, idle_cycles,
@@ -392,6 +410,7 @@ module tb_ak_com;
 
     $display("[%0d] %0d beats, %0d clusters checked, worst error %f pixel", cycle, received,
              clusters_checked, worst_error);
+    print_random();
     $display("TEST PASSED");
     $finish;
   end

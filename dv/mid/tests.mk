@@ -1,7 +1,7 @@
 # Translator and centroid tests
 TESTS += mid_com_exhaustive mid_com_reset mid_com_idle
 
-AK_COM_TB_FILES := -f rtl/ak_com.f dv/sva/ak_com_sva.sv dv/mid/tb_ak_com.sv
+AK_COM_TB_FILES := -f rtl/ak_com.f dv/sva/ak_com_sva.sv dv/tb/ak_tb_pkg.sv dv/mid/tb_ak_com.sv
 
 mid_com_exhaustive_TOP   := tb_ak_com
 mid_com_exhaustive_FILES := $(AK_COM_TB_FILES)
