@@ -1,6 +1,9 @@
 // Translator testbench
 module tb_ak_xlt;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
   `include "ak_csr_regs.vh"
 
@@ -147,7 +150,22 @@ module tb_ak_xlt;
   result_t expected_queue[$];
   logic [37:0] log_queue[$];
 
+  // Random sources: input valid gaps, output ready and the test sequence
+  ak_tb_random input_random = new("input");
+  ak_tb_random ready_random = new("ready");
+  ak_tb_random test_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
   task automatic fail(input string reason);
+    print_random();
     $display("TEST FAILED: %s", reason);
     $fatal(1, "%s", reason);
   endtask
@@ -247,30 +265,30 @@ module tb_ak_xlt;
     if (!ak_rst_n) begin
       in_valid <= 1'b0;
     end else if (!in_valid || moved) begin
-      if (send_queue.size() != 0 && ($urandom % 100) < valid_percent) begin
+      if (send_queue.size() != 0 && input_random.draw(100) < valid_percent) begin
         in_beat  <= send_queue.pop_front();
         in_valid <= 1'b1;
       end else begin
-        junk = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        for (int word = 0; word < 8; word++) junk[32*word+:32] = input_random.next();
         in_beat  <= junk[$bits(beat_t)-1:0];
         in_valid <= 1'b0;
       end
     end
-    out_ready <= ($urandom % 100) < ready_percent;
+    out_ready <= ready_random.draw(100) < ready_percent;
   end
 
   // Beat builders
   function automatic beat_t side_beat();
     beat_t beat;
     beat.clu_valid = 1'b0;
-    beat.clu = AK_CLU_W'({$urandom, $urandom});
-    beat.tick_valid = ($urandom % 100) < 50;
-    beat.tick_cn = AK_CN_W'($urandom);
-    beat.tick_mask = AK_LINKS'($urandom);
-    beat.prog_valid = ($urandom % 100) < 50;
-    beat.prog_cn = AK_CN_W'($urandom);
-    beat.tok_valid = ($urandom % 100) < 50;
-    beat.tok = AK_TOK_W'({$urandom, $urandom});
+    beat.clu = AK_CLU_W'(test_random.next64());
+    beat.tick_valid = test_random.draw(100) < 50;
+    beat.tick_cn = AK_CN_W'(test_random.next());
+    beat.tick_mask = AK_LINKS'(test_random.next());
+    beat.prog_valid = test_random.draw(100) < 50;
+    beat.prog_cn = AK_CN_W'(test_random.next());
+    beat.tok_valid = test_random.draw(100) < 50;
+    beat.tok = AK_TOK_W'(test_random.next64());
     return beat;
   endfunction
 
@@ -278,7 +296,7 @@ module tb_ak_xlt;
                                          input int row);
     beat_t beat;
     beat = side_beat();
-    if (($urandom % 100) >= side_percent) begin
+    if (test_random.draw(100) >= side_percent) begin
       beat.tick_valid = 1'b0;
       beat.prog_valid = 1'b0;
       beat.tok_valid  = 1'b0;
@@ -293,13 +311,16 @@ module tb_ak_xlt;
 
   // Queue a cluster of a recent crossing, with side-band beats between clusters
   task automatic send_cluster(input logic [AK_CN_W-1:0] crossing, input int index, input int row);
-    if (($urandom % 100) < side_percent) send_queue.push_back(side_beat());
+    if (test_random.draw(100) < side_percent) send_queue.push_back(side_beat());
     send_queue.push_back(cluster_beat(crossing, index, row));
   endtask
 
   task automatic send_random(input int count, input int oldest);
-    for (int i = 0; i < count; i++)
-      send_cluster(cn - AK_CN_W'($urandom % (oldest + 1)), $urandom % AK_XLT_DEPTH, $urandom % 256);
+    for (int i = 0; i < count; i++) begin
+      logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(test_random.draw(oldest + 1));
+      int index = test_random.draw(AK_XLT_DEPTH);
+      send_cluster(crossing, index, test_random.draw(256));
+    end
   endtask
 
   // Wait until every queued beat has come out
@@ -343,7 +364,7 @@ module tb_ak_xlt;
     if (write && sel == AK_TBL_XLT_SHADOW && !refused) shadow_table[index] = data;
     #1;
     tbl_req   = 1'b0;
-    tbl_wdata = 64'({$urandom, $urandom});
+    tbl_wdata = 64'(test_random.next64());
   endtask
 
   task automatic table_write(input int index, input logic [63:0] data);
@@ -400,7 +421,7 @@ module tb_ak_xlt;
     @(posedge ak_clk);
     #1;
     swap_req = 1'b0;
-    swap_cn  = AK_CN_W'($urandom);
+    swap_cn  = AK_CN_W'(test_random.next());
   endtask
 
   task automatic close(input logic [AK_CN_W-1:0] crossing);
@@ -418,7 +439,7 @@ module tb_ak_xlt;
     @(posedge ak_clk);
     #1;
     closed_valid = 1'b0;
-    closed_cn = AK_CN_W'($urandom);
+    closed_cn = AK_CN_W'(test_random.next());
   endtask
 
   // Make the shadow active with a swap at the next crossing
@@ -467,10 +488,16 @@ module tb_ak_xlt;
 
   function automatic logic [63:0] random_entry();
     logic [63:0] entry;
-    entry = {$urandom, $urandom};
+    entry = test_random.next64();
     entry[63:49] = '0;
     return entry;
   endfunction
+
+  // Write a random entry at a random index
+  task automatic write_random();
+    int index = test_random.draw(AK_XLT_DEPTH);
+    table_write(index, random_entry());
+  endtask
 
   // Flip bits of one word in both copies
   task automatic upset(input int index, input int first_bit, input int second_bit);
@@ -489,7 +516,7 @@ module tb_ak_xlt;
     int release_cycle = 0;
     int ack_cycle = 0;
     int sweep_cycle = 0;
-    int index = $urandom % AK_XLT_DEPTH;
+    int index = test_random.draw(AK_XLT_DEPTH);
     logic [63:0] data = random_entry();
     #3 ak_rst_n = 1'b1;
     release_cycle = cycle;
@@ -530,8 +557,8 @@ module tb_ak_xlt;
     wait_sweep();
     for (int round = 0; round < 400; round++) begin
       send_random(4, 20);
-      index = $urandom % AK_XLT_DEPTH;
-      case ($urandom % 4)
+      index = test_random.draw(AK_XLT_DEPTH);
+      case (test_random.draw(4))
         0, 1: table_write(index, random_entry());
         2: table_check(AK_TBL_XLT_SHADOW, index);
         default: table_check(AK_TBL_XLT_ACTIVE, index);
@@ -554,8 +581,8 @@ module tb_ak_xlt;
     // Swap the written copy in and read both through clusters and the port
     swap_now();
     for (int i = 0; i < 64; i++) begin
-      index = $urandom % AK_XLT_DEPTH;
-      send_cluster(cn, index, $urandom % 256);
+      index = test_random.draw(AK_XLT_DEPTH);
+      send_cluster(cn, index, test_random.draw(256));
       table_check(AK_TBL_XLT_ACTIVE, index);
     end
     drain();
@@ -603,10 +630,10 @@ module tb_ak_xlt;
     start_cycle = cycle;
     start_accepted = accepted;
     for (int i = 0; i < writes; i++) begin
-      index = $urandom % AK_XLT_DEPTH;
+      index = test_random.draw(AK_XLT_DEPTH);
       table_write(index, random_entry());
       written.push_back(index);
-      repeat ($urandom % 3) @(posedge ak_clk);
+      repeat (test_random.draw(3)) @(posedge ak_clk);
     end
     #1;
     if (send_queue.size() == 0) fail("stream ran dry during the writes");
@@ -619,8 +646,8 @@ module tb_ak_xlt;
     start_cycle = cycle;
     start_accepted = accepted;
     for (int i = 0; i < reads; i++) begin
-      table_check((i % 2) ? AK_TBL_XLT_ACTIVE : AK_TBL_XLT_SHADOW, $urandom % AK_XLT_DEPTH);
-      repeat ($urandom % 4) @(posedge ak_clk);
+      table_check((i % 2) ? AK_TBL_XLT_ACTIVE : AK_TBL_XLT_SHADOW, test_random.draw(AK_XLT_DEPTH));
+      repeat (test_random.draw(4)) @(posedge ak_clk);
     end
     #1;
     if (send_queue.size() == 0) fail("stream ran dry during the reads");
@@ -635,7 +662,7 @@ module tb_ak_xlt;
     start_cycle = cycle;
     start_accepted = accepted;
     for (int i = 0; i < 4 * reads; i++)
-      table_check((i % 2) ? AK_TBL_XLT_ACTIVE : AK_TBL_XLT_SHADOW, $urandom % AK_XLT_DEPTH);
+      table_check((i % 2) ? AK_TBL_XLT_ACTIVE : AK_TBL_XLT_SHADOW, test_random.draw(AK_XLT_DEPTH));
     #1;
     if (send_queue.size() == 0) fail("stream ran dry during the back-to-back reads");
     lost = (cycle - start_cycle) - (accepted - start_accepted);
@@ -648,7 +675,7 @@ module tb_ak_xlt;
     // Read back every written entry, then look it up after a swap
     foreach (written[i]) table_check(AK_TBL_XLT_SHADOW, written[i]);
     swap_now();
-    foreach (written[i]) send_cluster(cn, written[i], $urandom % 256);
+    foreach (written[i]) send_cluster(cn, written[i], test_random.draw(256));
     drain();
     $display("[%0d] %0d written entries read back and looked up", cycle, written.size());
   endtask
@@ -672,7 +699,7 @@ module tb_ak_xlt;
       end
     swap_now();
     for (int i = 0; i < index; i++) begin
-      for (int row = 0; row < 256; row++) send_cluster(cn - AK_CN_W'($urandom % 4), i * 37, row);
+      for (int row = 0; row < 256; row++) send_cluster(cn - AK_CN_W'(test_random.draw(4)), i * 37, row);
       drain();
     end
     $display("[%0d] %0d entries, every row, %0d clusters checked", cycle, index, clusters_checked);
@@ -708,10 +735,11 @@ module tb_ak_xlt;
     // Crossings before S use the old copy
     for (int step = 0; step < 6; step++) begin
       for (int i = 0; i < 80; i++) begin
-        logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'($urandom % 6);
+        logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(test_random.draw(6));
+        int index = test_random.draw(64);
         if (reads_new(crossing)) new_seen++;
         else old_seen++;
-        send_cluster(crossing, $urandom % 64, $urandom % 256);
+        send_cluster(crossing, index, test_random.draw(256));
       end
       if (step == 3) begin
         // Reads go ahead while pending
@@ -734,16 +762,25 @@ module tb_ak_xlt;
     close(first - 2);
     repeat (4) @(posedge ak_clk);
     if (!swap_pending || done_pulses != 1) fail("swap finished at the wrong close");
-    for (int i = 0; i < 40; i++) send_cluster(first + AK_CN_W'($urandom % 3), $urandom % 64, 9);
+    for (int i = 0; i < 40; i++) begin
+      logic [AK_CN_W-1:0] crossing = first + AK_CN_W'(test_random.draw(3));
+      send_cluster(crossing, test_random.draw(64), 9);
+    end
     close(first - 1);
-    for (int i = 0; i < 40; i++) send_cluster(first + AK_CN_W'($urandom % 3), $urandom % 64, 9);
+    for (int i = 0; i < 40; i++) begin
+      logic [AK_CN_W-1:0] crossing = first + AK_CN_W'(test_random.draw(3));
+      send_cluster(crossing, test_random.draw(64), 9);
+    end
     drain();
     if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1");
     $display("[%0d] swap done", cycle);
 
     // After the swap every crossing uses the new copy, those below S included
-    for (int i = 0; i < 40; i++)
-      send_cluster(first - 1'b1 - AK_CN_W'($urandom % 8), $urandom % 64, $urandom % 256);
+    for (int i = 0; i < 40; i++) begin
+      logic [AK_CN_W-1:0] crossing = first - 1'b1 - AK_CN_W'(test_random.draw(8));
+      int index = test_random.draw(64);
+      send_cluster(crossing, index, test_random.draw(256));
+    end
     send_random(200, 30);
     drain();
 
@@ -764,6 +801,7 @@ module tb_ak_xlt;
     bit corr;
     bit unc;
     int latency;
+    int index;
     int refused = 0;
     wait_sweep();
     for (int i = 0; i < 64; i++) table_write(i, random_entry());
@@ -781,10 +819,10 @@ module tb_ak_xlt;
     // Strobe stopped: every write is answered at once, and reads go ahead beside lookups
     send_random(600, 10);
     for (int i = 0; i < 200; i++) begin
-      table_access(1'b1, AK_TBL_XLT_SHADOW, $urandom % 64, random_entry(), rdata, corr, unc,
-                   latency);
+      index = test_random.draw(64);
+      table_access(1'b1, AK_TBL_XLT_SHADOW, index, random_entry(), rdata, corr, unc, latency);
       refused++;
-      if (i % 4 == 0) table_check((i % 8 == 0) ? AK_TBL_XLT_SHADOW : AK_TBL_XLT_ACTIVE, $urandom % 64);
+      if (i % 4 == 0) table_check((i % 8 == 0) ? AK_TBL_XLT_SHADOW : AK_TBL_XLT_ACTIVE, test_random.draw(64));
     end
     drain();
     $display("[%0d] %0d writes answered with the strobe stopped", cycle, refused);
@@ -794,10 +832,10 @@ module tb_ak_xlt;
     repeat (20) @(posedge ak_clk);
     #1 resync_hold = 1'b1;
     for (int i = 0; i < 40; i++) begin
-      table_access(1'b1, AK_TBL_XLT_SHADOW, $urandom % 64, random_entry(), rdata, corr, unc,
-                   latency);
+      index = test_random.draw(64);
+      table_access(1'b1, AK_TBL_XLT_SHADOW, index, random_entry(), rdata, corr, unc, latency);
       refused++;
-      table_check(AK_TBL_XLT_ACTIVE, $urandom % 64);
+      table_check(AK_TBL_XLT_ACTIVE, test_random.draw(64));
     end
     drain();
     repeat (4) @(posedge ak_clk);
@@ -824,7 +862,7 @@ module tb_ak_xlt;
     if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1");
     for (int i = 0; i < 64; i++) begin
       table_check(AK_TBL_XLT_ACTIVE, i);
-      send_cluster(cn, i, $urandom % 256);
+      send_cluster(cn, i, test_random.draw(256));
     end
     drain();
     table_write(5, random_entry());
@@ -844,14 +882,17 @@ module tb_ak_xlt;
     drain();
 
     // Upset data bits, check bits and pairs
-    for (int i = 0; i < 8; i++) upset(i, $urandom % 64, -1);
-    for (int i = 8; i < 12; i++) upset(i, 64 + $urandom % 8, -1);
-    for (int i = 12; i < 18; i++) upset(i, $urandom % 32, 32 + $urandom % 40);
+    for (int i = 0; i < 8; i++) upset(i, test_random.draw(64), -1);
+    for (int i = 8; i < 12; i++) upset(i, 64 + test_random.draw(8), -1);
+    for (int i = 12; i < 18; i++) begin
+      int first_bit = test_random.draw(32);
+      upset(i, first_bit, 32 + test_random.draw(40));
+    end
     for (int i = 18; i < 20; i++) upset(i, 64, 71);
 
     // Lookups, one at a time so that the events can be matched
     for (int i = 0; i < 24; i++) begin
-      send_cluster(cn, i, $urandom % 256);
+      send_cluster(cn, i, test_random.draw(256));
       drain();
       repeat (2) @(posedge ak_clk);
       if (upset_kind.exists(i)) begin
@@ -879,7 +920,10 @@ module tb_ak_xlt;
 
     // Mixed traffic over upset words
     send_random(500, 20);
-    for (int i = 0; i < 300; i++) send_cluster(cn, $urandom % 24, $urandom % 256);
+    for (int i = 0; i < 300; i++) begin
+      int index = test_random.draw(24);
+      send_cluster(cn, index, test_random.draw(256));
+    end
     drain();
   endtask
 
@@ -895,7 +939,7 @@ module tb_ak_xlt;
       clean[0][i] = u_dut.g_copy[0].u_ram.mem[i*128];
       clean[1][i] = u_dut.g_copy[1].u_ram.mem[i*128];
     end
-    for (int i = 0; i < 12; i++) upset(i * 128, $urandom % 72, -1);
+    for (int i = 0; i < 12; i++) upset(i * 128, test_random.draw(72), -1);
     for (int i = 12; i < 16; i++) upset(i * 128, 3, 40);
     scrub_interval = 16'd2;
     scrub_enable   = 1'b1;
@@ -903,10 +947,13 @@ module tb_ak_xlt;
     // Light traffic and shadow writes on other words while the scrubbers pass every word
     valid_percent  = 30;
     for (int pass = 0; pass < 16; pass++) begin
-      for (int i = 0; i < 300; i++)
-      send_cluster(cn - AK_CN_W'($urandom % 20), 1 + 2 * ($urandom % 1024), $urandom % 256);
+      for (int i = 0; i < 300; i++) begin
+        logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(test_random.draw(20));
+        index = 1 + 2 * test_random.draw(1024);
+        send_cluster(crossing, index, test_random.draw(256));
+      end
       for (int i = 0; i < 20; i++) begin
-        index = 1 + 2 * ($urandom % 1024);
+        index = 1 + 2 * test_random.draw(1024);
         table_write(index, random_entry());
         written.push_back(index);
       end
@@ -933,19 +980,19 @@ module tb_ak_xlt;
   task automatic test_reset();
     for (int round = 0; round < 5; round++) begin
       wait_sweep();
-      for (int i = 0; i < 16; i++) table_write($urandom % AK_XLT_DEPTH, random_entry());
+      for (int i = 0; i < 16; i++) write_random();
       swap_now();
-      for (int i = 0; i < 16; i++) table_write($urandom % AK_XLT_DEPTH, random_entry());
+      for (int i = 0; i < 16; i++) write_random();
       send_random(2000, 25);
       request_swap(cn + 2);
-      repeat (200 + $urandom % 800) @(posedge ak_clk);
-      if (($urandom % 2) == 0) begin
+      repeat (200 + test_random.draw(800)) @(posedge ak_clk);
+      if (test_random.draw(2) == 0) begin
         // Leave a table read in flight
         tbl_req = 1'b1;
         tbl_we  = 1'b0;
         tbl_sel = AK_TBL_XLT_SHADOW;
-        tbl_idx = 24'($urandom % AK_XLT_DEPTH);
-        repeat ($urandom % 3) @(posedge ak_clk);
+        tbl_idx = 24'(test_random.draw(AK_XLT_DEPTH));
+        repeat (test_random.draw(3)) @(posedge ak_clk);
       end
       $display("[%0d] reset with %0d beats queued or in flight, %0d checked", cycle,
                expected_queue.size() + send_queue.size(), clusters_checked);
@@ -960,18 +1007,18 @@ module tb_ak_xlt;
   // Resync hold raised under traffic, several times
   task automatic test_idle();
     wait_sweep();
-    for (int i = 0; i < 32; i++) table_write($urandom % AK_XLT_DEPTH, random_entry());
+    for (int i = 0; i < 32; i++) write_random();
     for (int round = 0; round < 6; round++) begin
       send_random(400, 25);
-      repeat (50 + $urandom % 300) @(posedge ak_clk);
+      repeat (50 + test_random.draw(300)) @(posedge ak_clk);
       #1 resync_hold = 1'b1;
       $display("[%0d] hold raised with %0d beats queued or held", cycle,
                send_queue.size() + expected_queue.size());
       drain();
-      repeat (5 + $urandom % 20) @(posedge ak_clk);
+      repeat (5 + test_random.draw(20)) @(posedge ak_clk);
       if (!xlt_idle) fail("not idle after the drain under hold");
       #1 resync_hold = 1'b0;
-      repeat (2 + $urandom % 10) @(posedge ak_clk);
+      repeat (2 + test_random.draw(10)) @(posedge ak_clk);
     end
     if (busy_hold_cycles == 0) fail("hold never seen with beats held");
     $display("[%0d] %0d idle cycles, %0d busy cycles under hold", cycle, idle_cycles,
@@ -1004,6 +1051,7 @@ module tb_ak_xlt;
     endcase
     drain();
     $display("[%0d] %0d beats, %0d clusters checked", cycle, received, clusters_checked);
+    print_random();
     $display("TEST PASSED");
     $finish;
   end

@@ -15,7 +15,7 @@ mid_com_idle_TOP   := tb_ak_com
 mid_com_idle_FILES := $(AK_COM_TB_FILES)
 mid_com_idle_ARGS  := +case=idle
 
-AK_XLT_TB_FILES := -f rtl/ak_xlt.f dv/sva/ak_xlt_sva.sv dv/mid/tb_ak_xlt.sv
+AK_XLT_TB_FILES := -f rtl/ak_xlt.f dv/sva/ak_xlt_sva.sv dv/tb/ak_tb_pkg.sv dv/mid/tb_ak_xlt.sv
 AK_XLT_CASES    := sweep table zone shadow swap pending ecc scrub reset idle
 
 TESTS += $(addprefix mid_xlt_,$(AK_XLT_CASES))
