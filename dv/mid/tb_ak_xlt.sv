@@ -987,7 +987,8 @@ module tb_ak_xlt;
       request_swap(cn + 2);
       repeat (200 + test_random.draw(800)) @(posedge ak_clk);
       if (test_random.draw(2) == 0) begin
-        // Leave a table read in flight
+        // Leave a table read in flight, raised after the edge like every other request
+        #1;
         tbl_req = 1'b1;
         tbl_we  = 1'b0;
         tbl_sel = AK_TBL_XLT_SHADOW;
