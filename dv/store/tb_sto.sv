@@ -1,6 +1,9 @@
 // Event store testbench
 module tb_sto;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
   `include "ak_secded.vh"
   `include "tb_store_lib.svh"
@@ -146,8 +149,21 @@ module tb_sto;
   int corr_pulses = 0;
   int unc_pulses = 0;
 
-  function automatic bit chance(real p);
-    return ($urandom_range(0, 999_999) < int'(p * 1_000_000.0));
+  // Random sources: the request driver and the test sequence
+  ak_tb_random request_random = new("requests");
+  ak_tb_random test_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
+  function automatic bit chance(ak_tb_random source, real p);
+    return source.draw(1000000) < int'(p * 1_000_000.0);
   endfunction
 
   task automatic clear_requests();
@@ -210,11 +226,12 @@ module tb_sto;
     if (load > 0.0) begin
       for (int p = 0; p < PORTS; p++) begin
         for (int b = 0; b < NB; b++) begin
-          if (!req[p][b] && port_on[p] && bank_on[b] && chance(load)) begin
+          if (!req[p][b] && port_on[p] && bank_on[b] && chance(request_random, load)) begin
             req[p][b] = 1'b1;
-            we[p][b] = (p == P_WRQ || p == P_FL) ? chance(write_share) : chance(write_share / 4.0);
-            addr[p][b] = AW'($urandom_range(0, window - 1));
-            wdata[p][b] = {$urandom, $urandom};
+            we[p][b] = (p == P_WRQ || p == P_FL) ? chance(request_random, write_share) :
+                                                    chance(request_random, write_share / 4.0);
+            addr[p][b] = AW'(request_random.draw(window));
+            wdata[p][b] = request_random.next64();
           end
         end
       end
@@ -548,9 +565,9 @@ module tb_sto;
       int b;
       int a;
       logic [63:0] d;
-      b = $urandom_range(0, NB - 1);
-      a = $urandom_range(0, DEPTH - 1);
-      d = {$urandom, $urandom};
+      b = test_random.draw(NB);
+      a = test_random.draw(DEPTH);
+      d = test_random.next64();
       @(negedge ak_clk);
       req[P_WRQ][b] = 1'b1;
       we[P_WRQ][b] = 1'b1;
@@ -579,14 +596,14 @@ module tb_sto;
       if (!req[P_ZRD][b]) begin
         req[P_ZRD][b]  = 1'b1;
         we[P_ZRD][b]   = 1'b0;
-        addr[P_ZRD][b] = AW'($urandom_range(0, window - 1));
+        addr[P_ZRD][b] = AW'(test_random.draw(window));
       end
       for (int p = 1; p < PORTS; p++) begin
         if (t == offsets[p]) begin
           req[p][b] = 1'b1;
           we[p][b] = (p != P_L1);
-          addr[p][b] = AW'($urandom_range(0, window - 1));
-          wdata[p][b] = {$urandom, $urandom};
+          addr[p][b] = AW'(test_random.draw(window));
+          wdata[p][b] = test_random.next64();
         end
       end
       step();
@@ -666,8 +683,8 @@ module tb_sto;
       int a;
       logic [63:0] d;
       b = i % NB;
-      a = $urandom_range(0, DEPTH - 1);
-      d = {$urandom, $urandom};
+      a = test_random.draw(DEPTH);
+      d = test_random.next64();
       write_word(P_WRQ, b, a, d);
       if (mem_word(b, a) !== tb_encode(d))
         tb_fail($sformatf("bank %0d word %0d not encoded as specified", b, a));
@@ -683,16 +700,16 @@ module tb_sto;
       int j;
       logic [63:0] d;
       logic [71:0] code;
-      b = $urandom_range(0, NB - 1);
-      a = $urandom_range(0, DEPTH - 1);
-      i = $urandom_range(0, 71);
-      j = (i + $urandom_range(1, 71)) % 72;
-      d = {$urandom, $urandom};
+      b = test_random.draw(NB);
+      a = test_random.draw(DEPTH);
+      i = test_random.draw(72);
+      j = (i + 1 + test_random.draw(71)) % 72;
+      d = test_random.next64();
       write_word(P_FL, b, a, d);
       mem_flip(b, a, i);
       mem_flip(b, a, j);
       code = mem_word(b, a);
-      read_expect($urandom_range(0, PORTS - 1), b, a, code[63:0], 1'b0, 1'b1);
+      read_expect(test_random.draw(PORTS), b, a, code[63:0], 1'b0, 1'b1);
     end
     if (log_seen.size() != 0) tb_fail("port reads produced store log entries");
   endtask
@@ -712,10 +729,10 @@ module tb_sto;
         int a;
         logic [63:0] d;
         a = 100 + 500 * n + 7 * b;
-        d = {$urandom, $urandom};
+        d = test_random.next64();
         write_word(P_WRQ, b, a, d);
         planted_data[b][a] = d;
-        mem_flip(b, a, $urandom_range(0, 71));
+        mem_flip(b, a, test_random.draw(72));
         if (n == 5) begin
           mem_flip(b, a, (a % 2 == 0) ? 64 : 0);
           if (mem_word(b, a) == tb_encode(d)) mem_flip(b, a, 10);
@@ -789,7 +806,7 @@ module tb_sto;
       logic [63:0] new_data;
       b = d % NB;
       a = 3000 + d;
-      old_data = {$urandom, $urandom};
+      old_data = test_random.next64();
       new_data = ~old_data;
       write_word(P_WRQ, b, a, old_data);
       mem_flip(b, a, 5);
@@ -898,6 +915,7 @@ module tb_sto;
     endcase
     drain();
     $display("[tb_sto] %0d cycles", cycle);
+    print_random();
     $display("TEST PASSED");
     $finish;
   end

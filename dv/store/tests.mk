@@ -1,5 +1,5 @@
 # Event store and zone reader tests (BUILD=build-store keeps them apart)
-STORE_STO_FILES := -f rtl/ak_sto.f dv/sva/ak_sto_sva.sv -Idv/store dv/store/tb_sto.sv
+STORE_STO_FILES := -f rtl/ak_sto.f dv/sva/ak_sto_sva.sv -Idv/store dv/tb/ak_tb_pkg.sv dv/store/tb_sto.sv
 STORE_ZRD_FILES := -f rtl/ak_sto.f rtl/store/ak_zrd_fifo.v rtl/store/ak_zrd.v dv/sva/ak_sto_sva.sv \
                    dv/sva/ak_zrd_sva.sv -Idv/store dv/store/tb_zrd.sv
 
