@@ -1,6 +1,9 @@
 // Zone reader testbench
 module tb_zrd;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
   `include "ak_secded.vh"
   `include "tb_store_lib.svh"
@@ -197,8 +200,24 @@ module tb_zrd;
   bit desc_ready_seen = 1'b0;
   logic [NB-1:0] l1_gnt_seen = '0;
 
-  function automatic bit chance(real p);
-    return ($urandom_range(0, 999_999) < int'(p * 1_000_000.0));
+  // Random sources: chains, descriptor valid, zone ready, trigger reads and the test sequence
+  ak_tb_random chain_random = new("chains");
+  ak_tb_random descriptor_random = new("descriptor");
+  ak_tb_random ready_random = new("ready");
+  ak_tb_random l1_random = new("l1");
+  ak_tb_random test_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
+  function automatic bit chance(ak_tb_random source, real p);
+    return source.draw(1000000) < int'(p * 1_000_000.0);
   endfunction
 
   function automatic logic [71:0] mem_word(int b, int a);
@@ -235,15 +254,15 @@ module tb_zrd;
     logic [63:0] rec;
     logic [71:0] code;
     c.cn = next_cn;
-    next_cn = (next_cn + 1 + $urandom_range(0, 2)) % (1 << AK_CN_W);
+    next_cn = (next_cn + 1 + chain_random.draw(3)) % (1 << AK_CN_W);
     c.count = count;
-    c.flags = 10'($urandom);
-    c.resync = ($urandom_range(0, 7) == 0);
+    c.flags = 10'(chain_random.next());
+    c.resync = (chain_random.draw(8) == 0);
     npages = (count + 3) / 4;
     c.pages.delete();
     for (int k = 0; k < npages; k++) begin
       int p;
-      do p = $urandom_range(0, AK_PAGES - 1); while (page_used[p]);
+      do p = chain_random.draw(AK_PAGES); while (page_used[p]);
       page_used[p] = 1'b1;
       c.pages.push_back(p);
     end
@@ -252,22 +271,22 @@ module tb_zrd;
       slots = (k == 0) ? ((count - 1) % 4) + 1 : 4;
       for (int s = 0; s < slots; s++) begin
         int link;
-        link = (k + 1 < npages) ? c.pages[k+1] : $urandom_range(0, AK_PAGES - 1);
-        rec = {$urandom, $urandom};
+        link = (k + 1 < npages) ? c.pages[k+1] : chain_random.draw(AK_PAGES);
+        rec = chain_random.next64();
         rec[AK_REC_LINK_LSB+:AK_PAGE_W] = 12'(link);
         code = tb_encode(rec);
         if (k == bad_page && s == 0) begin
           int i;
-          i = $urandom_range(0, 71);
+          i = chain_random.draw(72);
           code[i] = ~code[i];
-          code[(i+1+$urandom_range(0, 70))%72] ^= 1'b1;
-        end else if (chance(single_p)) begin
-          code[$urandom_range(0, 71)] ^= 1'b1;
-        end else if (chance(double_p) && !(s == 0 && k >= 1 && k + 1 < npages)) begin
+          code[(i+1+chain_random.draw(71))%72] ^= 1'b1;
+        end else if (chance(chain_random, single_p)) begin
+          code[chain_random.draw(72)] ^= 1'b1;
+        end else if (chance(chain_random, double_p) && !(s == 0 && k >= 1 && k + 1 < npages)) begin
           int i;
-          i = $urandom_range(0, 71);
+          i = chain_random.draw(72);
           code[i] = ~code[i];
-          code[(i+1+$urandom_range(0, 70))%72] ^= 1'b1;
+          code[(i+1+chain_random.draw(71))%72] ^= 1'b1;
         end
         mem_write(bank_of(c.pages[k]), word_of(c.pages[k], s), code);
       end
@@ -279,9 +298,9 @@ module tb_zrd;
       c.desc[AK_DESC_TAIL_LSB+:AK_PAGE_W] = 12'(c.pages[0]);
       c.desc[AK_DESC_PREV_LSB+:AK_PAGE_W] = 12'(prev);
     end else begin
-      c.desc[AK_DESC_HEAD_LSB+:AK_PAGE_W] = 12'($urandom);
-      c.desc[AK_DESC_TAIL_LSB+:AK_PAGE_W] = 12'($urandom);
-      c.desc[AK_DESC_PREV_LSB+:AK_PAGE_W] = 12'($urandom);
+      c.desc[AK_DESC_HEAD_LSB+:AK_PAGE_W] = 12'(chain_random.next());
+      c.desc[AK_DESC_TAIL_LSB+:AK_PAGE_W] = 12'(chain_random.next());
+      c.desc[AK_DESC_PREV_LSB+:AK_PAGE_W] = 12'(chain_random.next());
     end
     c.desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] = 14'(count);
     c.desc[AK_DESC_FLAGS_LSB+:AK_DESC_FLAGS_W] = c.flags;
@@ -396,11 +415,11 @@ module tb_zrd;
 
   function automatic int pick_count();
     int r;
-    r = $urandom_range(0, 99);
+    r = test_random.draw(100);
     if (r < empty_pct) return 0;
-    if (r < empty_pct + 25) return $urandom_range(1, 4);
-    if (r < 85) return $urandom_range(5, 40);
-    return $urandom_range(41, max_records);
+    if (r < empty_pct + 25) return 1 + test_random.draw(4);
+    if (r < 85) return 5 + test_random.draw(36);
+    return 41 + test_random.draw(max_records - 40);
   endfunction
 
   // Drive, settle and check every cycle
@@ -424,18 +443,18 @@ module tb_zrd;
       desc_valid = 1'b0;
       desc_sent++;
     end
-    if (!desc_valid && desc_sent < batch.size() && chance(desc_p)) begin
+    if (!desc_valid && desc_sent < batch.size() && chance(descriptor_random, desc_p)) begin
       desc_valid = 1'b1;
       desc = batch[desc_sent].desc;
       desc_cn = 12'(batch[desc_sent].cn);
       desc_resync = batch[desc_sent].resync;
     end
-    for (int z = 0; z < NZ; z++) zone_tready[z] = chance(ready_p);
+    for (int z = 0; z < NZ; z++) zone_tready[z] = chance(ready_random, ready_p);
     for (int b = 0; b < NB; b++) begin
       if (l1_req[b] && l1_gnt_seen[b]) l1_req[b] = 1'b0;
-      if (!l1_req[b] && chance(l1_load)) begin
+      if (!l1_req[b] && chance(l1_random, l1_load)) begin
         l1_req[b] = 1'b1;
-        l1_addr[b*AW+:AW] = AW'($urandom);
+        l1_addr[b*AW+:AW] = AW'(l1_random.next());
       end
     end
   endtask
@@ -538,7 +557,8 @@ module tb_zrd;
       int bad;
       count = pick_count();
       bad   = -1;
-      if ((count + 3) / 4 >= 3 && chance(badlink_p)) bad = $urandom_range(1, (count + 3) / 4 - 2);
+      if ((count + 3) / 4 >= 3 && chance(test_random, badlink_p))
+        bad = 1 + test_random.draw((count + 3) / 4 - 2);
       add_crossing(count, bad);
       total += count;
     end
@@ -628,11 +648,11 @@ module tb_zrd;
     empty_pct = 0;
     for (int n = 0; n < 40; n++) begin
       int count;
-      count = $urandom_range(9, 80);
-      add_crossing($urandom_range(1, 12), -1);
-      add_crossing(count, $urandom_range(1, (count + 3) / 4 - 2));
+      count = 9 + test_random.draw(72);
+      add_crossing(1 + test_random.draw(12), -1);
+      add_crossing(count, 1 + test_random.draw((count + 3) / 4 - 2));
       add_crossing(0, -1);
-      add_crossing($urandom_range(5, 20), -1);
+      add_crossing(5 + test_random.draw(16), -1);
       make_batch(1'b1);
       ready_p = (n % 2 == 0) ? 1.0 : 0.9;
       finish_batch("bad link");
@@ -654,7 +674,7 @@ module tb_zrd;
       for (int k = 0; k < 30; k++) add_crossing(pick_count(), -1);
       make_batch(1'b1);
       ready_p = (n % 2 == 0) ? 1.0 : 0.7;
-      repeat ($urandom_range(0, 300)) step();
+      repeat (test_random.draw(301)) step();
       resync_close = 1'b1;
       finish_batch("resync drain");
       start = cycle;
@@ -688,11 +708,11 @@ module tb_zrd;
       for (int k = 0; k < 30; k++) add_crossing(pick_count(), -1);
       make_batch(1'b1);
       ready_p = (n % 2 == 0) ? 1.0 : 0.7;
-      wait_cycles = $urandom_range(1, 400);
+      wait_cycles = 1 + test_random.draw(400);
       repeat (wait_cycles) step();
       $display("[tb_zrd] reset after %0d cycles, %0d crossings finished so far", wait_cycles,
                crossings_done);
-      reset_dut($urandom_range(1, 5));
+      reset_dut(1 + test_random.draw(5));
       flush_expected();
       make_batch(1'b0);
       finish_batch("after reset");
@@ -718,6 +738,7 @@ module tb_zrd;
     if (!expected_empty()) tb_fail("expected output left over");
     $display("[tb_zrd] %0d crossings, %0d records, %0d beats, %0d ECC results, %0d cycles",
              crossings_done, records_seen, beats_seen, ecc_pulses, cycle);
+    print_random();
     $display("TEST PASSED");
     $finish;
   end

@@ -1,7 +1,7 @@
 # Event store and zone reader tests (BUILD=build-store keeps them apart)
 STORE_STO_FILES := -f rtl/ak_sto.f dv/sva/ak_sto_sva.sv -Idv/store dv/tb/ak_tb_pkg.sv dv/store/tb_sto.sv
 STORE_ZRD_FILES := -f rtl/ak_sto.f rtl/store/ak_zrd_fifo.v rtl/store/ak_zrd.v dv/sva/ak_sto_sva.sv \
-                   dv/sva/ak_zrd_sva.sv -Idv/store dv/store/tb_zrd.sv
+                   dv/sva/ak_zrd_sva.sv -Idv/store dv/tb/ak_tb_pkg.sv dv/store/tb_zrd.sv
 
 TESTS += store_sto_arb store_sto_ecc store_sto_scrub store_sto_scrub_rate store_sto_starve
 store_sto_arb_TOP := tb_sto
