@@ -1,6 +1,9 @@
 // Descriptor table testbench
 module tb_wr_desc;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
   `include "ak_secded.vh"
   `include "tb_store_lib.svh"
@@ -244,8 +247,26 @@ module tb_wr_desc;
   int hist_addr[8];
   bit hist_mod[8];
 
-  function automatic bit chance(real p);
-    return real'($urandom_range(0, 999_999)) < p * 1_000_000.0;
+  // Random sources, one for each requester, the descriptor ready, the upsets and the close timing
+  ak_tb_random late_random = new("late");
+  ak_tb_random expiry_random = new("expiry");
+  ak_tb_random l1_random = new("l1");
+  ak_tb_random apb_random = new("apb");
+  ak_tb_random close_random = new("close");
+  ak_tb_random ready_random = new("desc.ready");
+  ak_tb_random upset_random = new("upsets");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
+  function automatic bit chance(ak_tb_random source, real p);
+    return real'(source.draw(1000000)) < p * 1_000_000.0;
   endfunction
 
   function automatic logic [63:0] decode_word(logic [71:0] code, output bit corr, output bit unc);
@@ -263,18 +284,18 @@ module tb_wr_desc;
     return 1'b0;
   endfunction
 
-  function automatic int hot_entry();
-    return (hot_base + $urandom_range(0, hot_span - 1)) % DEPTH;
+  function automatic int hot_entry(ak_tb_random source);
+    return (hot_base + source.draw(hot_span)) % DEPTH;
   endfunction
 
   // A crossing for entry a that names its descriptor with chance p_names
-  function automatic logic [11:0] crossing_for(int a);
+  function automatic logic [11:0] crossing_for(ak_tb_random source, int a);
     logic [63:0] w;
     bit c;
     bit u;
     w = decode_word(model[a], c, u);
-    if (chance(p_names)) return {w[AK_DESC_CNHI_LSB+:2], 10'(a)};
-    return {2'($urandom_range(0, 3)), 10'(a)};
+    if (chance(source, p_names)) return {w[AK_DESC_CNHI_LSB+:2], 10'(a)};
+    return {2'(source.draw(4)), 10'(a)};
   endfunction
 
   // Apply the sweep's invalidation and a write to the model, and drop write-backs it overtakes
@@ -582,9 +603,9 @@ module tb_wr_desc;
       if (late_pending.size() == 0 || late_pending[$].cn != late_cn) late_pending.push_back('{late_cn, cycle});
       late_valid = 1'b0;
     end
-    if (!late_valid && active && !sweeping && chance(p_late)) begin
+    if (!late_valid && active && !sweeping && chance(late_random, p_late)) begin
       late_valid = 1'b1;
-      late_cn = crossing_for(hot_entry());
+      late_cn = crossing_for(late_random, hot_entry(late_random));
 
       // Alternate between the two crossings closed last, so that no flag merges with the one before
       if (late_alternate) begin
@@ -597,20 +618,22 @@ module tb_wr_desc;
       exp_pending.push_back('{exp_cn, cycle});
       exp_valid = 1'b0;
     end
-    if (!exp_valid && active && !sweeping && chance(p_exp)) begin
+    if (!exp_valid && active && !sweeping && chance(expiry_random, p_exp)) begin
       exp_valid = 1'b1;
-      exp_cn = crossing_for(hot_entry());
+      exp_cn = crossing_for(expiry_random, hot_entry(expiry_random));
     end
 
     // Trigger unit and APB: request held until the ack, then one cycle low
     if (s_dt_ack) begin
       dt_req  = 1'b0;
       dt_sent = 1'b0;
-    end else if (!dt_req && active && !sweeping && chance(p_l1)) begin
+    end else if (!dt_req && active && !sweeping && chance(l1_random, p_l1)) begin
+      logic [62:0] upper;
       dt_req = 1'b1;
-      dt_we = chance(p_l1_write);
-      dt_idx = 10'(hot_entry());
-      dt_wdata = {1'b1, 63'($urandom) << 20 ^ 63'($urandom)};
+      dt_we = chance(l1_random, p_l1_write);
+      dt_idx = 10'(hot_entry(l1_random));
+      upper = 63'(l1_random.next());
+      dt_wdata = {1'b1, upper << 20 ^ 63'(l1_random.next())};
       dt_made = cycle;
       dt_addr_q = dt_idx;
       dt_we_q = dt_we;
@@ -618,9 +641,9 @@ module tb_wr_desc;
     if (s_tbl_ack) begin
       tbl_req  = 1'b0;
       tbl_sent = 1'b0;
-    end else if (!tbl_req && active && !sweeping && chance(p_apb)) begin
+    end else if (!tbl_req && active && !sweeping && chance(apb_random, p_apb)) begin
       tbl_req = 1'b1;
-      tbl_idx = 24'(hot_entry());
+      tbl_idx = 24'(hot_entry(apb_random));
       tbl_made = cycle;
     end
 
@@ -634,22 +657,22 @@ module tb_wr_desc;
         if (s_room) begin
           close_wanted = 1'b0;
           close_held = 0;
-          make_close($urandom_range(0, DEPTH - 1));
+          make_close(close_random.draw(DEPTH));
         end else begin
           close_held++;
           if (close_held > close_held_worst) close_held_worst = close_held;
           if (close_held == CLOSE_FORCE) close_held_long++;
         end
-      end else if (active && !sweeping && chance(p_close)) begin
+      end else if (active && !sweeping && chance(close_random, p_close)) begin
         close_wanted = 1'b1;
       end
     end else if (s_room && active && !sweeping) begin
       bit go;
-      go = chance(p_close);
+      go = chance(close_random, p_close);
       if (close_chase) go = chase_at >= 0 && cycle >= chase_at;
       if (burst_max > 0) begin
-        if (burst_left == 0 && chance(p_close)) begin
-          burst_left = $urandom_range(1, burst_max);
+        if (burst_left == 0 && chance(close_random, p_close)) begin
+          burst_left = 1 + close_random.draw(burst_max);
           if (burst_left >= 4) n_long_burst++;
         end
         go = burst_left > 0;
@@ -657,21 +680,25 @@ module tb_wr_desc;
       end
       if (go) begin
         chase_at = -1;
-        make_close(close_chase ? chase_addr : hot_entry());
+        make_close(close_chase ? chase_addr : hot_entry(close_random));
       end
     end
     if (close_valid && close_write) n_burst_closes++;
 
-    desc_ready = chance(p_desc_ready);
+    desc_ready = chance(ready_random, p_desc_ready);
   endtask
 
   // Close a crossing of entry a in the next cycle
   task automatic make_close(int a);
+    logic [9:0] head;
+    logic [13:0] count;
     close_valid = 1'b1;
-    close_write = !chance(p_close_nowrite);
-    close_resync = chance(0.05);
-    close_cn = {2'($urandom_range(0, 3)), 10'(a)};
-    close_desc = {1'b1, close_cn[11:10], 1'b0, 10'($urandom), 14'($urandom), 36'({$urandom, $urandom})};
+    close_write = !chance(close_random, p_close_nowrite);
+    close_resync = chance(close_random, 0.05);
+    close_cn = {2'(close_random.draw(4)), 10'(a)};
+    head = 10'(close_random.next());
+    count = 14'(close_random.next());
+    close_desc = {1'b1, close_cn[11:10], 1'b0, head, count, 36'(close_random.next64())};
     stream.push_back('{close_cn, close_desc, close_resync});
     if (close_write) begin
       closed_cn[1] = closed_cn[0];
@@ -684,8 +711,8 @@ module tb_wr_desc;
     int b0;
     int b1;
     if (pending_wb(a)) return;
-    b0 = $urandom_range(0, 71);
-    b1 = (b0 + $urandom_range(1, 71)) % 72;
+    b0 = upset_random.draw(72);
+    b1 = (b0 + 1 + upset_random.draw(71)) % 72;
     dut.u_ram.mem[a][b0] = ~dut.u_ram.mem[a][b0];
     model[a][b0] = ~model[a][b0];
     if (two) begin
@@ -710,7 +737,7 @@ module tb_wr_desc;
     // Follow a modification with a close of its entry 1 to 3 cycles after the read
     if (close_chase && rmw_granted && chase_at < 0) begin
       chase_addr = int'(dut.u_ram.ak_addr);
-      chase_at = cycle + $urandom_range(1, 3);
+      chase_at = cycle + 1 + close_random.draw(3);
     end
 
     @(posedge ak_clk);
@@ -721,11 +748,14 @@ module tb_wr_desc;
     if (cycle % 37 == 0) cn = cn + 1'b1;
     rebuild = 1'b0;
     drive(active);
-    if (active && chance(p_upset) && !sweeping) upset(hot_entry(), chance(p_double));
+    if (active && chance(upset_random, p_upset) && !sweeping) begin
+      int entry = hot_entry(upset_random);
+      upset(entry, chance(upset_random, p_double));
+    end
 
     // Upset the entries just ahead of the scrubber, and aim the traffic at it
     if (scrub_attack && active) begin
-      if (!sweeping && chance(0.2)) upset((scrub_next + $urandom_range(0, 2)) % DEPTH, 1'b0);
+      if (!sweeping && chance(upset_random, 0.2)) upset((scrub_next + upset_random.draw(3)) % DEPTH, 1'b0);
       hot_base = (scrub_next + DEPTH - 1) % DEPTH;
       hot_span = 4;
     end
@@ -979,6 +1009,7 @@ module tb_wr_desc;
     endcase
     if (scrub_passes == 0 && cycles > 40 * DEPTH) tb_fail("no scrub pass completed");
 
+    print_random();
     $display("TEST PASSED");
     $finish;
   end

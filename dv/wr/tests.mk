@@ -10,7 +10,7 @@ $(foreach t,$(WR_TESTS),$(eval wr_$(t)_ARGS := +test=$(t)))
 
 # Descriptor table unit tests
 WR_DESC_FILES := -f rtl/common.f rtl/wr/ak_wr_desc_pipe.v rtl/wr/ak_wr_desc.v dv/sva/ak_wr_desc_sva.sv \
-                 -Idv/store dv/wr/tb_wr_desc.sv
+                 -Idv/store dv/tb/ak_tb_pkg.sv dv/wr/tb_wr_desc.sv
 WR_DESC_TESTS := basic full same burst scrub scrub_starve upset close_rmw rebuild mark_race close_starve
 TESTS += $(addprefix wr_desc_,$(WR_DESC_TESTS))
 $(foreach t,$(WR_DESC_TESTS),$(eval wr_desc_$(t)_TOP := tb_wr_desc))
