@@ -1,5 +1,9 @@
 // Merger unit testbench
 module tb_ak_mrg;
+
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -220,7 +224,24 @@ module tb_ak_mrg;
     return beat[AK_LBEAT_TYPE_LSB+:2];
   endfunction
 
+  // Random sources: frames, resets and enable toggles, fill levels, output ready and the configuration
+  ak_tb_random frame_random = new("frames");
+  ak_tb_random event_random = new("events");
+  ak_tb_random fill_random = new("fill");
+  ak_tb_random ready_random = new("ready");
+  ak_tb_random test_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
   task automatic fail(input string reason);
+    print_random();
     $display("TEST FAILED: %s (cycle %0d, crossing %0d)", reason, cycle, cn);
     $fatal(1, reason);
   endtask
@@ -229,7 +250,7 @@ module tb_ak_mrg;
   function automatic logic [BEAT_W-1:0] make_cluster(input int link,
                                                      input logic [AK_CN_W-1:0] crossing);
     logic [BEAT_W-1:0] beat;
-    beat = {$urandom, $urandom};
+    beat = frame_random.next64();
     beat[AK_LBEAT_TYPE_LSB+:2] = AK_LBEAT_CLUSTER;
     beat[AK_CLU_CN_LSB+:AK_CN_W] = crossing;
     beat[AK_CLU_LINK_LSB+:AK_LINK_W] = link[AK_LINK_W-1:0];
@@ -258,7 +279,7 @@ module tb_ak_mrg;
     count   = -1;
     do begin
       count++;
-      product = product * ($urandom_range(1000000) / 1000000.0);
+      product = product * (frame_random.draw(1000001) / 1000000.0);
     end while (product > limit && count < 62);
     return count;
   endfunction
@@ -281,16 +302,15 @@ module tb_ak_mrg;
       gen_lost[link]--;
       return;
     end
-    if (loss_pct != 0 && $urandom_range(99) < loss_pct) begin
-      gen_lost[link] = $urandom_range(2);
+    if (loss_pct != 0 && frame_random.draw(100) < loss_pct) begin
+      gen_lost[link] = frame_random.draw(3);
       gen_pending[link] = 1;
       item.data = make_token(
           AK_LBEAT_ERROR,
           link,
           gen_claim[link] + 1'b1,
           gen_claim[link] + 1'b1,
-          16'h1 << $urandom_range(
-              2)
+          16'h1 << frame_random.draw(3)
       );
       sched[link].push_back(item);
       return;
@@ -299,10 +319,10 @@ module tb_ak_mrg;
     for (int i = 0; i < clusters; i++) begin
       logic [AK_CN_W-1:0] crossing;
       crossing = n;
-      if ($urandom_range(3) == 0 && age(gen_claim[link]) > age(n) + 1) crossing = n - 1'b1;
+      if (frame_random.draw(4) == 0 && age(gen_claim[link]) > age(n) + 1) crossing = n - 1'b1;
       item.data = make_cluster(link, crossing);
       sched[link].push_back(item);
-      if (err_pct != 0 && $urandom_range(99) < err_pct) begin
+      if (err_pct != 0 && frame_random.draw(100) < err_pct) begin
         item.data =
             make_token(AK_LBEAT_ERROR, link, gen_claim[link] + 1'b1, gen_claim[link] + 1'b1, 16'h8);
         sched[link].push_back(item);
@@ -602,7 +622,6 @@ module tb_ak_mrg;
     if (!$value$plusargs("case=%s", case_name)) case_name = "hot";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
-    void'($urandom(seed));
     period = 12;
     window = 8;
     hot_link = 3;
@@ -678,12 +697,12 @@ module tb_ak_mrg;
       end
       "rand_init": begin
         rand_init = 1;
-        period = 8 + $urandom_range(56);
-        window = 1 + $urandom_range(29);
-        bp_pct = $urandom_range(20);
-        err_pct = $urandom_range(5);
-        loss_pct = $urandom_range(5);
-        link_rate = (1.0 + $urandom_range(8)) / 16.0 * period / 12.0;
+        period = 8 + test_random.draw(57);
+        window = 1 + test_random.draw(30);
+        bp_pct = test_random.draw(21);
+        err_pct = test_random.draw(6);
+        loss_pct = test_random.draw(6);
+        link_rate = (1.0 + test_random.draw(9)) / 16.0 * period / 12.0;
         run_crossings = 200;
       end
       "mixed": begin
@@ -800,13 +819,13 @@ module tb_ak_mrg;
       end
     end else if (resets != 0 && n_resets < resets && cycle == next_event) begin
       in_reset   = 1;
-      reset_hold = 3 + $urandom_range(5);
+      reset_hold = 3 + event_random.draw(6);
       rst_n <= 1'b0;
       model_reset();
       lb_valid <= '0;
       next_cn = 0;
       n_resets++;
-      next_event = int'(cycle) + 1000 + $urandom_range(800);
+      next_event = int'(cycle) + 1000 + event_random.draw(801);
       $display("[tb] reset asserted at cycle %0d with traffic in flight", cycle);
     end
 
@@ -841,7 +860,7 @@ module tb_ak_mrg;
           for (int l = 0; l < LINKS; l++) begin
             longint due;
             if (!cfg_enable[l]) continue;
-            due = cycle + 1 + $urandom_range(period / 2);
+            due = cycle + 1 + frame_random.draw(period / 2 + 1);
             if (fe_strobe && l == 5) begin
               // Send this frame late, around the strobe that closes it at the latest
               due = cycle + 1 + longint'(window) * period + (strobe_count % 13) - 6;
@@ -894,7 +913,7 @@ module tb_ak_mrg;
     // Toggle link enables
     if (toggle_enable && !draining && !in_reset && cycle % 97 == 0) begin
       int l;
-      l = $urandom_range(LINKS - 1);
+      l = event_random.draw(LINKS);
       next_enable[l] = !next_enable[l];
       enable_change[l] = 32'(cycle);
       if (next_enable[l]) begin
@@ -932,12 +951,12 @@ module tb_ak_mrg;
 
     // Fill levels for the busy flag
     if (cycle % 5 == 0) begin
-      for (int l = 0; l < LINKS; l++) rx_fill[l*FILL_W+:FILL_W] <= 7'($urandom_range(64));
+      for (int l = 0; l < LINKS; l++) rx_fill[l*FILL_W+:FILL_W] <= 7'(fill_random.draw(65));
     end
 
     // Hold the output for longer than two strobe periods, so ticks queue up
     if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
-    else mrg_ready <= draining || (hold && idle_case) || $urandom_range(99) >= bp_pct;
+    else mrg_ready <= draining || (hold && idle_case) || ready_random.draw(100) >= bp_pct;
     cn <= next_cn;
     strobe <= next_strobe;
     restart <= next_restart;
@@ -961,16 +980,16 @@ module tb_ak_mrg;
     hold = 0;
     hold_prev = 0;
     quiet_cycles = 0;
-    cn = rand_init ? 12'($urandom) : '0;
+    cn = rand_init ? 12'(test_random.next()) : '0;
     cfg_window = 5'(window);
-    cfg_enable = rand_init ? 16'($urandom) | 16'h0101 : '1;
+    cfg_enable = rand_init ? 16'(test_random.next()) | 16'h0101 : '1;
     rx_fill = '0;
-    cfg_busy = rand_init ? 7'($urandom_range(64)) : AK_DEFAULT_MRG_BUSY;
+    cfg_busy = rand_init ? 7'(test_random.draw(65)) : AK_DEFAULT_MRG_BUSY;
     mrg_ready = 1;
     in_reset = 1;
     generate_on = 1;
     restart_pending = 0;
-    next_event = 1000 + $urandom_range(500);
+    next_event = 1000 + test_random.draw(501);
     for (int l = 0; l < LINKS; l++) begin
       enable_change[l] = 0;
       gen_lost[l] = 0;
@@ -1041,6 +1060,7 @@ module tb_ak_mrg;
       if (n_fe_clear == 0 || n_fe_set == 0)
         fail("the late frame end never straddled the closing tick");
     end
+    print_random();
     $display("TEST PASSED");
     $finish;
   end
