@@ -1,6 +1,9 @@
 // Store writer testbench
 module tb_wr;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
   `include "ak_secded.vh"
   `include "tb_store_lib.svh"
@@ -795,23 +798,49 @@ module tb_wr;
   int pend_k[$];
   int max_k = -1;
 
+  // Random sources: the centroid stream, descriptor ready, zone-reader and trigger-unit bank use,
+  // frees, descriptor table reads and the test sequence
+  ak_tb_random stream_random = new("stream");
+  ak_tb_random ready_random = new("desc.ready");
+  ak_tb_random zrd_random = new("zrd");
+  ak_tb_random l1_random = new("l1.banks");
+  ak_tb_random free_random = new("free");
+  ak_tb_random table_random = new("dt");
+  ak_tb_random test_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
+  function automatic bit chance(ak_tb_random source, real p);
+    return source.draw(1000000) < int'(p * 1_000_000.0);
+  endfunction
+
+  // Draw from lo to hi, both included, in either order like $urandom_range
+  function automatic int range(ak_tb_random source, int lo, int hi);
+    return (lo <= hi) ? lo + int'(source.draw(hi - lo + 1)) : hi + int'(source.draw(lo - hi + 1));
+  endfunction
+
   // Pick a token cause, only receiver and time-stamp causes in tok_causes
   function automatic logic [15:0] token_cause();
     int picks[3] = '{AK_FLAG_CRC, AK_FLAG_ALIGN, AK_FLAG_TIMESTAMP};
-    if (tok_cause_check) return 16'(1 << picks[$urandom_range(0, 2)]);
-    return 16'(1 << $urandom_range(0, 4));
-  endfunction
-
-  function automatic bit chance(real p);
-    return ($urandom_range(0, 999_999) < int'(p * 1_000_000.0));
+    if (tok_cause_check) return 16'(1 << picks[stream_random.draw(3)]);
+    return 16'(1 << stream_random.draw(5));
   endfunction
 
   function automatic logic [AK_HIT_W-1:0] make_hit(int k, bit flags_ok);
     logic [AK_HIT_W-1:0] h;
-    h = {$urandom, $urandom, $urandom};
+    logic [95:0] words;
+    for (int word = 0; word < 3; word++) words[32*word+:32] = stream_random.next();
+    h = AK_HIT_W'(words);
     h[AK_HIT_CN_LSB+:12] = 12'(cn_of(k));
-    h[AK_HIT_CORR_BIT] = flags_ok && chance(corr_p);
-    h[AK_HIT_UNC_BIT] = flags_ok && chance(corr_p / 2.0);
+    h[AK_HIT_CORR_BIT] = flags_ok && chance(stream_random, corr_p);
+    h[AK_HIT_UNC_BIT] = flags_ok && chance(stream_random, corr_p / 2.0);
     return h;
   endfunction
 
@@ -836,23 +865,23 @@ module tb_wr;
       b.tick_valid = 1'b1;
       b.tick_k = gen_k;
       cut = gen_k - int'(cfg_window) - 1;
-      b.mask = (cut >= 0 && gen_prog < cut) ? 16'($urandom_range(1, 16'hFFFF)) : 16'h0;
+      b.mask = (cut >= 0 && gen_prog < cut) ? 16'(1 + stream_random.draw(16'hFFFF)) : 16'h0;
       if (gen_k - 1 >= 0) begin
         int n;
-        n = $urandom_range(hits_min, hits_max);
+        n = range(stream_random, hits_min, hits_max);
         for (int i = 0; i < n; i++) pend_k.push_back(gen_k - 1);
-        if (chance(lag_p)) hold_until[gen_k-1] = gen_k + int'(cfg_window) + lag_extra;
+        if (chance(stream_random, lag_p)) hold_until[gen_k-1] = gen_k + int'(cfg_window) + lag_extra;
       end
       beats.push_back(b);
       return;
     end
 
     // Tokens on open crossings that progress has not reached
-    if (chance(tok_p) && gen_k - gen_prog >= 2) begin
+    if (chance(stream_random, tok_p) && gen_k - gen_prog >= 2) begin
       int first;
       int last;
-      first = $urandom_range(gen_prog + 1, gen_k);
-      last = $urandom_range(first, (first + 3 < gen_k) ? first + 3 : gen_k);
+      first = range(stream_random, gen_prog + 1, gen_k);
+      last = range(stream_random, first, (first + 3 < gen_k) ? first + 3 : gen_k);
       if (first >= 0 && x.exists(first) && x.exists(last) && x[first].accepting
           && x[last].accepting) begin
         b.tok_valid = 1'b1;
@@ -861,11 +890,11 @@ module tb_wr;
         b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
         b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(last));
         b.tok[AK_TOK_CAUSE_LSB+:16] = token_cause();
-        b.tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
+        b.tok[AK_TOK_LINK_LSB+:4] = 4'(stream_random.next());
       end
-    end else if (chance(closed_tok_p) && close_k - 3 > 0) begin
+    end else if (chance(stream_random, closed_tok_p) && close_k - 3 > 0) begin
       int first;
-      first = $urandom_range((close_k > 20) ? close_k - 20 : 0, close_k - 1);
+      first = range(stream_random, (close_k > 20) ? close_k - 20 : 0, close_k - 1);
       if (x.exists(first) && x[first].closed_seen) begin
         b.tok_valid = 1'b1;
         b.tok_first = first;
@@ -873,20 +902,20 @@ module tb_wr;
         b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
         b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(first));
         b.tok[AK_TOK_CAUSE_LSB+:16] = token_cause();
-        b.tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
+        b.tok[AK_TOK_LINK_LSB+:4] = 4'(stream_random.next());
       end
     end
 
     // Late hits on crossings seen closed
-    if ((late_burst || chance(late_p)) && close_k > 0) begin
+    if ((late_burst || chance(stream_random, late_p)) && close_k > 0) begin
       int k;
-      k = $urandom_range((close_k > late_span) ? close_k - late_span : 0, close_k - 1);
+      k = range(stream_random, (close_k > late_span) ? close_k - late_span : 0, close_k - 1);
       if (x.exists(k) && x[k].closed_seen) begin
         b.hit_valid = 1'b1;
         b.hit_k = k;
         b.hit = make_hit(k, 1'b0);
       end
-    end else if (pend_k.size() > 0 && chance(hit_rate)) begin
+    end else if (pend_k.size() > 0 && chance(stream_random, hit_rate)) begin
       // On-time hits, oldest first
       b.hit_valid = 1'b1;
       b.hit_k = pend_k.pop_front();
@@ -1036,7 +1065,7 @@ module tb_wr;
       held_t h;
       h.k = k;
       h.desc = d;
-      h.due = cycle + $urandom_range(free_delay_min, free_delay_max);
+      h.due = cycle + range(free_random, free_delay_min, free_delay_max);
       held.push_back(h);
     end
     desc_k++;
@@ -1211,19 +1240,21 @@ module tb_wr;
     end
 
     // Zone reader: descriptor ready and banks held by reads
-    desc_ready = chance(desc_ready_p);
-    if (zrd_single && wr_ready && zrd_hold.sum() == 0 && chance(0.03))
-      zrd_hold[$urandom_range(0, NB - 1)] = $urandom_range(10, 40);
+    desc_ready = chance(ready_random, desc_ready_p);
+    if (zrd_single && wr_ready && zrd_hold.sum() == 0 && chance(zrd_random, 0.03)) begin
+      int bank = zrd_random.draw(NB);
+      zrd_hold[bank] = 10 + zrd_random.draw(31);
+    end
     for (int b = 0; b < NB; b++) begin
       if (zrd_req[b] && zrd_gnt_seen[b]) zrd_req[b] = 1'b0;
       if (zrd_hold[b] > 0) zrd_hold[b]--;
-      else if (wr_ready && chance(bank_busy_p)) zrd_hold[b] = $urandom_range(1, 40);
+      else if (wr_ready && chance(zrd_random, bank_busy_p)) zrd_hold[b] = 1 + zrd_random.draw(40);
       zrd_bank[b] = zrd_hold[b] > 0;
       if (zrd_hold[b] > 0 && !zrd_req[b]) begin
         zrd_req[b] = 1'b1;
-        zrd_addr[b*AW+:AW] = AW'($urandom);
+        zrd_addr[b*AW+:AW] = AW'(zrd_random.next());
       end
-      l1_bank[b] = wr_ready && chance(bank_busy_p / 2.0);
+      l1_bank[b] = wr_ready && chance(l1_random, bank_busy_p / 2.0);
     end
 
     // Trigger-unit reads held on a set of banks for a while, all four banks at times
@@ -1231,8 +1262,8 @@ module tb_wr;
       if (l1_left > 0) begin
         l1_left--;
       end else begin
-        l1_left = $urandom_range(4, 30);
-        l1_mask = chance(0.3) ? 4'b1111 : 4'($urandom);
+        l1_left = 4 + l1_random.draw(27);
+        l1_mask = chance(l1_random, 0.3) ? 4'b1111 : 4'(l1_random.next());
       end
       l1_bank = l1_mask;
     end
@@ -1249,12 +1280,12 @@ module tb_wr;
       free_head = free_cur.desc[AK_DESC_HEAD_LSB+:12];
       free_tail = free_cur.desc[AK_DESC_TAIL_LSB+:12];
       free_count = free_cur.desc[AK_DESC_COUNT_LSB+:14];
-      free_quarantine = chance(quarantine_p);
+      free_quarantine = chance(free_random, quarantine_p);
       free_expire = 1'b1;
       free_cn = 12'(cn_of(free_cur.k));
 
       // Quarantine as the expiry engine does for an uncorrectable descriptor: no page, no count
-      free_unknown = chance(unknown_p);
+      free_unknown = chance(free_random, unknown_p);
       if (free_unknown) begin
         free_quarantine = 1'b1;
         free_head = '0;
@@ -1294,8 +1325,8 @@ module tb_wr;
         dt_reads++;
       end
     end
-    if (!dt_active && l1_on && chance(dt_read_p) && desc_k > 0) begin
-      dt_k = $urandom_range((desc_k > 900) ? desc_k - 900 : 0, desc_k - 1);
+    if (!dt_active && l1_on && chance(table_random, dt_read_p) && desc_k > 0) begin
+      dt_k = range(table_random, (desc_k > 900) ? desc_k - 900 : 0, desc_k - 1);
       dt_active = 1'b1;
       dt_req = 1'b1;
       dt_we = 1'b0;
@@ -1963,15 +1994,17 @@ module tb_wr;
   task automatic test_upset();
     int p;
     int depth;
+    int first_bit;
     int before_retired;
     bank_busy_p = 0.02;
     run_crossings(20);
     p = int'(dut.u_free.head_q[1]);
-    depth = $urandom_range(3, 12);
+    depth = 3 + test_random.draw(10);
     for (int i = 0; i < depth; i++) p = link_of(p);
     upset_link = link_of(p);
     upset_page = p;
-    mem_flip(bank_of(p), word_of(p, 0), $urandom_range(0, 5), $urandom_range(6, 11));
+    first_bit = test_random.draw(6);
+    mem_flip(bank_of(p), word_of(p, 0), first_bit, 6 + test_random.draw(6));
     $display("[tb_wr] upset: word 0 of page %0d, %0d pages behind the head of list 1", p, depth);
     hits_min = 6;
     hits_max = 12;
@@ -1993,7 +2026,7 @@ module tb_wr;
     pages = 0;
     for (int e = 0; e < AK_DESC_DEPTH; e++) begin
       int b;
-      b = AK_REC_W + $urandom_range(0, AK_ECC_W - AK_REC_W - 1);
+      b = AK_REC_W + test_random.draw(AK_ECC_W - AK_REC_W);
       dut.u_desc.u_ram.mem[e][b] = ~dut.u_desc.u_ram.mem[e][b];
     end
     for (int j = 0; j < n_lists; j++) begin
@@ -2001,7 +2034,7 @@ module tb_wr;
         int p;
         p = int'(v_list_head[j]);
         forever begin
-          mem_flip_one(bank_of(p), word_of(p, 0), AK_REC_W + $urandom_range(0, AK_ECC_W - AK_REC_W - 1));
+          mem_flip_one(bank_of(p), word_of(p, 0), AK_REC_W + test_random.draw(AK_ECC_W - AK_REC_W));
           pages++;
           if (p == int'(v_list_tail[j])) break;
           p = link_of(p);
@@ -2113,6 +2146,7 @@ module tb_wr;
   task automatic test_upset_traffic();
     int p;
     int depth;
+    int first_bit;
     bank_busy_p = 0.02;
     hits_min = 6;
     hits_max = 12;
@@ -2120,11 +2154,12 @@ module tb_wr;
     free_delay_max = 30;
     run_crossings(400);
     p = int'(dut.u_free.head_q[1]);
-    depth = $urandom_range(20, 60);
+    depth = 20 + test_random.draw(41);
     for (int i = 0; i < depth; i++) p = link_of(p);
     upset_link = link_of(p);
     upset_page = p;
-    mem_flip(bank_of(p), word_of(p, 0), $urandom_range(0, 5), $urandom_range(6, 11));
+    first_bit = test_random.draw(6);
+    mem_flip(bank_of(p), word_of(p, 0), first_bit, 6 + test_random.draw(6));
     $display("[tb_wr] upset_traffic: word 0 of page %0d, %0d pages behind the head of list 1", p,
              depth);
     hits_min = 6;
@@ -2186,10 +2221,10 @@ module tb_wr;
   task automatic test_reset();
     bank_busy_p = 0.03;
     gen_on = 1'b1;
-    repeat ($urandom_range(3000, 6000)) step();
+    repeat (3000 + test_random.draw(3001)) step();
     $display("[tb_wr] reset: at crossing %0d with %0d pages in use", gen_k, store_used);
     gen_on = 1'b0;
-    #($urandom_range(1, 9));
+    #(1 + test_random.draw(9));
     ak_rst_n = 1'b0;
     repeat (2) @(posedge ak_clk);
     #3;
@@ -2209,7 +2244,7 @@ module tb_wr;
     hits_min = 1;
     hits_max = 1;
     hit_rate = 0.0;
-    release_k = $urandom_range(1, 5);
+    release_k = 1 + test_random.draw(5);
     gen_on = 1'b1;
     gen_ticks = 1'b1;
     while (gen_k < 600) begin
@@ -2218,7 +2253,7 @@ module tb_wr;
         hit_rate = 1.0;
       end else if (hit_rate == 1.0 && pend_k.size() == 0) begin
         hit_rate = 0.0;
-        release_k = gen_k + $urandom_range(1, 5);
+        release_k = gen_k + 1 + test_random.draw(5);
       end
     end
     hit_rate = 1.0;
@@ -2428,6 +2463,7 @@ module tb_wr;
       default: tb_fail({"unknown test ", name});
     endcase
     $display("[tb_wr] %0d cycles, %0d stalled, peak %0d pages in use", cycle, n_stall, max_used);
+    print_random();
     $display("TEST PASSED");
     $finish;
   end
