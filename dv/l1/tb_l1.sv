@@ -1,6 +1,9 @@
 // Trigger unit testbench
 module tb_l1;
 
+  import ak_tb_pkg::ak_tb_random;
+  import ak_tb_pkg::sources;
+
   `include "ak_pdc_defs.vh"
   `include "ak_secded.vh"
   `include "tb_store_lib.svh"
@@ -354,7 +357,28 @@ module tb_l1;
   logic [63:0] beats[$];
   longint watchdog = 2_000_000;
 
+  // Random sources: chains, close timing, readout and free ready, table waits, other store readers,
+  // accepts and the test sequence
+  ak_tb_random chain_random = new("chains");
+  ak_tb_random close_random = new("close");
+  ak_tb_random readout_random = new("readout.ready");
+  ak_tb_random free_random = new("free.ready");
+  ak_tb_random table_random = new("dt");
+  ak_tb_random zrd_random = new("zrd");
+  ak_tb_random accept_random = new("accepts");
+  ak_tb_random sequence_random = new("test");
+
+  // Print the draw count and state of every random source, for comparing two builds
+  task automatic print_random();
+    string lines[$];
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endtask
+
   task automatic fail(input string reason);
+    print_random();
     tb_fail(reason);
   endtask
 
@@ -365,21 +389,21 @@ module tb_l1;
     logic [63:0] desc;
     c.key = epoch * 65536 + n;
     c.n = n;
-    c.count = (ready && !in_resync) ? $urandom_range(max_records, 0) : 0;
-    if (c.count > 0 && $urandom_range(9, 0) == 0) c.count = 0;
+    c.count = (ready && !in_resync) ? chain_random.draw(max_records + 1) : 0;
+    if (c.count > 0 && chain_random.draw(10) == 0) c.count = 0;
     if (fixed_count.exists(n)) c.count = fixed_count[n];
-    c.flags = (ready && !in_resync) ? 10'($urandom_range(1023, 0)) & 10'h0FF : 10'h000;
+    c.flags = (ready && !in_resync) ? 10'(chain_random.draw(1024)) & 10'h0FF : 10'h000;
     pages_needed = (c.count + 3) / 4;
     if (pool.size() < pages_needed) fail($sformatf("store model ran out of pages at crossing %0d", n));
     for (int j = 0; j < pages_needed; j++) begin
-      int pick = $urandom_range(pool.size() - 1, 0);
+      int pick = chain_random.draw(pool.size());
       c.pages.push_back(pool[pick]);
       pool.delete(pick);
       page_owner[c.pages[j]] = c.key;
     end
     for (int k = 0; k < c.count; k++) begin
       logic [63:0] r;
-      r = {$urandom(), $urandom()};
+      r = chain_random.next64();
       r[11:0] = (k / 4 == 0) ? 12'h000 : 12'(c.pages[k/4-1]);
       c.rec.push_back(r);
       c.flip.push_back('0);
@@ -707,7 +731,7 @@ module tb_l1;
         beats = {};
       end
     end
-    ro_tready <= ($urandom_range(99, 0) < ready_pct);
+    ro_tready <= readout_random.draw(100) < ready_pct;
 
     // Counters and error log
     if (ak_rst_n) begin
@@ -746,7 +770,7 @@ module tb_l1;
     free_valid_prev = ak_rst_n && free_valid && !free_ready;
     hold_prev = hold || in_resync;
     if (ak_rst_n && free_valid && free_ready) take_free();
-    free_ready <= ($urandom_range(99, 0) < free_ready_pct) && ready;
+    free_ready <= free_random.draw(100) < free_ready_pct && ready;
 
     // Store reads of the unit never touch a free page
     for (int b = 0; b < NB; b++) begin
@@ -795,13 +819,13 @@ module tb_l1;
     closed_valid <= 1'b0;
     zdone_valid <= 1'b0;
     zbad_valid <= 1'b0;
-    if (ak_rst_n && close_next < cn_total && close_next < close_hold && $urandom_range(1, 0) == 0
+    if (ak_rst_n && close_next < cn_total && close_next < close_hold && close_random.draw(2) == 0
         && (!close_gate || 12'(12'(close_next) - expiry_cn) < 12'(IDS))) begin
       close_crossing(close_next);
       closed_valid <= 1'b1;
       closed_cn <= 12'(close_next);
       close_next++;
-    end else if (ak_rst_n && zdone_next < close_next && zdone_next < zdone_hold && $urandom_range(2, 0) == 0) begin
+    end else if (ak_rst_n && zdone_next < close_next && zdone_next < zdone_hold && close_random.draw(3) == 0) begin
       zdone_valid <= 1'b1;
       zdone_cn <= 12'(zdone_next);
       zbad_valid <= chains[epoch*65536+zdone_next].cut;
@@ -811,7 +835,7 @@ module tb_l1;
     // Descriptor-table reads
     dt_ack <= 1'b0;
     if (ak_rst_n && dt_req && !dt_ack && ready) begin
-      if (dt_wait < 0) dt_wait = $urandom_range(3, 0);
+      if (dt_wait < 0) dt_wait = table_random.draw(4);
       if (dt_wait == 0) begin
         logic [63:0] d;
         bit corr;
@@ -830,9 +854,9 @@ module tb_l1;
     // Other readers of the store
     for (int b = 0; b < NB; b++) begin
       if (zrd_req[b] && zrd_gnt[b]) zrd_req[b] <= 1'b0;
-      else if (!zrd_req[b] && $urandom_range(99, 0) < interfere_pct) begin
+      else if (!zrd_req[b] && zrd_random.draw(100) < interfere_pct) begin
         zrd_req[b] <= 1'b1;
-        zrd_addr[b*AW+:AW] <= AW'($urandom_range(4095, 0));
+        zrd_addr[b*AW+:AW] <= AW'(zrd_random.draw(4096));
       end
     end
 
@@ -842,13 +866,13 @@ module tb_l1;
       automatic int id = -1;
       if (cmd_q.size() > 0) begin
         id = cmd_q.pop_front();
-      end else if (acc_rate > 0 && $urandom_range(acc_rate - 1, 0) == 0) begin
-        automatic int age = $urandom_range(acc_age_max, 0);
+      end else if (acc_rate > 0 && accept_random.draw(acc_rate) == 0) begin
+        automatic int age = accept_random.draw(acc_age_max + 1);
         id = (cn_total - age) & 10'h3FF;
-        if (burst_rate > 0 && $urandom_range(burst_rate - 1, 0) == 0) begin
-          automatic int n = $urandom_range(6, 1);
-          for (int i = 0; i < n; i++) cmd_q.push_back(($urandom_range(1, 0) == 0) ? id
-                                                      : ((cn_total - $urandom_range(40, 0)) & 10'h3FF));
+        if (burst_rate > 0 && accept_random.draw(burst_rate) == 0) begin
+          automatic int n = 1 + accept_random.draw(6);
+          for (int i = 0; i < n; i++) cmd_q.push_back((accept_random.draw(2) == 0) ? id
+                                                      : ((cn_total - accept_random.draw(41)) & 10'h3FF));
         end
       end
       if (id >= 0) begin
@@ -989,7 +1013,7 @@ module tb_l1;
     $display("[tb] accepts for closed crossings");
     for (int i = 0; i < 20; i++) begin
       wait_crossing(cn_total + 1);
-      cmd_q.push_back(id_of(cn_total - $urandom_range(30, 2)));
+      cmd_q.push_back(id_of(cn_total - 2 - sequence_random.draw(29)));
     end
     $display("[tb] expired crossings");
     cmd_q.push_back(id_of(cn_total - 60));
@@ -1682,6 +1706,7 @@ module tb_l1;
     check_counters();
     $display("[tb] %0d accepts, %0d events checked, %0d cycles", accepts_sent, events_seen, cycle);
     if (events_seen == 0) fail("no event was checked");
+    print_random();
     $display("TEST PASSED");
     $finish;
   end
