@@ -144,10 +144,15 @@ random sources, and their stream logs were equal too. The stimulus logs of
 ``e2e_one_link`` from the two builds were equal as well, and
 ``make COVERAGE=1 test-top_stim_match`` passed on the same 2,410,553 lines.
 
-The unit testbenches that use only the package (``tb_ak_front_chain``, and the
-sources, APB slave and occupancy check of ``tb_link_selftest``) still draw from
-the shared ``$urandom`` stream through the package functions ``draw``,
-``chance`` and ``poisson``.
+The unit testbenches draw from generators of their own as well, one per
+stimulus process, and print a ``# random`` line of each before their result.
+Every test of each converted unit testbench was run in the plain and the
+coverage build, and the two run logs of each test were equal. The exceptions
+are ``tb_ak_clu`` and ``tb_ak_clu_load``, which still draw from the shared
+``$urandom`` stream through the package functions ``draw``, ``chance``,
+``uniform`` and ``poisson``, so their stimulus can differ between builds. The
+checkers ``ak_lrx_fifo_sva`` and ``ak_mrg_flow_sva`` make their free choice
+from the LFSR of ``ak_lfsr_sva``.
 
 Normal operation
 ================

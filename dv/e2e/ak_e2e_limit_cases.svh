@@ -165,13 +165,21 @@
     // strobe current + 1, so its hits are late however long the merger holds the other links' frame
     // ends, and the early close, which nothing bounds, never decides them.
     for (int hit = 0; hit < limit_late_per_frame; hit++) begin
-      g_link[0].model.add_cluster(current - back - hit % 2, draw(4), draw(32), draw(256), 16'(1 + draw(15)), 0);
-      limit_late_hits++;
+      late_cluster(0, current - back - hit % 2, 0);
       if (!limit_pair) continue;
-      g_link[1].model.add_cluster(current - back - 1 + hit % 2, 4 + draw(4), draw(32), draw(256),
-                                  16'(1 + draw(15)), 0);
-      limit_late_hits++;
+      late_cluster(1, current - back - 1 + hit % 2, 4);
     end
+  endtask
+
+  // Add one random cluster of crossing on link, each field drawn in turn
+  task automatic late_cluster(int link, int crossing, int device_base);
+    int device = device_base + test_random.draw(4);
+    int column = test_random.draw(32);
+    int row = test_random.draw(256);
+    logic [15:0] pulses = 16'(1 + test_random.draw(15));
+    if (link == 0) g_link[0].model.add_cluster(crossing, device, column, row, pulses, 0);
+    else g_link[1].model.add_cluster(crossing, device, column, row, pulses, 0);
+    limit_late_hits++;
   endtask
 
   // Called at every crossing of the traffic loop
