@@ -146,8 +146,11 @@ random sources, and their stream logs were equal too. The stimulus logs of
 
 The unit testbenches draw from generators of their own as well, one per
 stimulus process, and print a ``# random`` line of each before their result.
-Every test of each converted unit testbench was run in the plain and the
-coverage build, and the two run logs of each test were equal. The exceptions
+Every test of the converted unit testbenches passed in the coverage build. In
+both builds, with equal run logs, ran every test of the centroid, translator,
+store, zone reader, descriptor table, merger, harness, writer and trigger-unit
+testbenches, and at least one test of each of the others (the common units,
+control unit, hit map, mask, parser and link receiver). The exceptions
 are ``tb_ak_clu`` and ``tb_ak_clu_load``, which still draw from the shared
 ``$urandom`` stream through the package functions ``draw``, ``chance``,
 ``uniform`` and ``poisson``, so their stimulus can differ between builds. The
