@@ -457,12 +457,22 @@ module tb_ak_netlist;
   // Replay the vectors from unknown state, checking the registers the testbench can predict
   task model_replay;
     string vector_file, folder;
+    integer vector_index;
     begin
       if (!$value$plusargs("vectors=%s", vector_file) || !$value$plusargs("vector_cycles=%d", vector_cycles)
           || vector_cycles > VECTOR_DEPTH)
         $fatal(1, "model run needs +vectors=<file> and +vector_cycles=<count up to %0d>", VECTOR_DEPTH);
       if (!$value$plusargs("dir=%s", folder)) folder = ".";
+
+      // Mark every slot, so a line missing from the file shows in two-state simulation too
+      for (vector_index = 0; vector_index < vector_cycles; vector_index = vector_index + 1)
+        vector[vector_index] = {1'b1, 543'h0};
       $readmemh(vector_file, vector, 0, vector_cycles - 1);
+
+      // Fail on a slot still marked
+      for (vector_index = 0; vector_index < vector_cycles; vector_index = vector_index + 1)
+        if (vector[vector_index][543] !== 1'b0)
+          fail($sformatf("vector %0d not read from %0s", vector_index, vector_file));
       stim_fd = $fopen({folder, "/stim.log"}, "w");
       stream_fd = $fopen({folder, "/streams.log"}, "w");
       if (stim_fd == 0 || stream_fd == 0) $fatal(1, "cannot write the logs in %0s", folder);
@@ -471,6 +481,9 @@ module tb_ak_netlist;
       logged_rst_n = ak_rst_n;
       $fwrite(stim_fd, "RST 0 %0d\n", ak_rst_n);
       $display("[netlist] model: %0d cycles of %0s, logs in %0s", vector_cycles, vector_file, folder);
+`ifdef VERILATOR
+      $display("[netlist] model: two-state simulation from random state, so no check here can see an unknown value");
+`endif
       model_run = 1'b1;
 
       // Check the control outputs from the third cycle of reset
@@ -513,37 +526,37 @@ module tb_ak_netlist;
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "xreset";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 400;
-`ifndef AK_NETLIST_CSR
     if (test == "model") begin
+`ifndef AK_NETLIST_CSR
       model_replay;
-      if (errors == 0) $display("TEST PASSED");
-      else $display("TEST FAILED: %0d checks failed", errors);
-      $finish;
-    end
+`else
+      $fatal(1, "the model run needs the ak_pdc netlist");
 `endif
-    $display("[netlist] %0s: %0d cycles after the release edge", test, run_cycles);
-    reset_from_unknown;
+    end else begin
+      $display("[netlist] %0s: %0d cycles after the release edge", test, run_cycles);
+      reset_from_unknown;
 
-    // ID in the first cycle after the release edge
-    expect_read(AK_REG_ID, 32'hFFFF_FFFF, AK_ID_VALUE, "ID right after the release edge");
-    expect_read(AK_REG_STATUS, 32'h1 << AK_STATUS_BUSY, 32'h1 << AK_STATUS_BUSY, "STATUS.BUSY in the sweep");
-    expect_write(AK_REG_IRQ_ENABLE, 32'h0, 1'b0, "IRQ_ENABLE write");
-    expect_write(16'h0FFC, 32'h0, 1'b1, "write to an unmapped address");
-    if (test == "tmr") tmr_upsets;
-    if (first_known < 0) first_known = release_cycle;
+      // ID in the first cycle after the release edge
+      expect_read(AK_REG_ID, 32'hFFFF_FFFF, AK_ID_VALUE, "ID right after the release edge");
+      expect_read(AK_REG_STATUS, 32'h1 << AK_STATUS_BUSY, 32'h1 << AK_STATUS_BUSY, "STATUS.BUSY in the sweep");
+      expect_write(AK_REG_IRQ_ENABLE, 32'h0, 1'b0, "IRQ_ENABLE write");
+      expect_write(16'h0FFC, 32'h0, 1'b1, "write to an unmapped address");
+      if (test == "tmr") tmr_upsets;
+      if (first_known < 0) first_known = release_cycle;
 
-    // Run on, reading STATUS now and then
-    while (cycle < release_cycle + run_cycles) begin
-      repeat (50) @(negedge ak_clk);
-      apb(1'b0, AK_REG_STATUS, 32'h0, data, error);
-      if ((cycle - release_cycle) % 1000 < 55)
-        $display("[netlist] cycle %0d after release: STATUS 0x%03x, busy %b, %0d strobes, %0d accepts",
-                 cycle - release_cycle, data[11:0], busy, strobes, accepts);
+      // Run on, reading STATUS now and then
+      while (cycle < release_cycle + run_cycles) begin
+        repeat (50) @(negedge ak_clk);
+        apb(1'b0, AK_REG_STATUS, 32'h0, data, error);
+        if ((cycle - release_cycle) % 1000 < 55)
+          $display("[netlist] cycle %0d after release: STATUS 0x%03x, busy %b, %0d strobes, %0d accepts",
+                   cycle - release_cycle, data[11:0], busy, strobes, accepts);
+      end
+      $display("[netlist] %0s: %0d falling edges checked, %0d strobes, %0d accepts, %0d errors", test, checked,
+               strobes, accepts, errors);
+      $display("[netlist] %0s: a zone valid in %0d cycles, readout valid in %0d cycles", test, zone_valid_cycles,
+               readout_valid_cycles);
     end
-    $display("[netlist] %0s: %0d falling edges checked, %0d strobes, %0d accepts, %0d errors", test, checked,
-             strobes, accepts, errors);
-    $display("[netlist] %0s: a zone valid in %0d cycles, readout valid in %0d cycles", test, zone_valid_cycles,
-             readout_valid_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks failed", errors);
     $finish;
