@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Netlist checks of ak_pdc or ak_csr
+# The reset and upset checks run in Icarus, because only a four-state simulator shows an output left unknown.
+# The reference-model replay runs in Verilator, because Icarus takes about three seconds a cycle on the block.
 set -u -o pipefail
 top=$1 netlist=$2
 build=$(realpath -m "${BUILD:-build}")/netlist/$top
@@ -32,7 +34,9 @@ if [ -z "$netlist_stamp" ]; then
 elif [ "$netlist_stamp" != "$stamp" ]; then
   missing="${missing:+$missing, }netlist stamp $netlist_stamp is not the tree's $stamp"
 fi
-for tool in iverilog vvp python3; do
+tools=(iverilog vvp python3)
+[[ " ${checks[*]} " == *" netlist_model "* && $selected == *" netlist_model "* ]] && tools+=(verilator)
+for tool in "${tools[@]}"; do
   command -v $tool >/dev/null 2>&1 || missing="${missing:+$missing, }$tool not installed"
 done
 for file in "${cell_files[@]}" "${macro_files[@]}"; do
@@ -105,13 +109,60 @@ else
   rm -f "$build/icarus.vvp"
 fi
 
+# Build the Verilator model of the netlist, or reuse one built from the same files and options. Verilation
+# and the C++ build run one after the other, so the memory of the one is free before the other starts.
+verilator_args=(--cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique
+                --x-initial unique --top-module tb_ak_netlist)
+verilator_make=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+verilator_build() {
+  local obj=$build/verilator key start step
+  key=$({ verilator --version; printf '%s\n' "${verilator_args[@]}" "${verilator_make[@]}" "${defines[@]}"
+          sha256sum dv/netlist/tb_ak_netlist.sv rtl/include/*.vh "$build/ak_netlist_upset.svh" "$netlist" \
+            "${cell_files[@]}" "${macro_files[@]}" | cut -d' ' -f1; } | sha256sum | cut -c1-16)
+  if [ -x "$obj/Vtb_ak_netlist" ] && [ "$(cat "$obj/key" 2>/dev/null)" = "$key" ]; then
+    echo "[netlist] Verilator model $key reused from $obj"
+    return 0
+  fi
+  rm -rf "$obj" "$build"/verilator.{log,usage}
+  mkdir -p "$obj"
+  local measure=()
+  [ -x /usr/bin/time ] && measure=(/usr/bin/time -a -f '%M %U %S' -o "$build/verilator.usage")
+
+  # Verilate
+  echo "[netlist] Verilator build $key, log $build/verilator.log"
+  start=$(date +%s)
+  if ! "${measure[@]}" verilator "${verilator_args[@]}" "${defines[@]}" -Irtl/include -I"$build" --Mdir "$obj" \
+      dv/netlist/tb_ak_netlist.sv "$netlist" "${cell_files[@]}" "${macro_files[@]}" >"$build/verilator.log" 2>&1; then
+    grep -E '^%Error' "$build/verilator.log" | head -20 | sed 's/^/[netlist] /'
+    echo "[netlist] Verilator failed after $(($(date +%s) - start)) s"
+    return 1
+  fi
+  step=$(date +%s)
+  echo "[netlist] verilated in $((step - start)) s"
+
+  # Compile the C++ at -O0, since the run is short and -O1 takes several times as long on this much code
+  if ! "${measure[@]}" make -C "$obj" -f Vtb_ak_netlist.mk -j "${JOBS:-2}" "${verilator_make[@]}" \
+      >>"$build/verilator.log" 2>&1 || [ ! -x "$obj/Vtb_ak_netlist" ]; then
+    grep -E 'error|Error' "$build/verilator.log" | head -20 | sed 's/^/[netlist] /'
+    echo "[netlist] C++ build failed after $(($(date +%s) - step)) s"
+    return 1
+  fi
+  local usage=""
+  if [ -s "$build/verilator.usage" ]; then
+    usage=$(awk '{ peak = $1 > peak ? $1 : peak; cpu += $2 + $3 }
+                 END { printf ", CPU %d s, peak %d MB", cpu, peak / 1024 }' "$build/verilator.usage")
+  fi
+  echo "[netlist] C++ built in $(($(date +%s) - step)) s, Verilator build done in $(($(date +%s) - start)) s$usage"
+  echo "$key" >"$obj/key"
+}
+
 # Replay the vectors, then run the reference model on what was driven and compare the streams
 model_check() {
   local dir=$build/netlist_model
   mkdir -p "$dir"
-  rm -f "$dir/outcome" "$dir"/{stim,streams,intent}.log "$dir/expected.json"
-  if [ ! -x "$build/icarus.vvp" ]; then
-    echo "FAIL (Icarus build failed, see $build/icarus.log)" >"$dir/outcome"
+  rm -f "$dir/outcome" "$dir"/{stim,streams,intent}.log "$dir/expected.json" "$dir/build.log"
+  if ! verilator_build >"$dir/build.log" 2>&1; then
+    echo "FAIL (Verilator build failed, see $build/verilator.log)" >"$dir/outcome"
     return
   fi
   if ! python3 dv/netlist/ak_netlist_stim.py "$dir/vectors.hex" --crossings "$model_crossings" >"$dir/stim.out" 2>&1; then
@@ -119,10 +170,10 @@ model_check() {
     return
   fi
   local cycles=$(wc -l <"$dir/vectors.hex")
-  echo "[netlist] netlist_model: vvp +test=model, $model_crossings crossings in $cycles cycles, log $dir/run.log"
+  echo "[netlist] netlist_model: Verilator +test=model, $model_crossings crossings in $cycles cycles, log $dir/run.log"
   local start=$(date +%s)
-  vvp -n "$build/icarus.vvp" +test=model +vectors="$dir/vectors.hex" +vector_cycles="$cycles" +dir="$dir" \
-    >"$dir/run.log" 2>&1
+  "$build/verilator/Vtb_ak_netlist" +test=model +vectors="$dir/vectors.hex" +vector_cycles="$cycles" +dir="$dir" \
+    +verilator+rand+reset+2 +verilator+seed+1 >"$dir/run.log" 2>&1
   local rc=$? took=$(($(date +%s) - start))
   touch "$dir/intent.log"
   python3 dv/refmodel/ak_model.py "$dir/stim.log" -o "$dir/expected.json" >"$dir/model.log" 2>&1
@@ -140,8 +191,9 @@ model_check() {
 # Report the model check from its logs
 model_report() {
   local dir=$build/netlist_model
+  [ -f "$dir/build.log" ] && sed 's/^\[netlist\]/[netlist] netlist_model:/' "$dir/build.log"
   [ -f "$dir/stim.out" ] && sed 's/^/[netlist] netlist_model: /' "$dir/stim.out" | sed 's/: \[netlist\]/:/'
-  [ -f "$dir/run.log" ] && grep -E '^\[netlist\] (model: [0-9]+ falling|check failed)' "$dir/run.log" \
+  [ -f "$dir/run.log" ] && grep -E '^\[netlist\] (model: ([0-9]+ falling|two-state)|check failed)' "$dir/run.log" \
     | sed 's/^\[netlist\]/[netlist] netlist_model:/'
   [ -f "$dir/model.log" ] && grep -E '^\[model\] (writer|trigger|events|[0-9]+ crossings expected)' "$dir/model.log" \
     | sed 's/^/[netlist] netlist_model: /'

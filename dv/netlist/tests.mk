@@ -7,9 +7,9 @@ NETLIST_CSR ?= $(call netlist_of,ak_csr)
 
 .PHONY: netlist netlist-csr
 
-# ak_pdc: reference-model run, reset from unknown state and TMR upsets, all in Icarus
+# ak_pdc: reference-model run in Verilator, reset from unknown state and TMR upsets in Icarus
 netlist:
-	@BUILD=$(BUILD) dv/netlist/run.sh ak_pdc '$(NETLIST)'
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/netlist/run.sh ak_pdc '$(NETLIST)'
 
 # ak_csr alone: reset from unknown state and TMR upsets in Icarus
 netlist-csr:
