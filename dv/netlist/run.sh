@@ -160,8 +160,8 @@ verilator_build() {
 model_check() {
   local dir=$build/netlist_model
   mkdir -p "$dir"
-  rm -f "$dir/outcome" "$dir"/{stim,streams,intent}.log "$dir/expected.json" "$dir/build.log"
-  if ! verilator_build >"$dir/build.log" 2>&1; then
+  rm -f "$dir/outcome" "$dir"/{stim,streams,intent}.log "$dir/expected.json"
+  if [ "$verilator_ok" != 1 ]; then
     echo "FAIL (Verilator build failed, see $build/verilator.log)" >"$dir/outcome"
     return
   fi
@@ -203,14 +203,29 @@ model_report() {
   record netlist_model "$outcome" " $detail"
 }
 
-# Run the checks two at a time, the long model run beside the two short ones
+# Build the Verilator model alone, since it takes several times the memory of any simulation
 if [ "$top" = ak_pdc ]; then xreset_cycles=${NETLIST_CYCLES:-300}; else xreset_cycles=400; fi
 model_crossings=${NETLIST_CROSSINGS:-60}
-model_pid=
-if [ "$top" = ak_pdc ] && [[ $selected == *" netlist_model "* ]]; then
-  model_check &
-  model_pid=$!
+model_selected=0
+[ "$top" = ak_pdc ] && [[ $selected == *" netlist_model "* ]] && model_selected=1
+verilator_ok=0
+if [ $model_selected -eq 1 ]; then
+  mkdir -p "$build/netlist_model"
+  echo "[netlist] netlist_model: Verilator build, log $build/netlist_model/build.log"
+  verilator_build >"$build/netlist_model/build.log" 2>&1 && verilator_ok=1
 fi
+
+# Run the simulations two at a time
+running=0
+launch() {
+  "$@" &
+  running=$((running + 1))
+  if [ $running -ge 2 ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+}
+[ $model_selected -eq 1 ] && launch model_check
 for check in netlist_xreset netlist_tmr; do
   [[ $selected == *" $check "* ]] || continue
   if [ $check = netlist_tmr ] && [ $upset_ok -ne 1 ]; then
@@ -218,18 +233,16 @@ for check in netlist_xreset netlist_tmr; do
     echo "FAIL (TMR copy flip-flops not found, see $build/upset.log)" >"$build/$check/outcome"
     continue
   fi
-  if [ $check = netlist_xreset ]; then icarus_check $check xreset "$xreset_cycles" &
-  else icarus_check $check tmr 200 &
+  if [ $check = netlist_xreset ]; then launch icarus_check $check xreset "$xreset_cycles"
+  else launch icarus_check $check tmr 200
   fi
-  pid=$!
-  [ -n "$model_pid" ] && wait $pid
 done
 wait
 for check in netlist_xreset netlist_tmr; do
   if [[ $selected == *" $check "* ]]; then icarus_report $check; else record $check FAIL " (not run, NETLIST_CHECKS)"; fi
 done
 if [ "$top" = ak_pdc ]; then
-  if [ -n "$model_pid" ]; then model_report; else record netlist_model FAIL " (not run, NETLIST_CHECKS)"; fi
+  if [ $model_selected -eq 1 ]; then model_report; else record netlist_model FAIL " (not run, NETLIST_CHECKS)"; fi
 fi
 
 echo "netlist: $passed passed, $failed failed"
