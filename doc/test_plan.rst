@@ -1113,21 +1113,29 @@ in the report too and must be hit as well.
 Netlist checks
 ==============
 
-The netlist checks run the synthesized ``ak_pdc`` in Icarus with the ASAP7 cell
-models of the flow and the macro models of ``dv/models``. The macro models of
+The netlist checks run the synthesized ``ak_pdc`` with the ASAP7 cell models of
+the flow and the macro models of ``dv/models``. The reset and upset checks run
+in Icarus, because only a four-state simulator shows an output left unknown.
+The reference-model run uses a Verilator build of the same netlist, because
+Icarus takes about three seconds a cycle on the block. The macro models of
 the platform cannot be used, because their write ORs the new word into the old
 one. The checks are not part of CI. You run them after ``make synth`` with
 ``make netlist``, or on another netlist with ``make netlist NETLIST=<path>``.
 A missing netlist, simulator or model fails every check, and the run ends with
 ``netlist: N passed, N failed``. ``NETLIST_CHECKS`` names the checks to run
 (for example ``NETLIST_CHECKS="netlist_xreset netlist_tmr"``), and every other
-check is counted as failed. Two simulations run at a time, the reference-model
-run beside each of the two short checks in turn.
+check is counted as failed. The Verilator build runs alone first, because its
+verilation of the block takes about 16 GB (estimated from ``ak_csr`` and a
+merger and zone-reader netlist at about 27 KB per cell), and the three
+simulations then run two at a time. A build is reused while the netlist,
+testbench, models, options and Verilator version are the same. The check needs
+Verilator 5.052 or later, because earlier versions refuse the table-based
+flip-flop models of the cell library.
 
 ================== ========= =====================================================================
 Check              Simulator What it checks
 ================== ========= =====================================================================
-``netlist_model``  Icarus    ``dv/netlist/ak_netlist_stim.py`` writes input vectors: reset for 10
+``netlist_model``  Verilator ``dv/netlist/ak_netlist_stim.py`` writes input vectors: reset for 10
                              cycles from unknown state, the sweep, and then 60 crossings at P = 12
                              with one frame per link and crossing, each link at a random bit
                              offset. Links 0 to 3 carry up to two hits a frame and the others send
@@ -1141,6 +1149,9 @@ Check              Simulator What it checks
                              stimulus, and the comparison of the top-level tests, with the
                              end-marker latency bound, must find no mismatch. The translator
                              tables keep their reset values, so every hit goes to zone 1.
+                             Verilator is a two-state simulator, so the run starts from random
+                             state (``+verilator+rand+reset+2``) and its unknown-value checks
+                             cannot fail; ``netlist_xreset`` covers them.
                              ``NETLIST_CROSSINGS`` sets the number of crossings.
 ``netlist_xreset`` Icarus    Every flip-flop and macro word starts unknown. Reset is asserted for 8
                              cycles and released, and at every falling edge from the first one in
