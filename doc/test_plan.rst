@@ -1150,8 +1150,8 @@ Check              Simulator What it checks
                              end-marker latency bound, must find no mismatch. The translator
                              tables keep their reset values, so every hit goes to zone 1.
                              Verilator is a two-state simulator, so the run starts from random
-                             state (``+verilator+rand+reset+2``) and its unknown-value checks
-                             cannot fail; ``netlist_xreset`` covers them.
+                             state (``+verilator+rand+reset+2``), and its unknown-value checks
+                             cannot fail. ``netlist_xreset`` covers them.
                              ``NETLIST_CROSSINGS`` sets the number of crossings.
 ``netlist_xreset`` Icarus    Every flip-flop and macro word starts unknown. Reset is asserted for 8
                              cycles and released, and at every falling edge from the first one in
