@@ -11,7 +11,8 @@
   function automatic bit trig_case(string name);
     case (name)
       "top_accept_open", "top_expiry", "top_expiry_short", "top_two_accepts", "top_overflow", "top_store_full",
-      "top_resync_event", "top_desc_table", "top_upsets", "top_expired_read":
+      "top_resync_event", "top_desc_table", "top_upsets", "top_expired_read", "top_starve_banks",
+      "top_lag_records":
         return 1'b1;
       default:
         return 1'b0;
@@ -34,6 +35,131 @@
     if (trig_fd != 0 && ro_tready !== trig_ro_ready_seen) trig_note($sformatf("R %0d %0d", now(), ro_tready));
     trig_ro_ready_seen <= ro_tready;
   end
+
+  // Bank contention and catch-up cases
+  int     trig_starve = 16;
+  int     trig_stall = 1300;
+  int     trig_hold_every = 0;
+  int     trig_hold_zone = 0;
+  int     trig_hold_readout = 0;
+  int     trig_zone_ready = 1000000;
+  int     trig_readout_ready = 1000000;
+  bit     trig_watch_banks = 1'b0;
+  bit     trig_poll_stop = 1'b0;
+  bit     trig_polling = 1'b0;
+  bit     trig_hold_stop = 1'b0;
+  bit     trig_holding = 1'b0;
+  int     trig_refused[4][4];
+  int     trig_starved_now[4];
+  longint trig_starve_cycles[5];
+  longint trig_starve_rises[5];
+  int     trig_refused_worst[4];
+  longint trig_refused_over = 0;
+
+  // Count the store requests of each bank that are starved, from the request and grant of the four
+  // requesters in priority order (zone reader, record queue, free-list manager, trigger unit). A request
+  // is starved in a cycle once it has been refused STARVE_LIMIT cycles in a row.
+  always @(posedge clk) begin
+    if (trig_watch_banks && rst_n) begin
+      logic [3:0] request[4], grant[4];
+      request[0] = dut.u_stall.ak_zrd_req;
+      grant[0] = dut.u_stall.ak_zrd_gnt;
+      request[1] = dut.u_stall.ak_wrq_req;
+      grant[1] = dut.u_stall.ak_wrq_gnt;
+      request[2] = dut.u_stall.ak_fl_req;
+      grant[2] = dut.u_stall.ak_fl_gnt;
+      request[3] = dut.u_stall.ak_l1_req;
+      grant[3] = dut.u_stall.ak_l1_gnt;
+      for (int bank = 0; bank < 4; bank++) begin
+        int starved;
+        starved = 0;
+        for (int port = 0; port < 4; port++) begin
+          if (request[port][bank] && trig_refused[port][bank] >= trig_starve) starved++;
+          if (request[port][bank] && !grant[port][bank]) trig_refused[port][bank]++;
+          else trig_refused[port][bank] = 0;
+          if (trig_refused[port][bank] > trig_refused_worst[port]) trig_refused_worst[port] = trig_refused[port][bank];
+
+          // Refused past STARVE_LIMIT + 2 cycles in a row
+          if (trig_refused[port][bank] == trig_starve + 3) begin
+            trig_refused_over++;
+            trig_note($sformatf("G %0d %0d %0d", now(), port, bank));
+          end
+        end
+        trig_starve_cycles[starved]++;
+        if (starved > trig_starved_now[bank]) trig_starve_rises[starved]++;
+        if (starved != trig_starved_now[bank]) trig_note($sformatf("K %0d %0d %0d", now(), bank, starved));
+        trig_starved_now[bank] = starved;
+      end
+    end
+  end
+
+  // Read STORE_USED back to back, each read logged in the stimulus log
+  task automatic trig_poll_used();
+    logic [31:0] value;
+    trig_polling = 1'b1;
+    read_register(AK_REG_STORE_USED, value);
+    while (!trig_poll_stop) read_register_next(AK_REG_STORE_USED, value);
+    trig_polling = 1'b0;
+  endtask
+
+  // Hold the zone outputs and the readout together for a few cycles of every stretch, so that the zone
+  // reader and the trigger unit restart their walks in the same cycle
+  task automatic trig_hold_pattern();
+    trig_holding = 1'b1;
+    while (!trig_hold_stop) begin
+      repeat (trig_hold_every - (trig_hold_zone > trig_hold_readout ? trig_hold_zone : trig_hold_readout))
+        @(posedge clk);
+      for (int zone = 0; zone < 8; zone++) sink_ready[zone] = trig_hold_zone > 0 ? 0 : trig_zone_ready;
+      sink_ready[8] = trig_hold_readout > 0 ? 0 : trig_readout_ready;
+      ->configure_sinks;
+      for (int cycle = 0; cycle < trig_hold_zone || cycle < trig_hold_readout; cycle++) begin
+        @(posedge clk);
+        if (cycle + 1 == trig_hold_zone || cycle + 1 == trig_hold_readout) begin
+          for (int zone = 0; zone < 8; zone++) sink_ready[zone] = cycle + 1 >= trig_hold_zone ? trig_zone_ready : 0;
+          sink_ready[8] = cycle + 1 >= trig_hold_readout ? trig_readout_ready : 0;
+          ->configure_sinks;
+        end
+      end
+    end
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = trig_zone_ready;
+    sink_ready[8] = trig_readout_ready;
+    ->configure_sinks;
+    trig_holding = 1'b0;
+  endtask
+
+  // Records on both sides of a long zone stall, then a catch-up with the strobe running
+  task automatic trig_lag_records();
+    int ages[] = '{12, 17, 20};
+    for (int step = 0; step < 12; step++) begin
+      trig_add_clusters(6);
+      if (step == 6) begin
+        for (int zone = 0; zone < 8; zone++) sink_ready[zone] = 0;
+        ->configure_sinks;
+        if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), 8'h00);
+        trig_note($sformatf("P %0d stall", now()));
+      end
+      wait_strobe();
+    end
+    for (int step = 12; step < trig_stall; step++) begin
+      if (step == 20) foreach (ages[i]) accept_age(ages[i]);
+      if (step == 600) begin
+        accept_age(560);
+        accept_age(600);
+      end
+      if (step == trig_stall - 40) accept_age(latency + 20);
+      if (step % 200 == 0) $display("[tb] zone outputs stalled for %0d crossings", step - 6);
+      wait_strobe();
+    end
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = 1000000;
+    ->configure_sinks;
+    if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), 8'hFF);
+    trig_note($sformatf("P %0d release", now()));
+    $display("[tb] zone outputs released after %0d crossings, strobe running", trig_stall - 6);
+    crossing_wait(3);
+    accept_age(trig_stall - 2);
+    crossing_wait(30);
+    accept_age(10);
+  endtask
 
   task automatic trig_links(int count, real mean);
     for (int link = 0; link < count; link++) begin
@@ -114,6 +240,33 @@
       "top_expired_read": begin
         trig_start = 30;
         trig_cycles = (2 * latency + 100) * period;
+      end
+      "top_starve_banks": begin
+        int load = 400;
+        int rate = 300000;
+        void'($value$plusargs("starve=%d", trig_starve));
+        void'($value$plusargs("load_percent=%d", load));
+        void'($value$plusargs("accept_rate=%d", rate));
+        void'($value$plusargs("hold_every=%d", trig_hold_every));
+        void'($value$plusargs("hold_zone=%d", trig_hold_zone));
+        void'($value$plusargs("hold_readout=%d", trig_hold_readout));
+        void'($value$plusargs("zone_ready=%d", trig_zone_ready));
+        void'($value$plusargs("readout_ready=%d", trig_readout_ready));
+        target_load(load / 100.0);
+        for (int zone = 0; zone < 8; zone++) sink_ready[zone] = trig_zone_ready;
+        sink_ready[8] = trig_readout_ready;
+        timing.accept_per_million = rate;
+        timing.accept_age_min = 0;
+        timing.accept_age_max = 40;
+        trig_start = latency + 20;
+        quiet_tail = 1'b1;
+        check_args = "--healthy";
+      end
+      "top_lag_records": begin
+        void'($value$plusargs("stall=%d", trig_stall));
+        void'($value$plusargs("starve=%d", trig_starve));
+        trig_start = 40;
+        trig_cycles = longint'(trig_stall + 100) * period;
       end
       "top_upsets": begin
         link_mean[2] = 0.0;
@@ -537,6 +690,11 @@
         write_register(AK_REG_SCRUB, 32'h0008_0001);
       end
       "top_upsets": write_register(AK_REG_SCRUB, 32'h0010_0000);
+      "top_starve_banks", "top_lag_records": begin
+        if (trig_starve != 16) write_register(AK_REG_STARVE_LIMIT, 32'(trig_starve));
+        trig_watch_banks = 1'b1;
+        trig_note($sformatf("P %0d starve %0d", now(), trig_starve));
+      end
       default: ;
     endcase
   endtask
@@ -582,6 +740,22 @@
         timing.period = 12;
       end
     end
+    if (test == "top_starve_banks") begin
+      if (crossing == trig_start) begin
+        fork
+          trig_poll_used();
+        join_none
+        if (trig_hold_every > 0) fork
+          trig_hold_pattern();
+        join_none
+      end
+      if (crossing == crossings - 1) begin
+        trig_poll_stop = 1'b1;
+        trig_hold_stop = 1'b1;
+        wait (!trig_polling && !trig_holding);
+        trig_note($sformatf("P %0d poll end", now()));
+      end
+    end
     if (crossing != trig_start) return;
     trig_note($sformatf("P %0d start %s", now(), test));
     case (test)
@@ -593,6 +767,7 @@
       "top_desc_table": trig_desc_table();
       "top_upsets": trig_upsets();
       "top_expired_read": trig_expired_read();
+      "top_lag_records": trig_lag_records();
       default: ;
     endcase
   endtask
@@ -613,6 +788,17 @@
     trig_note($sformatf("V ecc_corrected %0d", ecc_corrected));
     trig_note($sformatf("V ecc_uncorrectable %0d", ecc_uncorrectable));
     trig_note($sformatf("V retired %0d", retired));
+    if (trig_watch_banks) begin
+      for (int count = 1; count < 5; count++) begin
+        trig_note($sformatf("V starve_cycles%0d %0d", count, trig_starve_cycles[count]));
+        trig_note($sformatf("V starve_rises%0d %0d", count, trig_starve_rises[count]));
+      end
+      for (int port = 0; port < 4; port++) trig_note($sformatf("V refused_worst%0d %0d", port, trig_refused_worst[port]));
+      trig_note($sformatf("V refused_over %0d", trig_refused_over));
+      trig_note($sformatf("V starve_limit %0d", trig_starve));
+      $display("[tb] starved requests of one bank: 2 at once in %0d cycles (%0d times), 3 at once in %0d cycles (%0d times)",
+               trig_starve_cycles[2], trig_starve_rises[2], trig_starve_cycles[3], trig_starve_rises[3]);
+    end
     $fclose(trig_fd);
     trig_fd = 0;
   endtask

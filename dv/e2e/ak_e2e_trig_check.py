@@ -2,10 +2,11 @@
 """Ackee-PDC checks of the trigger, store and table cases"""
 
 import argparse
+import bisect
 import json
 import os
 import sys
-from collections import defaultdict
+from collections import Counter, defaultdict
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -18,6 +19,15 @@ F_OVERFLOW, F_EXPIRED, F_RESYNC = 1 << 10, 1 << 11, 1 << 12
 TICK_DELAY = 16
 SLACK = 64
 READOUT_BASE = 96
+READOUT_BASE_MULTI = 98
+EXPIRY_FREE_BASE = 44
+EXPIRY_FREE_BASE_MULTI = 52
+EXPIRY_PASS_BASE_MULTI = 44
+CATCH_UP_FIXED = 56
+DUE_EDGE_DELAY = 2
+REGISTER_READ_DELAY = 2
+LAG_MARGIN = 4
+F_OVERFLOW_LINK, F_INCOMPLETE = 1 << 2, 1 << 5
 STARVE_DEFAULT = 16
 REG_STARVE = 0x02C
 CAUSE_RETIRED, SOURCE_WRITER = 16, 18
@@ -127,8 +137,9 @@ def starve_limit(writes, cycle):
     return value
 
 
-def readout_bound(events, expected, zones, writes, ready_changes, skip, fail):
-    """Trailer of every event within 96 + (STARVE_LIMIT + 1) N ready cycles of its start."""
+def readout_bound(events, expected, zones, writes, ready_changes, skip, fail, bound_of=None, name=None):
+    """Trailer of every event within 96 + (STARVE_LIMIT + 1) N ready cycles of its start, or within the
+    bound that bound_of(start, end, N, STARVE_LIMIT) gives."""
     first_end = {}
     for zone, entry, cycle, end, records in align(zones, expected["crossings"]):
         first_end[entry["crossing"]] = min(first_end.get(entry["crossing"], cycle), cycle)
@@ -164,16 +175,20 @@ def readout_bound(events, expected, zones, writes, ready_changes, skip, fail):
                 start = min(ends)
         if skip(index, event):
             continue
-        bound = READOUT_BASE + (starve_limit(writes, start) + 1) * len(event[2])
+        if bound_of is None:
+            bound = READOUT_BASE + (starve_limit(writes, start) + 1) * len(event[2])
+        else:
+            bound = bound_of(start, event[4], len(event[2]), starve_limit(writes, start))
         took = ready_cycles(start, event[4])
         checked += 1
         worst_slack = took - bound if worst_slack is None else max(worst_slack, took - bound)
         if took > bound:
             over.append((index, took, bound))
-    report(f"readout bound: {checked} events checked, {len(over)} over the bound, worst margin "
+    name = name or "96 + (STARVE_LIMIT + 1) N"
+    report(f"readout bound {name}: {checked} events checked, {len(over)} over the bound, worst margin "
            f"{-worst_slack if checked else 0} cycles")
     for index, took, bound in over[:3]:
-        fail(f"event {index} ended {took} ready cycles after its start, bound 96 + (STARVE_LIMIT + 1) N = {bound}")
+        fail(f"event {index} ended {took} ready cycles after its start, bound {name} = {bound}")
     return checked
 
 
@@ -643,10 +658,389 @@ def check_upsets(run, args):
                          f"for its uncorrectable descriptor, entries of cause 16: {retired_entries}")
 
 
+def multi_starve_spans(run):
+    """Stretches in which two or more requests of one bank were starved at once, from the K notes."""
+    spans, since = [], {}
+    for cycle, bank, count in sorted((int(c), int(b), int(k)) for c, b, k in run.notes["K"]):
+        if count >= 2 and bank not in since:
+            since[bank] = cycle
+        elif count < 2 and bank in since:
+            spans.append((since.pop(bank), cycle, bank))
+    spans += [(begin, 1 << 60, bank) for bank, begin in since.items()]
+    return sorted(spans)
+
+
+def starve_counts(run):
+    """Times and cycles with exactly 2 and 3 requests of one bank starved at once."""
+    rises, cycles, level, since = defaultdict(int), defaultdict(int), defaultdict(int), {}
+    for cycle, bank, count in sorted((int(c), int(b), int(k)) for c, b, k in run.notes["K"]):
+        if level[bank] >= 2:
+            cycles[level[bank]] += cycle - since[bank]
+        if count > level[bank] and count >= 2:
+            rises[count] += 1
+        level[bank], since[bank] = count, cycle
+    return rises, cycles
+
+
+def store_used_samples(folder):
+    """STORE_USED as read over APB, from the R lines of the stimulus log."""
+    samples = []
+    with open(os.path.join(folder, "stim.log")) as log:
+        for line in log:
+            if line.startswith("R "):
+                fields = line.split()
+                if int(fields[2], 16) == 0x054 and fields[4] == "0":
+                    samples.append((int(fields[1]), int(fields[3], 16) & 0x1FFF))
+    return samples
+
+
+def check_starve_banks(run, args):
+    limit = run.values.get("starve_limit", -1)
+    written = starve_limit(run.writes, 1 << 60)
+    report(f"STARVE_LIMIT {written} as written, {limit} in the testbench's count")
+    if limit != written or limit < 1:
+        run.fail(f"STARVE_LIMIT {written} written over APB, the testbench counted starvation at {limit}")
+        return
+
+    # Several starved requests in one bank. The ports do not show the store's banks, so the testbench counts
+    # them from the request and grant of each requester at the store (the probes of the stall monitor).
+    rises, cycles = starve_counts(run)
+    report(f"starved requests of one bank: 2 at once reached {rises[2]} times ({cycles[2]} cycles), 3 at once "
+           f"reached {rises[3]} times ({cycles[3]} cycles), 4 at once {rises[4]} times")
+    if rises[2] + rises[3] == 0:
+        run.fail("the stimulus never starved two or more requests of one bank at once")
+    if rises[4]:
+        run.fail(f"four requests of one bank starved at once {rises[4]} times, the reference allows three")
+    worst = [run.values.get(f"refused_worst{port}", -1) for port in range(4)]
+    report(f"longest run of refusals: zone reader {worst[0]}, record queue {worst[1]}, free-list manager "
+           f"{worst[2]}, trigger unit {worst[3]}; STARVE_LIMIT + 2 is {limit + 2}")
+    names = ("zone reader", "record queue", "free-list manager", "trigger unit")
+    for cycle, port, bank in run.notes["G"][:3]:
+        run.fail(f"{names[int(port)]} request in bank {bank} refused {limit + 3} cycles in a row at cycle {cycle}")
+    if run.values.get("refused_over", 0) > 3:
+        run.fail(f"{run.values['refused_over']} requests refused more than STARVE_LIMIT + 2 cycles in a row")
+
+    # Readout: the larger bound while several requests of a bank are starved, the usual one otherwise
+    spans = multi_starve_spans(run)
+    starts = [span[0] for span in spans]
+
+    def overlaps(begin, end):
+        # A span that began before the event and is still open, or one that began inside it
+        position = bisect.bisect_right(starts, end)
+        return any(spans[i][1] > begin for i in range(max(0, position - 64), position))
+
+    multi = {"count": 0}
+
+    def bound_of(start, end, records, starve):
+        if overlaps(start, end):
+            multi["count"] += 1
+            return READOUT_BASE_MULTI + (starve + 3) * records
+        return READOUT_BASE + (starve + 1) * records
+
+    checked = readout_bound(run.events, run.expected, run.zones, run.writes,
+                            [(int(c), int(v)) for c, v in run.notes["R"]],
+                            lambda index, event: kind(event) == "resync" or (event[3] >> 32) & (F_CORR | F_UNC),
+                            run.fail, bound_of,
+                            "98 + (STARVE_LIMIT + 3) N with several starved, else 96 + (STARVE_LIMIT + 1) N")
+    sizes = [len(event[2]) for event in run.events if kind(event) == "full"]
+    report(f"readout: {checked} events, {multi['count']} of them beside several starved requests of a bank, "
+           f"{len(sizes)} full events of {min(sizes, default=0)} to {max(sizes, default=0)} records")
+    if multi["count"] == 0:
+        run.fail("no event was read while several requests of a bank were starved")
+
+    # Return of each expired chain: STORE_USED falls by the chain's pages at the splice, and rises by one
+    # at each page take, at most one a cycle
+    begin, end = run.marker("start"), run.marker("poll")
+    if not begin or not end:
+        run.fail("no start or end of the STORE_USED reads in the case log")
+        return
+    samples = [sample for sample in store_used_samples(args.folder) if begin[0] <= sample[0] <= end[0]]
+    if len(samples) < 1000:
+        run.fail(f"only {len(samples)} reads of STORE_USED")
+        return
+    period = args.period
+    pass_bound = EXPIRY_PASS_BASE_MULTI + 2 * limit
+    if period <= pass_bound + DUE_EDGE_DELAY:
+        run.fail(f"period {period} does not exceed the pass bound {pass_bound}, so the due edges are not known")
+        return
+    bound = EXPIRY_FREE_BASE_MULTI + 4 * limit
+    single = EXPIRY_FREE_BASE + 4 * limit
+    last_end = {}
+    for zone, entry, cycle, end, records in align(run.zones, run.expected["crossings"]):
+        last_end[entry["crossing"]] = max(last_end.get(entry["crossing"], 0), cycle)
+    trailers = defaultdict(list)
+    for event, wanted in zip(run.events, run.expected["events"]):
+        for alternative in wanted["alternatives"]:
+            if alternative["kind"] == "full" and (event[1] >> 50) & 0x3FF == alternative["cid"]:
+                trailers[alternative["crossing"]].append(event[4])
+    times = [cycle for cycle, _ in samples]
+    measured, skipped, late, slow, early = [], defaultdict(int), [], [], []
+    previous_splice = None
+    for absolute in sorted(run.crossings):
+        entry = run.crossings[absolute]
+        pages = (len(entry["records"]) + 3) // 4
+        due_tick = run.tick(absolute + args.latency + 1)
+        if due_tick is None or due_tick < times[0] + 8 or due_tick + bound + 16 > times[-1]:
+            skipped["outside the reads"] += 1
+            previous_splice = None
+            continue
+        if entry["wild"] or entry["optional"] or entry["maybe"] or entry["ecc"]:
+            skipped["not predicted exactly"] += 1
+            previous_splice = None
+            continue
+        if pages < 4:
+            skipped["fewer than 4 pages"] += 1
+            previous_splice = None
+            continue
+        if any(trailer > due_tick - 4 * period for trailer in trailers[absolute]):
+            skipped["event near the due edge"] += 1
+            previous_splice = None
+            continue
+        if absolute not in last_end:
+            skipped["no end marker"] += 1
+            previous_splice = None
+            continue
+
+        # The due edge: age L + 1, the end markers out of every zone FIFO, the crossing before passed
+        due = max(due_tick + DUE_EDGE_DELAY, last_end[absolute])
+        if previous_splice is not None:
+            due = max(due, previous_splice)
+        first = bisect.bisect_left(times, due_tick - DUE_EDGE_DELAY)
+        found = None
+        for index in range(max(first, 1), len(samples)):
+            before, after = samples[index - 1], samples[index]
+            if before[0] > due + bound + 2 * period:
+                break
+            if before[1] - after[1] >= max(1, pages - (after[0] - before[0])):
+                found = index
+                break
+        if found is None:
+            late.append((absolute, entry["cn"], pages, due, None))
+            previous_splice = None
+            continue
+        before, after = samples[found - 1], samples[found]
+        splice_lo = before[0] - REGISTER_READ_DELAY + 1
+        took = splice_lo - due
+        measured.append((after[0] - due_tick, took, absolute))
+        if after[0] < due_tick:
+            early.append((entry["cn"], pages, due_tick, after[0]))
+        if took > bound:
+            late.append((absolute, entry["cn"], pages, due, after[0]))
+        elif took > single and not overlaps(due, after[0]):
+            slow.append((entry["cn"], pages, due, after[0]))
+        previous_splice = after[0]
+    worst = max((m[0] for m in measured), default=0)
+    longest = max((m[1] for m in measured), default=0)
+    report(f"expiry: {len(measured)} chains of 4 or more pages seen back in a free list, at most {worst} cycles "
+           f"after the strobe that made them due and at most {longest} cycles after the due edge (bound {bound}, "
+           f"{single} with one starved request), {len(slow)} past {single} with no two starved requests in a "
+           f"bank; left out: {dict(skipped)}")
+    if len(measured) < 50:
+        run.fail(f"only {len(measured)} chain returns measured")
+    for cn, pages, due_tick, seen in early[:3]:
+        run.fail(f"chain of crossing {cn} ({pages} pages) back in a free list at cycle {seen}, before the strobe "
+                 f"at cycle {due_tick} that gives it age L + 1")
+    for cn, pages, due, seen in slow[:3]:
+        run.fail(f"chain of crossing {cn} ({pages} pages), due by cycle {due}: returned after cycle {due + single}, "
+                 f"seen at {seen}, with no two requests of a bank starved at once")
+    for absolute, cn, pages, due, seen in late[:3]:
+        if seen is None:
+            run.fail(f"chain of crossing {cn} ({pages} pages), due by cycle {due}: STORE_USED shows no splice "
+                     f"within {bound} cycles")
+        else:
+            run.fail(f"chain of crossing {cn} ({pages} pages), due by cycle {due}: returned after cycle "
+                     f"{due + bound}, seen at {seen}")
+    high = run.expected["counters"].get("store_peak_hi", 0)
+    top = max(value for _, value in samples)
+    report(f"STORE_USED: {len(samples)} reads, highest {top}, model peak at most {high}")
+    if top > min(high + 64, 4092):
+        run.fail(f"STORE_USED {top} above the model's peak {high} plus 64")
+
+
+def check_lag_records(run, args):
+    stall, release = run.marker("stall"), run.marker("release")
+    if not stall or not release:
+        run.fail("no zone stall or release in the case log")
+        return
+    stall, release = stall[0], release[0]
+    limit = starve_limit(run.writes, release)
+    ticks = sorted((entry["tick"], absolute) for absolute, entry in run.crossings.items()
+                   if entry["tick"] is not None)
+    tick_times = [tick for tick, _ in ticks]
+    held = sum(1 for tick in tick_times if stall < tick <= release)
+    report(f"zone outputs stalled from cycle {stall} to {release}, {held} strobes, STARVE_LIMIT {limit}")
+
+    def current(cycle):
+        position = bisect.bisect_right(tick_times, cycle)
+        return ticks[position - 1][1] if position else None
+
+    # End markers of each crossing by zone
+    matched = align(run.zones, run.expected["crossings"])
+    markers = defaultdict(dict)
+    for zone, entry, cycle, end, records in matched:
+        markers[entry["crossing"]][zone] = (cycle, (end >> 38) & 0x3FFF, (end >> 22) & 0xFFFF)
+    complete = {a: max(c for c, _, _ in z.values()) for a, z in markers.items() if len(z) == 8}
+    first_seen = sorted((min(c for c, _, _ in z.values()), a) for a, z in markers.items())
+
+    # Oldest crossing without its end marker on every zone at a cycle, and the newest with one on any zone
+    order = sorted(complete)
+    reached, highest = [], -1
+    for absolute in order:
+        highest = max(highest, complete[absolute])
+        reached.append(highest)
+
+    def oldest_open(cycle):
+        position = bisect.bisect_right(reached, cycle)
+        return order[position] if position < len(order) else (order[-1] + 1 if order else 0)
+
+    newest_cycles = [c for c, _ in first_seen]
+    newest_running = []
+    best = -1
+    for _, absolute in first_seen:
+        best = max(best, absolute)
+        newest_running.append(best)
+
+    def newest_closed(cycle):
+        position = bisect.bisect_right(newest_cycles, cycle)
+        return newest_running[position - 1] if position else None
+
+    # Records sent in the lagging crossings, those open or ticked while the zone outputs were stalled
+    lagging = [absolute for absolute, entry in run.crossings.items()
+               if entry["tick"] is not None and entry["tick"] <= release and
+               (run.tick(absolute + args.window + 1) or 1 << 60) > stall]
+    lag_records = sum(count for a in lagging for _, count, _ in markers[a].values())
+    report(f"{len(lagging)} lagging crossings, {lag_records} records sent from them on the zones")
+    if lag_records == 0:
+        run.fail("no record in the lagging crossings")
+
+    # Catch-up: consecutive end markers of a zone while the lag is surely above 1. The lag is at least the
+    # current crossing less the oldest crossing without every end marker out, less W + 1 for its latest close
+    # and a margin for descriptors held between the writer and the zone reader.
+    fixed = CATCH_UP_FIXED + 2 * limit
+    gaps = worst = with_records = 0
+    over = []
+    for zone in range(8):
+        previous = None
+        for cycle, beat, last in run.zones[zone]:
+            if not last or cycle <= release:
+                continue
+            if previous is not None:
+                lag_lo = current(previous) - oldest_open(cycle) - args.window - 1 - LAG_MARGIN
+                if lag_lo >= 2:
+                    records = (beat >> 38) & 0x3FFF
+                    gaps += 1
+                    with_records += records > 0
+                    worst = max(worst, cycle - previous - records)
+                    if cycle - previous > fixed + records:
+                        over.append((zone, cycle, cycle - previous, records))
+            previous = cycle
+    report(f"catch-up: {gaps} gaps between end markers while the lag was above 1, {with_records} of them to a "
+           f"crossing with records, worst gap less records {worst} cycles, bound {fixed}")
+    if gaps < held:
+        run.fail(f"only {gaps} end-marker gaps checked in the catch-up after a stall of {held} strobes")
+    if with_records == 0:
+        run.fail("no end-marker gap of the catch-up led to a crossing with records")
+    for zone, cycle, gap, records in over[:3]:
+        run.fail(f"zone {zone}: end marker at cycle {cycle} came {gap} cycles after the one before, with "
+                 f"{records} records, bound {fixed} plus one per record")
+    if len(over) > 3:
+        run.fail(f"{len(over)} end-marker gaps over the catch-up bound")
+
+    # Back to the end-marker bound: from the first end marker that shows a lag of at most 1, every crossing
+    # ticked after it has its end marker on every zone within (W + 1) P + 64 cycles of its strobe
+    caught = None
+    for cycle, absolute in first_seen:
+        if cycle <= release:
+            continue
+        newest = newest_closed(cycle)
+        if current(cycle) - newest - 1 <= 1:
+            caught = cycle
+            break
+    if caught is None:
+        run.fail("the lag never came back to 1 or less after the release")
+        return
+    bound = (args.window + 1) * args.period + 64
+    report(f"caught up at cycle {caught}, {caught - release} cycles after the release "
+           f"({sum(1 for tick in tick_times if release < tick <= caught)} strobes)")
+    checked, late, latest = 0, [], 0
+    for tick, absolute in ticks:
+        if tick <= caught:
+            continue
+        entry = run.crossings[absolute]
+        if entry["optional"] and absolute not in complete:
+            continue
+        if absolute not in complete:
+            late.append((entry["cn"], tick, None))
+            continue
+        checked += 1
+        latest = max(latest, complete[absolute] - tick)
+        if complete[absolute] - tick > bound:
+            late.append((entry["cn"], tick, complete[absolute] - tick))
+    report(f"end-marker bound after the catch-up: {checked} crossings, latest {latest} cycles, bound {bound}")
+    if checked < 100:
+        run.fail(f"only {checked} crossings after the catch-up checked")
+    for cn, tick, took in late[:3]:
+        run.fail(f"crossing {cn} (tick at cycle {tick}) after the catch-up: "
+                 + ("no end marker on every zone" if took is None else f"end marker {took} cycles after its strobe"))
+
+    # Records of the lagging crossings against the model's, which leaves their contents open: no record that
+    # the model did not store, and a record missing only on a crossing flagged for it
+    events_by = defaultdict(list)
+    for event, wanted in zip(run.events, run.expected["events"]):
+        for alternative in wanted["alternatives"]:
+            if alternative["kind"] == "full" and kind(event) == "full" and \
+                    (event[1] >> 50) & 0x3FF == alternative["cid"]:
+                events_by[alternative["crossing"]].append(event)
+    compared = events_compared = 0
+    for absolute in sorted(lagging):
+        entry = run.crossings[absolute]
+        if len(markers[absolute]) != 8:
+            continue
+        compared += 1
+        flags = 0
+        for _, _, flag in markers[absolute].values():
+            flags |= flag
+        seen = Counter()
+        for zone, got, cycle, end, records in matched:
+            if got["crossing"] != absolute:
+                continue
+            for beat in records:
+                key = ((beat >> 37) & 0x7FFF, (beat >> 22) & 0x7FFF, (beat >> 21) & 1, (beat >> 17) & 0xF,
+                       (beat >> 16) & 1)
+                if key[3] & 7 == zone:
+                    seen[key] += 1
+        allowed = Counter((r[0], r[1], r[2], r[3], r[5]) for r in entry["records"] + entry["maybe"])
+        definite = Counter((r[0], r[1], r[2], r[3], r[5]) for r in entry["records"])
+        extra = seen - allowed
+        missing = definite - seen
+        if extra:
+            run.fail(f"lagging crossing {entry['cn']}: {sum(extra.values())} records on the zones that the model "
+                     f"did not store, first {next(iter(extra))}")
+        if missing and not flags & (F_OVERFLOW_LINK | F_INCOMPLETE | F_LATE):
+            run.fail(f"lagging crossing {entry['cn']}: {sum(missing.values())} records missing with flags "
+                     f"0x{flags:04x}")
+        for event in events_by[absolute]:
+            events_compared += 1
+            got = Counter()
+            for beat in event[2]:
+                word = beat & ~0xFFF
+                got[((word >> 12) & 0x7FFF, (word >> 27) & 0x7FFF, (word >> 42) & 1, (word >> 43) & 0xF,
+                     (word >> 63) & 1)] += 1
+            count = (event[1] >> 36) & 0x3FFF
+            if got != seen or count != len(event[2]) or (event[3] >> 48) & 0x3FFF != len(event[2]):
+                run.fail(f"lagging crossing {entry['cn']}: event of {len(event[2])} records (header {count}) "
+                         f"differs from the {sum(seen.values())} records on the zones")
+    report(f"lagging crossings: {compared} compared with the model's stored records, {events_compared} events "
+           "compared with the zones")
+    if events_compared == 0:
+        run.fail("no event of a lagging crossing compared")
+
+
 CASES = {"top_accept_open": check_accept_open, "top_expiry": check_expiry, "top_expiry_short": check_expiry,
          "top_two_accepts": check_two_accepts, "top_overflow": check_overflow,
          "top_store_full": check_store_full, "top_resync_event": check_resync_event,
-         "top_desc_table": check_desc_table, "top_upsets": check_upsets, "top_expired_read": check_expired_read}
+         "top_desc_table": check_desc_table, "top_upsets": check_upsets, "top_expired_read": check_expired_read,
+         "top_starve_banks": check_starve_banks, "top_lag_records": check_lag_records}
 
 
 def main():
@@ -658,11 +1052,13 @@ def main():
     parser.add_argument("--threshold", type=int, default=24)
     args = parser.parse_args()
     run = Run(args)
+    gaps = sorted(b - a for a, b in zip(run.strobes, run.strobes[1:]))
+    args.period = gaps[len(gaps) // 2] if gaps else 0
     report(f"{args.case}: {len(run.accepts)} accepts, {len(run.events)} events")
     CASES[args.case](run, args)
 
     # The readout bound holds outside a resync and while no ECC error is reported
-    if args.case not in ("top_upsets", "top_resync_event"):
+    if args.case not in ("top_upsets", "top_resync_event", "top_starve_banks"):
         readout_bound(run.events, run.expected, run.zones, run.writes,
                       [(int(c), int(v)) for c, v in run.notes["R"]],
                       lambda index, event: kind(event) == "resync" or (event[3] >> 32) & (F_CORR | F_UNC),

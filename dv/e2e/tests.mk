@@ -45,7 +45,8 @@ top_masked_links_ARGS := $(call E2E_ARGS,top_masked_links) +seed=39 +crossings=3
 
 # Trigger, store and table cases
 TRIG_TESTS := top_accept_open top_expiry top_expiry_short top_two_accepts top_overflow top_store_full \
-              top_resync_event top_desc_table top_upsets top_expired_read
+              top_resync_event top_desc_table top_upsets top_expired_read top_starve_banks top_starve_default \
+              top_lag_records
 TESTS += $(TRIG_TESTS)
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(TRIG_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
@@ -58,6 +59,12 @@ top_store_full_ARGS := $(call E2E_ARGS,top_store_full) +seed=36 +crossings=1100 
 top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=200 +period=64
 top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +latency=100
 top_expired_read_ARGS := $(call E2E_ARGS,top_expired_read) +seed=40 +crossings=60 +latency=100
+top_starve_banks_ARGS := $(call E2E_ARGS,top_starve_banks) +seed=47 +crossings=700 +period=64 +latency=100 \
+                         +starve=1 +load_percent=400 +accept_rate=300000
+top_starve_default_ARGS := +test=top_starve_banks +dir=$(BUILD)/tests/top_starve_default +seed=50 +crossings=600 \
+                           +period=96 +latency=100 +load_percent=600 +accept_rate=700000 +hold_every=192 \
+                           +hold_zone=64 +hold_readout=64
+top_lag_records_ARGS := $(call E2E_ARGS,top_lag_records) +seed=48 +crossings=500 +period=64 +stall=1300
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
                    +mask_path=dut.u_mon.u_mask.u_bank[B].u_ram.mem +xlt_path=dut.u_xlt.g_copy[C].u_ram.mem
