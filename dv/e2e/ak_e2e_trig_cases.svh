@@ -51,6 +51,8 @@
   bit     trig_holding = 1'b0;
   int     trig_refused[4][4];
   int     trig_starved_now[4];
+  logic [3:0] trig_starved_ports[4];
+  int     trig_edge_every = 0;
   longint trig_starve_cycles[5];
   longint trig_starve_rises[5];
   int     trig_refused_worst[4];
@@ -72,9 +74,14 @@
       grant[3] = dut.u_stall.ak_l1_gnt;
       for (int bank = 0; bank < 4; bank++) begin
         int starved;
+        logic [3:0] ports;
         starved = 0;
+        ports = '0;
         for (int port = 0; port < 4; port++) begin
-          if (request[port][bank] && trig_refused[port][bank] >= trig_starve) starved++;
+          if (request[port][bank] && trig_refused[port][bank] >= trig_starve) begin
+            starved++;
+            ports[port] = 1'b1;
+          end
           if (request[port][bank] && !grant[port][bank]) trig_refused[port][bank]++;
           else trig_refused[port][bank] = 0;
           if (trig_refused[port][bank] > trig_refused_worst[port]) trig_refused_worst[port] = trig_refused[port][bank];
@@ -87,8 +94,9 @@
         end
         trig_starve_cycles[starved]++;
         if (starved > trig_starved_now[bank]) trig_starve_rises[starved]++;
-        if (starved != trig_starved_now[bank]) trig_note($sformatf("K %0d %0d %0d", now(), bank, starved));
+        if (ports != trig_starved_ports[bank]) trig_note($sformatf("K %0d %0d %0d %x", now(), bank, starved, ports));
         trig_starved_now[bank] = starved;
+        trig_starved_ports[bank] = ports;
       end
     end
   end
@@ -252,6 +260,7 @@
         void'($value$plusargs("hold_readout=%d", trig_hold_readout));
         void'($value$plusargs("zone_ready=%d", trig_zone_ready));
         void'($value$plusargs("readout_ready=%d", trig_readout_ready));
+        void'($value$plusargs("edge_every=%d", trig_edge_every));
         target_load(load / 100.0);
         for (int zone = 0; zone < 8; zone++) sink_ready[zone] = trig_zone_ready;
         sink_ready[8] = trig_readout_ready;
@@ -748,6 +757,13 @@
         if (trig_hold_every > 0) fork
           trig_hold_pattern();
         join_none
+      end
+      // Accepts of age L - 1 and L, whose chains the expiry engine hands over while their events are read
+      if (trig_edge_every > 0 && crossing > trig_start && crossing < crossings - 4 && crossing % trig_edge_every == 0)
+      begin
+        accept_age(latency - 1);
+        accept_age(latency);
+        trig_note($sformatf("P %0d edge", now()));
       end
       if (crossing == crossings - 1) begin
         trig_poll_stop = 1'b1;

@@ -658,10 +658,15 @@ def check_upsets(run, args):
                          f"for its uncorrectable descriptor, entries of cause 16: {retired_entries}")
 
 
+def starve_notes(run):
+    """K notes as cycle, bank, number of starved requests and the mask of their requesters."""
+    return sorted((int(fields[0]), int(fields[1]), int(fields[2]), int(fields[3], 16)) for fields in run.notes["K"])
+
+
 def multi_starve_spans(run):
     """Stretches in which two or more requests of one bank were starved at once, from the K notes."""
     spans, since = [], {}
-    for cycle, bank, count in sorted((int(c), int(b), int(k)) for c, b, k in run.notes["K"]):
+    for cycle, bank, count, _ in starve_notes(run):
         if count >= 2 and bank not in since:
             since[bank] = cycle
         elif count < 2 and bank in since:
@@ -671,15 +676,18 @@ def multi_starve_spans(run):
 
 
 def starve_counts(run):
-    """Times and cycles with exactly 2 and 3 requests of one bank starved at once."""
-    rises, cycles, level, since = defaultdict(int), defaultdict(int), defaultdict(int), {}
-    for cycle, bank, count in sorted((int(c), int(b), int(k)) for c, b, k in run.notes["K"]):
+    """Times and cycles with exactly 2 and 3 requests of one bank starved at once, and how often each set of
+    requesters was starved together."""
+    rises, cycles, level, since, sets = defaultdict(int), defaultdict(int), defaultdict(int), {}, defaultdict(int)
+    for cycle, bank, count, mask in starve_notes(run):
         if level[bank] >= 2:
             cycles[level[bank]] += cycle - since[bank]
         if count > level[bank] and count >= 2:
             rises[count] += 1
+        if count >= 2:
+            sets[mask] += 1
         level[bank], since[bank] = count, cycle
-    return rises, cycles
+    return rises, cycles, sets
 
 
 def store_used_samples(folder):
@@ -704,17 +712,21 @@ def check_starve_banks(run, args):
 
     # Several starved requests in one bank. The ports do not show the store's banks, so the testbench counts
     # them from the request and grant of each requester at the store (the probes of the stall monitor).
-    rises, cycles = starve_counts(run)
+    rises, cycles, sets = starve_counts(run)
+    names = ("zone reader", "record queue", "free-list manager", "trigger unit")
     report(f"starved requests of one bank: 2 at once reached {rises[2]} times ({cycles[2]} cycles), 3 at once "
            f"reached {rises[3]} times ({cycles[3]} cycles), 4 at once {rises[4]} times")
+    for mask, count in sorted(sets.items(), key=lambda item: -item[1]):
+        report(f"  starved together {count} times: " + ", ".join(names[port] for port in range(4) if mask >> port & 1))
     if rises[2] + rises[3] == 0:
         run.fail("the stimulus never starved two or more requests of one bank at once")
+    elif not any(mask & 0x8 for mask in sets):
+        run.fail("the trigger unit was never among several starved requests of one bank")
     if rises[4]:
         run.fail(f"four requests of one bank starved at once {rises[4]} times, the reference allows three")
     worst = [run.values.get(f"refused_worst{port}", -1) for port in range(4)]
     report(f"longest run of refusals: zone reader {worst[0]}, record queue {worst[1]}, free-list manager "
            f"{worst[2]}, trigger unit {worst[3]}; STARVE_LIMIT + 2 is {limit + 2}")
-    names = ("zone reader", "record queue", "free-list manager", "trigger unit")
     for cycle, port, bank in run.notes["G"][:3]:
         run.fail(f"{names[int(port)]} request in bank {bank} refused {limit + 3} cycles in a row at cycle {cycle}")
     if run.values.get("refused_over", 0) > 3:
@@ -772,9 +784,10 @@ def check_starve_banks(run, args):
     for event, wanted in zip(run.events, run.expected["events"]):
         for alternative in wanted["alternatives"]:
             if alternative["kind"] == "full" and (event[1] >> 50) & 0x3FF == alternative["cid"]:
-                trailers[alternative["crossing"]].append(event[4])
+                trailers[alternative["crossing"]].append((event[4], event[0]))
     times = [cycle for cycle, _ in samples]
-    measured, skipped, late, slow, early = [], defaultdict(int), [], [], []
+    measured, skipped, late, slow, early, handovers = [], defaultdict(int), [], [], [], []
+    handed_bound = 2 * limit + 7
     previous_splice = None
     for absolute in sorted(run.crossings):
         entry = run.crossings[absolute]
@@ -792,10 +805,10 @@ def check_starve_banks(run, args):
             skipped["fewer than 4 pages"] += 1
             previous_splice = None
             continue
-        if any(trailer > due_tick - 4 * period for trailer in trailers[absolute]):
-            skipped["event near the due edge"] += 1
-            previous_splice = None
-            continue
+        # A chain whose event may still be read at the due edge can be handed over, and is then freed after
+        # the trailer of the newest such event
+        handed, header = max(((trailer, head) for trailer, head in trailers[absolute]
+                              if trailer > due_tick - 4 * period), default=(None, None))
         if absolute not in last_end:
             skipped["no end marker"] += 1
             previous_splice = None
@@ -805,36 +818,61 @@ def check_starve_banks(run, args):
         due = max(due_tick + DUE_EDGE_DELAY, last_end[absolute])
         if previous_splice is not None:
             due = max(due, previous_splice)
-        first = bisect.bisect_left(times, due_tick - DUE_EDGE_DELAY)
-        found = None
-        for index in range(max(first, 1), len(samples)):
-            before, after = samples[index - 1], samples[index]
-            if before[0] > due + bound + 2 * period:
-                break
-            if before[1] - after[1] >= max(1, pages - (after[0] - before[0])):
-                found = index
-                break
-        if found is None:
+        def falls(begin, end):
+            """Falls of STORE_USED by at least the chain's pages less the takes between the two reads."""
+            found = []
+            for index in range(max(bisect.bisect_left(times, begin), 1), len(samples)):
+                before, after = samples[index - 1], samples[index]
+                if before[0] > end:
+                    break
+                if before[1] - after[1] >= max(1, pages - (after[0] - before[0])):
+                    found.append((before[0] - REGISTER_READ_DELAY + 1, after[0]))
+            return found
+
+        if handed is not None:
+            # Passed while its event was queued or read, so freed by the event once its walk has started. Other
+            # chains fall in that stretch too, so this passes on any fall of the chain's size by the bound, and
+            # reports the fall nearest to the trailer.
+            latest = max(due + bound, handed + handed_bound)
+            if latest + 16 > times[-1]:
+                skipped["handed over after the reads"] += 1
+                previous_splice = None
+                continue
+            surely = handed > due + pass_bound
+            candidates = falls((header if surely else min(header, due)) - DUE_EDGE_DELAY, latest + 2 * period)
+            if not any(splice_lo <= latest for splice_lo, _ in candidates):
+                late.append((absolute, entry["cn"], pages, latest - bound, candidates[0][1] if candidates else None))
+            elif surely:
+                nearest = min(candidates, key=lambda fall: abs(fall[1] - handed))
+                handovers.append(nearest[1] - handed)
+            previous_splice = None
+            continue
+        candidates = falls(due_tick - DUE_EDGE_DELAY, due + bound + 2 * period)
+        if not candidates:
             late.append((absolute, entry["cn"], pages, due, None))
             previous_splice = None
             continue
-        before, after = samples[found - 1], samples[found]
-        splice_lo = before[0] - REGISTER_READ_DELAY + 1
+        splice_lo, seen = candidates[0]
         took = splice_lo - due
-        measured.append((after[0] - due_tick, took, absolute))
-        if after[0] < due_tick:
-            early.append((entry["cn"], pages, due_tick, after[0]))
+        measured.append((seen - due_tick, took, absolute))
+        if seen < due_tick:
+            early.append((entry["cn"], pages, due_tick, seen))
         if took > bound:
-            late.append((absolute, entry["cn"], pages, due, after[0]))
-        elif took > single and not overlaps(due, after[0]):
-            slow.append((entry["cn"], pages, due, after[0]))
-        previous_splice = after[0]
+            late.append((absolute, entry["cn"], pages, due, seen))
+        elif took > single and not overlaps(due, seen):
+            slow.append((entry["cn"], pages, due, seen))
+        previous_splice = seen
     worst = max((m[0] for m in measured), default=0)
     longest = max((m[1] for m in measured), default=0)
     report(f"expiry: {len(measured)} chains of 4 or more pages seen back in a free list, at most {worst} cycles "
            f"after the strobe that made them due and at most {longest} cycles after the due edge (bound {bound}, "
            f"{single} with one starved request), {len(slow)} past {single} with no two starved requests in a "
            f"bank; left out: {dict(skipped)}")
+    report(f"expiry: {len(handovers)} chains handed over (trailer more than {pass_bound} cycles after the due edge), "
+           f"each back in a free list within {handed_bound} cycles of its trailer; the fall nearest to the trailer "
+           f"{min(handovers, default=0)} to {max(handovers, default=0)} cycles after it")
+    if not handovers:
+        run.fail("no chain was handed over to an event")
     if len(measured) < 50:
         run.fail(f"only {len(measured)} chain returns measured")
     for cn, pages, due_tick, seen in early[:3]:

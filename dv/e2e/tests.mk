@@ -60,10 +60,10 @@ top_resync_event_ARGS := $(call E2E_ARGS,top_resync_event) +seed=37 +crossings=2
 top_desc_table_ARGS := $(call E2E_ARGS,top_desc_table) +seed=38 +crossings=320 +latency=100
 top_expired_read_ARGS := $(call E2E_ARGS,top_expired_read) +seed=40 +crossings=60 +latency=100
 top_starve_banks_ARGS := $(call E2E_ARGS,top_starve_banks) +seed=47 +crossings=700 +period=64 +latency=100 \
-                         +starve=1 +load_percent=400 +accept_rate=300000
+                         +starve=1 +load_percent=400 +accept_rate=300000 +edge_every=20
 top_starve_default_ARGS := +test=top_starve_banks +dir=$(BUILD)/tests/top_starve_default +seed=50 +crossings=600 \
                            +period=96 +latency=100 +load_percent=600 +accept_rate=700000 +hold_every=192 \
-                           +hold_zone=64 +hold_readout=64
+                           +hold_zone=64 +hold_readout=64 +edge_every=20
 top_lag_records_ARGS := $(call E2E_ARGS,top_lag_records) +seed=48 +crossings=500 +period=64 +stall=1300
 top_upsets_ARGS := $(call E2E_ARGS,top_upsets) +seed=39 +crossings=60 +latency=100 \
                    +store_path=dut.u_sto.u_bank[B].u_ram.mem +desc_path=dut.u_wr.u_desc.u_ram.mem \
