@@ -95,13 +95,18 @@ top_scrub_drop_ARGS := $(call E2E_ARGS,top_scrub_drop) +seed=44 +crossings=14000
 # Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
 # checker file carries its own bind to its unit, so the list follows the checker files by name.
 E2E_SVA_FILES := $(E2E_FILES) -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
-E2E_SVA_TESTS := top_mixed_sva e2e_load_sva e2e_recovery_sva
+E2E_SVA_TESTS := top_mixed_sva e2e_load_sva e2e_recovery_sva top_starve_banks_sva top_lag_records_sva
 TESTS += $(E2E_SVA_TESTS)
 $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
 top_mixed_sva_ARGS := +test=top_mixed +dir=$(BUILD)/tests/top_mixed_sva +seed=44 +crossings=5000
 e2e_load_sva_ARGS := +test=e2e_load +dir=$(BUILD)/tests/e2e_load_sva +seed=12 +crossings=2000
 e2e_recovery_sva_ARGS := +test=e2e_recovery +dir=$(BUILD)/tests/e2e_recovery_sva +seed=18 +crossings=8000
+top_starve_banks_sva_ARGS := +test=top_starve_banks +dir=$(BUILD)/tests/top_starve_banks_sva +seed=47 \
+                             +crossings=700 +period=64 +latency=100 +starve=1 +load_percent=400 \
+                             +accept_rate=300000 +edge_every=20
+top_lag_records_sva_ARGS := +test=top_lag_records +dir=$(BUILD)/tests/top_lag_records_sva +seed=48 \
+                            +crossings=500 +period=64 +stall=1300
 
 # Bus, table-readback, writer-lag and backlog cases (dv/e2e/ak_e2e_bus_cases.svh)
 BUS_TESTS := top_swap_no_wait top_swap_restart top_xlt_readback top_writer_lag top_link_backlog
