@@ -57,6 +57,7 @@
   longint trig_starve_rises[5];
   int     trig_refused_worst[4];
   longint trig_refused_over = 0;
+  longint trig_order_errors = 0;
 
   // Count the store requests of each bank that are starved, from the request and grant of the four
   // requesters in priority order (zone reader, record queue, free-list manager, trigger unit). A request
@@ -73,10 +74,30 @@
       request[3] = dut.u_stall.ak_l1_req;
       grant[3] = dut.u_stall.ak_l1_gnt;
       for (int bank = 0; bank < 4; bank++) begin
-        int starved;
+        int starved, oldest;
         logic [3:0] ports;
         starved = 0;
+        oldest = 0;
         ports = '0;
+
+        // Grant of a bank with starved requests: one of them, refused longest
+        for (int port = 0; port < 4; port++)
+          if (request[port][bank] && trig_refused[port][bank] >= trig_starve && trig_refused[port][bank] > oldest)
+            oldest = trig_refused[port][bank];
+        if (oldest > 0) begin
+          bit granted_oldest, granted_any;
+          granted_oldest = 1'b0;
+          granted_any = 1'b0;
+          for (int port = 0; port < 4; port++) begin
+            if (grant[port][bank]) granted_any = 1'b1;
+            if (grant[port][bank] && request[port][bank] && trig_refused[port][bank] == oldest) granted_oldest = 1'b1;
+          end
+          if (!granted_oldest) begin
+            trig_order_errors++;
+            trig_note($sformatf("O %0d %0d %x %x", now(), bank, {grant[3][bank], grant[2][bank], grant[1][bank],
+                                                             grant[0][bank]}, granted_any));
+          end
+        end
         for (int port = 0; port < 4; port++) begin
           if (request[port][bank] && trig_refused[port][bank] >= trig_starve) begin
             starved++;
@@ -811,6 +832,7 @@
       end
       for (int port = 0; port < 4; port++) trig_note($sformatf("V refused_worst%0d %0d", port, trig_refused_worst[port]));
       trig_note($sformatf("V refused_over %0d", trig_refused_over));
+      trig_note($sformatf("V order_errors %0d", trig_order_errors));
       trig_note($sformatf("V starve_limit %0d", trig_starve));
       $display("[tb] starved requests of one bank: 2 at once in %0d cycles (%0d times), 3 at once in %0d cycles (%0d times)",
                trig_starve_cycles[2], trig_starve_rises[2], trig_starve_cycles[3], trig_starve_rises[3]);

@@ -24,6 +24,10 @@ EXPIRY_FREE_BASE = 44
 EXPIRY_FREE_BASE_MULTI = 52
 EXPIRY_PASS_BASE_MULTI = 44
 CATCH_UP_FIXED = 56
+
+# Allowances of the testbench, not of the reference: edges from a logged strobe to the due edge, edges from a
+# change of STORE_USED to the read that shows it, and crossings of descriptors held between the writer and the
+# zone reader when the lag is judged from end markers
 DUE_EDGE_DELAY = 2
 REGISTER_READ_DELAY = 2
 LAG_MARGIN = 4
@@ -702,6 +706,27 @@ def store_used_samples(folder):
     return samples
 
 
+def bank_grants(run, limit):
+    """Every store request granted within STARVE_LIMIT + 2 refusals in a row, and a bank with starved requests
+    granting the one refused longest."""
+    names = ("zone reader", "record queue", "free-list manager", "trigger unit")
+    worst = [run.values.get(f"refused_worst{port}", -1) for port in range(4)]
+    report(f"longest run of refusals: zone reader {worst[0]}, record queue {worst[1]}, free-list manager "
+           f"{worst[2]}, trigger unit {worst[3]}; STARVE_LIMIT + 2 is {limit + 2}")
+    for cycle, port, bank in run.notes["G"][:3]:
+        run.fail(f"{names[int(port)]} request in bank {bank} refused {limit + 3} cycles in a row at cycle {cycle}")
+    if run.values.get("refused_over", 0) > 3:
+        run.fail(f"{run.values['refused_over']} requests refused more than STARVE_LIMIT + 2 cycles in a row")
+
+    # A bank with starved requests grants the one refused longest
+    order = run.values.get("order_errors", -1)
+    report(f"grants of a bank with starved requests that went to another request: {order}")
+    if order != 0:
+        run.fail(f"{order} grants of a bank with starved requests did not go to the one refused longest")
+        for cycle, bank, granted, _ in run.notes["O"][:3]:
+            run.fail(f"bank {bank} at cycle {cycle}: grant mask 0x{granted} while an older starved request waited")
+
+
 def check_starve_banks(run, args):
     limit = run.values.get("starve_limit", -1)
     written = starve_limit(run.writes, 1 << 60)
@@ -724,13 +749,7 @@ def check_starve_banks(run, args):
         run.fail("the trigger unit was never among several starved requests of one bank")
     if rises[4]:
         run.fail(f"four requests of one bank starved at once {rises[4]} times, the reference allows three")
-    worst = [run.values.get(f"refused_worst{port}", -1) for port in range(4)]
-    report(f"longest run of refusals: zone reader {worst[0]}, record queue {worst[1]}, free-list manager "
-           f"{worst[2]}, trigger unit {worst[3]}; STARVE_LIMIT + 2 is {limit + 2}")
-    for cycle, port, bank in run.notes["G"][:3]:
-        run.fail(f"{names[int(port)]} request in bank {bank} refused {limit + 3} cycles in a row at cycle {cycle}")
-    if run.values.get("refused_over", 0) > 3:
-        run.fail(f"{run.values['refused_over']} requests refused more than STARVE_LIMIT + 2 cycles in a row")
+    bank_grants(run, limit)
 
     # Readout: the larger bound while several requests of a bank are starved, the usual one otherwise
     spans = multi_starve_spans(run)
@@ -902,6 +921,7 @@ def check_lag_records(run, args):
         return
     stall, release = stall[0], release[0]
     limit = starve_limit(run.writes, release)
+    bank_grants(run, limit)
     ticks = sorted((entry["tick"], absolute) for absolute, entry in run.crossings.items()
                    if entry["tick"] is not None)
     tick_times = [tick for tick, _ in ticks]
@@ -1029,12 +1049,13 @@ def check_lag_records(run, args):
             if alternative["kind"] == "full" and kind(event) == "full" and \
                     (event[1] >> 50) & 0x3FF == alternative["cid"]:
                 events_by[alternative["crossing"]].append(event)
-    compared = events_compared = 0
+    compared = filled = events_compared = 0
     for absolute in sorted(lagging):
         entry = run.crossings[absolute]
         if len(markers[absolute]) != 8:
             continue
         compared += 1
+        filled += bool(entry["records"] or entry["maybe"])
         flags = 0
         for _, _, flag in markers[absolute].values():
             flags |= flag
@@ -1068,8 +1089,8 @@ def check_lag_records(run, args):
             if got != seen or count != len(event[2]) or (event[3] >> 48) & 0x3FFF != len(event[2]):
                 run.fail(f"lagging crossing {entry['cn']}: event of {len(event[2])} records (header {count}) "
                          f"differs from the {sum(seen.values())} records on the zones")
-    report(f"lagging crossings: {compared} compared with the model's stored records, {events_compared} events "
-           "compared with the zones")
+    report(f"lagging crossings: {compared} compared with the model's stored records ({filled} of them with records), "
+           f"{events_compared} events compared with the zones")
     if events_compared == 0:
         run.fail("no event of a lagging crossing compared")
 
