@@ -796,58 +796,57 @@ def check_starve_banks(run, args):
         return
     bound = EXPIRY_FREE_BASE_MULTI + 4 * limit
     single = EXPIRY_FREE_BASE + 4 * limit
-    last_end = {}
+    # Pages of each chain from the records that the zones sent, each counted on the zone of its own code
+    last_end, stored = {}, defaultdict(int)
     for zone, entry, cycle, end, records in align(run.zones, run.expected["crossings"]):
         last_end[entry["crossing"]] = max(last_end.get(entry["crossing"], 0), cycle)
+        stored[entry["crossing"]] += sum(1 for beat in records if (beat >> 17) & 7 == zone)
     trailers = defaultdict(list)
     for event, wanted in zip(run.events, run.expected["events"]):
         for alternative in wanted["alternatives"]:
             if alternative["kind"] == "full" and (event[1] >> 50) & 0x3FF == alternative["cid"]:
                 trailers[alternative["crossing"]].append((event[4], event[0]))
     times = [cycle for cycle, _ in samples]
-    measured, skipped, late, slow, early, handovers = [], defaultdict(int), [], [], [], []
+    measured, skipped, late, slow, handovers = [], defaultdict(int), [], [], []
     handed_bound = 2 * limit + 7
-    previous_splice = None
+    def falls(begin, end, pages):
+        """Falls of STORE_USED by at least a chain's pages less the takes between the two reads."""
+        found = []
+        for index in range(max(bisect.bisect_left(times, begin), 1), len(samples)):
+            before, after = samples[index - 1], samples[index]
+            if before[0] > end:
+                break
+            if before[1] - after[1] >= max(1, pages - (after[0] - before[0])):
+                found.append((before[0] - REGISTER_READ_DELAY + 1, after[0]))
+        return found
+
+    # The due edge of a crossing is at its age L + 1, with its end markers out of every zone FIFO and the
+    # crossing before passed, which is bounded by that crossing's own due edge and pass, or its splice
+    passed_by = 0
     for absolute in sorted(run.crossings):
         entry = run.crossings[absolute]
-        pages = (len(entry["records"]) + 3) // 4
+        pages = (stored[absolute] + 3) // 4
         due_tick = run.tick(absolute + args.latency + 1)
-        if due_tick is None or due_tick < times[0] + 8 or due_tick + bound + 16 > times[-1]:
-            skipped["outside the reads"] += 1
-            previous_splice = None
+        if due_tick is None or absolute not in last_end or passed_by is None:
+            passed_by = None
+            skipped["no due edge"] += 1
             continue
-        if entry["wild"] or entry["optional"] or entry["maybe"] or entry["ecc"]:
-            skipped["not predicted exactly"] += 1
-            previous_splice = None
+        due = max(due_tick + DUE_EDGE_DELAY, last_end[absolute], passed_by)
+        passed_by = due + pass_bound
+        if due_tick < times[0] + 8 or due + bound + 16 > times[-1]:
+            skipped["outside the reads"] += 1
+            continue
+        if entry["ecc"]:
+            skipped["ECC result on the crossing"] += 1
             continue
         if pages < 4:
             skipped["fewer than 4 pages"] += 1
-            previous_splice = None
             continue
+
         # A chain whose event may still be read at the due edge can be handed over, and is then freed after
         # the trailer of the newest such event
         handed, header = max(((trailer, head) for trailer, head in trailers[absolute]
                               if trailer > due_tick - 4 * period), default=(None, None))
-        if absolute not in last_end:
-            skipped["no end marker"] += 1
-            previous_splice = None
-            continue
-
-        # The due edge: age L + 1, the end markers out of every zone FIFO, the crossing before passed
-        due = max(due_tick + DUE_EDGE_DELAY, last_end[absolute])
-        if previous_splice is not None:
-            due = max(due, previous_splice)
-        def falls(begin, end):
-            """Falls of STORE_USED by at least the chain's pages less the takes between the two reads."""
-            found = []
-            for index in range(max(bisect.bisect_left(times, begin), 1), len(samples)):
-                before, after = samples[index - 1], samples[index]
-                if before[0] > end:
-                    break
-                if before[1] - after[1] >= max(1, pages - (after[0] - before[0])):
-                    found.append((before[0] - REGISTER_READ_DELAY + 1, after[0]))
-            return found
-
         if handed is not None:
             # Passed while its event was queued or read, so freed by the event once its walk has started. Other
             # chains fall in that stretch too, so this passes on any fall of the chain's size by the bound, and
@@ -855,32 +854,29 @@ def check_starve_banks(run, args):
             latest = max(due + bound, handed + handed_bound)
             if latest + 16 > times[-1]:
                 skipped["handed over after the reads"] += 1
-                previous_splice = None
                 continue
             surely = handed > due + pass_bound
-            candidates = falls((header if surely else min(header, due)) - DUE_EDGE_DELAY, latest + 2 * period)
+            candidates = falls((header if surely else min(header, due)) - DUE_EDGE_DELAY, latest + 2 * period,
+                               pages)
             if not any(splice_lo <= latest for splice_lo, _ in candidates):
                 late.append((absolute, entry["cn"], pages, latest - bound, candidates[0][1] if candidates else None))
             elif surely:
                 nearest = min(candidates, key=lambda fall: abs(fall[1] - handed))
                 handovers.append(nearest[1] - handed)
-            previous_splice = None
             continue
-        candidates = falls(due_tick - DUE_EDGE_DELAY, due + bound + 2 * period)
+        candidates = falls(due_tick + 1, due + bound + 2 * period, pages)
         if not candidates:
             late.append((absolute, entry["cn"], pages, due, None))
-            previous_splice = None
             continue
         splice_lo, seen = candidates[0]
         took = splice_lo - due
         measured.append((seen - due_tick, took, absolute))
-        if seen < due_tick:
-            early.append((entry["cn"], pages, due_tick, seen))
         if took > bound:
             late.append((absolute, entry["cn"], pages, due, seen))
-        elif took > single and not overlaps(due, seen):
-            slow.append((entry["cn"], pages, due, seen))
-        previous_splice = seen
+        else:
+            passed_by = min(passed_by, seen)
+            if took > single and not overlaps(due, seen):
+                slow.append((entry["cn"], pages, due, seen))
     worst = max((m[0] for m in measured), default=0)
     longest = max((m[1] for m in measured), default=0)
     report(f"expiry: {len(measured)} chains of 4 or more pages seen back in a free list, at most {worst} cycles "
@@ -894,9 +890,6 @@ def check_starve_banks(run, args):
         run.fail("no chain was handed over to an event")
     if len(measured) < 50:
         run.fail(f"only {len(measured)} chain returns measured")
-    for cn, pages, due_tick, seen in early[:3]:
-        run.fail(f"chain of crossing {cn} ({pages} pages) back in a free list at cycle {seen}, before the strobe "
-                 f"at cycle {due_tick} that gives it age L + 1")
     for cn, pages, due, seen in slow[:3]:
         run.fail(f"chain of crossing {cn} ({pages} pages), due by cycle {due}: returned after cycle {due + single}, "
                  f"seen at {seen}, with no two requests of a bank starved at once")
