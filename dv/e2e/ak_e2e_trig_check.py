@@ -165,7 +165,7 @@ def readout_bound(events, expected, zones, writes, ready_changes, skip, fail, bo
 
     previous = None
     checked = 0
-    worst_slack = None
+    worst_slack = filled_slack = None
     over = []
     for index, (event, wanted) in enumerate(zip(events, expected["events"])):
         start = wanted["cycle"]
@@ -186,11 +186,14 @@ def readout_bound(events, expected, zones, writes, ready_changes, skip, fail, bo
         took = ready_cycles(start, event[4])
         checked += 1
         worst_slack = took - bound if worst_slack is None else max(worst_slack, took - bound)
+        if event[2]:
+            filled_slack = took - bound if filled_slack is None else max(filled_slack, took - bound)
         if took > bound:
             over.append((index, took, bound))
     name = name or "96 + (STARVE_LIMIT + 1) N"
     report(f"readout bound {name}: {checked} events checked, {len(over)} over the bound, worst margin "
-           f"{-worst_slack if checked else 0} cycles")
+           f"{-worst_slack if checked else 0} cycles, {-filled_slack if filled_slack is not None else 0} for an event "
+           "with records")
     for index, took, bound in over[:3]:
         fail(f"event {index} ended {took} ready cycles after its start, bound {name} = {bound}")
     return checked
