@@ -4,7 +4,6 @@ module ak_l1_sva #(
     parameter integer CN_W = 12,
     parameter integer CID_W = 10,
     parameter integer FILL_W = 6,
-    parameter integer NUM_W = 8,
     parameter integer PAGE_W = 12,
     parameter integer LAG_MAX = 1984,
     parameter integer STARVE = 16,
@@ -25,7 +24,6 @@ module ak_l1_sva #(
     input logic acc_valid_s1,
     input logic acc_valid_s2,
     input logic ovf_add,
-    input logic [NUM_W-1:0] acc_num_s2,
     input logic [FILL_W-1:0] fill,
     input logic push,
     input logic pop,
@@ -200,8 +198,51 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) p_valid |-> fifo_in_ready)
   else $error("ak_l1: readout FIFO pushed while full");
 
-  // One event per accept that is not lost, in accept order
-  logic [NUM_W-1:0] num_of[NUMS];
+  // Number each accept at the port, from zero after reset. The accept in stage 1 when the
+  // restart is seen is the first one counted after it, so it is numbered 0 again, and every
+  // accept takes a number whether it gets an event or not.
+  localparam int EVENT_NUM_W = 8;
+  localparam int RUN_MAX = 1023;
+  logic port_s1;
+  logic port_s2;
+  logic [EVENT_NUM_W-1:0] port_next;
+  logic [EVENT_NUM_W-1:0] port_num_s2;
+  int unsigned run_ref;
+  wire [EVENT_NUM_W-1:0] port_num = resync_restart ? '0 : port_next;
+  wire no_entry_ref = held_ref == DEPTH || lag_limit_q;
+  wire lost_ref = port_s2 && no_entry_ref && run_ref == RUN_MAX;
+
+  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      port_s1 <= 1'b0;
+      port_s2 <= 1'b0;
+      port_next <= '0;
+      port_num_s2 <= '0;
+      run_ref <= 0;
+    end else begin
+      port_s1 <= ak_l1a_valid;
+      port_s2 <= port_s1;
+      port_next <= port_num + EVENT_NUM_W'(port_s1);
+      port_num_s2 <= port_num;
+      if (port_s2 && !no_entry_ref) run_ref <= 0;
+      else if (port_s2 && !lost_ref) run_ref <= run_ref + 1;
+    end
+  end
+
+  a_accept_stages :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      acc_valid_s1 == port_s1 && acc_valid_s2 == port_s2)
+  else $error("ak_l1: accept stages %0d%0d, accepts sampled one and two edges ago %0d%0d", acc_valid_s1,
+              acc_valid_s2, port_s1, port_s2);
+
+  // Lose an accept only after 1,023 in a row were answered without an entry
+  a_lost_rule :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) lost == lost_ref)
+  else $error("ak_l1: lost %0d for an accept behind %0d answered without an entry, expected %0d", lost,
+              run_ref, lost_ref);
+
+  // One event per accept that is not lost, in accept order, with the accept's port number
+  logic [EVENT_NUM_W-1:0] num_of[NUMS];
   int unsigned accepts;
   int unsigned accepts_lost;
   int unsigned headers;
@@ -216,8 +257,8 @@ module ak_l1_sva #(
       headers <= 0;
       in_event <= 1'b0;
     end else begin
-      if (acc_valid_s2 && !lost) begin
-        num_of[accepts%NUMS] <= acc_num_s2;
+      if (port_s2 && !lost_ref) begin
+        num_of[accepts%NUMS] <= port_num_s2;
         accepts <= accepts + 1;
       end
       if (lost) accepts_lost <= accepts_lost + 1;
@@ -233,8 +274,8 @@ module ak_l1_sva #(
   a_event_order :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       header |-> ak_ro_tdata[63:60] == 4'hE && ak_ro_tdata[19:12] == num_of[headers%NUMS])
-  else $error("ak_l1: event %0d carries number %0d, its accept had %0d", headers, ak_ro_tdata[19:12],
-              num_of[headers%NUMS]);
+  else $error("ak_l1: event %0d carries number %0d, its accept was numbered %0d at the port", headers,
+              ak_ro_tdata[19:12], num_of[headers%NUMS]);
 
   a_accepts_bounded :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) accepts - headers <= NUMS)
@@ -431,7 +472,6 @@ bind ak_l1 ak_l1_sva #(
     .CN_W(CN_W),
     .CID_W(CID_W),
     .FILL_W(FILL_W),
-    .NUM_W(NUM_W),
     .PAGE_W(PAGE_W),
     .LAG_MAX(LAG_MAX)
 ) u_ak_l1_sva (
@@ -447,7 +487,6 @@ bind ak_l1 ak_l1_sva #(
     .acc_valid_s1(acc_valid_s1),
     .acc_valid_s2(acc_valid_s2),
     .ovf_add(ovf_add),
-    .acc_num_s2(acc_num_s2),
     .fill(u_queue.fill_q),
     .push(push),
     .pop(pop),
