@@ -3,7 +3,9 @@ module ak_lfsr_sva #(
     parameter logic [15:0] SEED = 16'hACE1
 ) (
     input logic ak_clk,
-    input logic ak_rst_n = 1'b1,
+    // Pulled up by its net type rather than a port default, because Verilator 5.052 drives a
+    // port default onto a connected net at time zero and would cut the unit's first reset
+    input tri1 ak_rst_n,
     output logic [15:0] ak_lfsr
 );
 
