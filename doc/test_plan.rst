@@ -538,7 +538,20 @@ numbered one further in a copy of the RTL, the induction step fails, which
 ``make formal`` counts as a failed proof. The matching concurrent checks of
 ``ak_l1_sva`` are ``a_event_order``, ``a_event_has_accept``,
 ``a_reader_room``, ``a_reader_reads``, ``a_reader_overflow_flag`` and
-``a_held_count``.
+``a_held_count``. The checker numbers every accept from the accept port and
+the restart input alone, from 0 after reset and again from 0 at a restart,
+with overflowed and lost accepts using up a number, and ``a_event_order``
+compares each event header with that number. ``a_accept_stages`` ties the
+unit's two accept stages to the port, and ``a_lost_rule`` compares the unit's
+lost flag with one the checker derives from its own held and lag counts. On
+copies of the RTL with the restart ignored by the numbering, or an accept that
+finds every entry held numbered one further, the checker fired in
+``l1_restart_count``, ``l1_restart_twice`` and ``l1_resync`` (and
+``l1_overflow``, ``l1_lost`` for the second), where the earlier checker, which
+took the expected number from the unit's own stage-2 register, stayed silent
+for the first. Which accept counts as the first after a restart (the one in
+stage 1 in the restart cycle) follows the RTL and the proof wrapper, and no
+unit test puts an accept in that cycle.
 
 ``l1_restart`` is the same check with a restart allowed at any point of a
 resync after the unit's idle, as the sequencer allows it. The numbers start

@@ -27,14 +27,15 @@ module ak_lrx_fifo_sva #(
 `ifdef FORMAL
   (* anyseq *) wire track;
 `else
-  // Draw from an own LFSR, because $urandom here would shift the testbench's stream
+  // Draw from a checker LFSR, seeded from the test seed and restarted at reset
   logic [15:0] pick;
   logic track;
   ak_lfsr_sva #(
       .SEED(16'hACE1)
   ) u_pick (
-      .ak_clk (ak_clk),
-      .ak_lfsr(pick)
+      .ak_clk  (ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_lfsr (pick)
   );
 
   always @(posedge ak_clk) track <= pick[2:0] == 3'd0;

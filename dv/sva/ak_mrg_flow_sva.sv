@@ -38,15 +38,16 @@ module ak_mrg_flow_sva #(
   (* anyseq *) wire track;
   (* anyseq *) wire [LINK_W-1:0] track_link;
 `else
-  // Draw from an own LFSR, because $urandom here would shift the testbench's stream
+  // Draw from a checker LFSR, seeded from the test seed and restarted at reset
   logic [15:0] pick;
   logic track;
   logic [LINK_W-1:0] track_link;
   ak_lfsr_sva #(
       .SEED(16'hACE1)
   ) u_pick (
-      .ak_clk (ak_clk),
-      .ak_lfsr(pick)
+      .ak_clk  (ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_lfsr (pick)
   );
 
   always @(posedge ak_clk) begin
