@@ -67,6 +67,13 @@ module tb_ak_clu;
   int exp_masked, got_masked, lookups, beats, clusters, cut_clusters, tokens, flagged;
   int pixel_items;
 
+  // Random sources: parser stream, mask port, mask contents, frames and the test sequence
+  ak_tb_pkg::ak_tb_random stream_random;
+  ak_tb_pkg::ak_tb_random port_random;
+  ak_tb_pkg::ak_tb_random mask_random;
+  ak_tb_pkg::ak_tb_random frames_random;
+  ak_tb_pkg::ak_tb_random test_random;
+
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
     $fatal(1, reason);
@@ -82,17 +89,20 @@ module tb_ak_clu;
     if (!rst_n) begin
       prs_valid <= 1'b0;
     end else begin
+      automatic int valid_roll = stream_random.draw(100);
+      automatic logic [63:0] junk = stream_random.next64();
+      automatic int ready_roll = stream_random.draw(100);
       if (prs_valid && prs_ready) void'(inq.pop_front());
       if (!prs_valid || prs_ready) begin
-        if (inq.size() != 0 && ($urandom % 100) < valid_pct) begin
+        if (inq.size() != 0 && valid_roll < valid_pct) begin
           prs_valid <= 1'b1;
           prs_data  <= inq[0];
         end else begin
           prs_valid <= 1'b0;
-          prs_data  <= AK_PITEM_W'({$urandom, $urandom});
+          prs_data  <= AK_PITEM_W'(junk);
         end
       end
-      lb_ready <= ($urandom % 100) < ready_pct;
+      lb_ready <= ready_roll < ready_pct;
     end
   end
 
@@ -100,6 +110,7 @@ module tb_ak_clu;
   logic [2:0] rv_pipe;
   logic [63:0] rd_pipe[3];
   logic [1:0] fl_pipe[3];
+  logic [63:0] idle_rdata;
 
   assign mask_gnt = mask_req && gnt_roll;
 
@@ -108,7 +119,11 @@ module tb_ak_clu;
       gnt_roll <= 1'b0;
       rv_pipe <= '0;
     end else begin
-      gnt_roll <= ($urandom % 100) < gnt_pct;
+      automatic int gnt_draw = port_random.draw(100);
+      automatic logic [63:0] upset = 64'(port_random.next());
+      automatic int flush_roll = port_random.draw(1000);
+      gnt_roll <= gnt_draw < gnt_pct;
+      idle_rdata <= 64'(port_random.next());
       rv_pipe <= {rv_pipe[1:0], mask_req && mask_gnt};
       rd_pipe[2] <= rd_pipe[1];
       rd_pipe[1] <= rd_pipe[0];
@@ -116,15 +131,15 @@ module tb_ak_clu;
       fl_pipe[1] <= fl_pipe[0];
       if (mask_req && mask_gnt) begin
         lookups++;
-        rd_pipe[0] <= ecc_kind[mask_addr] == 2 ? mask_mem[mask_addr] ^ 64'($urandom) : mask_mem[mask_addr];
+        rd_pipe[0] <= ecc_kind[mask_addr] == 2 ? mask_mem[mask_addr] ^ upset : mask_mem[mask_addr];
         fl_pipe[0] <= 2'(ecc_kind[mask_addr]);
       end
-      mask_flush <= flush_now || (($urandom % 1000) < flush_pct);
+      mask_flush <= flush_now || (flush_roll < flush_pct);
     end
   end
 
   assign mask_rvalid = rv_pipe[2];
-  assign mask_rdata = rv_pipe[2] ? rd_pipe[2] : 64'($urandom);
+  assign mask_rdata = rv_pipe[2] ? rd_pipe[2] : idle_rdata;
   assign mask_corr = rv_pipe[2] && fl_pipe[2] == 2'd1;
   assign mask_unc = rv_pipe[2] && fl_pipe[2] == 2'd2;
 
@@ -290,37 +305,52 @@ module tb_ak_clu;
   // Fill the model mask; devices and columns are kept few so words are shared
   task automatic fill_mask(input int density_pct, input int corr_pct, input int unc_pct);
     for (int i = 0; i < 8192; i++) begin
-      logic [63:0] w = 0;
-      for (int k = 0; k < 64; k++) w[k] = ($urandom % 100) < density_pct;
+      logic [63:0] w;
+      int unc_roll;
+      int corr_roll;
+      w = 0;
+      for (int k = 0; k < 64; k++) w[k] = mask_random.draw(100) < density_pct;
       mask_mem[i] = w;
-      ecc_kind[i] = (($urandom % 100) < unc_pct) ? 2 : (($urandom % 100) < corr_pct) ? 1 : 0;
+      unc_roll = mask_random.draw(100);
+      corr_roll = mask_random.draw(100);
+      ecc_kind[i] = (unc_roll < unc_pct) ? 2 : (corr_roll < corr_pct) ? 1 : 0;
     end
   endtask
 
   // One frame of hits for crossing c
   task automatic frame(input logic [11:0] c, input bit group);
-    int runs = $urandom % 6;
+    int runs = frames_random.draw(6);
     for (int r = 0; r < runs; r++) begin
-      logic [5:0] dev = 6'($urandom % 6);
-      logic [4:0] col = 5'($urandom % 4);
-      logic [7:0] row = 8'($urandom);
-      logic [11:0] hc = ($urandom % 4 == 0) ? c - 1 : c;
-      int len = 1 + $urandom % 7;
-      if ($urandom % 8 == 0) row = 8'd252;
+      logic [5:0] dev;
+      logic [4:0] col;
+      logic [7:0] row;
+      logic [11:0] hc;
+      int len;
+      dev = 6'(frames_random.draw(6));
+      col = 5'(frames_random.draw(4));
+      row = 8'(frames_random.next());
+      hc = (frames_random.draw(4) == 0) ? c - 1 : c;
+      len = 1 + frames_random.draw(7);
+      if (frames_random.draw(8) == 0) row = 8'd252;
       for (int k = 0; k < len; k++) begin
         if (group) begin
-          logic [15:0] ph = 16'($urandom);
-          if ($urandom % 6 == 0) ph = 0;
-          push(hit(hc, dev, col, {6'($urandom), 2'b00}, ph, 1));
+          logic [15:0] ph;
+          logic [5:0] place;
+          ph = 16'(frames_random.next());
+          if (frames_random.draw(6) == 0) ph = 0;
+          place = 6'(frames_random.next());
+          push(hit(hc, dev, col, {place, 2'b00}, ph, 1));
         end else begin
-          push(hit(hc, dev, col, row, 16'($urandom % 16), 0));
-          row = row + 8'(($urandom % 6 == 0) ? 2 : 1);
-          if ($urandom % 12 == 0) col = col + 1;
+          logic [15:0] ph;
+          ph = 16'(frames_random.draw(16));
+          push(hit(hc, dev, col, row, ph, 0));
+          row = row + 8'((frames_random.draw(6) == 0) ? 2 : 1);
+          if (frames_random.draw(12) == 0) col = col + 1;
         end
       end
-      if ($urandom % 10 == 0) push(tok(AK_LBEAT_ERROR, c, c, 16'h0010));
+      if (frames_random.draw(10) == 0) push(tok(AK_LBEAT_ERROR, c, c, 16'h0010));
     end
-    if ($urandom % 8 == 0) push(tok(AK_LBEAT_RANGE, c - 3, c - 1, 16'h0003));
+    if (frames_random.draw(8) == 0) push(tok(AK_LBEAT_RANGE, c - 3, c - 1, 16'h0003));
     push(tok(AK_LBEAT_FRAME_END, c, c, 16'h0000));
   endtask
 
@@ -396,11 +426,20 @@ module tb_ak_clu;
   task automatic resync_cases(input int rounds);
     for (int r = 0; r < rounds; r++) begin
       int waited = 0;
-      valid_pct = 50 + $urandom % 51;
-      ready_pct = 30 + $urandom % 71;
-      gnt_pct = 20 + $urandom % 81;
-      for (int f = 0; f < 1 + $urandom % 4; f++) frame(12'(100 + f), $urandom % 3 == 0);
-      repeat ($urandom % 20) @(posedge clk);
+      int frames;
+      int lead;
+      int tail;
+      valid_pct = 50 + test_random.draw(51);
+      ready_pct = 30 + test_random.draw(71);
+      gnt_pct = 20 + test_random.draw(81);
+      frames = 1 + test_random.draw(4);
+      for (int f = 0; f < frames; f++) begin
+        bit group;
+        group = test_random.draw(3) == 0;
+        frame(12'(100 + f), group);
+      end
+      lead = test_random.draw(20);
+      repeat (lead) @(posedge clk);
       @(negedge clk);
       resync_hold = 1'b1;
       while (inq.size() != 0 || prs_valid) @(posedge clk);
@@ -409,7 +448,8 @@ module tb_ak_clu;
         if (++waited > 300) fail($sformatf("no idle %0d cycles after the last item, %0d beats owed", waited, expq.size()));
       end
       if (expq.size() != 0) fail("idle before every beat left");
-      repeat ($urandom % 10) @(posedge clk);
+      tail = test_random.draw(10);
+      repeat (tail) @(posedge clk);
       @(negedge clk);
       resync_hold = 1'b0;
       @(negedge clk);
@@ -419,6 +459,11 @@ module tb_ak_clu;
   endtask
 
   initial begin
+    stream_random = new("stream");
+    port_random = new("port");
+    mask_random = new("mask");
+    frames_random = new("frames");
+    test_random = new("test");
     fill_mask(8, 5, 3);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -451,10 +496,12 @@ module tb_ak_clu;
     $display("[clu] random frames with a random mask");
     fill_mask(8, 5, 3);
     for (int i = 0; i < 3000; i++) begin
-      valid_pct = 30 + $urandom % 71;
-      ready_pct = 20 + $urandom % 81;
-      gnt_pct = 20 + $urandom % 81;
-      frame(12'(i), $urandom % 3 == 0);
+      bit group;
+      valid_pct = 30 + test_random.draw(71);
+      ready_pct = 20 + test_random.draw(81);
+      gnt_pct = 20 + test_random.draw(81);
+      group = test_random.draw(3) == 0;
+      frame(12'(i), group);
       if (i % 200 == 199) begin
         // Change the mask while idle and tell the cache
         drain();
@@ -464,7 +511,9 @@ module tb_ak_clu;
         flush_now = 1'b0;
       end
       if (i % 500 == 250) begin
-        repeat ($urandom % 30) @(posedge clk);
+        int lead;
+        lead = test_random.draw(30);
+        repeat (lead) @(posedge clk);
         do_reset();
         got_masked = exp_masked;
       end
@@ -474,9 +523,11 @@ module tb_ak_clu;
     $display("[clu] random flushes on an unchanged mask");
     flush_pct = 50;
     for (int i = 0; i < 1500; i++) begin
-      valid_pct = 50 + $urandom % 51;
-      ready_pct = 50 + $urandom % 51;
-      frame(12'(i), $urandom % 3 == 0);
+      bit group;
+      valid_pct = 50 + test_random.draw(51);
+      ready_pct = 50 + test_random.draw(51);
+      group = test_random.draw(3) == 0;
+      frame(12'(i), group);
     end
     report("flushes");
     resync_cases(40);

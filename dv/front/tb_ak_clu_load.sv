@@ -18,6 +18,9 @@ module tb_ak_clu_load;
   int noisy_words = 1500;
   int cycle = 0;
 
+  // Random source of the mask contents; every link has its own for its frames
+  ak_tb_pkg::ak_tb_random mask_random;
+
   // Sixteen clusterizers on one mask
   logic [LINKS-1:0] prs_valid;
   logic [LINKS-1:0] prs_ready;
@@ -121,21 +124,6 @@ module tb_ak_clu_load;
     if (rst_n && (corr_evt != 0 || unc_evt != 0)) fail("ECC event on a clean mask");
   end
 
-  function automatic int draw(input int n);
-    return int'($urandom % n);
-  endfunction
-
-  function automatic int poisson(input real mean);
-    real limit = $exp(-mean);
-    real p = 1.0;
-    int k = 0;
-    do begin
-      k++;
-      p = p * (real'($urandom) / 4294967296.0);
-    end while (p > limit);
-    return k - 1;
-  endfunction
-
   function automatic logic [AK_PITEM_W-1:0] pixel(input logic [11:0] c, input logic [5:0] dev,
                                                   input logic [4:0] col, input logic [7:0] row,
                                                   input logic [15:0] ph, input bit group);
@@ -176,6 +164,7 @@ module tb_ak_clu_load;
     int got_masked;
     int clusters;
     int frames;
+    ak_tb_pkg::ak_tb_random link_random;
 
     bit o_valid;
     logic [11:0] o_cn;
@@ -191,6 +180,7 @@ module tb_ak_clu_load;
       group_mode = l[1];
       context_format = l[0];
       mean = m;
+      link_random = new($sformatf("link%0d", l));
     endfunction
 
     function logic [AK_LBEAT_W-1:0] beat(input logic [11:0] c, input logic [5:0] dev, input logic [4:0] col,
@@ -277,22 +267,38 @@ module tb_ak_clu_load;
 
     // Commit the frame of crossing n at once, as the receiver does at its marker
     function void commit(input int n, input int now);
-      int count = poisson(mean);
+      int count = link_random.poisson(mean);
       int last_device = -1;
       for (int i = 0; i < count; i++) begin
-        int device = link * 4 + draw(4);
-        int column = draw(32);
-        int extra = (context_format && device != last_device) ? 1 : 0;
+        int device;
+        int column;
+        int extra;
+        device = link * 4 + link_random.draw(4);
+        column = link_random.draw(32);
+        extra = (context_format && device != last_device) ? 1 : 0;
         last_device = device;
         if (group_mode) begin
           logic [15:0] pulses;
-          int group = draw(64);
-          do pulses = 16'($urandom) & {4{4'(draw(2) ? 4'hF : 4'h7)}}; while (pulses == 0);
+          logic [15:0] raw;
+          logic [3:0] height_mask;
+          int group;
+          group = link_random.draw(64);
+          do begin
+            raw = 16'(link_random.next());
+            height_mask = link_random.draw(2) ? 4'hF : 4'h7;
+            pulses = raw & {4{height_mask}};
+          end while (pulses == 0);
           push(pixel(12'(n), 6'(device), 5'(column), 8'(4 * group), pulses, 1), context_format ? 1 + extra : 2);
         end else begin
-          int size = 1 + draw(4);
-          int row = draw(256 - size);
-          for (int k = 0; k < size; k++) push(pixel(12'(n), 6'(device), 5'(column), 8'(row + k), 16'(1 + draw(15)), 0), 1 + (k == 0 ? extra : 0));
+          int size;
+          int row;
+          size = 1 + link_random.draw(4);
+          row = link_random.draw(256 - size);
+          for (int k = 0; k < size; k++) begin
+            int pulse;
+            pulse = 1 + link_random.draw(15);
+            push(pixel(12'(n), 6'(device), 5'(column), 8'(row + k), 16'(pulse), 0), 1 + (k == 0 ? extra : 0));
+          end
         end
         clusters++;
       end
@@ -362,6 +368,7 @@ module tb_ak_clu_load;
     int start;
     int overflows = 0;
     int worst = 0;
+    mask_random = new("mask");
     if ($value$plusargs("period=%d", period)) $display("[load] period %0d", period);
     void'($value$plusargs("crossings=%d", crossings));
     for (int l = 0; l < LINKS; l++) begin
@@ -374,9 +381,9 @@ module tb_ak_clu_load;
     wait (mask_ready);
     $display("[load] sweep done at cycle %0d, writing %0d noisy words", cycle, noisy_words);
     for (int i = 0; i < noisy_words; i++) begin
-      automatic logic [12:0] index = 13'($urandom);
+      automatic logic [12:0] index = 13'(mask_random.next());
       automatic logic [63:0] word = 0;
-      for (int k = 0; k < 64; k++) word[k] = draw(100) < 5;
+      for (int k = 0; k < 64; k++) word[k] = mask_random.draw(100) < 5;
       mask_mem[index] = word;
       table_write(index, word);
     end

@@ -20,7 +20,7 @@ front_prs_long_loss_FILES := $(front_prs_FILES)
 front_prs_long_loss_ARGS  := +long_loss
 
 front_clu_TOP   := tb_ak_clu
-front_clu_FILES := -f rtl/ak_clu.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv dv/front/tb_ak_clu.sv
+front_clu_FILES := -f rtl/ak_clu.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_clu.sv
 
 front_mon_mask_TOP   := tb_ak_mon_mask
 front_mon_mask_FILES := -f rtl/ak_mon_mask.f +incdir+rtl/front dv/sva/ak_mon_mask_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_mon_mask.sv
@@ -30,7 +30,7 @@ TESTS += front_clu_load front_clu_load_p8
 
 front_clu_load_TOP   := tb_ak_clu_load
 front_clu_load_FILES := -f rtl/ak_clu.f rtl/mon/ak_mon_mask.v dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv \
-                        dv/sva/ak_mon_mask_sva.sv dv/front/tb_ak_clu_load.sv
+                        dv/sva/ak_mon_mask_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_clu_load.sv
 front_clu_load_p8_TOP   := tb_ak_clu_load
 front_clu_load_p8_FILES := $(front_clu_load_FILES)
 front_clu_load_p8_ARGS  := +period=8
