@@ -67,6 +67,13 @@ module tb_ak_clu;
   int exp_masked, got_masked, lookups, beats, clusters, cut_clusters, tokens, flagged;
   int pixel_items;
 
+  // Reference read count, checked only with +reads
+  bit reads_mode = 1'b0;
+  int exp_reads;
+  int reads_at[8192];
+  int section_lookups, section_reads;
+  int read_checks, read_mismatches;
+
   // Random sources: parser stream, mask port, mask contents, frames and the test sequence
   ak_tb_pkg::ak_tb_random stream_random;
   ak_tb_pkg::ak_tb_random port_random;
@@ -112,7 +119,20 @@ module tb_ak_clu;
   logic [1:0] fl_pipe[3];
   logic [63:0] idle_rdata;
 
-  assign mask_gnt = mask_req && gnt_roll;
+  // Grant at random, or with gnt_wait set, gnt_wait cycles after the read was queued
+  int gnt_wait = -1;
+  int req_age[$];
+  assign mask_gnt = mask_req && ((gnt_wait >= 0) ? (req_age.size() != 0 && req_age[0] >= gnt_wait) : gnt_roll);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_age.delete();
+    end else begin
+      if (mask_req && mask_gnt) void'(req_age.pop_front());
+      foreach (req_age[i]) req_age[i]++;
+      if (u_dut.take_s1 && u_dut.issue_s1) req_age.push_back(0);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +151,7 @@ module tb_ak_clu;
       fl_pipe[1] <= fl_pipe[0];
       if (mask_req && mask_gnt) begin
         lookups++;
+        reads_at[mask_addr]++;
         rd_pipe[0] <= ecc_kind[mask_addr] == 2 ? mask_mem[mask_addr] ^ upset : mask_mem[mask_addr];
         fl_pipe[0] <= 2'(ecc_kind[mask_addr]);
       end
@@ -213,6 +234,37 @@ module tb_ak_clu;
     return int'({dev[1:0], dev[5:2], col, row[7:6]});
   endfunction
 
+  // Run of the hit before, clustered as if no pixel were masked
+  bit r_valid;
+  logic [11:0] r_cn;
+  logic [5:0] r_dev;
+  logic [4:0] r_col;
+  logic [7:0] r_row;
+  int r_n;
+
+  // Count the mask reads of one item: a single hit reads unless it extends the run of the hit before
+  // within one word, and a group reads once when a pulse height is set
+  function automatic void count_reads(input logic [AK_PITEM_W-1:0] it);
+    logic [11:0] c = it[AK_CLU_CN_LSB+:12];
+    logic [5:0] dev = it[AK_CLU_DEV_LSB+:6];
+    logic [4:0] col = it[AK_CLU_COL_LSB+:5];
+    logic [7:0] row = it[AK_CLU_ROW_LSB+:8];
+    bit joins;
+    if (it[AK_PITEM_TYPE_LSB+:2] != AK_LBEAT_CLUSTER || it[AK_PITEM_GROUP_BIT]) begin
+      if (it[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_CLUSTER && it[AK_CLU_PH_LSB+:16] != 0) exp_reads++;
+      r_valid = 0;
+      return;
+    end
+    joins = r_valid && c == r_cn && dev == r_dev && col == r_col && int'(row) == int'(r_row) + 1 && r_n < 4;
+    if (!joins || row[7:6] != r_row[7:6]) exp_reads++;
+    r_n = joins ? r_n + 1 : 1;
+    r_valid = 1;
+    r_cn = c;
+    r_dev = dev;
+    r_col = col;
+    r_row = row;
+  endfunction
+
   function automatic void model_item(input logic [AK_PITEM_W-1:0] it);
     logic [1:0] t = it[AK_PITEM_TYPE_LSB+:2];
     logic [11:0] c = it[AK_CLU_CN_LSB+:12];
@@ -220,6 +272,7 @@ module tb_ak_clu;
     logic [4:0] col = it[AK_CLU_COL_LSB+:5];
     logic [7:0] row = it[AK_CLU_ROW_LSB+:8];
     logic [15:0] ph = it[AK_CLU_PH_LSB+:16];
+    count_reads(it);
     if (t != AK_LBEAT_CLUSTER) begin
       logic [AK_LBEAT_W-1:0] b = '0;
       close_open(t == AK_LBEAT_ERROR);
@@ -364,28 +417,45 @@ module tb_ak_clu;
     inq.delete();
     expq.delete();
     o_valid = 0;
+    r_valid = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+
+    // Reads of the items lost at the reset are unknown, so the count starts again here
+    section_lookups = lookups;
+    section_reads = exp_reads;
   endtask
+
+  // Record a read count that differs from the reference; the test fails at its end
+  function automatic void expect_reads(input string where, input int seen, input int expected);
+    read_checks++;
+    if (seen != expected) begin
+      read_mismatches++;
+      $display("[clu] %s: %0d mask reads, expected %0d", where, seen, expected);
+    end
+  endfunction
+
+  // Compare the reads since the last comparison with the reference count
+  function automatic void check_reads(input string where);
+    expect_reads(where, lookups - section_lookups, exp_reads - section_reads);
+    section_lookups = lookups;
+    section_reads = exp_reads;
+  endfunction
 
   task automatic report(input string where);
     drain();
     if (got_masked != exp_masked) fail($sformatf("%s: %0d masked hits counted, expected %0d", where, got_masked, exp_masked));
+    if (reads_mode) check_reads(where);
     $display("[clu] %s: %0d beats, %0d clusters (%0d cut, %0d ECC flagged), %0d tokens, %0d masked, %0d lookups for %0d hits",
              where, beats, clusters, cut_clusters, flagged, tokens, got_masked, lookups, pixel_items);
   endtask
 
-  // One hit word per cycle from a cached mask word
-  task automatic throughput();
+  // Take count items and return the cycles from the second to the last
+  task automatic time_items(input int count, output int span);
     int first_cycle, last_cycle, taken;
-    drain();
-    valid_pct = 100;
-    ready_pct = 100;
-    for (int k = 0; k < 200; k++) push(hit(12'd7, 6'd3, 5'd2, (k < 100) ? 8'(64 + (k % 60)) : 8'(64 + 4 * (k % 15)), 16'd5, k >= 100));
-    push(tok(AK_LBEAT_FRAME_END, 12'd7, 12'd7, 16'h0));
     taken = 0;
-    while (taken < 201) begin
+    while (taken < count) begin
       @(posedge clk);
       if (prs_valid && prs_ready) begin
         if (taken == 1) first_cycle = cycle;
@@ -393,13 +463,52 @@ module tb_ak_clu;
         taken++;
       end
     end
-    if (last_cycle - first_cycle > 201) fail($sformatf("200 cached hits took %0d cycles", last_cycle - first_cycle));
-    $display("[clu] throughput: 200 cached hit words in %0d cycles", last_cycle - first_cycle);
+    span = last_cycle - first_cycle;
+  endtask
+
+  // One hit word per cycle from a cached mask word
+  task automatic throughput();
+    int span;
+    drain();
+    valid_pct = 100;
+    ready_pct = 100;
+    for (int k = 0; k < 200; k++) push(hit(12'd7, 6'd3, 5'd2, (k < 100) ? 8'(64 + (k % 60)) : 8'(64 + 4 * (k % 15)), 16'd5, k >= 100));
+    push(tok(AK_LBEAT_FRAME_END, 12'd7, 12'd7, 16'h0));
+    time_items(201, span);
+    if (span > 201) fail($sformatf("200 cached hits took %0d cycles", span));
+    $display("[clu] throughput: 200 cached hit words in %0d cycles", span);
+  endtask
+
+  // One hit word per cycle while every read is granted in the third cycle after it is queued: hits in
+  // runs of four that share one read each, then groups on one word that read it every time
+  task automatic throughput_runs();
+    int span, lookups_before;
+    drain();
+    valid_pct = 100;
+    ready_pct = 100;
+    gnt_wait = 2;
+    lookups_before = lookups;
+    for (int k = 0; k < 100; k++) push(hit(12'd7, 6'd3, 5'd2, (k < 60) ? 8'(64 + k) : 8'(64 + k - 60), 16'd5, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd7, 12'd7, 16'h0));
+    time_items(101, span);
+    drain();
+    expect_reads("throughput, 25 runs of four hits", lookups - lookups_before, 25);
+    if (span > 101) fail($sformatf("100 hits in runs of four took %0d cycles", span));
+    $display("[clu] throughput: 100 hits in runs of four, %0d reads, in %0d cycles", lookups - lookups_before, span);
+    lookups_before = lookups;
+    for (int k = 0; k < 100; k++) push(hit(12'd8, 6'd3, 5'd2, 8'(64 + 4 * (k % 15)), 16'd5, 1));
+    push(tok(AK_LBEAT_FRAME_END, 12'd8, 12'd8, 16'h0));
+    time_items(101, span);
+    drain();
+    expect_reads("throughput, 100 groups on one word", lookups - lookups_before, 100);
+    if (span > 101) fail($sformatf("100 groups on one word took %0d cycles", span));
+    $display("[clu] throughput: 100 groups on one word, %0d reads, in %0d cycles", lookups - lookups_before, span);
+    gnt_wait = -1;
   endtask
 
   // One hit word per cycle when every item needs a new word
   task automatic throughput_misses();
-    int first_cycle, last_cycle, taken, lookups_before;
+    int span, lookups_before;
     drain();
     valid_pct = 100;
     ready_pct = 100;
@@ -407,19 +516,74 @@ module tb_ak_clu;
     lookups_before = lookups;
     for (int k = 0; k < 200; k++) push(hit(12'd9, 6'(k % 64), 5'(k / 64), 8'(4 * (k % 16)), 16'h1111, 1));
     push(tok(AK_LBEAT_FRAME_END, 12'd9, 12'd9, 16'h0));
-    taken = 0;
-    while (taken < 201) begin
-      @(posedge clk);
-      if (prs_valid && prs_ready) begin
-        if (taken == 1) first_cycle = cycle;
-        last_cycle = cycle;
-        taken++;
-      end
-    end
+    time_items(201, span);
     drain();
     if (lookups - lookups_before != 200) fail($sformatf("%0d lookups for 200 words", lookups - lookups_before));
-    if (last_cycle - first_cycle > 210) fail($sformatf("200 hits on distinct words took %0d cycles", last_cycle - first_cycle));
-    $display("[clu] throughput: 200 hit words on distinct mask words in %0d cycles", last_cycle - first_cycle);
+    if (span > 210) fail($sformatf("200 hits on distinct words took %0d cycles", span));
+    $display("[clu] throughput: 200 hit words on distinct mask words in %0d cycles", span);
+  endtask
+
+  // Several clusters on one erroneous word, each reading it, against counts made by hand from the
+  // interface reference
+  task automatic read_cases();
+    localparam logic [5:0] DEV = 6'd2;
+    localparam logic [4:0] COL = 5'd3;
+    int word = word_index(DEV, COL, 8'd64);
+    int upper = word_index(DEV, COL, 8'd128);
+    int lower = word_index(DEV, COL, 8'd0);
+    int other = word_index(6'd9, 5'd0, 8'd0);
+    int lookups_before;
+    drain();
+    valid_pct = 100;
+    ready_pct = 70;
+    gnt_pct = 50;
+    for (int i = 0; i < 8192; i++) reads_at[i] = 0;
+    lookups_before = lookups;
+    mask_mem[word] = 64'h0000_0100_0000_0400;  // rows 74 and 104 masked
+    mask_mem[upper] = 64'h0000_0000_0000_0001;
+    mask_mem[lower] = 64'h8000_0000_0000_0000;  // row 63 masked
+    mask_mem[other] = 64'h0;
+    ecc_kind[word] = 1;
+    ecc_kind[upper] = 2;
+    ecc_kind[lower] = 0;
+    ecc_kind[other] = 0;
+
+    // Two clusters back to back on the word, another word, then a full run
+    push(hit(12'd40, DEV, COL, 8'd70, 16'd1, 0));
+    push(hit(12'd40, DEV, COL, 8'd71, 16'd2, 0));
+    push(hit(12'd40, DEV, COL, 8'd73, 16'd3, 0));
+    push(hit(12'd40, DEV, COL, 8'd74, 16'd4, 0));
+    push(hit(12'd40, DEV, COL, 8'd75, 16'd5, 0));
+    push(hit(12'd40, 6'd9, 5'd0, 8'd5, 16'd6, 0));
+    for (int k = 0; k < 5; k++) push(hit(12'd40, DEV, COL, 8'(80 + k), 16'(7 + k), 0));
+
+    // Runs across the 64-row blocks, one with the last row of its block masked
+    for (int k = 0; k < 4; k++) push(hit(12'd40, DEV, COL, 8'(126 + k), 16'(1 + k), 0));
+    for (int k = 0; k < 4; k++) push(hit(12'd40, DEV, COL, 8'(62 + k), 16'(5 + k), 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd40, 12'd40, 16'h0));
+
+    // A run continued in the next frame, and one split by an error token
+    push(hit(12'd41, DEV, COL, 8'd85, 16'd1, 0));
+    push(hit(12'd41, DEV, COL, 8'd86, 16'd2, 0));
+    push(tok(AK_LBEAT_ERROR, 12'd41, 12'd41, 16'h0010));
+    push(hit(12'd41, DEV, COL, 8'd87, 16'd3, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd41, 12'd41, 16'h0));
+
+    // Groups: each with a pulse height reads, an empty one does not
+    push(hit(12'd42, DEV, COL, 8'd64, 16'h1234, 1));
+    push(hit(12'd42, DEV, COL, 8'd68, 16'h0500, 1));
+    push(hit(12'd42, DEV, COL, 8'd72, 16'h0000, 1));
+    push(hit(12'd42, DEV, COL, 8'd160, 16'h0011, 1));
+    push(hit(12'd42, DEV, COL, 8'd100, 16'h7000, 1));
+    push(tok(AK_LBEAT_FRAME_END, 12'd42, 12'd42, 16'h0));
+    drain();
+    expect_reads("reads, corrected word", reads_at[word], 11);
+    expect_reads("reads, uncorrectable word above it", reads_at[upper], 2);
+    expect_reads("reads, word below it", reads_at[lower], 1);
+    expect_reads("reads, word of another device", reads_at[other], 1);
+    expect_reads("reads, all words", lookups - lookups_before, 15);
+    $display("[clu] reads: corrected word read %0d times by its clusters, %0d reads in all", reads_at[word],
+             lookups - lookups_before);
   endtask
 
   // Resync hold in the middle of traffic: idle once every item has left
@@ -464,6 +628,8 @@ module tb_ak_clu;
     mask_random = new("mask");
     frames_random = new("frames");
     test_random = new("test");
+    reads_mode = $test$plusargs("reads");
+    if (reads_mode) $display("[clu] mask reads checked against the reference count");
     fill_mask(8, 5, 3);
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -488,7 +654,13 @@ module tb_ak_clu;
     push(hit(12'd6, 6'd1, 5'd1, {6'd2, 2'b00}, 16'h0f00, 1));
     push(tok(AK_LBEAT_FRAME_END, 12'd6, 12'd6, 16'h0));
     report("directed");
-    throughput();
+    if (reads_mode) begin
+      read_cases();
+      report("reads");
+      throughput_runs();
+    end else begin
+      throughput();
+    end
     report("throughput");
     throughput_misses();
     report("throughput with misses");
@@ -505,6 +677,7 @@ module tb_ak_clu;
       if (i % 200 == 199) begin
         // Change the mask while idle and tell the cache
         drain();
+        if (reads_mode) check_reads($sformatf("random frames to %0d", i));
         fill_mask(15, 10, 5);
         flush_now = 1'b1;
         @(posedge clk);
@@ -534,6 +707,11 @@ module tb_ak_clu;
     report("resync");
     if (cut_clusters < 50 || flagged < 50 || lookups >= pixel_items || clusters < 5000)
       fail("coverage too low");
+    if (reads_mode) begin
+      $display("[clu] mask reads: %0d of %0d counts differ from the reference", read_mismatches, read_checks);
+      if (read_mismatches != 0 || read_checks == 0)
+        fail($sformatf("mask reads differ from the reference count in %0d of %0d checks", read_mismatches, read_checks));
+    end
     $display("TEST PASSED");
     $finish;
   end

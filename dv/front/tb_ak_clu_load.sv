@@ -18,6 +18,9 @@ module tb_ak_clu_load;
   int noisy_words = 1500;
   int cycle = 0;
 
+  // Reference read count per link, checked only with +reads
+  bit reads_mode = 1'b0;
+
   // Random source of the mask contents; every link has its own for its frames
   ak_tb_pkg::ak_tb_random mask_random;
 
@@ -164,7 +167,17 @@ module tb_ak_clu_load;
     int got_masked;
     int clusters;
     int frames;
+    int exp_reads;
+    int got_reads;
     ak_tb_pkg::ak_tb_random link_random;
+
+    // Run of the hit before, as it would cluster with no pixel masked
+    bit r_valid;
+    logic [11:0] r_cn;
+    logic [5:0] r_dev;
+    logic [4:0] r_col;
+    logic [7:0] r_row;
+    int r_n;
 
     bit o_valid;
     logic [11:0] o_cn;
@@ -213,6 +226,7 @@ module tb_ak_clu_load;
       logic [63:0] word = mask_mem[{dev, col, row[7:6]}];
       if (t != AK_LBEAT_CLUSTER) begin
         logic [AK_LBEAT_W-1:0] b = '0;
+        r_valid = 0;
         close_open();
         b[AK_LBEAT_TYPE_LSB+:2] = t;
         b[AK_TOK_W-1:0] = it[AK_TOK_W-1:0];
@@ -223,6 +237,8 @@ module tb_ak_clu_load;
       if (it[AK_PITEM_GROUP_BIT]) begin
         logic [15:0] kept = 0;
         logic [3:0] hm = 0;
+        r_valid = 0;
+        if (ph != 0) exp_reads++;
         for (int i = 0; i < 4; i++) begin
           if (ph[4*i+:4] != 0) begin
             if (word[int'(row[5:0])+i]) exp_masked++;
@@ -236,6 +252,21 @@ module tb_ak_clu_load;
         if (hm != 0) expq.push_back(beat(c, dev, col, row, kept, hm));
         return;
       end
+
+      // Count a read unless the hit extends the run of the hit before within its word
+      if (r_valid && c == r_cn && dev == r_dev && col == r_col && int'(row) == int'(r_row) + 1 && r_n < 4) begin
+        if (row[7:6] != r_row[7:6]) exp_reads++;
+        r_n++;
+      end else begin
+        exp_reads++;
+        r_n = 1;
+      end
+      r_valid = 1;
+      r_cn = c;
+      r_dev = dev;
+      r_col = col;
+      r_row = row;
+
       if (word[row[5:0]]) begin
         exp_masked++;
         return;
@@ -353,6 +384,36 @@ module tb_ak_clu_load;
 
   always @(posedge clk) lb_ready <= '1;
 
+  // Count the reads of every link, and measure the grant wait by bank and the cycles each link is held back
+  int port_wait[LINKS];
+  longint bank_reads[4];
+  longint bank_wait[4];
+  int bank_worst[4];
+  longint bank_late[4];
+  longint held[LINKS];
+  bit measure = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < LINKS; l++) begin
+        automatic int bank = int'(mask_addr[l*13+11+:2]);
+        if (mask_req[l] && mask_gnt[l]) begin
+          links[l].got_reads++;
+          if (measure) begin
+            bank_reads[bank]++;
+            bank_wait[bank] += port_wait[l];
+            if (port_wait[l] > bank_worst[bank]) bank_worst[bank] = port_wait[l];
+            if (port_wait[l] > 3) bank_late[bank]++;
+          end
+          port_wait[l] = 0;
+        end else if (mask_req[l]) begin
+          port_wait[l]++;
+        end
+        if (measure && prs_valid[l] && !prs_ready[l]) held[l]++;
+      end
+    end
+  end
+
   task automatic table_write(input logic [12:0] index, input logic [63:0] data);
     @(negedge clk);
     tbl_req = 1'b1;
@@ -368,9 +429,12 @@ module tb_ak_clu_load;
     int start;
     int overflows = 0;
     int worst = 0;
+    int read_mismatches = 0;
     mask_random = new("mask");
     if ($value$plusargs("period=%d", period)) $display("[load] period %0d", period);
     void'($value$plusargs("crossings=%d", crossings));
+    reads_mode = $test$plusargs("reads");
+    if (reads_mode) $display("[load] mask reads checked against the reference count");
     for (int l = 0; l < LINKS; l++) begin
       automatic real scale = real'(period) / 12.0;
       links[l] = new(l, scale * ((l == HOT_LINK) ? 27.0 / 16.0 : 9.0 / 16.0));
@@ -391,6 +455,7 @@ module tb_ak_clu_load;
     $display("[load] %0d crossings at period %0d, link means %.4f and %.4f (hot link %0d)", crossings, period,
              links[0].mean, links[HOT_LINK].mean, HOT_LINK);
     start = cycle;
+    measure = 1'b1;
     for (int n = 0; n < crossings; n++) begin
       // Frames commit a few cycles after the next strobe, every link at once
       repeat (period) @(posedge clk);
@@ -404,6 +469,11 @@ module tb_ak_clu_load;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    measure = 1'b0;
+    for (int b = 0; b < 4; b++)
+      $display("[load] bank %0d: %0d reads, %.3f per cycle, mean grant wait %.2f cycles, worst %0d, %0d waited over 3",
+               b, bank_reads[b], real'(bank_reads[b]) / real'(cycle - start),
+               real'(bank_wait[b]) / real'(bank_reads[b] > 0 ? bank_reads[b] : 1), bank_worst[b], bank_late[b]);
     for (int l = 0; l < LINKS; l++) begin
       if (links[l].expq.size() != 0 || links[l].items.size() != 0)
         fail($sformatf("link %0d did not drain: %0d items, %0d beats left", l, links[l].items.size(), links[l].expq.size()));
@@ -418,6 +488,16 @@ module tb_ak_clu_load;
     $display("[load] %0d cycles, %0d overflows of the %0d-word frame FIFO, worst frame-end delay %0d cycles", cycle - start,
              overflows, FIFO_WORDS, worst);
     if (overflows != 0) fail($sformatf("%0d frame FIFO overflows", overflows));
+
+    // Compare each link's reads with the count from its stimulus
+    if (reads_mode) begin
+      for (int l = 0; l < LINKS; l++) begin
+        if (links[l].got_reads != links[l].exp_reads) read_mismatches++;
+        $display("[load] link %0d: %0d mask reads, %0d expected from the stimulus, held back %0d cycles", l,
+                 links[l].got_reads, links[l].exp_reads, held[l]);
+      end
+      if (read_mismatches != 0) fail($sformatf("mask reads differ from the reference count on %0d links", read_mismatches));
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -22,6 +22,12 @@ front_prs_long_loss_ARGS  := +long_loss
 front_clu_TOP   := tb_ak_clu
 front_clu_FILES := -f rtl/ak_clu.f dv/sva/ak_pipe_reg_sva.sv dv/sva/ak_clu_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_clu.sv
 
+# Mask reads of the unit test counted from the stimulus by the reference rule
+TESTS += front_clu_reads
+front_clu_reads_TOP   := tb_ak_clu
+front_clu_reads_FILES := $(front_clu_FILES)
+front_clu_reads_ARGS  := +reads
+
 front_mon_mask_TOP   := tb_ak_mon_mask
 front_mon_mask_FILES := -f rtl/ak_mon_mask.f +incdir+rtl/front dv/sva/ak_mon_mask_sva.sv dv/tb/ak_tb_pkg.sv dv/front/tb_ak_mon_mask.sv
 
@@ -34,3 +40,9 @@ front_clu_load_FILES := -f rtl/ak_clu.f rtl/mon/ak_mon_mask.v dv/sva/ak_pipe_reg
 front_clu_load_p8_TOP   := tb_ak_clu_load
 front_clu_load_p8_FILES := $(front_clu_load_FILES)
 front_clu_load_p8_ARGS  := +period=8
+
+# Mask reads of every link at the target load, counted from the stimulus by the reference rule
+TESTS += front_clu_load_reads
+front_clu_load_reads_TOP   := tb_ak_clu_load
+front_clu_load_reads_FILES := $(front_clu_load_FILES)
+front_clu_load_reads_ARGS  := +reads
