@@ -81,7 +81,18 @@ module tb_ak_clu;
   ak_tb_pkg::ak_tb_random frames_random;
   ak_tb_pkg::ak_tb_random test_random;
 
+  // Print the draw count and state of every random source, for comparing two builds
+  function automatic void print_random();
+    string lines[$];
+    foreach (ak_tb_pkg::sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws,
+                                ak_tb_pkg::sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endfunction
+
   task automatic fail(input string reason);
+    print_random();
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
     $fatal(1, reason);
   endtask
@@ -712,6 +723,7 @@ module tb_ak_clu;
       if (read_mismatches != 0 || read_checks == 0)
         fail($sformatf("mask reads differ from the reference count in %0d of %0d checks", read_mismatches, read_checks));
     end
+    print_random();
     $display("TEST PASSED");
     $finish;
   end

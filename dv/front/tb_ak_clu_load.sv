@@ -116,7 +116,18 @@ module tb_ak_clu_load;
   // Reference mask, by table index {device, column, row[7:6]}
   logic [63:0] mask_mem[WORDS];
 
+  // Print the draw count and state of every random source, for comparing two builds
+  function automatic void print_random();
+    string lines[$];
+    foreach (ak_tb_pkg::sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws,
+                                ak_tb_pkg::sources[i].state));
+    lines.sort();
+    foreach (lines[i]) $display("%s", lines[i]);
+  endfunction
+
   task automatic fail(input string reason);
+    print_random();
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
     $fatal(1, reason);
   endtask
@@ -498,6 +509,7 @@ module tb_ak_clu_load;
       end
       if (read_mismatches != 0) fail($sformatf("mask reads differ from the reference count on %0d links", read_mismatches));
     end
+    print_random();
     $display("TEST PASSED");
     $finish;
   end
