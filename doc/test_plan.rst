@@ -146,16 +146,15 @@ random sources, and their stream logs were equal too. The stimulus logs of
 
 The unit testbenches draw from generators of their own as well, one per
 stimulus process, and print a ``# random`` line of each before their result.
-Every test of the converted unit testbenches passed in the coverage build. In
-both builds, with equal run logs, ran every test of the centroid, translator,
-store, zone reader, descriptor table, merger, harness, writer and trigger-unit
-testbenches, and at least one test of each of the others (the common units,
-control unit, hit map, mask, parser and link receiver). The exceptions
-are ``tb_ak_clu`` and ``tb_ak_clu_load``, which still draw from the shared
-``$urandom`` stream through the package functions ``draw``, ``chance``,
-``uniform`` and ``poisson``, so their stimulus can differ between builds. The
+Every test of the converted unit testbenches passed in the coverage build,
+apart from the two listed read-count tests of the clusterizer. Every test of
+the centroid, translator, store, zone reader, descriptor table, merger,
+harness, writer, trigger-unit and clusterizer testbenches, and at least one
+test of each of the others (the common units, control unit, hit map, mask,
+parser and link receiver), was run in both builds, with equal run logs. The
 checkers ``ak_lrx_fifo_sva`` and ``ak_mrg_flow_sva`` make their free choice
-from the LFSR of ``ak_lfsr_sva``.
+from the LFSR of ``ak_lfsr_sva``, seeded from the test seed and restarted at
+every reset.
 
 Normal operation
 ================
