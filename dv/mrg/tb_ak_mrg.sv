@@ -815,6 +815,12 @@ module tb_ak_mrg;
           reload(l, cn);
           enable_change[l] = 32'(cycle);
         end
+
+        // Start from the progress that reset leaves in every unit, the crossing before the current
+        // one. The merger sends progress only when it advances, so a reset with no frame after it
+        // owes no progress beat.
+        last_prog = cn - 1'b1;
+        prog_seen = 1;
         $display("[tb] reset released at cycle %0d", cycle);
       end
     end else if (resets != 0 && n_resets < resets && cycle == next_event) begin
@@ -829,45 +835,45 @@ module tb_ak_mrg;
       $display("[tb] reset asserted at cycle %0d with traffic in flight", cycle);
     end
 
-    // The crossing moves in the cycle after a strobe, and holds in reset
-    if (strobe && !in_reset) begin
+    // The crossing moves in the cycle after a strobe, and holds in reset. A strobe sampled in the
+    // release cycle, with the reset still low at the merger, is ignored as the block's crossing
+    // counter ignores it, so the merger leaves reset at crossing 0.
+    if (strobe && !in_reset && rst_n) begin
       next_cn = restart ? '0 : cn + 1'b1;
-      if (!in_reset && rst_n) begin
-        if (restart) begin
-          for (int l = 0; l < LINKS; l++) reload(l, next_cn);
-          prog_seen = 0;
-        end
-        record_strobe(next_cn);
-        strobe_count++;
-        if (!draining && strobe_count >= run_crossings) begin
-          draining = 1;
-          $display("[tb] stopping traffic after %0d strobes, draining", strobe_count);
-        end
-        if (draining) drain_crossings++;
-        if (strobe_count % 50 == 0)
-          $display(
-              "[tb] strobe %0d: crossing %0d, clusters in %0d out %0d, ticks %0d, tokens %0d",
-              strobe_count,
-              next_cn,
-              n_in_clusters,
-              n_out_clusters,
-              n_ticks,
-              n_out_tokens
-          );
+      if (restart) begin
+        for (int l = 0; l < LINKS; l++) reload(l, next_cn);
+        prog_seen = 0;
+      end
+      record_strobe(next_cn);
+      strobe_count++;
+      if (!draining && strobe_count >= run_crossings) begin
+        draining = 1;
+        $display("[tb] stopping traffic after %0d strobes, draining", strobe_count);
+      end
+      if (draining) drain_crossings++;
+      if (strobe_count % 50 == 0)
+        $display(
+            "[tb] strobe %0d: crossing %0d, clusters in %0d out %0d, ticks %0d, tokens %0d",
+            strobe_count,
+            next_cn,
+            n_in_clusters,
+            n_out_clusters,
+            n_ticks,
+            n_out_tokens
+        );
 
-        // Generate the frame of the crossing that has just ended
-        if (!draining && generate_on) begin
-          for (int l = 0; l < LINKS; l++) begin
-            longint due;
-            if (!cfg_enable[l]) continue;
-            due = cycle + 1 + frame_random.draw(period / 2 + 1);
-            if (fe_strobe && l == 5) begin
-              // Send this frame late, around the strobe that closes it at the latest
-              due = cycle + 1 + longint'(window) * period + (strobe_count % 13) - 6;
-              if (due <= cycle) due = cycle + 1;
-            end
-            schedule_frame(l, next_cn - 1'b1, due);
+      // Generate the frame of the crossing that has just ended
+      if (!draining && generate_on) begin
+        for (int l = 0; l < LINKS; l++) begin
+          longint due;
+          if (!cfg_enable[l]) continue;
+          due = cycle + 1 + frame_random.draw(period / 2 + 1);
+          if (fe_strobe && l == 5) begin
+            // Send this frame late, around the strobe that closes it at the latest
+            due = cycle + 1 + longint'(window) * period + (strobe_count % 13) - 6;
+            if (due <= cycle) due = cycle + 1;
           end
+          schedule_frame(l, next_cn - 1'b1, due);
         end
       end
     end
