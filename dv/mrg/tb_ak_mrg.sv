@@ -55,6 +55,7 @@ module tb_ak_mrg;
   bit toggle_enable;
   int restarts;
   int resets;
+  int drain_reset_delay;
   bit throughput;
   bit fe_strobe;
   bit rand_init;
@@ -192,6 +193,9 @@ module tb_ak_mrg;
   longint n_range_moves;
   int n_restarts;
   int n_resets;
+  int n_drain_resets;
+  bit drain_release_strobe;
+  int drain_reset_beats;
   int n_enable_rises;
   int max_tick_delay;
   longint tp_window;
@@ -636,6 +640,7 @@ module tb_ak_mrg;
     toggle_enable = 0;
     restarts = 0;
     resets = 0;
+    drain_reset_delay = -1;
     throughput = 0;
     mixed = 0;
     idle_case = 0;
@@ -695,6 +700,14 @@ module tb_ak_mrg;
         bp_pct = 10;
         run_crossings = 400;
       end
+      "reset_drain": begin
+        // Two resets in traffic, then one a few cycles into the drain, released with a strobe and
+        // with no frame after it
+        resets = 2;
+        drain_reset_delay = 5;
+        bp_pct = 10;
+        run_crossings = 400;
+      end
       "rand_init": begin
         rand_init = 1;
         period = 8 + test_random.draw(57);
@@ -738,6 +751,7 @@ module tb_ak_mrg;
   // Cycle loop: model the output, accept link beats, then drive the next inputs
   int drain_crossings;
   bit draining;
+  longint drain_cycle;
   int reset_hold;
   int next_event;
 
@@ -799,11 +813,14 @@ module tb_ak_mrg;
     logic [LINKS-1:0] next_enable;
     bit next_strobe;
     bit next_restart;
+    bit drain_reset_now;
 
     next_cn = cn;
     next_enable = cfg_enable;
     next_strobe = 0;
     next_restart = 0;
+    drain_reset_now = draining && n_drain_resets == 0 && drain_reset_delay >= 0 &&
+        cycle == drain_cycle + drain_reset_delay;
 
     // Reset in mid-traffic
     if (in_reset) begin
@@ -821,11 +838,24 @@ module tb_ak_mrg;
         // owes no progress beat.
         last_prog = cn - 1'b1;
         prog_seen = 1;
+        if (draining && strobe) drain_release_strobe = 1;
         $display("[tb] reset released at cycle %0d", cycle);
       end
-    end else if (resets != 0 && n_resets < resets && cycle == next_event) begin
-      in_reset   = 1;
-      reset_hold = 3 + event_random.draw(6);
+    end else if ((resets != 0 && n_resets < resets && cycle == next_event) || drain_reset_now) begin
+      if (draining) begin
+        n_drain_resets++;
+        drain_reset_beats = 0;
+        for (int l = 0; l < LINKS; l++) begin
+          drain_reset_beats += inq[l].size() + upstream[l].size() + sched[l].size();
+        end
+        $display("[tb] reset in the drain at cycle %0d, %0d beats in flight, progress %0d", cycle,
+                 drain_reset_beats, last_prog);
+      end
+      in_reset = 1;
+
+      // Release the directed reset in the cycle that samples the next strobe
+      if (drain_reset_now) reset_hold = period - drain_reset_delay;
+      else reset_hold = 3 + event_random.draw(6);
       rst_n <= 1'b0;
       model_reset();
       lb_valid <= '0;
@@ -848,6 +878,7 @@ module tb_ak_mrg;
       strobe_count++;
       if (!draining && strobe_count >= run_crossings) begin
         draining = 1;
+        drain_cycle = cycle;
         $display("[tb] stopping traffic after %0d strobes, draining", strobe_count);
       end
       if (draining) drain_crossings++;
@@ -1059,6 +1090,15 @@ module tb_ak_mrg;
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
     if (case_name == "resync" && n_restarts != restarts) fail("not every restart took place");
     if (case_name == "reset" && n_resets != resets) fail("not every reset took place");
+    if (drain_reset_delay >= 0 && (n_drain_resets != 1 || n_resets != resets + 1))
+      fail($sformatf(
+           "%0d resets, %0d of them in the drain, expected %0d and 1",
+           n_resets,
+           n_drain_resets,
+           resets + 1
+           ));
+    if (drain_reset_delay >= 0 && !drain_release_strobe)
+      fail("the reset in the drain was not released in a strobe cycle");
     if (case_name == "enable" && n_enable_rises == 0) fail("no link was enabled");
     if (case_name == "fe_strobe") begin
       $display("[tb] late link at the closing tick: %0d complete, %0d incomplete", n_fe_clear,
