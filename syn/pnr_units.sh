@@ -14,9 +14,10 @@ esac
 # Repair hold to 20 ps where the 70 ps margin of syn/config.mk cannot be met.
 # With 70 ps the repair after clock-tree synthesis reached the flow's buffer
 # limit in ak_zrd (6,875 endpoints below the margin), ak_link (1,925), ak_xlt
-# (2,210) and ak_wr (5,226), although the worst hold slack was positive in all.
+# (2,210) and ak_wr (5,226), although the worst hold slack was positive in
+# these, and in ak_mon (4,909, worst -87.9 ps on a mask log output).
 case "$1" in
-  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_xlt|ak_wr) echo "HOLD_SLACK_MARGIN=20" ;;
+  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_xlt|ak_wr|ak_mon) echo "HOLD_SLACK_MARGIN=20" ;;
 esac
 
 # Keep the store ports off the edges that the macro row lines. The pin placer
