@@ -1804,6 +1804,33 @@ module tb_wr;
     finish_checks("late_burst");
   endtask
 
+  // Late hits of forty closed crossings in every cycle while the trigger unit reads the table in
+  // every cycle, so the late set fills and holds the stream
+  task automatic test_late_full();
+    longint stalls;
+    longint late_before;
+    bank_busy_p = 0.0;
+    desc_ready_p = 1.0;
+    dt_read_p = 1.0;
+    hits_min = 0;
+    hits_max = 0;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 50) step();
+    stalls = n_stall;
+    late_before = n_late;
+    late_burst = 1'b1;
+    late_span = 40;
+    while (gen_k < 150) step();
+    late_burst = 1'b0;
+    stalls = n_stall - stalls;
+    $display("[tb_wr] late_full: %0d late hits, %0d stalled cycles", n_late - late_before, stalls);
+    if (n_late - late_before < 100) tb_fail("too few late hits");
+    if (stalls == 0) tb_fail("the late set never held the stream");
+    drain();
+    finish_checks("late_full");
+  endtask
+
   // Trigger-unit reads in every cycle against late flags of many crossings, expiry marks
   // and scrub reads
   task automatic test_starve();
@@ -2438,6 +2465,7 @@ module tb_wr;
       "latest": test_latest();
       "late": test_late();
       "late_burst": test_late_burst();
+      "late_full": test_late_full();
       "starve": test_starve();
       "free_wait": test_free_wait();
       "window1": test_window(1);
