@@ -3,9 +3,6 @@ module tb_store_harness #(
     parameter int L1_QUEUE_DEPTH = 32
 );
 
-  import ak_tb_pkg::ak_tb_random;
-  import ak_tb_pkg::sources;
-
   `include "ak_pdc_defs.vh"
 
   localparam int PAGES = 8;
@@ -129,30 +126,13 @@ module tb_store_harness #(
       .ak_unit_idle(unit_idle)
   );
 
-  // Random sources: the centroid stream, tick delays, accepts, zone sinks and the readout sink
-  ak_tb_random stream_random = new("stream");
-  ak_tb_random tick_random = new("tick");
-  ak_tb_random accept_random = new("accepts");
-  ak_tb_random zone_random = new("zones");
-  ak_tb_random readout_random = new("readout");
-
-  // Print the draw count and state of every random source, for comparing two builds
-  task automatic print_random();
-    string lines[$];
-    foreach (sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
-    lines.sort();
-    foreach (lines[i]) $display("%s", lines[i]);
-  endtask
-
   task automatic fail(input string reason);
-    print_random();
     $display("TEST FAILED: %s", reason);
     $fatal(1, reason);
   endtask
 
-  function automatic bit chance(ak_tb_random source, real p);
-    return source.draw(1000000) < int'(p * 1_000_000.0);
+  function automatic bit chance(real p);
+    return $urandom_range(0, 999_999) < int'(p * 1_000_000.0);
   endfunction
 
   function automatic int cn_of(int k);
@@ -239,9 +219,7 @@ module tb_store_harness #(
 
   function automatic logic [AK_HIT_W-1:0] make_hit(int k);
     logic [AK_HIT_W-1:0] h;
-    logic [95:0] words;
-    for (int word = 0; word < 3; word++) words[32*word+:32] = stream_random.next();
-    h = AK_HIT_W'(words);
+    h = {$urandom, $urandom, $urandom};
     h[AK_HIT_CN_LSB+:12] = 12'(cn_of(k));
     h[AK_HIT_CORR_BIT] = 1'b0;
     h[AK_HIT_UNC_BIT] = 1'b0;
@@ -305,9 +283,9 @@ module tb_store_harness #(
       if (hitq.size() > 0 && cur_k - hitq[0].k > max_queue_age) max_queue_age = cur_k - hitq[0].k;
 
       // Cluster: a stray hit for a closed crossing, or the oldest hit that may go
-      if (hits_on && chance(stream_random, stray_p) && cur_k > 2) begin
+      if (hits_on && chance(stray_p) && cur_k > 2) begin
         int k;
-        k = cur_k - 2 - stream_random.draw(11);
+        k = cur_k - $urandom_range(2, 12);
         if (x.exists(k) && x[k].closed) begin
           hv = 1;
           hk = k;
@@ -315,7 +293,7 @@ module tb_store_harness #(
           model_hit(k, h, 1'b1);
         end
       end
-      if (!hv && chance(stream_random, hit_rate)) begin
+      if (!hv && chance(hit_rate)) begin
         foreach (hitq[i]) begin
           if (!hv && hitq[i].hold <= sent_tick) begin
             hv = 1;
@@ -329,16 +307,16 @@ module tb_store_harness #(
       end
 
       // Token on an open crossing
-      if (chance(stream_random, tok_p) && sent_tick > 0) begin
+      if (chance(tok_p) && sent_tick > 0) begin
         int k;
-        k = sent_tick - stream_random.draw(window + 1);
+        k = sent_tick - $urandom_range(0, window);
         if (k > sent_prog && x.exists(k) && x[k].ticked && !x[k].cut && !x[k].closed) begin
           kv = 1;
           tok = '0;
           tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(k));
           tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(k));
-          tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << stream_random.draw(5));
-          tok[AK_TOK_LINK_LSB+:4] = 4'(stream_random.next());
+          tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << $urandom_range(0, 4));
+          tok[AK_TOK_LINK_LSB+:4] = 4'($urandom);
         end
       end
 
@@ -357,25 +335,25 @@ module tb_store_harness #(
         tv = 1;
         tk = tick_due.pop_front();
         void'(tick_at.pop_front());
-        mask = (sent_prog < tk - window - 1) ? 16'(1 + stream_random.draw(16'hFFFF)) : 16'h0;
+        mask = (sent_prog < tk - window - 1) ? 16'($urandom_range(1, 16'hFFFF)) : 16'h0;
         sent_tick = tk;
         model_tick(tk);
         // Release the hits of the crossing whose frame starts now
         if (tk >= 1 && hits_on) begin
           int n;
           int hold;
-          n = hits_min + stream_random.draw(hits_max - hits_min + 1);
+          n = $urandom_range(hits_min, hits_max);
           ensure(tk - 1);
           hold = 0;
-          if (chance(stream_random, lag_p)) begin
-            hold = tk - 1 + window + 1 + stream_random.draw(3);
+          if (chance(lag_p)) begin
+            hold = tk - 1 + window + 1 + $urandom_range(0, 2);
             x[tk-1].lagged = 1'b1;
           end
           for (int i = 0; i < n; i++) begin
             hit_t e;
             e.k = tk - 1;
             e.hit = make_hit(tk - 1);
-            e.hold = (hold > 0 && (i == 0 || chance(stream_random, 0.5))) ? hold : 0;
+            e.hold = (hold > 0 && (i == 0 || chance(0.5))) ? hold : 0;
             hitq.push_back(e);
             x[tk-1].pending++;
           end
@@ -417,7 +395,7 @@ module tb_store_harness #(
       last_cn <= cn;
       if (cn != CN_W'(cn_of(cur_k))) fail($sformatf("crossing counter %0d, expected %0d", cn, cn_of(cur_k)));
       tick_due.push_back(cur_k);
-      tick_at.push_back(cycle + 1 + tick_random.draw(8));
+      tick_at.push_back(cycle + $urandom_range(1, 8));
     end
   end
 
@@ -694,10 +672,10 @@ module tb_store_harness #(
   // Accept generator, mostly ages 0 to L + 2
   always @(posedge ak_clk) begin
     l1a_valid <= 1'b0;
-    if (ak_rst_n && accepts_on && (chance(accept_random, acc_p) || chance(accept_random, acc_burst_p))) begin
+    if (ak_rst_n && accepts_on && (chance(acc_p) || chance(acc_burst_p))) begin
       acc_t a;
       int age;
-      age = chance(accept_random, 0.1) ? accept_random.draw(IDS) : accept_random.draw(latency + 3);
+      age = chance(0.1) ? $urandom_range(0, IDS - 1) : $urandom_range(0, latency + 2);
       a.num = acc_num;
       a.k_a = extend(CID_W'(cur_k - age), cur_k);
       a.k_b = extend(CID_W'(cur_k - age), cur_k + 1);
@@ -724,17 +702,16 @@ module tb_store_harness #(
     for (int z = 0; z < ZONES; z++) if (zone_stall[z] > 0) stalled++;
     for (int z = 0; z < ZONES; z++) begin
       if (zone_stall[z] > 0) zone_stall[z]--;
-      else if (!sinks_free && stalled < stall_zones_max && chance(zone_random, zone_stall_p)) begin
-        zone_stall[z] = stall_min + zone_random.draw(stall_max - stall_min + 1);
+      else if (!sinks_free && stalled < stall_zones_max && chance(zone_stall_p)) begin
+        zone_stall[z] = $urandom_range(stall_min, stall_max);
         stalled++;
       end
-      zone_tready[z] <= sinks_free || (zone_stall[z] == 0 && chance(zone_random, zone_ready_p));
+      zone_tready[z] <= sinks_free || (zone_stall[z] == 0 && chance(zone_ready_p));
     end
     zone_stalled <= stalled > 0;
     if (ro_stall > 0) ro_stall--;
-    else if (!sinks_free && chance(readout_random, ro_stall_p))
-      ro_stall = stall_min + readout_random.draw(stall_max - stall_min + 1);
-    ro_tready <= sinks_free || (ro_stall == 0 && chance(readout_random, ro_ready_p));
+    else if (!sinks_free && chance(ro_stall_p)) ro_stall = $urandom_range(stall_min, stall_max);
+    ro_tready <= sinks_free || (ro_stall == 0 && chance(ro_ready_p));
   end
 
   // Stream lag, zone blocking and store-full cycles
@@ -785,6 +762,7 @@ module tb_store_harness #(
     if (!$value$plusargs("test=%s", test)) test = "random";
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     case (test)
       "random": begin
       end
@@ -907,7 +885,6 @@ module tb_store_harness #(
     if (n_overflow < min_overflow) fail("no trigger overflow");
     if (n_live < min_live) fail($sformatf("only %0d live events", n_live));
     resync_idle();
-    print_random();
     $display("TEST PASSED");
     $finish;
   end

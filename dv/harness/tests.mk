@@ -2,7 +2,7 @@
 HARNESS_FILES := -f rtl/ak_wr.f -f rtl/ak_sto.f -f rtl/ak_zrd.f -f rtl/ak_l1.f dv/sva/ak_wr_sva.sv dv/sva/ak_wr_late_sva.sv dv/sva/ak_wr_desc_sva.sv \
                  dv/sva/ak_sto_sva.sv dv/sva/ak_zrd_sva.sv dv/sva/ak_l1_sva.sv \
                  dv/harness/ak_store_harness.v dv/harness/ak_store_harness_sva.sv \
-                 dv/tb/ak_tb_pkg.sv dv/harness/tb_store_harness.sv
+                 dv/harness/tb_store_harness.sv
 
 HARNESS_TESTS := random stall full full_paced overflow window
 TESTS += $(addprefix harness_,$(HARNESS_TESTS))
