@@ -439,14 +439,11 @@ Every free leaves pages out of use until they are popped and taken again, so
 the share of cycles with a full store falls as chains come back sooner. The
 test therefore holds pages with a latency of 20 crossings. At ``L = 8`` the
 chains come back within the expiry bound of the interface reference, and with
-seed 1 the store is full in only 44,720 of the 200,000 cycles (measured before
-the per-source generators). With
-``L = 20`` it is full in 122,009 with seed 1 and the per-source generators of
-the testbench (124,884 and 122,194 with seeds 2 and 3, measured before those
-generators, not run again).
+seed 1 the store is full in only 44,720 of the 200,000 cycles. With
+``L = 20`` it is full in 123,432 (seeds 2 and 3 give 124,884 and 122,194).
 
 Expect about 44 % of the hits of ``harness_full`` to be late and the stream to
-stall in about 10 % of the traffic cycles (67,045 of 151,824 hits and 19,678
+stall in about 10 % of the traffic cycles (66,247 of 151,363 hits and 20,376
 cycles with seed 1). Both are allowed by the interface reference and come from
 the full store. Every page that expiry returns is
 spliced onto a list and must be popped before a record can use it, and because

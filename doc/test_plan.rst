@@ -146,10 +146,14 @@ random sources, and their stream logs were equal too. The stimulus logs of
 
 The unit testbenches draw from generators of their own as well, one per
 stimulus process, and print a ``# random`` line of each before their result.
+The store harness testbench is the exception and still draws from
+``$urandom``: converted, its stimulus no longer filled the writer's late set,
+so the cover point ``c_late_full`` of the harness build went unhit, and the
+conversion was taken back.
 Every test of the converted unit testbenches passed in the coverage build,
 apart from the two listed read-count tests of the clusterizer. Every test of
 the centroid, translator, store, zone reader, descriptor table, merger,
-harness, writer, trigger-unit and clusterizer testbenches, and at least one
+writer, trigger-unit and clusterizer testbenches, and at least one
 test of each of the others (the common units, control unit, hit map, mask,
 parser and link receiver), was run in both builds, with equal run logs. The
 checkers ``ak_lrx_fifo_sva`` and ``ak_mrg_flow_sva`` make their free choice
