@@ -127,7 +127,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 2,333 s wall for a local `.ci/run` of commit c3e2f46 with `JOBS=4` on 8 cores shared with three to five layouts, with a cold compiler cache, ending 339 passed, 1 failed, and 6,788 s of processor time added up over every step (static checks 62 s, tests 3,802 s, coverage 4 s, proofs 1,208 s, mutants 1,707 s). The failure was the coverage check (`c_late_full` of the store harness build unhit). The harness testbench's stimulus change that caused it was then taken back, its seven tests were run again and pass, and `make coverage` over that run's coverage files with the seven new harness files passed (line 99.4 %, branch 98.8 %, 162 of 165 cover points, 3 known misses); the whole `.ci/run` was not repeated. The previous tree's run with the default `JOBS` (8) on a quiet machine took 12,690 s of processor time, so the figure depends on the number of jobs and the load | 7,200 s of processor time | `.ci/run` |
+| CI time | 2,333 s wall for a local `.ci/run` of commit c3e2f46 with `JOBS=4` on 8 cores shared with three to five layouts, with a cold compiler cache, ending 339 passed, 1 failed, and 6,788 s of processor time added up over every step (static checks 64 s, tests 3,802 s, coverage 4 s, proofs 1,208 s, mutants 1,707 s). The failure was the coverage check (`c_late_full` of the store harness build unhit). The harness testbench's stimulus change that caused it was then taken back, its seven tests were run again and pass, and `make coverage` over that run's coverage files with the seven new harness files passed (line 99.4 %, branch 98.8 %, 162 of 165 cover points, 3 known misses); the whole `.ci/run` was not repeated. The previous tree's run with the default `JOBS` (8) on a quiet machine took 12,690 s of processor time, so the figure depends on the number of jobs and the load | 7,200 s of processor time | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke`,
 `top_xlt_readback` and the CI time come from the local `.ci/run` of commit fcb27e8,
