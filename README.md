@@ -120,9 +120,6 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer unit timing at 450 MHz, slow corner, before placement (earlier tree) | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
 | Setup slack at 450 MHz, slow corner, before placement (this tree) | worst +739.9 ps (`ak_csr`, an APB address bit to the read-data register, 21 levels), no failing path, worst of every other unit at least +755.5 ps (`ak_mrg`, a crossing-number register to a pointer age, 19 levels) | 333 ps (15 % of the period) | `make synth` |
 | Size (this tree) | 600,873 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
-| Layout of `ak_com` at 450 MHz (this tree, stamp 8f03c18f43c36c8c) | 5,931 cells, 959.7 um2, no macro, every one of 5,959 nets routed, no DRC violation; setup slack +970.2 ps (slow) and +1,194.0 ps (fast), hold slack +102.3 ps and +46.6 ps, clock latency 155.8 ps from the unit's tree, hold repaired to 20 ps | no negative slack, every net routed, no DRC violation | `make pnr-ak_com` |
-| Layout of `ak_link` at 450 MHz (commit 00c2b47, stamp ba3ff2c8c4e875b9, with the one-read-per-cluster clusterizer that was taken back, so not this tree's stamp) | 12,848 cells, 1 macro, 2,030.3 um2, every one of 12,761 nets routed, no DRC violation; setup slack +277.4 ps (slow) and +753.1 ps (fast), hold slack +61.4 ps and +23.3 ps, clock latency 241.9 ps from the unit's tree, hold repaired to 20 ps. An earlier tree's link slice passed on commit 93b145a (stamp dfdd432a6b8cec45: setup +233.0 ps and +756.3 ps, hold +63.1 ps and +7.8 ps) | no negative slack, every net routed, no DRC violation | `make pnr-ak_link` |
-| Layout of `ak_xlt` at 450 MHz, second attempt (earlier tree, before stamps, clock latency 450 ps) | 11,662 cells, 4 macros, 15,239.5 um2, every one of 11,826 nets routed, no DRC violation; setup slack +205.7 ps (slow) and +690.8 ps (fast), hold slack +59.8 ps (slow) and -62.8 ps (fast, a scrubber register to a macro write-data pin). The third attempt, on this tree with hold repaired to 70 ps, stopped in clock-tree synthesis at the flow's buffer limit (Known issues, Layout) | no negative slack, every net routed, no DRC violation (missed) | `make pnr-ak_xlt` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
@@ -134,6 +131,23 @@ The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke`,
 which has this tree's RTL (the top-level figures equal those of the run of commit 7a6b51d).
 The unit figures come from the branch that changed the unit, and the layout and
 synthesis figures name their stamp.
+
+### Unit layouts
+
+Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk`, `syn/constraints.sdc` and the unit's settings in `syn/pnr_units.sh`, and checked by `syn/pnr_check.py`. Slacks are in ps at the slow (WC) and fast (BC) corners after detailed routing, with parasitics extracted. The stamp is a hash of the unit's RTL, includes, flow scripts and settings, and every stamp below is this tree's (the `ak_com` layout was made in an earlier run of the same stamp). Units past 40,000 cells are laid out at the reduced sizes of the Size column: `ak_csr` has 32,081 cells there against 59,274 at full size, `ak_l1` 30,250 against 43,568 (counted before the restart-break and resync changes), `ak_mrg` 29,630 against 45,947, `ak_wr` 33,448 against 53,675 and `ak_mon` 27,731 against 112,649, each counted by `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...`. The other units are laid out at full size, `ak_link` as one of the sixteen link slices.
+
+| Unit | Size | Stamp | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | Clock latency | Nets routed | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ak_com` | full | 8f03c18f43c36c8c | 5,931 | 0 | 959.7 | +970.2 / +1,194.0 | +102.3 / +46.6 | 155.8 | 5,959 of 5,959 | 0 | pass |
+| `ak_link` | full (one link slice) | 62fccc6f1828ea71 | 12,608 | 1 | 2,010.1 | +262.0 / +737.8 | +62.1 / +24.8 | 240.1 | 12,511 of 12,511 | 0 | pass |
+| `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | 1935c9b9e6f329b9 | 33,670 | 0 | 4,496.7 | +375.2 / +771.1 | +78.2 / +6.6 | 288.3 | 33,885 of 33,885 | 0 | pass |
+| `ak_mrg` | `QUEUE_DEPTH` 1 | 79721e7413a80ce4 | 25,542 | 0 | 3,617.2 | +217.5 / +793.1 | +88.7 / +30.0 | 246.5 | 26,215 of 26,215 | 0 | pass |
+| `ak_l1` | `QUEUE_DEPTH` 16 | 51979a4a330a1ffd | 33,176 | 0 | 4,460.4 | +242.7 / +738.1 | +67.8 / +0.7 | 275.4 | 33,086 of 33,086 | 0 | pass |
+| `ak_zrd` | full | 267f82c6775518f6 | 35,612 | 0 | 5,493.2 | +662.8 / +781.2 | +60.3 / -13.6 | 317.3 | 35,112 of 35,112 | 0 | fail: hold at the fast corner |
+| `ak_xlt` | full | 32c185d6a2fd152f | 12,621 | 4 | 15,303.8 | +100.4 / +635.6 | +58.9 / -42.5 | 469.2 | 12,785 of 12,785 | 0 | fail: hold at the fast corner |
+| `ak_sto` | full | d1fa1291e00804ac | 30,263 after global routing | 16 | 57,160.6 after global routing | -126.4 / not taken, after global routing | +21.2 / not taken, after global routing | 717.8 | not routed | not routed | fail: stopped in detailed routing, setup negative after global routing |
+| `ak_wr` | `ENTRY_W` 3 | f450e3e14b226d0f | 39,970 after global routing | 2 | 11,715.6 after global routing | +15.2 / not taken, after global routing | +8.6 / not taken, after global routing | 439.2 | not finished | not finished | detailed routing not finished at submission |
+| `ak_mon` | `HMAP_CHIPS` 8 | eb68238b3447def7 | 39,099 after clock-tree synthesis | 10 | not taken | -103.7 / not taken, during the repair in global routing | not taken | 774.4 | not routed | not routed | global routing not finished at submission, setup repair at -103.7 ps on `ak_mask_gnt[15]` |
 
 ## Known issues
 
@@ -147,7 +161,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Port delays come from a virtual clock late by the unit's own clock insertion delay, measured at the slow corner after clock-tree synthesis and set before timing repair. That figure comes from placement-stage wire estimates and stays fixed for both corners: on the store it was 705.8 ps at the slow corner against 511.9 ps measured again after global routing (486.7 ps against 328.1 ps at the fast corner), so every unit output is held about 200 ps longer for hold than it needs and every input loses about as much setup. Measuring the latency after global routing, per corner, is not built. On this tree `ak_com` passes (results table). The other units did not reach a passing layout in this tree's runs, on a machine shared by up to six layouts, a CI run and the netlist checks: `ak_link` passed on commit 00c2b47 (12,848 cells, 1 macro, 2,030.3 um2, every one of 12,761 nets routed, no DRC violation, setup slack +277.4 ps slow and +753.1 ps fast, hold slack +61.4 ps and +23.3 ps, clock latency 241.9 ps), but that run had the clusterizer that reads the mask once per cluster, which was then taken back (Mask), so this tree's link slice has no layout of its own stamp. `ak_zrd` (38,286 cells) passed global routing with setup slack +651.8 ps and hold slack +20.3 ps at the slow corner (37,252 instances) and was stopped in detailed routing, with 2,177 violations open at 30 % of the first iteration, to leave the machine to the CI run. `ak_csr` at its reduced size reached global routing with setup slack +361.4 ps and hold slack +35.4 ps at the slow corner and no violation (34,929 instances), and its detailed routing was killed by the kernel for memory after 47 minutes at 9.3 GB, with 3,107 violations open in the first iteration. `ak_xlt` failed a third time, now in clock-tree synthesis: the hold repair to 70 ps (raised after its second layout failed hold at the fast corner by 62.8 ps on a scrubber-to-macro write-data path) found 2,210 endpoints below the margin (worst -8.0 ps), stalled at +14.4 ps on `clu_s2[21]` and reached the flow's buffer limit after 3,188 buffers. `ak_sto` got new floorplan settings (one row of the 16 macros in a 434 x 240 um die, no ports on the macro edges): its layout reached global routing with setup repaired to +0.28 ps (a bank 1 macro write-data pin) and hold repaired to +20.6 ps, below the 70 ps margin, and the run was stopped at the end of global routing. Its earlier layout failed in hold repair, not setup: the -232 ps to -100 ps figures of that run were hold slacks on macro address pins and read-data outputs, from clock leaf wires of up to 390 ps to the macros and the fixed port latency above. An encoding of each source's write data beside the grant, which moves the SECDED tree out of the request-to-macro path (synthesis +940.1 ps on that path against +755.1 ps, 2,281 cells more), passed the store tests and `e2e_load` but is not in this tree, because it has not been laid out. `ak_l1` and `ak_wr` were started on this tree and stopped for memory after the `ak_csr` routing was killed, `ak_mon` was stopped in its floorplan for the same reason, and `ak_mrg` was not started. The reduced sizes are `ak_csr` with `LINK_COUNT_W` 12, `LOG_PORTS` 4 and `LOG_WR_PORT` 3 (32,081 cells against 59,274), `ak_l1` with `QUEUE_DEPTH` 16 (30,250 against 43,568, before the restart-break and resync changes), `ak_mrg` with `QUEUE_DEPTH` 1 (29,630 against 45,947), `ak_wr` with `ENTRY_W` 3 (33,448 against 53,675) and `ak_mon` with `HMAP_CHIPS` 8 (27,731 against 112,649), each counted by `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...`. Hold is repaired to 20 ps in units without fakeram macros and to 70 ps in the others. The release is not marked, because most units have no passing layout. |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. On this tree `ak_com`, `ak_link`, `ak_csr`, `ak_mrg` and `ak_l1` pass (Unit layouts). The other units miss, and each has had at least two attempts: `ak_zrd` (three: the clock-tree hold repair at the 70 ps margin reached the flow's buffer limit, an earlier tree's run was stopped in detailed routing, and now with 20 ps it routes clean with positive setup but fails hold at the fast corner by 13.6 ps from `u_desc.skid_valid_q` to the output `ak_desc_ready`), `ak_xlt` (four: the last routes clean with setup +100.4 ps and fails hold at the fast corner by 42.5 ps from a register to the output `ak_xlt_log_valid`, as the second failed by 62.8 ps on a macro write-data pin), `ak_sto` (four: the last reached the end of global routing with setup -126.4 ps at the slow corner, a free-list request input to a bank 3 macro, and hold +21.2 ps, and its detailed routing took 12 GB and was stopped), `ak_wr` (three: an earlier tree's run was stopped for memory, the clock-tree hold repair at 70 ps reached the buffer limit with 5,226 endpoints below the margin and the worst hold +11.9 ps, and with 20 ps global routing ended with setup +15.2 ps and hold +8.6 ps, and detailed routing had not finished at submission) and `ak_mon` (three, at `HMAP_CHIPS` 8: an earlier tree's run was stopped in its floorplan, the clock-tree hold repair at 70 ps reached the buffer limit with 4,909 endpoints below the margin and the worst -87.9 ps on a mask log output, and with 20 ps the setup repair in global routing stood at -103.7 ps on the output `ak_mask_gnt[15]` at submission, with a clock latency of 774.4 ps). Hold is repaired to 20 ps in every unit but `ak_sto`, which keeps the 70 ps of `syn/config.mk`, because at 70 ps the repair reached the flow's buffer limit in five units although their worst hold slack was near zero or positive. The fast-corner hold misses of `ak_zrd` and `ak_xlt` and the input setup miss of `ak_sto` are all on port paths, and they come from how the port delays are set: each unit's ports are timed against a virtual clock late by the unit's own clock latency, measured at the slow corner after clock-tree synthesis from placement-stage wire estimates and kept for both corners. That figure (717.8 ps on the store against 511.9 ps measured after routing in an earlier run) is too large at the fast corner, where the tree is faster, so every output is held longer than it needs, and every input loses about as much setup. Measuring the latency after routing, per corner, would change every unit's stamp and is not built. The machine (8 cores, 23 GB and a 24 GB swap file) held about three detailed routings at once, and `ak_sto`'s first run of this tree was killed by the kernel for memory. The release is not marked: these units miss their layout, the netlist has not passed a top-level test (Netlist checks), and the mask's ECC counts differ from the interface reference (Mask). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (600,873 cells, 62 macros, stamp 94c7c868803b85fc) passed `netlist_xreset` (292 s) and `netlist_tmr` (270 s) in Icarus. The reference-model run now uses a Verilator build of the netlist, because Icarus ran it at about 0.3 cycle per second. That build was run on the RTL (it passed, and failed with a zone data bit flipped) and on an `ak_csr` netlist. By the memory of those builds its verilation of the block needs about 16 GB. It was started on this tree's block netlist beside the layouts and stopped after 35 minutes of verilation, most of its memory swapped out, so it has not run. So `netlist_model` has never passed on a block netlist, and the requirement that the synthesized netlist pass one top-level test is not met. Verilator is two-state, so that run cannot see an unknown control output, which `netlist_xreset` checks. |
 | Synthesis figures | The block synthesis figures in the results table come from this tree's RTL (stamp 94c7c868803b85fc). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
