@@ -147,7 +147,7 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_xlt` | full | 32c185d6a2fd152f | 12,621 | 4 | 15,303.8 | +100.4 / +635.6 | +58.9 / -42.5 | 469.2 | 12,785 of 12,785 | 0 | fail: hold at the fast corner |
 | `ak_sto` | full | d1fa1291e00804ac | 30,263 after global routing | 16 | 57,160.6 after global routing | -126.4 / not taken, after global routing | +21.2 / not taken, after global routing | 717.8 | not routed | not routed | fail: stopped in detailed routing, setup negative after global routing |
 | `ak_wr` | `ENTRY_W` 3 | f450e3e14b226d0f | 39,970 after global routing | 2 | 11,715.6 after global routing | +15.2 / not taken, after global routing | +8.6 / not taken, after global routing | 439.2 | not finished | not finished | detailed routing not finished at submission |
-| `ak_mon` | `HMAP_CHIPS` 8 | eb68238b3447def7 | 39,099 after clock-tree synthesis | 10 | not taken | -103.7 / not taken, during the repair in global routing | not taken | 774.4 | not routed | not routed | global routing not finished at submission, setup repair at -103.7 ps on `ak_mask_gnt[15]` |
+| `ak_mon` | `HMAP_CHIPS` 8 | eb68238b3447def7 | 39,099 after clock-tree synthesis | 10 | not taken | -103.7 / not taken, during the repair in global routing | not taken | 774.4 | not routed | not routed | fail: stopped in global routing with the setup repair at -103.7 ps on `ak_mask_gnt[15]` |
 
 ## Known issues
 
@@ -161,7 +161,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. On this tree `ak_com`, `ak_link`, `ak_csr`, `ak_mrg` and `ak_l1` pass (Unit layouts). The other units miss, and each has had at least two attempts: `ak_zrd` (three: the clock-tree hold repair at the 70 ps margin reached the flow's buffer limit, an earlier tree's run was stopped in detailed routing, and now with 20 ps it routes clean with positive setup but fails hold at the fast corner by 13.6 ps from `u_desc.skid_valid_q` to the output `ak_desc_ready`), `ak_xlt` (four: the last routes clean with setup +100.4 ps and fails hold at the fast corner by 42.5 ps from a register to the output `ak_xlt_log_valid`, as the second failed by 62.8 ps on a macro write-data pin), `ak_sto` (four: the last reached the end of global routing with setup -126.4 ps at the slow corner, a free-list request input to a bank 3 macro, and hold +21.2 ps, and its detailed routing took 12 GB and was stopped), `ak_wr` (three: an earlier tree's run was stopped for memory, the clock-tree hold repair at 70 ps reached the buffer limit with 5,226 endpoints below the margin and the worst hold +11.9 ps, and with 20 ps global routing ended with setup +15.2 ps and hold +8.6 ps, and detailed routing had not finished at submission) and `ak_mon` (three, at `HMAP_CHIPS` 8: an earlier tree's run was stopped in its floorplan, the clock-tree hold repair at 70 ps reached the buffer limit with 4,909 endpoints below the margin and the worst -87.9 ps on a mask log output, and with 20 ps the setup repair in global routing stood at -103.7 ps on the output `ak_mask_gnt[15]` at submission, with a clock latency of 774.4 ps). Hold is repaired to 20 ps in every unit but `ak_sto`, which keeps the 70 ps of `syn/config.mk`, because at 70 ps the repair reached the flow's buffer limit in five units although their worst hold slack was near zero or positive. The fast-corner hold misses of `ak_zrd` and `ak_xlt` and the input setup miss of `ak_sto` are all on port paths, and they come from how the port delays are set: each unit's ports are timed against a virtual clock late by the unit's own clock latency, measured at the slow corner after clock-tree synthesis from placement-stage wire estimates and kept for both corners. That figure (717.8 ps on the store against 511.9 ps measured after routing in an earlier run) is too large at the fast corner, where the tree is faster, so every output is held longer than it needs, and every input loses about as much setup. Measuring the latency after routing, per corner, would change every unit's stamp and is not built. The machine (8 cores, 23 GB and a 24 GB swap file) held about three detailed routings at once, and `ak_sto`'s first run of this tree was killed by the kernel for memory. The release is not marked: these units miss their layout, the netlist has not passed a top-level test (Netlist checks), and the mask's ECC counts differ from the interface reference (Mask). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. On this tree `ak_com`, `ak_link`, `ak_csr`, `ak_mrg` and `ak_l1` pass (Unit layouts). The other units miss, and each has had at least two attempts: `ak_zrd` (three: the clock-tree hold repair at the 70 ps margin reached the flow's buffer limit, an earlier tree's run was stopped in detailed routing, and now with 20 ps it routes clean with positive setup but fails hold at the fast corner by 13.6 ps from `u_desc.skid_valid_q` to the output `ak_desc_ready`), `ak_xlt` (four: the last routes clean with setup +100.4 ps and fails hold at the fast corner by 42.5 ps from a register to the output `ak_xlt_log_valid`, as the second failed by 62.8 ps on a macro write-data pin), `ak_sto` (four: the last reached the end of global routing with setup -126.4 ps at the slow corner, a free-list request input to a bank 3 macro, and hold +21.2 ps, and its detailed routing took 12 GB and was stopped), `ak_wr` (three: an earlier tree's run was stopped for memory, the clock-tree hold repair at 70 ps reached the buffer limit with 5,226 endpoints below the margin and the worst hold +11.9 ps, and with 20 ps global routing ended with setup +15.2 ps and hold +8.6 ps, and detailed routing had not finished at submission) and `ak_mon` (three, at `HMAP_CHIPS` 8: an earlier tree's run was stopped in its floorplan, the clock-tree hold repair at 70 ps reached the buffer limit with 4,909 endpoints below the margin and the worst -87.9 ps on a mask log output, and with 20 ps the setup repair in global routing stood at -103.7 ps on the output `ak_mask_gnt[15]` after about an hour, with a clock latency of 774.4 ps, when the run was stopped to leave the machine to the CI run). Hold is repaired to 20 ps in every unit but `ak_sto`, which keeps the 70 ps of `syn/config.mk`, because at 70 ps the repair reached the flow's buffer limit in five units although their worst hold slack was near zero or positive. The fast-corner hold misses of `ak_zrd` and `ak_xlt` and the input setup miss of `ak_sto` are all on port paths, and they come from how the port delays are set: each unit's ports are timed against a virtual clock late by the unit's own clock latency, measured at the slow corner after clock-tree synthesis from placement-stage wire estimates and kept for both corners. That figure (717.8 ps on the store against 511.9 ps measured after routing in an earlier run) is too large at the fast corner, where the tree is faster, so every output is held longer than it needs, and every input loses about as much setup. Measuring the latency after routing, per corner, would change every unit's stamp and is not built. The machine (8 cores, 23 GB and a 24 GB swap file) held about three detailed routings at once, and `ak_sto`'s first run of this tree was killed by the kernel for memory. The release is not marked: these units miss their layout, the netlist has not passed a top-level test (Netlist checks), and the mask's ECC counts differ from the interface reference (Mask). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (600,873 cells, 62 macros, stamp 94c7c868803b85fc) passed `netlist_xreset` (292 s) and `netlist_tmr` (270 s) in Icarus. The reference-model run now uses a Verilator build of the netlist, because Icarus ran it at about 0.3 cycle per second. That build was run on the RTL (it passed, and failed with a zone data bit flipped) and on an `ak_csr` netlist. By the memory of those builds its verilation of the block needs about 16 GB. It was started on this tree's block netlist beside the layouts and stopped after 35 minutes of verilation, most of its memory swapped out, so it has not run. So `netlist_model` has never passed on a block netlist, and the requirement that the synthesized netlist pass one top-level test is not met. Verilator is two-state, so that run cannot see an unknown control output, which `netlist_xreset` checks. |
 | Synthesis figures | The block synthesis figures in the results table come from this tree's RTL (stamp 94c7c868803b85fc). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
