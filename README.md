@@ -124,10 +124,10 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 2,333 s wall for a local `.ci/run` of commit c3e2f46 with `JOBS=4` on 8 cores shared with three to five layouts, with a cold compiler cache, ending 339 passed, 1 failed, and 6,788 s of processor time added up over every step (static checks 64 s, tests 3,802 s, coverage 4 s, proofs 1,208 s, mutants 1,707 s). The failure was the coverage check (`c_late_full` of the store harness build unhit). The harness testbench's stimulus change that caused it was then taken back, its seven tests were run again and pass, and `make coverage` over that run's coverage files with the seven new harness files passed (line 99.4 %, branch 98.8 %, 162 of 165 cover points, 3 known misses); the whole `.ci/run` was not repeated. The previous tree's run with the default `JOBS` (8) on a quiet machine took 12,690 s of processor time, so the figure depends on the number of jobs and the load | 7,200 s of processor time | `.ci/run` |
+| CI time | 1,114 s wall for a local `.ci/run` of commit 95ec614 (this tree's RTL and tests) with the default `JOBS` on 8 cores beside one layout, with a cold compiler cache, ending 340 passed, 0 failed, and 6,460 s of processor time added up over every step (static checks 73 s, tests 3,643 s, coverage 4 s, proofs 1,103 s, mutants 1,634 s). Two earlier runs of this session with `JOBS=4` beside several layouts took 6,404 s and 6,788 s and failed only the coverage check, on the store harness build's `c_late_full`, which the store harness testbench's taken-back stimulus change had left unhit | 7,200 s of processor time | `.ci/run` |
 
-The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke`,
-`top_xlt_readback` and the CI time come from the local `.ci/run` of commit fcb27e8,
+The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
+`top_xlt_readback` come from the local `.ci/run` of commit fcb27e8,
 which has this tree's RTL (the top-level figures equal those of the run of commit 7a6b51d).
 The unit figures come from the branch that changed the unit, and the layout and
 synthesis figures name their stamp.
@@ -146,7 +146,7 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_zrd` | full | 267f82c6775518f6 | 35,612 | 0 | 5,493.2 | +662.8 / +781.2 | +60.3 / -13.6 | 317.3 | 35,112 of 35,112 | 0 | fail: hold at the fast corner |
 | `ak_xlt` | full | 32c185d6a2fd152f | 12,621 | 4 | 15,303.8 | +100.4 / +635.6 | +58.9 / -42.5 | 469.2 | 12,785 of 12,785 | 0 | fail: hold at the fast corner |
 | `ak_sto` | full | d1fa1291e00804ac | 30,263 after global routing | 16 | 57,160.6 after global routing | -126.4 / not taken, after global routing | +21.2 / not taken, after global routing | 717.8 | not routed | not routed | fail: stopped in detailed routing, setup negative after global routing |
-| `ak_wr` | `ENTRY_W` 3 | f450e3e14b226d0f | 39,970 after global routing | 2 | 11,715.6 after global routing | +15.2 / not taken, after global routing | +8.6 / not taken, after global routing | 439.2 | not finished | not finished | detailed routing not finished at submission |
+| `ak_wr` | `ENTRY_W` 3 | f450e3e14b226d0f | 36,672 | 2 | 11,619.4 | +2.6 / +629.2 | +63.3 / -48.2 | 439.2 | 36,538 of 36,538 | 0 | fail: hold at the fast corner |
 | `ak_mon` | `HMAP_CHIPS` 8 | eb68238b3447def7 | 39,099 after clock-tree synthesis | 10 | not taken | -103.7 / not taken, during the repair in global routing | not taken | 774.4 | not routed | not routed | fail: stopped in global routing with the setup repair at -103.7 ps on `ak_mask_gnt[15]` |
 
 ## Known issues
@@ -161,13 +161,13 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. On this tree `ak_com`, `ak_link`, `ak_csr`, `ak_mrg` and `ak_l1` pass (Unit layouts). The other units miss, and each has had at least two attempts: `ak_zrd` (three: the clock-tree hold repair at the 70 ps margin reached the flow's buffer limit, an earlier tree's run was stopped in detailed routing, and now with 20 ps it routes clean with positive setup but fails hold at the fast corner by 13.6 ps from `u_desc.skid_valid_q` to the output `ak_desc_ready`), `ak_xlt` (four: the last routes clean with setup +100.4 ps and fails hold at the fast corner by 42.5 ps from a register to the output `ak_xlt_log_valid`, as the second failed by 62.8 ps on a macro write-data pin), `ak_sto` (four: the last reached the end of global routing with setup -126.4 ps at the slow corner, a free-list request input to a bank 3 macro, and hold +21.2 ps, and its detailed routing took 12 GB and was stopped), `ak_wr` (three: an earlier tree's run was stopped for memory, the clock-tree hold repair at 70 ps reached the buffer limit with 5,226 endpoints below the margin and the worst hold +11.9 ps, and with 20 ps global routing ended with setup +15.2 ps and hold +8.6 ps, and detailed routing had not finished at submission) and `ak_mon` (three, at `HMAP_CHIPS` 8: an earlier tree's run was stopped in its floorplan, the clock-tree hold repair at 70 ps reached the buffer limit with 4,909 endpoints below the margin and the worst -87.9 ps on a mask log output, and with 20 ps the setup repair in global routing stood at -103.7 ps on the output `ak_mask_gnt[15]` after about an hour, with a clock latency of 774.4 ps, when the run was stopped to leave the machine to the CI run). Hold is repaired to 20 ps in every unit but `ak_sto`, which keeps the 70 ps of `syn/config.mk`, because at 70 ps the repair reached the flow's buffer limit in five units although their worst hold slack was near zero or positive. The fast-corner hold misses of `ak_zrd` and `ak_xlt` and the input setup miss of `ak_sto` are all on port paths, and they come from how the port delays are set: each unit's ports are timed against a virtual clock late by the unit's own clock latency, measured at the slow corner after clock-tree synthesis from placement-stage wire estimates and kept for both corners. That figure (717.8 ps on the store against 511.9 ps measured after routing in an earlier run) is too large at the fast corner, where the tree is faster, so every output is held longer than it needs, and every input loses about as much setup. Measuring the latency after routing, per corner, would change every unit's stamp and is not built. The machine (8 cores, 23 GB and a 24 GB swap file) held about three detailed routings at once, and `ak_sto`'s first run of this tree was killed by the kernel for memory. The release is not marked: these units miss their layout, the netlist has not passed a top-level test (Netlist checks), and the mask's ECC counts differ from the interface reference (Mask). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. On this tree `ak_com`, `ak_link`, `ak_csr`, `ak_mrg` and `ak_l1` pass (Unit layouts). The other units miss, and each has had at least two attempts: `ak_zrd` (three: the clock-tree hold repair at the 70 ps margin reached the flow's buffer limit, an earlier tree's run was stopped in detailed routing, and now with 20 ps it routes clean with positive setup but fails hold at the fast corner by 13.6 ps from `u_desc.skid_valid_q` to the output `ak_desc_ready`), `ak_xlt` (four: the last routes clean with setup +100.4 ps and fails hold at the fast corner by 42.5 ps from a register to the output `ak_xlt_log_valid`, as the second failed by 62.8 ps on a macro write-data pin), `ak_sto` (four: the last reached the end of global routing with setup -126.4 ps at the slow corner, a free-list request input to a bank 3 macro, and hold +21.2 ps, and its detailed routing took 12 GB and was stopped), `ak_wr` (three: an earlier tree's run was stopped for memory, the clock-tree hold repair at 70 ps reached the buffer limit with 5,226 endpoints below the margin and the worst hold +11.9 ps, and with 20 ps it routes clean with setup +2.6 ps but fails hold at the fast corner by 48.2 ps from `u_free.ak_retired[11]` to the output `ak_store_retired[11]`) and `ak_mon` (three, at `HMAP_CHIPS` 8: an earlier tree's run was stopped in its floorplan, the clock-tree hold repair at 70 ps reached the buffer limit with 4,909 endpoints below the margin and the worst -87.9 ps on a mask log output, and with 20 ps the setup repair in global routing stood at -103.7 ps on the output `ak_mask_gnt[15]` after about an hour, with a clock latency of 774.4 ps, when the run was stopped to leave the machine to the CI run). Hold is repaired to 20 ps in every unit but `ak_sto`, which keeps the 70 ps of `syn/config.mk`, because at 70 ps the repair reached the flow's buffer limit in five units although their worst hold slack was near zero or positive. The fast-corner hold misses of `ak_zrd`, `ak_xlt` and `ak_wr` and the input setup miss of `ak_sto` are all on port paths, and they come from how the port delays are set: each unit's ports are timed against a virtual clock late by the unit's own clock latency, measured at the slow corner after clock-tree synthesis from placement-stage wire estimates and kept for both corners. That figure (717.8 ps on the store against 511.9 ps measured after routing in an earlier run) is too large at the fast corner, where the tree is faster, so every output is held longer than it needs, and every input loses about as much setup. Measuring the latency after routing, per corner, would change every unit's stamp and is not built. The machine (8 cores, 23 GB and a 24 GB swap file) held about three detailed routings at once, and `ak_sto`'s first run of this tree was killed by the kernel for memory. The release is not marked: these units miss their layout, the netlist has not passed a top-level test (Netlist checks), and the mask's ECC counts differ from the interface reference (Mask). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (600,873 cells, 62 macros, stamp 94c7c868803b85fc) passed `netlist_xreset` (292 s) and `netlist_tmr` (270 s) in Icarus. The reference-model run now uses a Verilator build of the netlist, because Icarus ran it at about 0.3 cycle per second. That build was run on the RTL (it passed, and failed with a zone data bit flipped) and on an `ak_csr` netlist. By the memory of those builds its verilation of the block needs about 16 GB. It was started on this tree's block netlist beside the layouts and stopped after 35 minutes of verilation, most of its memory swapped out, so it has not run. So `netlist_model` has never passed on a block netlist, and the requirement that the synthesized netlist pass one top-level test is not met. Verilator is two-state, so that run cannot see an unknown control output, which `netlist_xreset` checks. |
 | Synthesis figures | The block synthesis figures in the results table come from this tree's RTL (stamp 94c7c868803b85fc). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. Every unit testbench but the store harness's now draws from per-source generators (test plan, Random stimulus). The harness testbench was converted too, but its new stimulus no longer filled the writer's late set, so the harness build's `c_late_full` went unhit and the local CI run failed its coverage check. The conversion was taken back, and the seven harness tests, run again on the shared `$urandom` stream, pass, with `harness_stall` filling the late set 37 times. `wr_late_full` fills the late set of the writer's own testbench on purpose. and the two checkers that make a free choice (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) draw from a checker LFSR seeded from the test seed and restarted at reset. The top-level limit cases still drew from `$urandom` through the package's free `draw` and now use the test's generator. The package keeps its free `draw`, `chance`, `uniform` and `poisson`, which no file calls. The new stimulus changed `harness_full`'s figures (store harness guide) and made `lrx_overflow` reach its merged token only by chance, so that test now fills the FIFO until a token is pending. The mutants were run again on the new stimulus (Mutants, below). |
-| CI time | The processor-time target of 7,200 s was missed after two attempts on the previous tree (12,690 s with the default `JOBS` of 8 on a quiet machine). On this tree a cold-cache run with `JOBS=4`, beside layouts, took 6,788 s, below the target, but a run with the default `JOBS` has not been repeated, so whether CI meets the target as it runs is not known. The proofs dropped from 2,520 s to 1,048 s because `l1_restart` is now proved in about 190 s instead of reaching its 1,500 s time-out. On 2 cores the run needs at least 3,394 s of wall time by its processor time. On a loaded machine the proofs may still reach their time-out, as four did in an earlier run beside six layouts. Binding every checker into the shared build would save the second `tb_ak_pdc` build, which is not tried. |
+| CI time | The processor-time target of 7,200 s was missed after two attempts on the previous tree (12,690 s). This tree's cold-cache run took 6,460 s with the default `JOBS` (results table), mostly because `l1_restart` is now proved in about 190 s instead of reaching its 1,500 s time-out, so the target is met in that run. On 2 cores it needs at least 3,230 s of wall time by its processor time. On a loaded machine the proofs may still reach their time-out, as four did in an earlier run beside six layouts. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings), `e2e_recovery_sva` (8,000 crossings), `top_starve_banks_sva` and `top_lag_records_sva`. Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. In `top_starve_default` a handed-over chain was back in a free list 3 to 6 cycles before the trailer of its event was transferred (crossings 61, 82 and 142), where the interface reference (Expiry) frees it once its own event has been sent. Its records have been read by then, so no data is lost, but the order differs from the reference, and the handed-over check enforces only the upper bound. `top_starve_banks` counts starved requests from the testbench's probes of the store requesters, because the ports do not show the banks, and it does not check the order among starved requests refused in the same cycle. `top_lag_records` compares loosely: the model leaves the crossings around the zone stall undecided, so the test checks that the records seen are a subset of the model's and that every missing one is flagged, and only the first crossings of the catch-up carry records, because a link FIFO cannot hold frames for 1,000 crossings. Its checks add allowances that the reference does not give (2 cycles from strobe to due edge, 2 cycles for the `STORE_USED` read, 4 crossings of descriptors between writer and zone reader). `ak_l1_sva` now numbers accepts from the accept port alone, where it took the expected number from the trigger unit's own stage-2 register, and on a copy of the RTL whose numbering ignored the restart it fired in three tests where the earlier checker stayed silent. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). `ak_l1_sva` still checks the readout and expiry bounds for a single starved request (its free-take check uses the wider `STARVE_LIMIT + 4`), and no top-level test starves several requests in one bank. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
