@@ -952,9 +952,7 @@ module tb_ak_front_chain;
     string lines[$];
     if (stim_log == 0) return;
     @(negedge clk);
-    foreach (sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
-    lines.sort();
+    random_lines(lines);
     foreach (lines[i]) $fwrite(stim_log, "%s\n", lines[i]);
     $fwrite(stim_log, "E %0d\n", cycle);
     $fclose(stim_log);

@@ -1,6 +1,8 @@
 // Clusterizer unit test
 module tb_ak_clu;
 
+  import ak_tb_pkg::print_random;
+
 `include "ak_pdc_defs.vh"
 `include "ak_front_defs.vh"
 
@@ -80,16 +82,6 @@ module tb_ak_clu;
   ak_tb_pkg::ak_tb_random mask_random;
   ak_tb_pkg::ak_tb_random frames_random;
   ak_tb_pkg::ak_tb_random test_random;
-
-  // Print the draw count and state of every random source, for comparing two builds
-  function automatic void print_random();
-    string lines[$];
-    foreach (ak_tb_pkg::sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws,
-                                ak_tb_pkg::sources[i].state));
-    lines.sort();
-    foreach (lines[i]) $display("%s", lines[i]);
-  endfunction
 
   task automatic fail(input string reason);
     print_random();

@@ -1,6 +1,8 @@
 // Clusterizer and mask load test
 module tb_ak_clu_load;
 
+  import ak_tb_pkg::print_random;
+
 `include "ak_pdc_defs.vh"
 `include "ak_front_defs.vh"
 
@@ -115,16 +117,6 @@ module tb_ak_clu_load;
 
   // Reference mask, by table index {device, column, row[7:6]}
   logic [63:0] mask_mem[WORDS];
-
-  // Print the draw count and state of every random source, for comparing two builds
-  function automatic void print_random();
-    string lines[$];
-    foreach (ak_tb_pkg::sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws,
-                                ak_tb_pkg::sources[i].state));
-    lines.sort();
-    foreach (lines[i]) $display("%s", lines[i]);
-  endfunction
 
   task automatic fail(input string reason);
     print_random();

@@ -2,7 +2,7 @@
 module tb_ak_mrg;
 
   import ak_tb_pkg::ak_tb_random;
-  import ak_tb_pkg::sources;
+  import ak_tb_pkg::print_random;
 
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -234,15 +234,6 @@ module tb_ak_mrg;
   ak_tb_random fill_random = new("fill");
   ak_tb_random ready_random = new("ready");
   ak_tb_random test_random = new("test");
-
-  // Print the draw count and state of every random source, for comparing two builds
-  task automatic print_random();
-    string lines[$];
-    foreach (sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
-    lines.sort();
-    foreach (lines[i]) $display("%s", lines[i]);
-  endtask
 
   task automatic fail(input string reason);
     print_random();

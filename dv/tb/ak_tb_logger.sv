@@ -30,9 +30,7 @@ module ak_tb_logger (
     if (stim_fd == 0) return;
     @(negedge clk);
     last = now() - 1;
-    foreach (sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
-    lines.sort();
+    random_lines(lines);
     foreach (lines[i]) $fwrite(stim_fd, "%s\n", lines[i]);
     $fwrite(stim_fd, "E %0d\n", last);
     $fclose(stim_fd);

@@ -93,6 +93,20 @@ package ak_tb_pkg;
     endfunction
   endclass
 
+  // Draw count and state of every random source, one sorted line each, for comparing two builds
+  function automatic void random_lines(ref string lines[$]);
+    lines.delete();
+    foreach (sources[i])
+      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
+    lines.sort();
+  endfunction
+
+  function automatic void print_random();
+    string lines[$];
+    random_lines(lines);
+    foreach (lines[i]) $display("%s", lines[i]);
+  endfunction
+
   // Draw from 0 to n - 1 from the shared $urandom stream, for the unit testbenches
   function automatic int unsigned draw(int unsigned n);
     return (n == 0) ? 0 : $urandom % n;

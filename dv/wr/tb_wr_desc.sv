@@ -2,7 +2,7 @@
 module tb_wr_desc;
 
   import ak_tb_pkg::ak_tb_random;
-  import ak_tb_pkg::sources;
+  import ak_tb_pkg::print_random;
 
   `include "ak_pdc_defs.vh"
   `include "ak_secded.vh"
@@ -255,15 +255,6 @@ module tb_wr_desc;
   ak_tb_random close_random = new("close");
   ak_tb_random ready_random = new("desc.ready");
   ak_tb_random upset_random = new("upsets");
-
-  // Print the draw count and state of every random source, for comparing two builds
-  task automatic print_random();
-    string lines[$];
-    foreach (sources[i])
-      lines.push_back($sformatf("# random %s %0d %016x", sources[i].name, sources[i].draws, sources[i].state));
-    lines.sort();
-    foreach (lines[i]) $display("%s", lines[i]);
-  endtask
 
   function automatic bit chance(ak_tb_random source, real p);
     return real'(source.draw(1000000)) < p * 1_000_000.0;
