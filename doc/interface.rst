@@ -225,7 +225,7 @@ Check
    The receiver takes the frame that starts with the matched sync word. If its
    marker arrives with a good CRC, the receiver enters Locked and the frame is
    delivered. Any other end of the frame returns it to Hunt, and the frame is
-   discarded without a token.
+   discarded without a token or a count.
 Locked
    The receiver extracts aligned words at the locked offset. Between frames
    it expects idle or sync words.
@@ -285,7 +285,8 @@ and sends nothing downstream. Items that the parser has already taken from the
 FIFO still pass, but the disable takes the link out of the progress and the
 incomplete mask at once (see `Merger`_). A crossing can therefore close before
 hits of the link committed shortly before the disable reach the writer, and
-those hits are late.
+those hits are late. A frame whose marker is still being checked when its link
+is disabled is discarded without a count.
 
 Parser
 ======
@@ -384,23 +385,27 @@ adopt mode).
 Malformed sequences
 -------------------
 
-A word that breaks the frame's format raises an error token with cause
-malformed on ``e`` (or on nothing in adopt mode). The cases are:
+A word that breaks the frame's format is counted as malformed and raises an
+error token with cause malformed on ``e``. In adopt mode it is counted but sends
+no token, so the open cluster is not cut. The cases are:
 
 * an idle, sync, or unknown kind in a body;
 * in the context format, a hit before the first context word, a fixed hit or a
   fixed TD word;
 * in the fixed format, a context word, a context hit, or a group that does not
   follow a fixed TD word (group mode);
-* in single mode a group word, and in group mode a single hit;
+* in single mode a group word or a fixed TD word, and in group mode a single
+  hit;
 * a nonzero field that must be zero.
 
 In the context format the parser then drops words up to the next context word
-or the end of the frame. In the fixed format each hit stands alone, so only the
-word (or the TD and group pair) is dropped. In fixed group mode a TD word that
-is not followed by a group is dropped without a count, and a TD word with a
-nonzero zero field is dropped and counted once together with the group after
-it.
+or the end of the frame. A context word with a nonzero zero field met while
+dropping is counted, and the drop goes on. In the fixed format each hit stands
+alone, so only the word (or the TD and group pair) is dropped. In fixed group
+mode a TD word that is not followed by a group is malformed and counted, unless
+the word after it is counted itself, so the pair counts once. A TD word with a
+nonzero zero field is counted, and the group after it is dropped without a
+count.
 
 Tokens
 ------
@@ -440,7 +445,8 @@ corrected one flags it corrected. Masked hits are counted (``MASKED_HITS``).
 The mask is read once per cluster, and each read counts its ECC result once.
 In single mode a pixel hit shares the read of the hit before it when it would
 join that hit's cluster and lies in the same mask word, and every other hit
-reads its word. Whether a hit joins is decided as if no pixel were masked, so
+reads its word. For the sharing of reads, whether a hit joins is decided as if
+no pixel were masked, so
 a cluster whose rows cross a 64-row block reads two words, and a masked hit
 reads like any other. In group mode every group word with a nonzero pulse
 height reads its word once. Two clusters on one word therefore read it twice,
@@ -556,7 +562,8 @@ own crossing: the current active copy below ``S`` (by age), the new copy from
 ``S`` on. When crossing ``S - 1`` has closed at the writer, the swap is done,
 the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. ``S`` must
 be a crossing that has not yet been ticked, and a second swap request while one
-is pending is refused with PSLVERR.
+is pending is refused with PSLVERR. An ``XLT_SWAP_CN`` write while a swap is
+pending applies to the next swap, and the pending swap keeps its crossing.
 
 Once the swap is done, every cluster uses the new active copy, whatever its
 crossing. A cluster of a crossing below ``S`` that leaves the merger after that
@@ -710,7 +717,7 @@ X          ``26:12`` X
 Y          ``41:27`` Y
 Z          ``42``    Z
 zone       ``46:43`` zone code
-pulses     ``62:47`` four pulse heights
+pulses     ``62:47`` four pulse heights, row ``i`` of the cluster in ``[50 + 4i : 47 + 4i]``
 cut        ``63``    cluster cut by an error
 ========== ========= ================================================
 
@@ -1015,7 +1022,8 @@ slot order. The order of records within a crossing carries no meaning, and a
 checker should compare them as a set.
 
 The end marker's flags are the descriptor's flags with the ECC results of the
-walk ORed in. An uncorrectable link ends the walk: the records read so far are
+walk ORed in. A late hit of crossing ``n`` taken between tick ``n + W + 1``
+and the close sets the late flag of its end marker. An uncorrectable link ends the walk: the records read so far are
 sent, and the end marker carries the uncorrectable flag.
 
 The zone reader keeps reads in flight across page and crossing boundaries and
@@ -1028,8 +1036,12 @@ Latency
 
 The end marker of crossing ``n`` appears on every zone output within
 ``(W + 1) P + 64`` cycles of strobe ``n``, where ``P`` is the strobe period,
-while every zone output is ready and the store runs at the rates of
-`Budgets`_.
+while every zone output is ready, ``STARVE_LIMIT`` is 2 or more and the store
+runs at the rates of `Budgets`_. For a crossing that closes at its latest tick
+add one cycle for each of its records, because the end marker follows the
+whole walk. At a ``STARVE_LIMIT`` of 1 a store request refused once goes ahead
+of the zone reader, and after a burst of events the zone reader's backlog need
+not drain, so the bound does not hold.
 
 Trigger and readout
 ===================
@@ -1070,7 +1082,8 @@ entries held.
   id as detail, so ``ACCEPTS`` equals ``EVENTS`` plus ``ACCEPTS_LOST`` once
   the queue has drained. Its event number is still counted.
 * During the initialization sweep and a resync, accepts get empty events
-  flagged resync.
+  flagged resync. These events hold entries like the others, so such an accept
+  that finds all 32 entries held gets a trigger overflow event instead.
 
 An accept is sampled at a rising edge ``e`` of ``ak_clk``. It finds the 32
 entries held if 32 entries are still held after edge ``e + 1``. An entry whose
@@ -1111,7 +1124,8 @@ order of the zone outputs. The final flags are the header's flags with every
 ECC result of the walk, a cut walk (uncorrectable) and the event flags
 (trigger overflow, expired, resync) ORed in, and they are the authoritative
 flags of the event. An empty event has a header with count 0 and a trailer
-with count 0, and both carry the event flag that caused it. Bits ``[63:12]``
+with count 0, and both carry the event flag that caused it. Every empty event
+other than an overflow event carries the accept's crossing id. Bits ``[63:12]``
 of a record beat are the stored record's bits ``[63:12]``.
 
 The CRC is CRC-32/BZIP2 (polynomial ``0x04C11DB7``, initial value
@@ -1217,8 +1231,10 @@ the zone reader has finished them. If no live accept for the crossing is queued
 or being read, it splices the chain onto a free list and marks the descriptor
 expired. Otherwise it copies the descriptor into every live queue entry that names
 the crossing and holds no copy yet and marks the descriptor expired at once,
-and the newest of those entries frees the chain once its own event has been
-sent. Entries with a copy never read the descriptor table again and never
+and the newest of those entries frees the chain once the last record of its
+own event has been read from the store. Behind a stalled readout that is before
+the trailer is sent, and no data is lost, because every record of the chain has
+then been read. Entries with a copy never read the descriptor table again and never
 wait for an open crossing, so a readout stalled for a whole wrap of the
 crossing number still sends the right records. Events leave in queue order,
 so the newest matching entry is the last to read the chain. The copy and an entry's retirement happen in one stage, so a chain is
@@ -1280,6 +1296,15 @@ Trigger busy
 ``ak_busy_o`` is high while ``STATUS.L1_BUSY``, ``STATUS.MRG_BUSY`` or
 ``STATUS.RESYNC_BUSY`` is set, during reset and during the sweep.
 
+``STATUS.L1_BUSY`` follows the count of entries held at the next edge. An
+accept sampled at edge ``e`` that takes an entry counts from edge ``e + 2``, so
+the bit can rise at edge ``e + 3``, and an entry stops counting at the edge
+that transfers its trailer, so the bit can fall at the edge after.
+``STATUS.MRG_BUSY`` follows the fill of the link FIFOs at the next edge. A
+write of ``L1_BUSY_THRESH`` or ``MRG_BUSY_THRESH`` takes effect at the edge
+that completes it, and the bit follows at the edge after. ``ak_busy_o``
+changes at the same edge as the bits.
+
 Crossing flags
 ==============
 
@@ -1321,8 +1346,9 @@ a source and 16 bits of detail:
 * source 0 to 15 is a link, 16 the merger, 17 the translator, 18 the writer,
   19 the store, 20 the zone reader, 21 the trigger unit, 22 the monitor, 23 the
   control unit;
-* detail is the incomplete mask for cause 5, zero for cause 17 and for every
-  entry of a link (source 0 to 15), and the memory address otherwise:
+* detail is the incomplete mask for cause 5, ``{device, column}`` for cause 19,
+  zero for cause 17 and for every entry of a link (source 0 to 15), and the
+  memory address otherwise:
   ``{bank, word}`` in the store, ``{copy, index}`` in the translator, the
   table index in the mask, and the crossing id in the descriptor table.
 
@@ -1331,9 +1357,7 @@ The receivers and parsers report the errors of a link as tokens (see
 from the receiver (CRC error, lost alignment, overflow) or from the parser
 (malformed sequence, time stamp). A token whose first crossing has already
 closed is logged once, with the link as source, the lowest cause bit of the
-token as cause, that crossing and zero detail. While the writer still holds
-the entry of an earlier such token, a new one is dropped and counted in
-``ERRLOG_STATUS.LOST``. A token whose first crossing is open sets its flags
+token as cause, that crossing and zero detail. A token whose first crossing is open sets its flags
 on the crossings it names and leaves no log entry, so the errors of a link on
 open crossings are seen in the crossing flags and the per-link counters only.
 Logging them too would add an entry for every frame of a link that keeps
@@ -1375,7 +1399,8 @@ emptied, so its waiting entries enter the log after the clear. A drop shows in
 ``LOST`` from the second cycle after it.
 
 ``ak_irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Interrupt causes set
-their status bit, and a write of 1 clears it. A set and a clear of one bit in
+their status bit, and a write of 1 clears it. ``IRQ_STATUS.COUNTER`` is set
+when a counter saturates. A set and a clear of one bit in
 the same cycle leave it set.
 
 Resync
@@ -1407,7 +1432,9 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
 
 From step 3 to the restart, the writer closes every newly ticked crossing at
 once with the resync flag and no records, so the zone outputs keep receiving
-an end marker for every crossing. Event numbers restart at 0 at the restart.
+an end marker for every crossing. Event numbers restart at 0 at the restart,
+and an accept sampled with the marked strobe gets an empty resync event,
+numbered 0 of the new run.
 
 Accepts that arrive during the resync do not hold step 7, but every event
 owed when the resync began must have been started first. At the restart the
@@ -1450,8 +1477,10 @@ The APB4 slave has a 16-bit byte address and 32-bit data. A register access
 completes with no wait state. A table access is held with ``ak_pready_o`` low
 until it is done (see `Tables`_). PSLVERR is raised, and a write has no effect,
 for an unmapped address, a write to a read-only register, a write with
-``ak_pstrb_i`` other than ``0xF``, a value outside a register's range, and a
-write of table 0 while a translator swap is pending (see `Table swap`_).
+``ak_pstrb_i`` other than ``0xF``, a value outside a register's range, a write
+that sets a bit outside the register's fields, a ``TBL_ADDR`` write that names
+no table, and a write of table 0 while a translator swap is pending (see
+`Table swap`_). An address with bits ``[1:0]`` not zero is unmapped.
 Reads of write-only fields return zero. Configuration registers are
 triplicated and majority voted every cycle.
 
@@ -1519,7 +1548,7 @@ Address Name                  Type Reset         Fields
 ======= ===================== ==== ============= ==================================================
 
 ``CTRL`` bits are write-one actions, and ``CTRL`` reads as ``STATUS[2:1]`` in
-bits ``[1:0]``. A write of ``WINDOW`` that would break ``L >= W + 2``, and a
+bits ``[1:0]``. ``STATUS.BUSY`` reads ``ak_busy_o``. A write of ``WINDOW`` that would break ``L >= W + 2``, and a
 write of ``LATENCY`` out of range, are refused with PSLVERR.
 
 Per-link counters
@@ -1528,7 +1557,7 @@ Per-link counters
 ======== ==================================
 Offset   Counter
 ======== ==================================
-0x00     raw words received
+0x00     raw words received after the sweep
 0x04     good frames
 0x08     CRC errors
 0x0C     losses of alignment
@@ -1537,6 +1566,8 @@ Offset   Counter
 0x18     malformed sequences
 0x1C     time-stamp errors
 ======== ==================================
+
+Words of a disabled link are counted neither here nor in ``SWEEP_DISCARDS``.
 
 Tables
 ------
@@ -1564,7 +1595,9 @@ The monitor (``ak_mon``) keeps one bit per pixel in two buffers, active and
 idle. Every cluster leaving the merger sets the bits of the pixels in its hit
 mask in the active buffer. At the end of each integration period of
 ``MON_PERIOD`` crossings, counted in ticks, the buffers swap in one cycle, and
-the new active buffer reads as zero. The idle buffer is read through table 3.
+the new active buffer reads as zero. The idle buffer is read through table 3. Both buffers read as zero after a
+reset. A new ``MON_PERIOD`` counts from the last swap, and a period that is
+already that long when the value is written ends at the next strobe.
 A period holds the clusters that pass the merger output between two swaps, so a
 cluster of a late link can fall into the period after the one its crossing
 ended in.
