@@ -1409,6 +1409,9 @@ Resync
 Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
 
 1. Stop committing link frames. Frames still in the receivers are discarded.
+   A frame whose marker has arrived 10 or more cycles before the edge that
+   completes the write to ``CTRL.RESYNC`` is committed, and one whose marker
+   arrives later may be discarded.
 2. Drain the front end. Open clusters close cut, and the FIFOs empty.
 3. Close every open crossing with the resync flag.
 4. Let the zone reader finish every closed crossing.
@@ -1587,6 +1590,13 @@ Table  Contents                Access       Index
 
 A table index beyond its table, or a write to a read-only table, is refused
 with PSLVERR. A table read returns corrected data and sets ``TBL_STATUS``.
+
+Apart from the sweep, a table access waits as follows. A translator access
+waits as given in `Table access`_ and a descriptor read as given in
+`Descriptors`_. A mask access takes its bank ahead of the lookups and the
+scrubber, so it never waits for them. A hit-map read waits only while updates
+of the period just finished are still being written, which is at most until 15
+cycles after the swap.
 
 Hit map
 =======
