@@ -87,6 +87,11 @@ Signal                    Width  Meaning
 ``ak_link_idle``          1      receiver, parser and clusterizer all idle
 ========================= ====== =============================================
 
+The parser sends the clusterizer a frame end for every good marker. When adopt
+mode rejects the marker, the frame end carries ``AK_PITEM_QUIET_BIT``. It
+closes the open cluster like any frame end, but the clusterizer sends nothing
+for it, so no progress and no flag reach the merger.
+
 Shared inputs
 =============
 

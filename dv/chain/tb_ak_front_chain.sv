@@ -180,6 +180,7 @@ module tb_ak_front_chain;
   bit          no_gaps = 1'b0;
   int          ts_shift = 0;
   int          ts_shift_from = 1 << 30;
+  int          marker_ahead = 0;
   int          corrupt_at = -1;
   int          slip_at = -1;
   int          slip_bits = 0;
@@ -382,7 +383,7 @@ module tb_ak_front_chain;
         else put_unit(n);
       end
     end
-    marker = marker_word(stamp(n));
+    marker = marker_word(stamp(n) + marker_ahead);
     crc = crc16_step(AK_CRC16_INIT, SYNC_WORD, 32);
     foreach (body[i]) crc = crc16_step(crc, body[i], 32);
     crc = crc16_step(crc, {16'h0000, marker[31:16]}, 16);
@@ -1092,6 +1093,9 @@ module tb_ak_front_chain;
     end else begin
       repeat (4) @(negedge clk);
     end
+    // Name a crossing ahead in every marker from the first frame on, so no marker is adopted. Four
+    // ahead keeps a frame that the serializer sends a crossing late from naming a past crossing.
+    if (test_name == "chain_adopt_ahead") marker_ahead = 4;
     rst_n = 1'b1;
     start_traffic(24);
 
@@ -1125,6 +1129,22 @@ module tb_ak_front_chain;
         run_crossings(15);
       end
       require(seen_cut >= 5, "clusters cut by error tokens");
+    end else if (test_name == "chain_adopt_ahead") begin
+      // Every frame must still close its last cluster, also when the frames after it are empty
+      for (int i = 0; i < 6; i++) begin
+        run_crossings(40);
+        @(negedge clk);
+        hits_on = 1'b0;
+        wait_crossings(12);
+        if (expected.size() != 0)
+          die($sformatf("%0d beats held after %0d empty frames, next %s", expected.size(), 12,
+                        show(expected[0].kind, expected[0].data)));
+        $display("[chain] crossing %0d: every cluster out after 12 empty frames, %0d clusters compared", cn,
+                 seen_clusters);
+        @(negedge clk);
+        hits_on = 1'b1;
+      end
+      require(seen_frame_end == 0 && model_ts_errors > 200, "no marker adopted");
     end else if (test_name == "chain_reset") begin
       run_crossings(100);
       wait (tx_current == 2);
@@ -1155,7 +1175,7 @@ module tb_ak_front_chain;
     if (dut_masked != model_masked) die($sformatf("masked hits %0d, model %0d", dut_masked, model_masked));
     if (dut_malformed != model_malformed)
       die($sformatf("malformed sequences %0d, model %0d", dut_malformed, model_malformed));
-    require(seen_clusters > 50 && seen_frame_end > 50, "traffic");
+    require(seen_clusters > 50 && (seen_frame_end > 50 || marker_ahead != 0), "traffic");
     $display("[chain] %0d clusters (%0d cut), %0d frame ends, %0d errors, %0d ranges, %0d masked hits",
              seen_clusters, seen_cut, seen_frame_end, seen_error, seen_range, model_masked);
     close_stim_log();

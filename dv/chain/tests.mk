@@ -4,7 +4,8 @@ CHAIN_FILES := -f rtl/ak_lrx.f -f rtl/ak_prs.f -f rtl/ak_clu.f -f rtl/ak_mon_mas
                dv/sva/ak_mon_mask_sva.sv dv/tb/ak_tb_pkg.sv dv/chain/tb_ak_front_chain.sv
 
 CHAIN_TESTS := chain_ctx_single chain_ctx_group chain_fix_single chain_fix_group chain_ctx_single_p8 \
-               chain_fix_group_p8 chain_crc chain_slip chain_ts_slip chain_cut chain_reset chain_random_init
+               chain_fix_group_p8 chain_crc chain_slip chain_ts_slip chain_cut chain_reset chain_random_init \
+               chain_adopt_ahead
 TESTS += $(CHAIN_TESTS)
 $(foreach test,$(CHAIN_TESTS),$(eval $(test)_TOP := tb_ak_front_chain))
 $(foreach test,$(CHAIN_TESTS),$(eval $(test)_FILES := $(CHAIN_FILES)))
@@ -25,6 +26,7 @@ chain_cut_ARGS           := +test=chain_cut +context=0 +group=0 +offset=3 +seed=
 chain_reset_ARGS         := +test=chain_reset +context=0 +group=1 +offset=26 +seed=25 +crossings=200
 chain_random_init_ARGS   := +test=chain_random_init +context=1 +group=0 +offset=11 +seed=26 +crossings=200 \
                             +verilator+seed+26
+chain_adopt_ahead_ARGS   := +test=chain_adopt_ahead +context=0 +group=0 +offset=4 +seed=27
 
 # Each test writes its stimulus log, for comparing builds
 $(foreach test,$(CHAIN_TESTS),$(eval $(test)_ARGS += +stimlog=$(BUILD)/tests/$(test)/stim.log))

@@ -233,6 +233,10 @@ module tb_ak_prs;
         expq.push_back(tok(AK_LBEAT_FRAME_END, m, m, 0));
         m_e = m + 1; m_adopt = 0; m_pend = 0; m_cause = 0; m_stale = 0;
       end else begin
+        // The frame still ends, quietly, so that the clusterizer closes its open cluster
+        logic [AK_PITEM_W-1:0] quiet = tok(AK_LBEAT_FRAME_END, m, m, 0);
+        quiet[AK_PITEM_QUIET_BIT] = 1'b1;
+        expq.push_back(quiet);
         exp_ts++;
       end
     end else if (m == m_e && am >= 1) begin

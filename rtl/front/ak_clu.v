@@ -305,6 +305,7 @@ module ak_clu (
   wire [1:0] type_s2 = item_s2[AK_PITEM_TYPE_LSB+:2];
   wire is_pixel_s2 = (type_s2 == AK_LBEAT_CLUSTER);
   wire is_group_s2 = item_s2[AK_PITEM_GROUP_BIT];
+  wire quiet_s2 = (type_s2 == AK_LBEAT_FRAME_END) && item_s2[AK_PITEM_QUIET_BIT];
   wire [AK_CN_W-1:0] cn_s2 = item_s2[AK_CLU_CN_LSB+:AK_CN_W];
   wire [AK_DEV_W-1:0] dev_s2 = item_s2[AK_CLU_DEV_LSB+:AK_DEV_W];
   wire [AK_COL_W-1:0] col_s2 = item_s2[AK_CLU_COL_LSB+:AK_COL_W];
@@ -363,9 +364,9 @@ module ak_clu (
           out_valid_s2  = 1'b1;
           open_clear_s2 = out_free;
         end else if (!is_pixel_s2) begin
-          out_valid_s2 = 1'b1;
+          out_valid_s2 = !quiet_s2;
           out_beat_s2 = token_beat_s2;
-          pop_s2 = out_free;
+          pop_s2 = out_free || quiet_s2;
         end else begin
           out_valid_s2 = (keep_s2 != {AK_NPH{1'b0}});
           out_beat_s2 = cluster_beat(cn_s2, dev_s2, col_s2, row_s2, group_ph_s2, keep_s2, 1'b0,

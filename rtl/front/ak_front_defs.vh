@@ -11,6 +11,10 @@ localparam integer AK_PITEM_TYPE_LSB = 48;
 localparam integer AK_PITEM_GROUP_BIT = 47;
 localparam integer AK_PITEM_HIT_W = 47;
 
+// A frame end with this bit set ends a frame whose marker adopt mode rejected. The
+// clusterizer closes its open cluster on it and sends nothing for it.
+localparam integer AK_PITEM_QUIET_BIT = 46;
+
 // Mask lookup port
 localparam integer AK_MASK_PORT_ADDR_W = 13;
 localparam integer AK_MASK_WORD_W = 64;

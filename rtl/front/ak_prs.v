@@ -273,7 +273,10 @@ module ak_prs (
   assign marker_slots_s1[0] = word_malformed_s1 && !adopt_q;
   assign marker_slots_s1[1] = marker_slip_s1 && marker_age_ok_s1;
   assign marker_slots_s1[2] = marker_range_s1 || marker_restart_s1 || marker_slip_s1;
-  assign marker_slots_s1[3] = !adopt_q || marker_adopt_s1;
+  assign marker_slots_s1[3] = 1'b1;
+
+  // End a frame that adopt mode rejects quietly, so that its open cluster still closes with it
+  wire marker_quiet_s1 = adopt_q && !marker_adopt_s1;
 
   // Pick the next marker item, from the queue while it holds items
   wire busy = (mq_valid_q != {SLOTS{1'b0}});
@@ -307,6 +310,7 @@ module ak_prs (
           slip_src ? expect_src : marker_src,
           NO_CAUSE
         );
+        marker_item[AK_PITEM_QUIET_BIT] = !busy && marker_quiet_s1;
       end
       default: marker_item = {AK_PITEM_W{1'b0}};
     endcase
@@ -329,7 +333,7 @@ module ak_prs (
       word_emit_s1 = !adopt_q && !(pending_q && ((rx_cause_s1 & ~pending_cause_q) == NO_CAUSE));
       word_item_s1 = token_item(AK_LBEAT_ERROR, expect_q, expect_q, rx_cause_s1);
     end else if (is_marker_s1) begin
-      word_emit_s1 = (marker_slots_s1 != {SLOTS{1'b0}});
+      word_emit_s1 = 1'b1;
       word_item_s1 = marker_item;
     end else if (word_malformed_s1) begin
       word_emit_s1 = !adopt_q;
