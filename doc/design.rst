@@ -92,6 +92,38 @@ mode rejects the marker, the frame end carries ``AK_PITEM_QUIET_BIT``. It
 closes the open cluster like any frame end, but the clusterizer sends nothing
 for it, so no progress and no flag reach the merger.
 
+Each clusterizer reads the noisy-pixel mask through its own lookup port of
+``ak_mon``. A request is a one-cycle pulse that uses up one of the
+clusterizer's ``AK_MASK_CREDITS`` (4) credits, and ``ak_mon_mask`` queues it
+in a port queue of the same depth, so a queue never refuses a request. Every
+signal of the port leaves a register, and no path passes through either unit
+in one cycle.
+
+========================= ====== =============================================
+Signal                    Width  Meaning
+========================= ====== =============================================
+``ak_mask_req``           1      one read, sent while a credit is left
+``ak_mask_addr``          13     ``{device[1:0], device[5:2], column,
+                                 row[7:6]}``, bank first, with the request
+``ak_mask_gnt``           1      one credit back, in the cycle after the bank
+                                 took the read
+``ak_mask_rvalid``        1      the answer, ``AK_MASK_ANSWER_DELAY`` (2)
+                                 cycles after its credit
+``ak_mask_rdata``         64     corrected mask word
+``ak_mask_corr``          1      corrected error in the word
+``ak_mask_unc``           1      uncorrectable error in the word
+``ak_mask_flush``         1      a bank write in this cycle, shared by all
+                                 ports. The clusterizers drop the word they
+                                 reuse.
+========================= ====== =============================================
+
+Each bank takes one read per cycle from the heads of the port queues, round
+robin, after the table port. A credit returns three cycles after it was spent
+when the bank is free, so four credits keep one read per cycle going on one
+port. ``make front-port-paths`` lists every path from an input to an output
+port of ``ak_prs``, ``ak_clu``, ``ak_link`` and ``ak_mon`` and fails on one
+through the mask port.
+
 Shared inputs
 =============
 

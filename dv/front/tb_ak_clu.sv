@@ -18,7 +18,7 @@ module tb_ak_clu;
   logic [AK_PITEM_W-1:0] prs_data = '0;
   logic mask_req;
   logic [12:0] mask_addr;
-  logic mask_gnt;
+  logic mask_gnt = 1'b0;
   logic gnt_roll = 1'b0;
   logic mask_rvalid;
   logic [63:0] mask_rdata;
@@ -116,48 +116,51 @@ module tb_ak_clu;
     end
   end
 
-  // Model mask port: grants after a random delay, data three cycles later
+  // Model mask port: queue each request, take it after a random delay, return the credit in the next
+  // cycle and the data three cycles after the take
   logic [2:0] rv_pipe;
   logic [63:0] rd_pipe[3];
   logic [1:0] fl_pipe[3];
   logic [63:0] idle_rdata;
+  logic [12:0] port_queue[$];
 
-  // Grant at random, or with gnt_wait set, gnt_wait cycles after the read was queued
+  // Take at random, or with gnt_wait set, gnt_wait cycles after the item was queued in the clusterizer
   int gnt_wait = -1;
   int req_age[$];
-  assign mask_gnt = mask_req && ((gnt_wait >= 0) ? (req_age.size() != 0 && req_age[0] >= gnt_wait) : gnt_roll);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_age.delete();
-    end else begin
-      if (mask_req && mask_gnt) void'(req_age.pop_front());
-      foreach (req_age[i]) req_age[i]++;
-      if (u_dut.take_s1 && u_dut.issue_s1) req_age.push_back(0);
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       gnt_roll <= 1'b0;
+      mask_gnt <= 1'b0;
       rv_pipe <= '0;
+      port_queue.delete();
+      req_age.delete();
     end else begin
       automatic int gnt_draw = port_random.draw(100);
       automatic logic [63:0] upset = 64'(port_random.next());
       automatic int flush_roll = port_random.draw(1000);
+      automatic bit take = port_queue.size() != 0 && ((gnt_wait >= 0) ? req_age[0] >= gnt_wait : gnt_roll);
       gnt_roll <= gnt_draw < gnt_pct;
       idle_rdata <= 64'(port_random.next());
-      rv_pipe <= {rv_pipe[1:0], mask_req && mask_gnt};
+      mask_gnt <= take;
+      rv_pipe <= {rv_pipe[1:0], take};
       rd_pipe[2] <= rd_pipe[1];
       rd_pipe[1] <= rd_pipe[0];
       fl_pipe[2] <= fl_pipe[1];
       fl_pipe[1] <= fl_pipe[0];
-      if (mask_req && mask_gnt) begin
+      if (mask_req && port_queue.size() >= AK_MASK_CREDITS)
+        fail($sformatf("request %h beyond the %0d credits", mask_addr, AK_MASK_CREDITS));
+      if (take) begin
+        automatic logic [12:0] addr = port_queue.pop_front();
+        void'(req_age.pop_front());
         lookups++;
-        reads_at[mask_addr]++;
-        rd_pipe[0] <= ecc_kind[mask_addr] == 2 ? mask_mem[mask_addr] ^ upset : mask_mem[mask_addr];
-        fl_pipe[0] <= 2'(ecc_kind[mask_addr]);
+        reads_at[addr]++;
+        rd_pipe[0] <= ecc_kind[addr] == 2 ? mask_mem[addr] ^ upset : mask_mem[addr];
+        fl_pipe[0] <= 2'(ecc_kind[addr]);
       end
+      foreach (req_age[i]) req_age[i]++;
+      if (u_dut.take_s1 && u_dut.issue_s1) req_age.push_back(0);
+      if (mask_req) port_queue.push_back(mask_addr);
       mask_flush <= flush_now || (flush_roll < flush_pct);
     end
   end

@@ -387,8 +387,10 @@ module tb_ak_clu_load;
 
   always @(posedge clk) lb_ready <= '1;
 
-  // Count the reads of every link, and measure the grant wait by bank and the cycles each link is held back
-  int port_wait[LINKS];
+  // Count the reads of every link, and measure the wait of each read in the mask's port queue by bank and the
+  // cycles each link is held back. The credit comes back two cycles after a request sent to an idle bank.
+  int sent_at[LINKS][$];
+  int sent_bank[LINKS][$];
   longint bank_reads[4];
   longint bank_wait[4];
   int bank_worst[4];
@@ -399,18 +401,20 @@ module tb_ak_clu_load;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int l = 0; l < LINKS; l++) begin
-        automatic int bank = int'(mask_addr[l*13+11+:2]);
-        if (mask_req[l] && mask_gnt[l]) begin
-          links[l].got_reads++;
+        if (mask_gnt[l]) begin
+          automatic int wait_cycles = cycle - sent_at[l].pop_front() - 2;
+          automatic int bank = sent_bank[l].pop_front();
           if (measure) begin
             bank_reads[bank]++;
-            bank_wait[bank] += port_wait[l];
-            if (port_wait[l] > bank_worst[bank]) bank_worst[bank] = port_wait[l];
-            if (port_wait[l] > 3) bank_late[bank]++;
+            bank_wait[bank] += wait_cycles;
+            if (wait_cycles > bank_worst[bank]) bank_worst[bank] = wait_cycles;
+            if (wait_cycles > 3) bank_late[bank]++;
           end
-          port_wait[l] = 0;
-        end else if (mask_req[l]) begin
-          port_wait[l]++;
+        end
+        if (mask_req[l]) begin
+          links[l].got_reads++;
+          sent_at[l].push_back(cycle);
+          sent_bank[l].push_back(int'(mask_addr[l*13+11+:2]));
         end
         if (measure && prs_valid[l] && !prs_ready[l]) held[l]++;
       end
@@ -474,7 +478,7 @@ module tb_ak_clu_load;
     repeat (20) @(posedge clk);
     measure = 1'b0;
     for (int b = 0; b < 4; b++)
-      $display("[load] bank %0d: %0d reads, %.3f per cycle, mean grant wait %.2f cycles, worst %0d, %0d waited over 3",
+      $display("[load] bank %0d: %0d reads, %.3f per cycle, mean queue wait %.2f cycles, worst %0d, %0d waited over 3",
                b, bank_reads[b], real'(bank_reads[b]) / real'(cycle - start),
                real'(bank_wait[b]) / real'(bank_reads[b] > 0 ? bank_reads[b] : 1), bank_worst[b], bank_late[b]);
     for (int l = 0; l < LINKS; l++) begin

@@ -103,10 +103,11 @@ module tb_ak_mon_mask;
     return {index[8:7], index[12:9], index[6:0]};
   endfunction
 
-  // Lookup ports with random addresses, checked against the reference
+  // Lookup ports with random addresses, one read at a time, checked against the reference
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic req_q;
     logic [12:0] addr_q;
+    bit sent;
     bit pending;
     int due;
     logic [63:0] expect_data;
@@ -122,8 +123,10 @@ module tb_ak_mon_mask;
     always @(posedge clk) begin
       if (!rst_n) begin
         req_q <= 1'b0;
+        sent = 0;
         pending = 0;
       end else begin
+        req_q <= 1'b0;
         if (mask_rvalid[p]) begin
           logic [63:0] got;
           got = mask_rdata[p*64+:64];
@@ -135,19 +138,22 @@ module tb_ak_mon_mask;
           pending = 0;
           lookups++;
         end
-        if (req_q && mask_gnt[p]) begin
-          req_q <= 1'b0;
+        if (mask_gnt[p]) begin
+          if (!sent) fail($sformatf("port %0d: credit returned with no request queued", p));
+          sent = 0;
           pending = 1;
-          due = cycle + AK_MASK_READ_LATENCY;
+          due = cycle + AK_MASK_ANSWER_DELAY;
           expect_data = ref_mem[addr_q];
           alt_data = old_mem[addr_q];
           racy = (cycle - written_at[addr_q]) < RACE;
-        end else if (!req_q && !pending && p == 9 && direct_go) begin
+        end else if (!sent && !pending && p == 9 && direct_go) begin
           req_q <= 1'b1;
+          sent = 1;
           addr_q <= direct_addr;
           direct_go = 0;
-        end else if (!req_q && !pending && port_random.draw(100) < ports_pct) begin
+        end else if (!sent && !pending && port_random.draw(100) < ports_pct) begin
           req_q <= 1'b1;
+          sent = 1;
           addr_q <= (port_random.draw(4) == 0) ? 13'(port_random.next()) : 13'(port_random.draw(64));
         end
       end

@@ -46,3 +46,10 @@ TESTS += front_clu_load_reads
 front_clu_load_reads_TOP   := tb_ak_clu_load
 front_clu_load_reads_FILES := $(front_clu_load_FILES)
 front_clu_load_reads_ARGS  := +reads
+
+# No combinational path through the mask lookup port of ak_clu, ak_link or ak_mon
+.PHONY: front-port-paths
+ELAB_EXTRA += front-port-paths
+
+front-port-paths:
+	@dv/front/port_paths.sh

@@ -29,7 +29,8 @@ module ak_clu_sva (
     input logic [3:0] item_count,
     input logic [3:0] request_count,
     input logic [3:0] answer_count,
-    input logic [1:0] inflight_q,
+    input logic [3:0] inflight_q,
+    input logic [2:0] credit_q,
     input logic open_q,
     input logic [2:0] open_size_q,
     input logic out_valid_s2,
@@ -49,12 +50,14 @@ module ak_clu_sva (
   // Handshakes
   a_in_held: assert property (ak_prs_valid && !ak_prs_ready |=> ak_prs_valid && $stable(ak_prs_data));
   a_out_held: assert property (ak_lb_valid && !ak_lb_ready |=> ak_lb_valid && $stable(ak_lb_data));
-  a_req_held: assert property (ak_mask_req && !ak_mask_gnt |=> ak_mask_req && $stable(ak_mask_addr));
-  a_gnt_needs_req: assert property (ak_mask_gnt |-> ak_mask_req);
 
-  // Fixed read latency, and no answer without a read
-  a_read_latency: assert property (ak_mask_req && ak_mask_gnt |-> ##AK_MASK_READ_LATENCY ak_mask_rvalid);
-  a_answer_granted: assert property (ak_mask_rvalid |-> $past(ak_mask_req && ak_mask_gnt, AK_MASK_READ_LATENCY));
+  // Requests against credits, and every credit back before its answer
+  a_req_credit: assert property (ak_mask_req |-> credit_q != 3'd0);
+  a_credit_bound: assert property (credit_q <= 3'(AK_MASK_CREDITS));
+  a_gnt_owed: assert property (ak_mask_gnt |-> credit_q < 3'(AK_MASK_CREDITS));
+  a_credits_held: assert property (int'(credit_q) + int'(inflight_q) >= AK_MASK_CREDITS);
+  a_answer_delay: assert property (ak_mask_gnt |-> ##AK_MASK_ANSWER_DELAY ak_mask_rvalid);
+  a_answer_credited: assert property (ak_mask_rvalid |-> $past(ak_mask_gnt, AK_MASK_ANSWER_DELAY));
   a_answer_in_flight: assert property (ak_mask_rvalid |-> answer_take);
 
   // Queue room
@@ -62,7 +65,7 @@ module ak_clu_sva (
   a_answer_room: assert property (answer_take |-> answer_count < 4'(AK_CLU_QUEUE_DEPTH));
   a_word_ready: assert property (head_advance && head_issue |-> answer_valid);
 
-  // Every queued issuing item owns exactly one request, read or answer
+  // Every queued issuing item owns exactly one queued request, read in flight or answer
   int issuing;
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) issuing <= 0;
@@ -73,7 +76,7 @@ module ak_clu_sva (
 
   // Per-link order: shadow addresses from issue to use
   logic [12:0] shadow[32];
-  logic [4:0] issue_ptr, grant_ptr, answer_ptr, use_ptr;
+  logic [4:0] issue_ptr, send_ptr, answer_ptr, use_ptr;
   logic [12:0] word_addr;
   logic word_valid;
   wire [12:0] head_addr = {head_item[AK_CLU_DEV_LSB+:2], head_item[AK_CLU_DEV_LSB+2+:4],
@@ -83,7 +86,7 @@ module ak_clu_sva (
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       issue_ptr <= '0;
-      grant_ptr <= '0;
+      send_ptr <= '0;
       answer_ptr <= '0;
       use_ptr <= '0;
       word_valid <= 1'b0;
@@ -92,13 +95,13 @@ module ak_clu_sva (
         shadow[issue_ptr] <= addr_s1;
         issue_ptr <= issue_ptr + 1'b1;
       end
-      if (ak_mask_req && ak_mask_gnt) begin
-        a_grant_order: assert (grant_ptr != issue_ptr && ak_mask_addr == shadow[grant_ptr])
-          else $error("ak_clu_sva: request %h granted out of issue order", ak_mask_addr);
-        grant_ptr <= grant_ptr + 1'b1;
+      if (ak_mask_req) begin
+        a_send_order: assert (send_ptr != issue_ptr && ak_mask_addr == shadow[send_ptr])
+          else $error("ak_clu_sva: request %h sent out of issue order", ak_mask_addr);
+        send_ptr <= send_ptr + 1'b1;
       end
       if (answer_take) begin
-        a_answer_once: assert (answer_ptr != grant_ptr) else $error("ak_clu_sva: answer with no grant");
+        a_answer_once: assert (answer_ptr != send_ptr) else $error("ak_clu_sva: answer with no request");
         answer_ptr <= answer_ptr + 1'b1;
       end
       if (head_advance && head_issue) begin
@@ -178,6 +181,7 @@ bind ak_clu ak_clu_sva u_ak_clu_sva (
     .request_count(request_count),
     .answer_count(answer_count),
     .inflight_q(inflight_q),
+    .credit_q(credit_q),
     .open_q(open_q),
     .open_size_q(open_size_q),
     .out_valid_s2(out_valid_s2),

@@ -6,6 +6,9 @@ module ak_mon_mask_sva (
     input logic [16*13-1:0] ak_mask_addr,
     input logic [15:0] ak_mask_gnt,
     input logic [15:0] ak_mask_rvalid,
+    input logic [15:0] queue_valid,
+    input logic [15:0] queue_take,
+    input logic [4*16-1:0] bank_gnt,
     input logic ak_tbl_req,
     input logic ak_tbl_ack,
     input logic ak_mask_flush,
@@ -27,19 +30,25 @@ module ak_mon_mask_sva (
   endclocking
   default disable iff (!ak_rst_n);
 
-  // Lookup ports
+  // Lookup ports: a request per credit, the credit back from a register, then the answer
   for (genvar p = 0; p < 16; p++) begin : g_port
-    a_gnt_needs_req: assert property (ak_mask_gnt[p] |-> ak_mask_req[p]);
-    a_req_held: assert property (ak_mask_req[p] && !ak_mask_gnt[p] |=> ak_mask_req[p]);
-    a_addr_held: assert property (ak_mask_req[p] && !ak_mask_gnt[p] |=> $stable(ak_mask_addr[p*13+:13]));
-    a_read_latency: assert property (ak_mask_gnt[p] |-> ##AK_MASK_READ_LATENCY ak_mask_rvalid[p]);
-    a_rvalid_granted: assert property (ak_mask_rvalid[p] |-> $past(ak_mask_gnt[p], AK_MASK_READ_LATENCY));
+    int owed;
+    always @(posedge ak_clk or negedge ak_rst_n) begin
+      if (!ak_rst_n) owed <= 0;
+      else owed <= owed + int'(ak_mask_req[p]) - int'(ak_mask_gnt[p]);
+    end
+    a_within_credits: assert property (owed <= AK_MASK_CREDITS);
+    a_gnt_owed: assert property (ak_mask_gnt[p] |-> owed > 0);
+    a_gnt_registered: assert property (ak_mask_gnt[p] == $past(queue_take[p]));
+    a_take_queued: assert property (queue_take[p] |-> queue_valid[p]);
+    a_answer_delay: assert property (ak_mask_gnt[p] |-> ##AK_MASK_ANSWER_DELAY ak_mask_rvalid[p]);
+    a_rvalid_granted: assert property (ak_mask_rvalid[p] |-> $past(ak_mask_gnt[p], AK_MASK_ANSWER_DELAY));
 
-    // A waiting request is granted within two rounds once the sweep is done
+    // A queued request is taken within two rounds once the sweep is done
     int waited;
     always @(posedge ak_clk or negedge ak_rst_n) begin
       if (!ak_rst_n) waited <= 0;
-      else if (ak_mask_req[p] && !ak_mask_gnt[p] && ak_mask_ready) waited <= waited + 1;
+      else if (queue_valid[p] && !queue_take[p] && ak_mask_ready) waited <= waited + 1;
       else waited <= 0;
     end
     a_granted_in_time: assert property (waited < 32);
@@ -50,11 +59,7 @@ module ak_mon_mask_sva (
 
   // Each bank serves one lookup per cycle
   for (genvar b = 0; b < 4; b++) begin : g_bank
-    logic [15:0] granted;
-    always_comb begin
-      for (int p = 0; p < 16; p++) granted[p] = ak_mask_gnt[p] && ak_mask_addr[p*13+11+:2] == 2'(b);
-    end
-    a_one_grant: assert property ($onehot0(granted));
+    a_one_grant: assert property ($onehot0(bank_gnt[b*16+:16]));
   end
 
   // A scrub write-back never follows a table write of its word since the scrub read
@@ -79,7 +84,7 @@ module ak_mon_mask_sva (
   end
 
   // Sweep
-  a_no_gnt_in_sweep: assert property (!ak_mask_ready |-> ak_mask_gnt == '0);
+  a_no_gnt_in_sweep: assert property (!ak_mask_ready |-> queue_take == '0 && ak_mask_gnt == '0);
   a_no_ack_in_sweep: assert property (!ak_mask_ready |-> !ak_tbl_ack);
   a_ready_stays: assert property (ak_mask_ready |=> ak_mask_ready);
 
@@ -114,6 +119,9 @@ bind ak_mon_mask ak_mon_mask_sva u_ak_mon_mask_sva (
     .ak_mask_addr(ak_mask_addr),
     .ak_mask_gnt(ak_mask_gnt),
     .ak_mask_rvalid(ak_mask_rvalid),
+    .queue_valid(queue_valid),
+    .queue_take(queue_take),
+    .bank_gnt(bank_gnt),
     .ak_tbl_req(ak_tbl_req),
     .ak_tbl_ack(ak_tbl_ack),
     .ak_mask_flush(ak_mask_flush),

@@ -34,7 +34,9 @@ module ak_clu (
   localparam [COUNT_W-1:0] FULL_SIZE = AK_NPH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam integer QUEUE_COUNT_W = $clog2(AK_CLU_QUEUE_DEPTH + 1);
-  localparam integer INFLIGHT_W = 2;
+  localparam integer INFLIGHT_W = QUEUE_COUNT_W;
+  localparam integer CREDIT_W = $clog2(AK_MASK_CREDITS + 1);
+  localparam [CREDIT_W-1:0] CREDITS = AK_MASK_CREDITS[CREDIT_W-1:0];
   localparam integer ANSWER_W = AK_MASK_WORD_W + 2;
 
   input wire ak_clk;
@@ -91,6 +93,7 @@ module ak_clu (
   reg word_corr_q;
   reg word_unc_q;
   reg [INFLIGHT_W-1:0] inflight_q;
+  reg [CREDIT_W-1:0] credit_q;
   reg hold_q;
 
   // Masked item between lookup and join
@@ -179,7 +182,10 @@ module ak_clu (
   wire head_corr = head_issue ? answer_entry[ANSWER_W-1] : word_corr_q;
   wire head_unc = head_issue ? answer_entry[ANSWER_W-2] : word_unc_q;
 
-  // Queue the requests, the head being the port
+  // Queue the requests and send the head while a credit is left
+  wire request_valid;
+  wire credit_ok = (credit_q != {CREDIT_W{1'b0}});
+
   ak_fifo #(
       .WIDTH(AK_MASK_PORT_ADDR_W),
       .DEPTH(AK_CLU_QUEUE_DEPTH)
@@ -189,15 +195,24 @@ module ak_clu (
       .ak_in_valid(take_s1 && issue_s1),
       .ak_in_ready(request_room),
       .ak_in_data(addr_s1),
-      .ak_out_valid(ak_mask_req),
-      .ak_out_ready(ak_mask_gnt),
+      .ak_out_valid(request_valid),
+      .ak_out_ready(credit_ok),
       .ak_out_data(ak_mask_addr),
       .ak_count(request_count)
   );
 
+  assign ak_mask_req = request_valid && credit_ok;
+
+  // Count the credits. A credit comes back on ak_mask_gnt once the mask has taken the read from its
+  // queue, so the request leaves here without waiting on any signal of the mask. A credit beyond
+  // the full count, as after a reset of this unit alone, is dropped.
+  wire credit_back = ak_mask_gnt && (credit_q != CREDITS);
+  wire [CREDIT_W-1:0] credit_next = credit_q - {{(CREDIT_W - 1) {1'b0}}, ak_mask_req} +
+      {{(CREDIT_W - 1) {1'b0}}, credit_back};
+
   // Ignore an answer with no read in flight, as after a reset of this unit alone
   wire answer_take = ak_mask_rvalid && (inflight_q != {INFLIGHT_W{1'b0}});
-  wire [INFLIGHT_W-1:0] inflight_next = inflight_q + {{(INFLIGHT_W - 1) {1'b0}}, ak_mask_req && ak_mask_gnt} -
+  wire [INFLIGHT_W-1:0] inflight_next = inflight_q + {{(INFLIGHT_W - 1) {1'b0}}, ak_mask_req} -
       {{(INFLIGHT_W - 1) {1'b0}}, answer_take};
 
   // Queue the answers in issue order
@@ -216,15 +231,17 @@ module ak_clu (
       .ak_count(answer_count)
   );
 
-  // Track the tag and the reads in flight
+  // Track the tag, the credits and the reads in flight
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       tag_valid_q <= 1'b0;
       tag_q <= {AK_MASK_PORT_ADDR_W{1'b0}};
       inflight_q <= {INFLIGHT_W{1'b0}};
+      credit_q <= CREDITS;
       hold_q <= 1'b0;
     end else begin
       inflight_q <= inflight_next;
+      credit_q <= credit_next;
       hold_q <= ak_resync_hold;
       if (ak_mask_flush) begin
         tag_valid_q <= 1'b0;

@@ -1,6 +1,6 @@
 // Front-end stream definitions
 //
-// Included inside ak_prs, ak_clu and their checkers after ak_pdc_defs.vh.
+// Included inside ak_prs, ak_clu, ak_mon_mask and their checkers after ak_pdc_defs.vh.
 
 // Parser items: {type, group, payload}
 // A pixel hit or group uses the cluster record fields AK_CLU_CN_LSB to
@@ -15,11 +15,15 @@ localparam integer AK_PITEM_HIT_W = 47;
 // clusterizer closes its open cluster on it and sends nothing for it.
 localparam integer AK_PITEM_QUIET_BIT = 46;
 
-// Mask lookup port
+// Mask lookup port. A request is a one-cycle pulse sent against a credit, and the
+// mask queues it per link. ak_mask_gnt returns the credit from a register in the
+// cycle after the bank takes the read, and the answer follows it after
+// AK_MASK_ANSWER_DELAY cycles.
 localparam integer AK_MASK_PORT_ADDR_W = 13;
 localparam integer AK_MASK_WORD_W = 64;
-localparam integer AK_MASK_READ_LATENCY = 3;
+localparam integer AK_MASK_CREDITS = 4;
+localparam integer AK_MASK_ANSWER_DELAY = 2;
 
-// Clusterizer lookup queues: items taken, requests not granted and answers
-// not used, each deep enough for a round trip with three cycles of grant wait
+// Clusterizer lookup queues: items taken, requests not sent and answers not
+// used, each deep enough for a round trip with three cycles of grant wait
 localparam integer AK_CLU_QUEUE_DEPTH = 8;

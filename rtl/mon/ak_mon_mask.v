@@ -32,6 +32,7 @@ module ak_mon_mask (
   // Keep the shared definitions that this unit does not use quiet
   /* verilator lint_off UNUSEDPARAM */
   `include "ak_pdc_defs.vh"
+  `include "ak_front_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer PORTS = AK_LINKS;
@@ -63,7 +64,7 @@ module ak_mon_mask (
   input wire [15:0] ak_cfg_scrub_interval;
   input wire [PORTS-1:0] ak_mask_req;
   input wire [PORTS*ADDR_W-1:0] ak_mask_addr;
-  output wire [PORTS-1:0] ak_mask_gnt;
+  output reg [PORTS-1:0] ak_mask_gnt;
   output wire [PORTS-1:0] ak_mask_rvalid;
   output wire [PORTS*DATA_W-1:0] ak_mask_rdata;
   output wire [PORTS-1:0] ak_mask_corr;
@@ -111,6 +112,11 @@ module ak_mon_mask (
   wire [AK_BANKS-1:0] bank_unc;
   wire [AK_BANKS*AK_MASK_ADDR_W-1:0] bank_addr;
   wire [AK_BANKS-1:0] bank_read_valid;
+
+  // Port queues
+  wire [PORTS-1:0] queue_valid;
+  wire [PORTS*ADDR_W-1:0] queue_addr;
+  wire [PORTS-1:0] queue_take;
 
   assign ak_mask_ready = ready_q;
   assign ak_tbl_ack = (tbl_state_q == TBL_ACK);
@@ -176,9 +182,35 @@ module ak_mon_mask (
     end
   end
 
-  // Serve each bank
+  // Queue the requests of each port. The clusterizer sends no more than its credits, so a
+  // queue never refuses a request.
   genvar b;
   genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : u_queue
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire room;
+      wire [$clog2(AK_MASK_CREDITS + 1)-1:0] count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ak_fifo #(
+          .WIDTH(ADDR_W),
+          .DEPTH(AK_MASK_CREDITS)
+      ) u_fifo (
+          .ak_clk(ak_clk),
+          .ak_rst_n(ak_rst_n),
+          .ak_in_valid(ak_mask_req[p]),
+          .ak_in_ready(room),
+          .ak_in_data(ak_mask_addr[p*ADDR_W+:ADDR_W]),
+          .ak_out_valid(queue_valid[p]),
+          .ak_out_ready(queue_take[p]),
+          .ak_out_data(queue_addr[p*ADDR_W+:ADDR_W]),
+          .ak_count(count)
+      );
+    end
+  endgenerate
+
+  // Serve each bank
   generate
     for (b = 0; b < AK_BANKS; b = b + 1) begin : u_bank
       localparam [AK_BANK_W-1:0] BANK = b;
@@ -196,8 +228,8 @@ module ak_mon_mask (
       wire [AK_MASK_ADDR_W-1:0] scrub_evt_addr_unused;
 
       for (p = 0; p < PORTS; p = p + 1) begin : u_port
-        wire [ADDR_W-1:0] addr = ak_mask_addr[p*ADDR_W+:ADDR_W];
-        assign lookup_req[p] = ak_mask_req[p] && ready_q && (addr[ADDR_W-1-:AK_BANK_W] == BANK);
+        wire [ADDR_W-1:0] addr = queue_addr[p*ADDR_W+:ADDR_W];
+        assign lookup_req[p] = queue_valid[p] && ready_q && (addr[ADDR_W-1-:AK_BANK_W] == BANK);
         assign lookup_words[p*AK_MASK_ADDR_W+:AK_MASK_ADDR_W] = addr[AK_MASK_ADDR_W-1:0];
       end
 
@@ -389,7 +421,7 @@ module ak_mon_mask (
   // Return lookups to their ports
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : u_return
-      reg gnt;
+      reg take;
       reg rvalid;
       reg [DATA_W-1:0] rdata;
       reg corr;
@@ -397,13 +429,13 @@ module ak_mon_mask (
       integer i;
 
       always @(*) begin
-        gnt = 1'b0;
+        take = 1'b0;
         rvalid = 1'b0;
         rdata = {DATA_W{1'b0}};
         corr = 1'b0;
         unc = 1'b0;
         for (i = 0; i < AK_BANKS; i = i + 1) begin
-          gnt = gnt | bank_gnt[i*PORTS+p];
+          take = take | bank_gnt[i*PORTS+p];
           rvalid = rvalid | bank_rvalid[i*PORTS+p];
           rdata = rdata | (bank_rvalid[i*PORTS+p] ? bank_rdata[i*DATA_W+:DATA_W] : {DATA_W{1'b0}});
           corr = corr | (bank_rvalid[i*PORTS+p] && bank_corr[i]);
@@ -411,13 +443,22 @@ module ak_mon_mask (
         end
       end
 
-      assign ak_mask_gnt[p] = gnt;
+      assign queue_take[p] = take;
       assign ak_mask_rvalid[p] = rvalid;
       assign ak_mask_rdata[p*DATA_W+:DATA_W] = rdata;
       assign ak_mask_corr[p] = corr;
       assign ak_mask_unc[p] = unc;
     end
   endgenerate
+
+  // Return a credit for every read taken from a port queue
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      ak_mask_gnt <= {PORTS{1'b0}};
+    end else begin
+      ak_mask_gnt <= queue_take;
+    end
+  end
 
   // Flush the clusterizer tags in the cycle of the RAM write, so that an item
   // taken from then on issues a read granted after the write
