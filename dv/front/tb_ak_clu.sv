@@ -279,6 +279,10 @@ module tb_ak_clu;
     logic [7:0] row = it[AK_CLU_ROW_LSB+:8];
     logic [15:0] ph = it[AK_CLU_PH_LSB+:16];
     count_reads(it);
+    if (t == AK_LBEAT_FRAME_END && it[AK_PITEM_QUIET_BIT]) begin
+      close_open(0);
+      return;
+    end
     if (t != AK_LBEAT_CLUSTER) begin
       logic [AK_LBEAT_W-1:0] b = '0;
       close_open(t == AK_LBEAT_ERROR);
@@ -512,6 +516,23 @@ module tb_ak_clu;
     gnt_wait = -1;
   endtask
 
+  // A quiet frame end closes the open cluster, so a hit of the next frame opens a new one, and is not sent on
+  task automatic quiet_ends();
+    logic [AK_PITEM_W-1:0] quiet = tok(AK_LBEAT_FRAME_END, 12'd11, 12'd11, 16'h0);
+    quiet[AK_PITEM_QUIET_BIT] = 1'b1;
+    drain();
+    mask_mem[word_index(6'd1, 5'd2, 8'd20)] = '0;
+    for (int k = 0; k < 20; k++) begin
+      push(hit(12'd10, 6'd1, 5'd2, 8'(20 + 2 * (k % 10)), 16'd1, 0));
+      push(hit(12'd10, 6'd1, 5'd2, 8'(21 + 2 * (k % 10)), 16'd2, 0));
+      push(quiet);
+      if (k % 2 == 0) push(quiet);
+    end
+    push(hit(12'd10, 6'd1, 5'd2, 8'd40, 16'd3, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd11, 12'd11, 16'h0));
+    drain();
+  endtask
+
   // One hit word per cycle when every item needs a new word
   task automatic throughput_misses();
     int span, lookups_before;
@@ -670,6 +691,10 @@ module tb_ak_clu;
     report("throughput");
     throughput_misses();
     report("throughput with misses");
+    if (!reads_mode) begin
+      quiet_ends();
+      report("quiet frame ends");
+    end
 
     $display("[clu] random frames with a random mask");
     fill_mask(8, 5, 3);
