@@ -38,6 +38,7 @@ module ak_mon_mask (
   localparam integer PORTS = AK_LINKS;
   localparam integer ADDR_W = AK_BANK_W + AK_MASK_ADDR_W;
   localparam integer DATA_W = 64;
+  localparam integer QUEUE_COUNT_W = $clog2(AK_MASK_CREDITS + 1);
   localparam integer LOG_W = 38;
   localparam integer TBL_SEL_W = 3;
   localparam integer TBL_IDX_W = 24;
@@ -190,7 +191,7 @@ module ak_mon_mask (
     for (p = 0; p < PORTS; p = p + 1) begin : u_queue
       /* verilator lint_off UNUSEDSIGNAL */
       wire room;
-      wire [$clog2(AK_MASK_CREDITS + 1)-1:0] count;
+      wire [QUEUE_COUNT_W-1:0] count;
       /* verilator lint_on UNUSEDSIGNAL */
 
       ak_fifo #(
