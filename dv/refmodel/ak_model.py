@@ -305,6 +305,7 @@ class Model:
         self.close_windows()
         self.swaps()
         self.write()
+        self.window_changes()
         self.trigger_timing()
         self.store()
         self.trigger()
@@ -520,6 +521,36 @@ class Model:
                     crossing.may |= item.flags
         self.counters["late_hits"] = late
         self.progress(f"[model] writer: {stored} hits stored, {late} late, {ambiguous} timing-dependent")
+
+    # The interface reference does not say from which crossing a write of WINDOW in traffic takes effect, so
+    # every crossing open at such a write is left undecided. Its records are listed as the links sent them
+    # up to their frame ends: a crossing that closes without the incomplete flag must hold all of them.
+    def window_changes(self):
+        self.window_sent = {}
+        window = self.config["window"]
+        timeline = self.timeline
+        for index in range(1, len(window.cycles)):
+            cycle = window.cycles[index]
+            era = timeline.era_at(cycle)
+            if window.values[index] == window.values[index - 1] or era is None \
+                    or timeline.current(cycle) <= era.base:
+                continue
+            for absolute, crossing in self.crossings.items():
+                if crossing.tick <= cycle + TICK_DELAY and crossing.hi >= cycle \
+                        and timeline.era_of.get(absolute) is era:
+                    crossing.wild = True
+                    crossing.notes.append(f"open at the WINDOW write at cycle {cycle}")
+                    self.window_sent.setdefault(absolute, [])
+        for item in self.items:
+            if not isinstance(item, Cluster) or item.crossing not in self.window_sent:
+                continue
+            if item.cycle > self.complete[item.link].get(item.crossing, NEVER):
+                continue
+            entry, _, _, _ = self.tables.xlt_lookup(item.crossing, item.device, item.column, item.cycle)
+            self.window_sent[item.crossing].append(translate(entry, item))
+        if self.window_sent:
+            self.progress(f"[model] window: {len(self.window_sent)} crossings open at a WINDOW write, "
+                          f"{sum(map(len, self.window_sent.values()))} records sent to them")
 
     # Stalls of the zone outputs, each as its start and the cycle by which the writer has caught up
     def stall_windows(self):
@@ -884,6 +915,7 @@ class Model:
         ranges = [[item.cycle, item.link, item.first, item.last, item.flags] for item in self.items
                   if isinstance(item, Token) and item.kind == "range"]
         return {"notes": self.notes, "apb": self.apb, "counters": self.counters, "ranges": ranges,
+                "window_sent": {absolute: sorted(records) for absolute, records in self.window_sent.items()},
                 "quarantines": self.quarantine.chains, "ecc_reads": self.ecc_reads,
                 "links": self.link_counters, "crossings": crossings, "events": self.events,
                 "clusters": clusters}
