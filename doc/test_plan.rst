@@ -880,6 +880,54 @@ Test                   Stimulus                                       Cover poin
                        fill the gaps between those of link 0
 ====================== ============================================== ============================================== ==================================================
 
+Writer lag past the crossing range, WINDOW changes and rejected markers
+=======================================================================
+
+These cases live in ``dv/e2e/ak_e2e_window_cases.svh`` and are checked by
+``dv/e2e/ak_e2e_window_check.py``. The file claims its test names when the
+testbench starts and runs each case beside the main traffic loop, so the
+testbench needs only its include line. The case process runs the model itself
+once the logs are closed and then its checker.
+
+The checker names crossings by counting end markers, because every crossing
+ends with exactly one end marker on each zone in order, and a lag past 4,096
+crossings repeats every crossing id four times. ``top_lag_wrap`` stops the
+strobe once the zones have run 400 crossings after the release, so the lag can
+only fall, and it bounds the catch-up by the gap of the interface reference
+(Writer lag) between end markers. It then waits ``(1024 - L) * 72`` cycles,
+after which the expiry engine has passed every crossing of age ``L + 1`` or
+more. For the first ``1023 - L`` crossings after the strobe resumes, a close
+cannot wait for the engine, so the end-marker bound applies to them.
+
+The reference does not say from which crossing a write of ``WINDOW`` takes
+effect. The model therefore leaves every crossing that is open at such a
+write undecided and lists the records that the links sent to it before their
+frame ends. A crossing that closes without the incomplete flag must hold all
+of them. ``top_window_lower_sva`` runs the same case in the build with every
+unit checker bound, where no checker may fire.
+
+====================== ============================================== ============================================== ==================================================
+Test                   Stimulus                                       Cover points                                   Pass criteria
+====================== ============================================== ============================================== ==================================================
+``top_lag_wrap``       One link of empty frames at period 8, zone     writer lag past 4,096 crossings, catch-up      the lag above 4,096 at the release, end markers
+                       outputs stalled for 4,200 crossings, released  across the crossing range, expiry engine       of the catch-up at most ``56 + 2 * STARVE_LIMIT``
+                       for good, 400 more crossings, strobe stopped   pacing the writer                              cycles apart plus one per record, every crossing
+                       until the writer has caught up, then 200                                                      up to the stop closed, ``ak_busy_o`` and
+                       crossings with accepts of ages 2 to 12                                                        ``STATUS.L1_BUSY`` low after the catch-up,
+                                                                                                                     end markers within ``(W + 1) P + 64`` and
+                                                                                                                     unflagged, every accept a full event within the
+                                                                                                                     readout bound
+``top_window_lower``   Sixteen links at 0.6 cluster per crossing,     WINDOW write while crossings are open, incom-  no record that a link did not send, every
+                       period 16, eight times: links stopped after a  plete flag from a shorter window               crossing open at a write that closes without the
+                       strobe, ``WINDOW`` lowered to 1, 3 or 2 30 to                                                 incomplete flag holds every record sent to it
+                       40 cycles later, restored, links restarted                                                    before its links' frame ends, comparison passes
+``top_adopt_reject``   Link 7 alone in fixed single mode at period    open cluster at the end of a frame whose       each cluster stored in its crossing, which closes
+                       24, W 4, markers naming the crossing two       marker adopt mode rejects                      incomplete, ``LATE_HITS`` equal to the model's
+                       ahead, four times a two-hit cluster in frame                                                  (0), comparison passes
+                       ``s``, eight empty frames and a one-hit
+                       cluster in frame ``s + 9``
+====================== ============================================== ============================================== ==================================================
+
 Component self-tests
 ====================
 

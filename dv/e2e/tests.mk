@@ -95,7 +95,8 @@ top_scrub_drop_ARGS := $(call E2E_ARGS,top_scrub_drop) +seed=44 +crossings=14000
 # Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
 # checker file carries its own bind to its unit, so the list follows the checker files by name.
 E2E_SVA_FILES := $(E2E_FILES) -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
-E2E_SVA_TESTS := top_mixed_sva e2e_load_sva e2e_recovery_sva top_starve_banks_sva top_lag_records_sva
+E2E_SVA_TESTS := top_mixed_sva e2e_load_sva e2e_recovery_sva top_starve_banks_sva top_lag_records_sva \
+                 top_window_lower_sva
 TESTS += $(E2E_SVA_TESTS)
 $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(E2E_SVA_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
@@ -134,3 +135,14 @@ $(foreach test,$(LIMIT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_accepts_lost_ARGS := $(call E2E_ARGS,top_accepts_lost) +seed=61 +crossings=500
 top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=400 +period=64
 top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64
+
+# Writer-lag wrap, WINDOW change and adopt-mode frame-end cases (dv/e2e/ak_e2e_window_cases.svh)
+WINDOW_TESTS := top_lag_wrap top_window_lower top_adopt_reject
+TESTS += $(WINDOW_TESTS)
+$(foreach test,$(WINDOW_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(WINDOW_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_lag_wrap_ARGS := $(call E2E_ARGS,top_lag_wrap) +seed=71 +crossings=4860 +period=8 +stall=4200
+top_window_lower_ARGS := $(call E2E_ARGS,top_window_lower) +seed=72 +crossings=560 +period=16 +drops=8
+top_window_lower_sva_ARGS := +test=top_window_lower +dir=$(BUILD)/tests/top_window_lower_sva +seed=72 \
+                             +crossings=560 +period=16 +drops=8
+top_adopt_reject_ARGS := $(call E2E_ARGS,top_adopt_reject) +seed=73 +crossings=140 +period=24 +window=4

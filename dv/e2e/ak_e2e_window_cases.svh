@@ -1,0 +1,283 @@
+// Writer-lag wrap, WINDOW change and adopt-mode frame-end cases of tb_ak_pdc
+
+  localparam int WINDOW_ENGINE_FIXED = 40;
+  localparam int WINDOW_CATCH_UP_FIXED = 56;
+  localparam int WINDOW_TRANSPORT = 64;
+  localparam int WINDOW_STARVE = 16;
+
+  int     window_fd = 0;
+  longint window_cycles = 0;
+  bit     window_done = 1'b0;
+  bit     window_links_on = 1'b1;
+  event   window_links;
+  longint window_ends = 0;
+  longint window_last_end = 0;
+  longint window_strobes = 0;
+  int     window_stall = 4200;
+  int     window_after = 400;
+  int     window_tail = 200;
+  int     window_drops = 8;
+
+  function automatic bit window_case(string name);
+    return name == "top_lag_wrap" || name == "top_window_lower" || name == "top_adopt_reject";
+  endfunction
+
+  // Claim the case before any process starts. The main process takes an unknown name as a front-end
+  // case, and fails it unless front_cases is set by then.
+  function automatic bit window_claim();
+    string name;
+    if ($value$plusargs("test=%s", name) && window_case(name)) front_cases = 1'b1;
+    return front_cases;
+  endfunction
+
+  bit window_claimed = window_claim();
+
+  function automatic void window_note(string text);
+    if (window_fd != 0) $fwrite(window_fd, "%s\n", text);
+  endfunction
+
+  // Stop or restart the frames of the link models, leaving the port driven
+  for (genvar link = 0; link < 16; link++) begin : g_window
+    initial forever begin
+      @(window_links);
+      g_link[link].model.enable = window_links_on && link_drive[link];
+    end
+  end
+
+  // Count end markers on zone 0 and strobes after the release edge. Every crossing ends with one end marker,
+  // in order, so the count names the newest closed crossing.
+  always @(posedge clk) begin
+    if (window_claimed && rst_n) begin
+      if (zone_tvalid[0] && zone_tready[0] && zone_tlast[0]) begin
+        window_ends++;
+        window_last_end = now();
+      end
+      if (strobe && release_cycle != 0) window_strobes++;
+    end
+  end
+
+  task automatic window_setup();
+    window_fd = $fopen({folder, "/window.log"}, "w");
+    if (window_fd == 0) fail($sformatf("cannot write %s/window.log", folder));
+    window_note($sformatf("CASE %s", test));
+    case (test)
+      "top_lag_wrap": begin
+        void'($value$plusargs("stall=%d", window_stall));
+        link_drive[0] = 1'b1;
+        link_mean[0] = 0.0;
+        timing.accept_per_million = 0;
+        window_cycles = longint'(window_stall + window_after + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
+                        + longint'(1024 - latency) * (WINDOW_ENGINE_FIXED + 2 * WINDOW_STARVE) + 10000;
+      end
+      "top_window_lower": begin
+        void'($value$plusargs("drops=%d", window_drops));
+        for (int link = 0; link < 16; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_group[link] = link[1];
+          link_mean[link] = 0.6;
+        end
+        timing.accept_age_max = 200;
+      end
+      default: begin
+        link_drive[7] = 1'b1;
+        link_mean[7] = 0.0;
+        front_ts_slip[7] = 2;
+        front_ts_slip_from[7] = 0;
+        timing.accept_per_million = 0;
+      end
+    endcase
+    ->configure_links;
+    $display("[tb] %s: links set up at cycle %0d", test, now());
+  endtask
+
+  function automatic void window_zones(logic [7:0] ready);
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = ready[zone] ? 1000000 : 0;
+    ->configure_sinks;
+    if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), ready);
+  endfunction
+
+  task automatic window_busy(string tag);
+    logic [31:0] status;
+    read_register(AK_REG_STATUS, status);
+    window_note($sformatf("B %0d %0d %0d %s", now(), busy, status[AK_STATUS_L1_BUSY], tag));
+    $display("[tb] %s: ak_busy_o %0d, STATUS.L1_BUSY %0d (%s)", test, busy, status[AK_STATUS_L1_BUSY], tag);
+  endtask
+
+  // Zone outputs stalled past a lag of 4,096 crossings, released with the strobe running, then the strobe
+  // stopped until the writer has closed every crossing it lags behind
+  task automatic window_lag_wrap();
+    longint current, quiet_limit;
+    int step;
+    repeat (40) wait_strobe();
+
+    // Stall every zone output
+    window_zones(8'h00);
+    window_note($sformatf("P %0d stall", now()));
+    $display("[tb] %s: zone outputs stalled at cycle %0d for %0d crossings", test, now(), window_stall);
+    for (step = 0; step < window_stall; step++) begin
+      wait_strobe();
+      if (step % 1000 == 999) $display("[tb] %s: %0d crossings of stall, %0d end markers on zone 0", test,
+                                       step + 1, window_ends);
+    end
+    window_busy("stalled");
+
+    // Release for good, with the strobe running
+    window_zones(8'hFF);
+    window_note($sformatf("P %0d release", now()));
+    $display("[tb] %s: zone outputs released at cycle %0d, crossing %0d, %0d end markers", test, now(),
+             window_strobes, window_ends);
+    for (step = 0; step < window_after; step++) begin
+      wait_strobe();
+      if (step % 100 == 99) $display("[tb] %s: %0d crossings after the release, %0d crossings not closed", test,
+                                     step + 1, window_strobes - window_ends);
+    end
+
+    // Stop the strobe and wait while end markers keep coming within the reference's gap
+    @(posedge clk);
+    timing.running = 1'b0;
+    current = window_strobes;
+    window_note($sformatf("P %0d stop", now()));
+    window_note($sformatf("V current %0d", current));
+    window_note($sformatf("V behind %0d", current - window_ends));
+    $display("[tb] %s: strobe stopped at crossing %0d, %0d crossings not closed", test, current,
+             current - window_ends);
+    quiet_limit = 4 * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) + WINDOW_TRANSPORT;
+    while (window_ends < current && now() - window_last_end <= quiet_limit) @(posedge clk);
+    if (window_ends >= current) begin
+      window_note($sformatf("P %0d caught", now()));
+      if (stim_fd != 0) $fwrite(stim_fd, "C %0d\n", now());
+      $display("[tb] %s: crossing %0d closed at cycle %0d", test, current - 1, now());
+    end else begin
+      $display("[tb] %s: no end marker for %0d cycles with %0d crossings not closed", test, quiet_limit,
+               current - window_ends);
+    end
+
+    // Let the expiry engine pass every crossing that came due, one pass at a time
+    repeat ((1024 - latency) * (WINDOW_ENGINE_FIXED + 2 * WINDOW_STARVE) + 100) @(posedge clk);
+    window_busy("settled");
+
+    // Strobe again, with accepts of young crossings
+    timing.running = 1'b1;
+    window_note($sformatf("P %0d resume", now()));
+    for (step = 0; step < window_tail; step++) begin
+      wait_strobe();
+      if (step % 20 == 5) begin
+        accept_age(2 + step % 7);
+        accept_age(window + 4);
+      end
+    end
+    window_busy("end");
+    window_note($sformatf("V ends %0d", window_ends));
+    window_note($sformatf("V strobes %0d", window_strobes));
+  endtask
+
+  // Stop every link after a strobe and lower WINDOW while the last frames arrive, then restart the links
+  task automatic window_lower();
+    int targets[] = '{1, 3, 1, 2};
+    repeat (60) wait_strobe();
+    for (int drop = 0; drop < window_drops; drop++) begin
+      int target = targets[drop % 4];
+      int delay = 30 + test_random.draw(11);
+
+      // Clusters in the last frames only
+      wait_strobe();
+      @(posedge clk);
+      for (int link = 0; link < 16; link++) link_mean[link] = 0.0;
+      ->configure_links;
+      wait_strobe();
+      @(posedge clk);
+      window_links_on = 1'b0;
+      ->window_links;
+      window_note($sformatf("P %0d stop", now()));
+
+      // Lower the window while their crossings are open
+      repeat (delay - 1) @(posedge clk);
+      write_register(AK_REG_WINDOW, 32'(target));
+      window_note($sformatf("P %0d lower %0d", now(), target));
+      $display("[tb] %s: WINDOW 8 to %0d at cycle %0d, %0d cycles after the links stopped", test, target, now(),
+               delay);
+      repeat (12) wait_strobe();
+      write_register(AK_REG_WINDOW, 32'(window));
+      window_note($sformatf("P %0d restore", now()));
+
+      // Restart the links, which the parsers adopt again
+      repeat (4) wait_strobe();
+      repeat (3) @(posedge clk);
+      write_register(AK_REG_LINK_ENABLE, 32'h0);
+      write_register(AK_REG_LINK_ENABLE, 32'hFFFF);
+      for (int link = 0; link < 16; link++) link_mean[link] = 0.6;
+      ->configure_links;
+      window_links_on = 1'b1;
+      ->window_links;
+      window_note($sformatf("P %0d restart", now()));
+      repeat (40) wait_strobe();
+    end
+  endtask
+
+  // A two-hit cluster in frame s of link 7, whose markers adopt mode rejects, then eight empty frames and
+  // one hit. Hits name their own crossing, and the link's markers name the crossing two ahead.
+  task automatic window_adopt_reject();
+    int rounds = 4;
+    repeat (30) wait_strobe();
+    for (int round = 0; round < rounds; round++) begin
+      int crossing, device, column, single_device, single_column, single_row;
+      logic [15:0] pulses, single;
+      wait_strobe();
+      @(posedge clk);
+      crossing = link_crossing(7);
+      device = 28 + test_random.draw(4);
+      column = test_random.draw(32);
+      pulses = {8'h00, 4'(1 + test_random.draw(15)), 4'(1 + test_random.draw(15))};
+      front_cluster(7, crossing - 2, device, column, 50, pulses, 0);
+      window_note($sformatf("K %0d %0d %0d %0d %0d 50 %04x", now(), crossing, window_strobes, device, column, pulses));
+      $display("[tb] %s: cluster of rows 50 and 51 in the frame of crossing %0d", test, crossing);
+      repeat (9) wait_strobe();
+      @(posedge clk);
+      single_device = 28 + test_random.draw(4);
+      single_column = test_random.draw(32);
+      single_row = 100 + test_random.draw(100);
+      single = {12'h000, 4'(1 + test_random.draw(15))};
+      front_cluster(7, link_crossing(7) - 2, single_device, single_column, single_row, single, 0);
+      window_note($sformatf("J %0d %0d %0d %0d %0d %0d %04x", now(), link_crossing(7), window_strobes,
+                            single_device, single_column, single_row, single));
+      repeat (3) wait_strobe();
+      accept_age(12);
+      repeat (10) wait_strobe();
+    end
+  endtask
+
+  initial begin
+    if (window_claimed) begin
+      wait (release_cycle != 0);
+      window_setup();
+      wait (timing.running);
+      limit += window_cycles;
+      case (test)
+        "top_lag_wrap": window_lag_wrap();
+        "top_window_lower": window_lower();
+        default: window_adopt_reject();
+      endcase
+      window_done = 1'b1;
+      window_note($sformatf("P %0d done", now()));
+      $display("[tb] %s: case done at cycle %0d", test, now());
+    end
+  end
+
+  // Run the model and the checks of the case once the logs are closed. The main process runs the model
+  // again later in the same time step, with the same result.
+  initial begin
+    if (window_claimed) begin
+      @(collect_links);
+      if (!window_done) problem($sformatf("%s did not finish within %0d crossings", test, crossings));
+      window_note($sformatf("V starve %0d", WINDOW_STARVE));
+      $fclose(window_fd);
+      window_fd = 0;
+      run_python("model for the case", $sformatf(
+                 "python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1", folder,
+                 folder, folder), {folder, "/model.log"}, "^\\[model\\] (read|timeline|close|writer)");
+      run_python("checks of the case", $sformatf(
+                 "python3 dv/e2e/ak_e2e_window_check.py %s --case %s --window %0d --period %0d --latency %0d > %s/window_check.log 2>&1",
+                 folder, test, window, period, latency, folder), {folder, "/window_check.log"}, "^\\[window\\]");
+    end
+  end
