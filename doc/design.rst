@@ -96,8 +96,8 @@ Each clusterizer reads the noisy-pixel mask through its own lookup port of
 ``ak_mon``. A request is a one-cycle pulse that uses up one of the
 clusterizer's ``AK_MASK_CREDITS`` (4) credits, and ``ak_mon_mask`` queues it
 in a port queue of the same depth, so a queue never refuses a request. Every
-signal of the port leaves a register, and no path passes through either unit
-in one cycle.
+signal of the port is driven from registers, and no path passes through either
+unit in one cycle.
 
 ========================= ====== =============================================
 Signal                    Width  Meaning
