@@ -1673,5 +1673,5 @@ link spread over the banks, every bank serves about 0.22 read per cycle of the
 one it can grant, and the hot link needs 0.14 per cycle. At period 8 with the
 same load per cycle these figures are unchanged. A clusterizer keeps up to
 eight pixel items and their reads in flight, so it takes one pixel item per
-cycle while its reads are granted within three cycles. The scrubber takes its
+cycle while the mask takes each read within three cycles of its request. The scrubber takes its
 mask reads from the cycles left over.
