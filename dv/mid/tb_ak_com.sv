@@ -88,6 +88,7 @@ module tb_ak_com;
   int unsigned stall_cycles = 0;
   int unsigned idle_cycles = 0;
   int unsigned busy_hold_cycles = 0;
+  int unsigned idle_held_cycles = 0;
   bit hold_before = 1'b0;
   int valid_percent = 80;
   int ready_percent = 70;
@@ -104,6 +105,7 @@ module tb_ak_com;
   } record_t;
 
   record_t expected_queue[$];
+  beat_t strobe_queue[$];
 
   // Random sources: input beats, output ready and the test sequence
   ak_tb_random beat_random = new("beat");
@@ -240,6 +242,25 @@ module tb_ak_com;
     return beat;
   endfunction
 
+  // Count the held beats that carry a cluster or a token
+  function automatic int held_work();
+    int count = 0;
+    foreach (expected_queue[i]) if (expected_queue[i].beat.clu_valid || expected_queue[i].beat.tok_valid) count++;
+    return count;
+  endfunction
+
+  // Tick and progress beats of the strobes, without a cluster
+  function automatic beat_t strobe_beat(input logic [AK_CN_W-1:0] crossing, input bit progress);
+    beat_t beat;
+    beat = '0;
+    beat.tick_valid = !progress;
+    beat.tick_cn = crossing;
+    beat.tick_mask = AK_LINKS'(test_random.next());
+    beat.prog_valid = progress;
+    beat.prog_cn = crossing - 1'b1;
+    return beat;
+  endfunction
+
   // Drive, collect and compare
   always @(posedge ak_clk) begin
     bit moved;
@@ -250,11 +271,12 @@ module tb_ak_com;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
     moved = in_valid && in_ready && ak_rst_n;
     if (ak_rst_n) begin
-      // Idle exactly when the hold was seen and no accepted beat is still held
-      if (com_idle !== (hold_before && expected_queue.size() == 0))
-        fail($sformatf("idle %b with hold seen %b and %0d beats held", com_idle, hold_before,
-                       expected_queue.size()));
+      // Idle exactly when the hold was seen and no held beat carries a cluster or a token
+      if (com_idle !== (hold_before && held_work() == 0))
+        fail($sformatf("idle %b with hold seen %b and %0d of %0d held beats with a cluster or token",
+                       com_idle, hold_before, held_work(), expected_queue.size()));
       if (com_idle) idle_cycles++;
+      if (com_idle && expected_queue.size() != 0) idle_held_cycles++;
       else if (hold_before) busy_hold_cycles++;
       if (out_valid && out_ready) begin
         if (expected_queue.size() == 0) fail("output beat with nothing sent");
@@ -290,7 +312,10 @@ module tb_ak_com;
     if (!ak_rst_n) begin
       in_valid <= 1'b0;
     end else if (!in_valid || moved) begin
-      if (generating && beat_random.draw(100) < valid_percent) begin
+      if (strobe_queue.size() != 0) begin
+        in_beat  <= strobe_queue.pop_front();
+        in_valid <= 1'b1;
+      end else if (generating && beat_random.draw(100) < valid_percent) begin
         in_beat  <= next_beat();
         in_valid <= 1'b1;
       end else begin
@@ -305,7 +330,7 @@ module tb_ak_com;
   // Wait until every beat sent has come out
   task automatic drain(input int limit);
     int waited = 0;
-    while (generating || in_valid || expected_queue.size() != 0) begin
+    while (generating || in_valid || strobe_queue.size() != 0 || expected_queue.size() != 0) begin
       @(posedge ak_clk);
       waited++;
       if (waited > limit) fail("drain timed out");
@@ -395,6 +420,42 @@ module tb_ak_com;
         if (busy_hold_cycles == 0) fail("hold never seen with beats held");
         $display("[%0d] %0d idle cycles, %0d busy cycles under hold", cycle, idle_cycles,
                  busy_hold_cycles);
+      end
+      "idle_strobes": begin
+        // Strobes at periods 8 to 11 go on under the hold with every output ready
+        logic [AK_CN_W-1:0] crossing = '0;
+        valid_percent = 70;
+        ready_percent = 100;
+        side_percent = 20;
+        for (int period = 8; period <= 11; period++) begin
+          int unsigned idle_seen;
+          idle_seen  = 0;
+          generating = 1'b1;
+          repeat (200 + test_random.draw(200)) @(posedge ak_clk);
+          #1 resync_hold = 1'b1;
+          $display("[%0d] period %0d: hold raised with %0d beats held", cycle, period,
+                   expected_queue.size());
+          repeat (test_random.draw(20)) @(posedge ak_clk);
+          generating = 1'b0;
+          for (int count = 0; count < 60; count++) begin
+            #1 strobe_queue.push_back(strobe_beat(crossing, 1'b0));
+            if (count % 2 == 0) strobe_queue.push_back(strobe_beat(crossing, 1'b1));
+            crossing++;
+            repeat (period) begin
+              @(posedge ak_clk);
+              if (count >= 40 && com_idle) idle_seen++;
+            end
+          end
+          if (idle_seen == 0) fail($sformatf("never idle under strobes at period %0d", period));
+          $display("[%0d] period %0d: idle in %0d of the last %0d cycles", cycle, period,
+                   idle_seen, 20 * period);
+          drain(1000);
+          #1 resync_hold = 1'b0;
+          repeat (2 + test_random.draw(10)) @(posedge ak_clk);
+        end
+        if (idle_held_cycles == 0) fail("never idle with a tick or progress beat held");
+        $display("[%0d] %0d idle cycles, %0d of them with a tick or progress beat held", cycle,
+                 idle_cycles, idle_held_cycles);
       end
       default: fail({"unknown case ", test_case});
     endcase

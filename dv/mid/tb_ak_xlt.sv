@@ -142,6 +142,7 @@ module tb_ak_xlt;
   int unsigned done_pulses = 0;
   int unsigned idle_cycles = 0;
   int unsigned busy_hold_cycles = 0;
+  int unsigned idle_held_cycles = 0;
   bit hold_before = 1'b0;
   int valid_percent = 80;
   int ready_percent = 70;
@@ -210,6 +211,13 @@ module tb_ak_xlt;
     return result;
   endfunction
 
+  // Count the held beats that carry a cluster or a token
+  function automatic int held_work();
+    int count = 0;
+    foreach (expected_queue[i]) if (expected_queue[i].beat.clu_valid || expected_queue[i].beat.tok_valid) count++;
+    return count;
+  endfunction
+
   // Drive beats, check outputs and count events
   always @(posedge ak_clk) begin
     bit moved;
@@ -220,11 +228,12 @@ module tb_ak_xlt;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
     moved = in_valid && in_ready && ak_rst_n;
     if (ak_rst_n) begin
-      // Idle exactly when the hold was seen and no accepted beat is still held
-      if (xlt_idle !== (hold_before && expected_queue.size() == 0))
-        fail($sformatf("idle %b with hold seen %b and %0d beats held", xlt_idle, hold_before,
-                       expected_queue.size()));
+      // Idle exactly when the hold was seen and no held beat carries a cluster or a token
+      if (xlt_idle !== (hold_before && held_work() == 0))
+        fail($sformatf("idle %b with hold seen %b and %0d of %0d held beats with a cluster or token",
+                       xlt_idle, hold_before, held_work(), expected_queue.size()));
       if (xlt_idle) idle_cycles++;
+      if (xlt_idle && expected_queue.size() != 0) idle_held_cycles++;
       else if (hold_before) busy_hold_cycles++;
       if (out_valid && out_ready) begin
         if (expected_queue.size() == 0) fail("output beat with nothing sent");
@@ -1017,6 +1026,51 @@ module tb_ak_xlt;
              busy_hold_cycles);
   endtask
 
+  // Tick and progress beats of the strobes, without a cluster
+  function automatic beat_t strobe_beat(input logic [AK_CN_W-1:0] crossing, input bit progress);
+    beat_t beat;
+    beat = '0;
+    beat.tick_valid = !progress;
+    beat.tick_cn = crossing;
+    beat.tick_mask = AK_LINKS'(test_random.next());
+    beat.prog_valid = progress;
+    beat.prog_cn = crossing - 1'b1;
+    return beat;
+  endfunction
+
+  // Strobes at periods 8 to 11 go on under the hold with every output ready
+  task automatic test_idle_strobes();
+    wait_sweep();
+    for (int i = 0; i < 32; i++) write_random();
+    ready_percent = 100;
+    for (int period = 8; period <= 11; period++) begin
+      int unsigned idle_seen = 0;
+      send_random(200, 25);
+      repeat (50 + test_random.draw(100)) @(posedge ak_clk);
+      #1 resync_hold = 1'b1;
+      $display("[%0d] period %0d: hold raised with %0d beats queued or held", cycle, period,
+               send_queue.size() + expected_queue.size());
+      for (int count = 0; count < 60; count++) begin
+        send_queue.push_back(strobe_beat(cn, 1'b0));
+        if (count % 2 == 0) send_queue.push_back(strobe_beat(cn, 1'b1));
+        for (int step = 0; step < period; step++) begin
+          if (step == period - 1) strobe();
+          else @(posedge ak_clk);
+          if (count >= 40 && xlt_idle) idle_seen++;
+        end
+      end
+      if (idle_seen == 0) fail($sformatf("never idle under strobes at period %0d", period));
+      $display("[%0d] period %0d: idle in %0d of the last %0d cycles", cycle, period, idle_seen,
+               20 * period);
+      drain();
+      #1 resync_hold = 1'b0;
+      repeat (2 + test_random.draw(10)) @(posedge ak_clk);
+    end
+    if (idle_held_cycles == 0) fail("never idle with a tick or progress beat held");
+    $display("[%0d] %0d idle cycles, %0d of them with a tick or progress beat held", cycle,
+             idle_cycles, idle_held_cycles);
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "table";
     $display("[0] ak_xlt test %s", test_case);
@@ -1037,6 +1091,7 @@ module tb_ak_xlt;
           "scrub": test_scrub();
           "reset": test_reset();
           "idle":  test_idle();
+          "idle_strobes": test_idle_strobes();
           default: fail({"unknown case ", test_case});
         endcase
       end

@@ -113,7 +113,10 @@ module ak_com_sva (
   int unsigned head;
   int unsigned tail;
   int unsigned fill;
+  int unsigned work_fill;
   beat_t expected;
+  wire push_work = push && (ak_xlt_clu_valid || ak_xlt_tok_valid);
+  wire pop_work = pop && (ak_com_hit_valid || ak_com_tok_valid);
   beat_t observed;
 
   assign expected = order[head%ORDER_DEPTH];
@@ -133,6 +136,7 @@ module ak_com_sva (
       head <= 0;
       tail <= 0;
       fill <= 0;
+      work_fill <= 0;
     end else begin
       if (push) begin
         order[tail%ORDER_DEPTH] <= '{
@@ -149,6 +153,7 @@ module ak_com_sva (
       end
       if (pop) head <= head + 1;
       fill <= fill + (push ? 1 : 0) - (pop ? 1 : 0);
+      work_fill <= work_fill + (push_work ? 1 : 0) - (pop_work ? 1 : 0);
     end
   end
 
@@ -163,13 +168,13 @@ module ak_com_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     pop && expected.clu_valid |-> observed == expected);
 
-  // Idle only with the hold seen and nothing held, and raised then
+  // Idle only with the hold seen and no cluster or token held, and raised then
   a_idle_empty :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ak_com_idle |-> fill == 0 && $past(ak_resync_hold));
+    ak_com_idle |-> work_fill == 0 && $past(ak_resync_hold));
   a_idle_raised :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    $past(ak_rst_n) && $past(ak_resync_hold) && fill == 0 |-> ak_com_idle);
+    $past(ak_rst_n) && $past(ak_resync_hold) && work_fill == 0 |-> ak_com_idle);
 
 endmodule
 

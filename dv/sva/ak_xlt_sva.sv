@@ -200,7 +200,10 @@ module ak_xlt_sva (
   int unsigned head;
   int unsigned tail;
   int unsigned fill;
+  int unsigned work_fill;
   logic [SIDE_W+AK_CLU_W:0] expected;
+  wire push_work = push && (ak_mrg_clu_valid || ak_mrg_tok_valid);
+  wire pop_work = pop && (ak_xlt_clu_valid || ak_xlt_tok_valid);
 
   assign expected = order[head%ORDER_DEPTH];
 
@@ -209,6 +212,7 @@ module ak_xlt_sva (
       head <= 0;
       tail <= 0;
       fill <= 0;
+      work_fill <= 0;
     end else begin
       if (push) begin
         order[tail%ORDER_DEPTH] <= {side_in, cluster_in};
@@ -216,6 +220,7 @@ module ak_xlt_sva (
       end
       if (pop) head <= head + 1;
       fill <= fill + (push ? 1 : 0) - (pop ? 1 : 0);
+      work_fill <= work_fill + (push_work ? 1 : 0) - (pop_work ? 1 : 0);
     end
   end
 
@@ -231,13 +236,13 @@ module ak_xlt_sva (
     pop && ak_xlt_clu_valid |-> (ak_xlt_clu & ~ECC_FLAGS) == (expected[AK_CLU_W-1:0] & ~ECC_FLAGS)
         && (ak_xlt_clu & expected[AK_CLU_W-1:0] & ECC_FLAGS) == (expected[AK_CLU_W-1:0] & ECC_FLAGS));
 
-  // Idle only with the hold seen and nothing held, and raised then
+  // Idle only with the hold seen and no cluster or token held, and raised then
   a_idle_empty :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ak_xlt_idle |-> fill == 0 && $past(ak_resync_hold));
+    ak_xlt_idle |-> work_fill == 0 && $past(ak_resync_hold));
   a_idle_raised :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    $past(ak_rst_n) && $past(ak_resync_hold) && fill == 0 |-> ak_xlt_idle);
+    $past(ak_rst_n) && $past(ak_resync_hold) && work_fill == 0 |-> ak_xlt_idle);
 
 endmodule
 

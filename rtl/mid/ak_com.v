@@ -255,7 +255,9 @@ module ak_com (
 
   assign ak_com_hit = out_data[OUT_HIT_LSB+:AK_HIT_W];
   assign ak_com_hit_valid = out_data[OUT_HIT_BIT];
-  // Idle once the hold is seen and no stage or slice word holds a beat
+  // Idle once the hold is seen and no stage or slice word holds a cluster or a token
+  // Beats with only a tick or progress are left out. The strobes go on sending them during a
+  // resync, so at short strobe periods the unit would never be idle.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       hold_seen <= 1'b0;
@@ -264,8 +266,21 @@ module ak_com (
     end
   end
 
-  assign ak_com_idle = hold_seen && !ak_com_valid &&
-      !(valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 || valid_s6);
+  function carries_work;
+    input [PAY_W-1:0] payload;
+    carries_work = payload[PAY_CLU_BIT] || payload[PAY_SIDE_LSB+SIDE_TOK_BIT];
+  endfunction
+
+  wire work_s1 = valid_s1 && carries_work(payload_s1);
+  wire work_s2 = valid_s2 && carries_work(payload_s2);
+  wire work_s3 = valid_s3 && carries_work(payload_s3);
+  wire work_s4 = valid_s4 && carries_work(payload_s4);
+  wire work_s5 = valid_s5 && carries_work(payload_s5);
+  wire work_s6 = valid_s6 && carries_work(payload_s6);
+  wire work_out = ak_com_valid && (ak_com_hit_valid || ak_com_tok_valid);
+
+  assign ak_com_idle = hold_seen && !work_out &&
+      !(work_s1 || work_s2 || work_s3 || work_s4 || work_s5 || work_s6);
 
   assign ak_com_tok_valid = out_data[OUT_SIDE_LSB+SIDE_TOK_BIT];
   assign ak_com_tok = out_data[OUT_SIDE_LSB+SIDE_TOK_LSB+:AK_TOK_W];

@@ -544,7 +544,22 @@ module ak_xlt (
     end
   end
 
-  // Idle once the hold is seen and no beat is held
-  assign ak_xlt_idle = hold_seen && (occupancy == {OCCUPANCY_W{1'b0}});
+  // Count the held beats that carry a cluster or a token
+  // Beats with only a tick or progress are left out. The strobes go on sending them during a
+  // resync, so at short strobe periods the unit would never be idle.
+  wire work_in = accept && (ak_mrg_clu_valid || ak_mrg_tok_valid);
+  wire work_out = pop && (ak_xlt_clu_valid || ak_xlt_tok_valid);
+  reg [OCCUPANCY_W-1:0] work_count;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      work_count <= {OCCUPANCY_W{1'b0}};
+    end else if (work_in != work_out) begin
+      work_count <= work_in ? work_count + OCCUPANCY_ONE : work_count - OCCUPANCY_ONE;
+    end
+  end
+
+  // Idle once the hold is seen and no cluster or token is held
+  assign ak_xlt_idle = hold_seen && (work_count == {OCCUPANCY_W{1'b0}});
 
 endmodule
