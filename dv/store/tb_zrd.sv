@@ -173,12 +173,16 @@ module tb_zrd;
   logic [63:0] exp_beat[NZ][$];
   int exp_done_cn[$];
   bit exp_done_bad[$];
+  bit exp_done_records[$];
   logic [37:0] exp_log[$];
 
   // Settings
   real ready_p = 1.0;
   real desc_p = 1.0;
   int idle_cycles = 0;
+  int idle_wait = 0;
+  int strobe_period = 0;
+  int strobe_from = 0;
   real l1_load = 0.0;
   real single_p = 0.0;
   real double_p = 0.0;
@@ -361,6 +365,7 @@ module tb_zrd;
     end
     exp_done_cn.push_back(c.cn);
     exp_done_bad.push_back(bad);
+    exp_done_records.push_back(c.count != 0);
   endtask
 
   // Chains and expected streams are prepared in one process
@@ -434,7 +439,8 @@ module tb_zrd;
       desc_valid = 1'b0;
       desc_sent++;
     end
-    if (!desc_valid && desc_sent < batch.size() && chance(descriptor_random, desc_p)) begin
+    if (!desc_valid && desc_sent < batch.size() && (strobe_period == 0 || desc_sent < strobe_from ||
+        cycle % strobe_period == 0) && chance(descriptor_random, desc_p)) begin
       desc_valid = 1'b1;
       desc = batch[desc_sent].desc;
       desc_cn = 12'(batch[desc_sent].cn);
@@ -475,10 +481,18 @@ module tb_zrd;
         tb_fail("zone data not zero while idle");
     end
 
-    // Idle only in the resync level with nothing offered or unfinished
-    if (zrd_idle && (!resync_close || desc_valid || exp_done_cn.size() != 0))
-      tb_fail($sformatf("idle with resync %b, descriptor %b, %0d crossings unfinished", resync_close,
-                        desc_valid, exp_done_cn.size()));
+    // Idle in the resync level exactly while no crossing with records is offered or unfinished,
+    // allowing the cycles that the level and the last finish take to reach the idle
+    begin
+      bit records_open;
+      records_open = desc_valid && desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] != 0;
+      foreach (exp_done_records[n]) records_open |= exp_done_records[n];
+      if (zrd_idle && (!resync_close || records_open))
+        tb_fail($sformatf("idle with resync %b and a crossing with records offered or unfinished",
+                          resync_close));
+      idle_wait = (resync_close && !records_open && !zrd_idle) ? idle_wait + 1 : 0;
+      if (idle_wait > 3) tb_fail("not idle with every crossing with records finished");
+    end
     if (zrd_idle) idle_cycles++;
 
     // Finished crossings
@@ -491,6 +505,7 @@ module tb_zrd;
                 "crossing %0d: bad link %b, expected %b", done_cn, badlink_valid, exp_done_bad[0]));
       void'(exp_done_cn.pop_front());
       void'(exp_done_bad.pop_front());
+      void'(exp_done_records.pop_front());
       crossings_done++;
       if (badlink_valid) badlinks_done++;
     end else if (badlink_valid) begin
@@ -572,6 +587,7 @@ module tb_zrd;
     for (int z = 0; z < NZ; z++) exp_beat[z].delete();
     exp_done_cn.delete();
     exp_done_bad.delete();
+    exp_done_records.delete();
     exp_log.delete();
   endtask
 
@@ -692,6 +708,38 @@ module tb_zrd;
     if (idle_cycles == 0) tb_fail("never idle");
   endtask
 
+  // Crossings with records, then an empty resync crossing closed at every strobe of periods 8 to 11
+  task automatic test_resync_strobes();
+    ready_p = 1.0;
+    for (int period = 8; period <= 11; period++) begin
+      int start;
+      int idle_seen;
+      for (int k = 0; k < 20; k++) add_crossing(pick_count(), -1);
+      for (int k = 0; k < 60; k++) add_crossing(0, -1);
+      make_batch(1'b1);
+      for (int k = 20; k < 80; k++) batch[k].resync = 1'b1;
+      flush_expected();
+      make_batch(1'b0);
+      strobe_period = period;
+      strobe_from = 20;
+      repeat (test_random.draw(101)) step();
+      resync_close = 1'b1;
+      start = cycle;
+      idle_seen = 0;
+      while (!(desc_sent == batch.size() && expected_empty())) begin
+        step();
+        if (desc_sent > 40 && zrd_idle) idle_seen++;
+        if (cycle - start > 100000) tb_fail("strobe batch did not finish");
+      end
+      if (idle_seen == 0) tb_fail($sformatf("never idle under strobes at period %0d", period));
+      $display("[tb_zrd] period %0d: idle in %0d cycles of the last 40 strobes", period, idle_seen);
+      strobe_period = 0;
+      free_batch();
+      resync_close = 1'b0;
+      repeat (2) step();
+    end
+  endtask
+
   // Reset in mid-walk, then the same chains again
   task automatic test_reset();
     for (int n = 0; n < 20; n++) begin
@@ -723,6 +771,7 @@ module tb_zrd;
       "badlink": test_badlink();
       "reset": test_reset();
       "resync": test_resync();
+      "resync_strobes": test_resync_strobes();
       default: tb_fail({"unknown test ", name});
     endcase
     repeat (50) step();

@@ -20,7 +20,8 @@ store_sto_starve_TOP := tb_sto
 store_sto_starve_FILES := $(STORE_STO_FILES)
 store_sto_starve_ARGS := +test=starve
 
-TESTS += store_zrd_walk store_zrd_rate store_zrd_badlink store_zrd_reset store_zrd_resync
+TESTS += store_zrd_walk store_zrd_rate store_zrd_badlink store_zrd_reset store_zrd_resync \
+         store_zrd_resync_strobes
 store_zrd_walk_TOP := tb_zrd
 store_zrd_walk_FILES := $(STORE_ZRD_FILES)
 store_zrd_walk_ARGS := +test=walk
@@ -36,3 +37,6 @@ store_zrd_reset_ARGS := +test=reset
 store_zrd_resync_TOP := tb_zrd
 store_zrd_resync_FILES := $(STORE_ZRD_FILES)
 store_zrd_resync_ARGS := +test=resync
+store_zrd_resync_strobes_TOP := tb_zrd
+store_zrd_resync_strobes_FILES := $(STORE_ZRD_FILES)
+store_zrd_resync_strobes_ARGS := +test=resync_strobes

@@ -27,6 +27,8 @@ module ak_zrd_sva #(
     input logic ak_zrd_idle
 );
 
+  `include "ak_pdc_defs.vh"
+
   localparam int DEPTH = 16;
 
   // Descriptors hold until taken
@@ -39,12 +41,15 @@ module ak_zrd_sva #(
   ))
   else $error("ak_zrd: descriptor dropped or changed before it was taken");
 
-  // Idle only after a cycle of the resync level, with no descriptor, request or beat in flight
+  // Idle only after a cycle of the resync level, with no crossing with records offered and no
+  // record read in flight
+  wire offer_records = ak_desc_valid && ak_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] != '0;
+
   a_idle :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      ak_zrd_idle |-> ak_resync_close && $past(ak_resync_close) && !ak_desc_valid
-      && ak_zrd_req == 4'b0 && res_q == 4'b0 && !tag_s3_valid_q)
-  else $error("ak_zrd: idle with work in flight or before the resync level");
+      ak_zrd_idle |-> ak_resync_close && $past(ak_resync_close) && !offer_records
+      && ak_zrd_req == 4'b0 && !(tag_s3_valid_q && tag_s3_q[T_REC]) && ak_zrd_rvalid == 4'b0)
+  else $error("ak_zrd: idle with records in flight or before the resync level");
 
   c_idle :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_zrd_idle);

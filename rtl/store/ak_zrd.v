@@ -519,19 +519,33 @@ module ak_zrd (
     end
   end
 
-  // Idle once the resync level is seen and no crossing is offered, loaded or in flight
+  // Idle once the resync level is seen and no crossing with records is offered, loaded or in
+  // flight. Empty crossings are left out, because the writer closes one at every strobe during a
+  // resync and they read no page.
   reg resync_q;
+  reg done_work_q;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       resync_q <= 1'b0;
+      done_work_q <= 1'b0;
     end else begin
       resync_q <= ak_resync_close;
+      done_work_q <= s4_valid_q && s4_end_q && (s4_rec_q || s4_bad_q);
     end
   end
 
-  assign ak_zrd_idle = resync_q && ak_resync_close && !ak_desc_valid && !desc_valid && !pos_valid_q
-      && !issue_valid_q && !tag_s1_valid_q && !tag_s2_valid_q && !tag_s3_valid_q && !s4_valid_q
-      && !ak_zrd_done_valid;
+  // Mark the requests of crossings with records: every record read, and the end of a bad link
+  wire offer_work = ak_desc_valid && (ak_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] != {AK_COUNT_W{1'b0}});
+  wire slice_work = desc_valid && (desc_count != {AK_COUNT_W{1'b0}});
+  wire walk_work = pos_valid_q && !pos_mark_q;
+  wire issue_work = issue_valid_q && (issue_q[T_REC] || issue_q[T_BAD]);
+  wire tag_s1_work = tag_s1_valid_q && (tag_s1_q[T_REC] || tag_s1_q[T_BAD]);
+  wire tag_s2_work = tag_s2_valid_q && (tag_s2_q[T_REC] || tag_s2_q[T_BAD]);
+  wire tag_s3_work = tag_s3_valid_q && (tag_s3_q[T_REC] || tag_s3_q[T_BAD]);
+  wire s4_work = s4_valid_q && (s4_rec_q || s4_bad_q);
+
+  assign ak_zrd_idle = resync_q && ak_resync_close && !offer_work && !slice_work && !walk_work
+      && !issue_work && !tag_s1_work && !tag_s2_work && !tag_s3_work && !s4_work && !done_work_q;
 
 endmodule
