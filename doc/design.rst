@@ -111,6 +111,7 @@ Signal                    Width  Meaning
                                  link frames
 ``ak_resync_close``       1      from step 3 to the restart: close open crossings, and
                                  answer accepts with resync events
+``ak_resync_finish``      1      from step 4 to the restart, to the zone reader only
 ``ak_resync_rebuild``     1      step 7, held until ``ak_rebuild_done``
 ``ak_resync_restart``     1      one-cycle pulse at the restart strobe
 ========================= ====== ====================================================
@@ -122,7 +123,8 @@ and of the resync levels it uses. The groups are each link front end, the
 monitor, the merger, the translator, the centroid, the writer, the store, the
 zone reader and the trigger unit. A copy loads the value that the voted
 register loads (``ak_cn_next``, ``ak_resync_hold_next``,
-``ak_resync_close_next`` and ``ak_resync_rebuild_next`` from ``ak_csr``), so
+``ak_resync_close_next``, ``ak_resync_finish_next`` and
+``ak_resync_rebuild_next`` from ``ak_csr``), so
 it changes in the same cycle as the voted value and every unit sees the timing
 of the table above. An upset copy is corrected at the next clock edge. The
 copies carry the ``keep`` attribute, so that synthesis does not merge them.
@@ -131,7 +133,10 @@ values.
 
 Units answer the resync levels with ``ak_front_idle``, ``ak_wr_idle``,
 ``ak_zrd_idle``, ``ak_l1_idle`` and ``ak_rebuild_done``, each raised only once the
-unit has seen its level and has nothing in flight. The sequencer in ``ak_csr``
+unit has seen its level and holds none of the work that the step drains. Work
+that the strobes go on making during a resync is not counted, because at a
+strobe period of 8 cycles some of it is always in flight and the step would
+never end. The sequencer in ``ak_csr``
 takes these inputs no earlier than the fourth cycle after it changes a level
 (``AK_RESYNC_SETTLE``), so up to three register stages may lie between a level
 and the idle input, those in ``ak_pdc`` included. It does not wait a fixed
@@ -141,8 +146,8 @@ Within the front end, clusterizer ``i`` raises ``ak_clu_idle[i]`` under
 cluster and its output register are empty.
 ``ak_lrx_idle`` and ``ak_prs_idle`` answer ``ak_resync_hold`` in the same way,
 and ``ak_link`` ANDs the three into ``ak_link_idle``. ``ak_front_idle`` is
-formed in ``ak_pdc`` from the sixteen ``ak_link_idle`` bits and
-``ak_mrg_idle``.
+formed in ``ak_pdc`` from the sixteen ``ak_link_idle`` bits, ``ak_mrg_idle``,
+``ak_xlt_idle`` and ``ak_com_idle``.
 ``ak_l1`` counts the events it owes and has not started, keeps that count as
 it stood when ``ak_resync_hold`` rose, and counts the kept value down as
 events start. ``ak_l1_idle`` waits for the kept count to reach zero besides
@@ -154,10 +159,23 @@ The sweep starts in the first cycle of ``ak_resync_rebuild`` and the rebuild
 as soon as no list access is in flight, so the two run side by side, and each
 runs once per resync however long the level is held. The restart can therefore
 follow the first marked strobe after ``STATUS.RESYNC_WAIT_MARK`` is set.
-Inside the front end the
-translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``. Each is
-high in every cycle that follows a cycle of ``ak_resync_hold`` and in which the
-unit holds no accepted beat, ticks and tokens included.
+The translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``.
+Each is high in every cycle that follows a cycle of ``ak_resync_hold`` and in
+which the unit holds no accepted beat that carries a cluster or a token. A
+beat that carries only a tick or progress is not counted. The merger sends a
+tick at every strobe, and a progress beat as well while no enabled link moves,
+and a tick spends about 11 cycles in the two units. The writer takes both
+after ``ak_resync_close`` as well.
+The zone reader counts the crossings it has taken and not yet finished, keeps
+that count as it stood when ``ak_resync_finish`` rose, and counts the kept
+value down at each ``ak_zrd_done_valid``. ``ak_zrd_idle`` is high in every
+cycle in which ``ak_resync_close`` is high and was high in the cycle before,
+``ak_resync_finish`` was high in the cycle before and the kept count is zero.
+The writer is idle when step 4 begins, so the count covers every crossing
+closed up to step 3. The empty crossings that the writer closes at every tick
+from then on are not waited for, and they read no page, so the rebuild can
+run beside them. Their end markers still reach every zone output in crossing
+order.
 
 Memories and their ports
 ========================

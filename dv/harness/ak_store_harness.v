@@ -372,6 +372,17 @@ module ak_store_harness (
       .ak_sto_log(ak_sto_log)
   );
 
+  // Raise the step 4 level once the writer is idle under the close level, as the sequencer does
+  reg resync_finish_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      resync_finish_q <= 1'b0;
+    end else begin
+      resync_finish_q <= ak_resync_close && (resync_finish_q || ak_wr_idle);
+    end
+  end
+
   // Zone reader, which carries full-width crossing numbers
   wire [AK_CN_W-1:0] ak_desc_cn_full = {{CN_PAD_W{1'b0}}, ak_desc_cn};
 
@@ -386,6 +397,7 @@ module ak_store_harness (
       .ak_desc_cn(ak_desc_cn_full),
       .ak_desc_resync(ak_desc_resync),
       .ak_resync_close(ak_resync_close),
+      .ak_resync_finish(resync_finish_q),
       .ak_zrd_req(ak_zrd_req),
       .ak_zrd_we(ak_zrd_we),
       .ak_zrd_addr(ak_zrd_addr),

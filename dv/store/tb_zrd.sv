@@ -26,6 +26,7 @@ module tb_zrd;
   logic [AK_CN_W-1:0] desc_cn = '0;
   logic desc_resync = 1'b0;
   logic resync_close = 1'b0;
+  logic resync_finish = 1'b0;
   wire zrd_idle;
 
   // Store ports
@@ -153,6 +154,7 @@ module tb_zrd;
       .ak_zrd_log_valid(zrd_log_valid),
       .ak_zrd_log(zrd_log),
       .ak_resync_close(resync_close),
+      .ak_resync_finish(resync_finish),
       .ak_zrd_idle(zrd_idle)
   );
 
@@ -173,16 +175,18 @@ module tb_zrd;
   logic [63:0] exp_beat[NZ][$];
   int exp_done_cn[$];
   bit exp_done_bad[$];
-  bit exp_done_records[$];
   logic [37:0] exp_log[$];
 
   // Settings
   real ready_p = 1.0;
   real desc_p = 1.0;
   int idle_cycles = 0;
-  int idle_wait = 0;
   int strobe_period = 0;
   int strobe_from = 0;
+  int finish_after = -1;
+  int owed = 0;
+  bit close_before = 1'b0;
+  bit finish_before = 1'b0;
   real l1_load = 0.0;
   real single_p = 0.0;
   real double_p = 0.0;
@@ -365,7 +369,6 @@ module tb_zrd;
     end
     exp_done_cn.push_back(c.cn);
     exp_done_bad.push_back(bad);
-    exp_done_records.push_back(c.count != 0);
   endtask
 
   // Chains and expected streams are prepared in one process
@@ -447,6 +450,12 @@ module tb_zrd;
       desc_resync = batch[desc_sent].resync;
     end
     for (int z = 0; z < NZ; z++) zone_tready[z] = chance(ready_random, ready_p);
+
+    // Raise the step 4 level once the crossings of step 3 have been offered, as the sequencer
+    // does once the writer is idle
+    if (!resync_close) resync_finish = 1'b0;
+    else if (!desc_valid && desc_sent >= (finish_after < 0 ? batch.size() : finish_after))
+      resync_finish = 1'b1;
     for (int b = 0; b < NB; b++) begin
       if (l1_req[b] && l1_gnt_seen[b]) l1_req[b] = 1'b0;
       if (!l1_req[b] && chance(l1_random, l1_load)) begin
@@ -461,7 +470,12 @@ module tb_zrd;
     if (cycle > WATCHDOG) tb_fail("watchdog expired");
     desc_ready_seen = desc_valid && desc_ready;
     l1_gnt_seen = l1_gnt;
-    if (!ak_rst_n) return;
+    if (!ak_rst_n) begin
+      owed = 0;
+      close_before = 1'b0;
+      finish_before = 1'b0;
+      return;
+    end
 
     // Zone beats
     for (int z = 0; z < NZ; z++) begin
@@ -481,18 +495,11 @@ module tb_zrd;
         tb_fail("zone data not zero while idle");
     end
 
-    // Idle in the resync level exactly while no crossing with records is offered or unfinished,
-    // allowing the cycles that the level and the last finish take to reach the idle
-    begin
-      bit records_open;
-      records_open = desc_valid && desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] != 0;
-      foreach (exp_done_records[n]) records_open |= exp_done_records[n];
-      if (zrd_idle && (!resync_close || records_open))
-        tb_fail($sformatf("idle with resync %b and a crossing with records offered or unfinished",
-                          resync_close));
-      idle_wait = (resync_close && !records_open && !zrd_idle) ? idle_wait + 1 : 0;
-      if (idle_wait > 3) tb_fail("not idle with every crossing with records finished");
-    end
+    // Idle exactly once both levels have been seen and every crossing taken before the step 4
+    // level was seen has finished
+    if (zrd_idle !== (close_before && resync_close && finish_before && owed == 0))
+      tb_fail($sformatf("idle %b with close %b, step 4 %b and %0d crossings of step 3 unfinished",
+                        zrd_idle, resync_close, finish_before, owed));
     if (zrd_idle) idle_cycles++;
 
     // Finished crossings
@@ -505,12 +512,17 @@ module tb_zrd;
                 "crossing %0d: bad link %b, expected %b", done_cn, badlink_valid, exp_done_bad[0]));
       void'(exp_done_cn.pop_front());
       void'(exp_done_bad.pop_front());
-      void'(exp_done_records.pop_front());
       crossings_done++;
       if (badlink_valid) badlinks_done++;
+      if (owed != 0) owed--;
     end else if (badlink_valid) begin
       tb_fail("bad link without a finished crossing");
     end
+
+    // Count the crossings taken before the step 4 level was seen
+    if (desc_ready_seen && !finish_before) owed++;
+    close_before  = resync_close;
+    finish_before = resync_finish;
 
     // ECC results of the walk
     if (zrd_log_valid) begin
@@ -587,7 +599,6 @@ module tb_zrd;
     for (int z = 0; z < NZ; z++) exp_beat[z].delete();
     exp_done_cn.delete();
     exp_done_bad.delete();
-    exp_done_records.delete();
     exp_log.delete();
   endtask
 
@@ -692,7 +703,7 @@ module tb_zrd;
       $display("[tb_zrd] resync %0d: idle %0d cycles after the last crossing", n, cycle - start);
       free_batch();
 
-      // Crossings closed during the resync carry the flag and take the idle away
+      // Crossings closed after step 4 began carry the flag and leave the idle alone
       for (int k = 0; k < 3; k++) add_crossing(0, -1);
       make_batch(1'b1);
       foreach (batch[k]) batch[k].resync = 1'b1;
@@ -708,7 +719,7 @@ module tb_zrd;
     if (idle_cycles == 0) tb_fail("never idle");
   endtask
 
-  // Crossings with records, then an empty resync crossing closed at every strobe of periods 8 to 11
+  // Crossings of step 3, then an empty crossing closed at every strobe of periods 8 to 11
   task automatic test_resync_strobes();
     ready_p = 1.0;
     for (int period = 8; period <= 11; period++) begin
@@ -722,6 +733,7 @@ module tb_zrd;
       make_batch(1'b0);
       strobe_period = period;
       strobe_from = 20;
+      finish_after = 20 + test_random.draw(3);
       repeat (test_random.draw(101)) step();
       resync_close = 1'b1;
       start = cycle;
@@ -734,6 +746,7 @@ module tb_zrd;
       if (idle_seen == 0) tb_fail($sformatf("never idle under strobes at period %0d", period));
       $display("[tb_zrd] period %0d: idle in %0d cycles of the last 40 strobes", period, idle_seen);
       strobe_period = 0;
+      finish_after = -1;
       free_batch();
       resync_close = 1'b0;
       repeat (2) step();

@@ -24,10 +24,10 @@ module ak_zrd_sva #(
     input logic tag_s3_valid_q,
     input logic [T_W-1:0] tag_s3_q,
     input logic ak_resync_close,
+    input logic ak_resync_finish,
+    input logic ak_zrd_done_valid,
     input logic ak_zrd_idle
 );
-
-  `include "ak_pdc_defs.vh"
 
   localparam int DEPTH = 16;
 
@@ -41,15 +41,32 @@ module ak_zrd_sva #(
   ))
   else $error("ak_zrd: descriptor dropped or changed before it was taken");
 
-  // Idle only after a cycle of the resync level, with no crossing with records offered and no
-  // record read in flight
-  wire offer_records = ak_desc_valid && ak_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] != '0;
+  // Count the crossings taken before the step 4 level was seen and not yet finished
+  int unsigned owed;
+  logic finish_seen;
+  wire take = ak_desc_valid && ak_desc_ready;
 
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      owed <= 0;
+      finish_seen <= 1'b0;
+    end else begin
+      owed <= owed + (take && !finish_seen ? 1 : 0) - (ak_zrd_done_valid && owed != 0 ? 1 : 0);
+      finish_seen <= ak_resync_finish;
+    end
+  end
+
+  // Idle exactly once both levels are seen and those crossings have finished, with no store
+  // read in flight, because no crossing with records is closed after step 3
   a_idle :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-      ak_zrd_idle |-> ak_resync_close && $past(ak_resync_close) && !offer_records
-      && ak_zrd_req == 4'b0 && !(tag_s3_valid_q && tag_s3_q[T_REC]) && ak_zrd_rvalid == 4'b0)
-  else $error("ak_zrd: idle with records in flight or before the resync level");
+      ak_zrd_idle == (ak_resync_close && $past(ak_resync_close) && finish_seen && owed == 0))
+  else $error("ak_zrd: idle %b with %0d crossings of step 3 unfinished", ak_zrd_idle, owed);
+
+  a_idle_no_read :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_zrd_idle |-> ak_zrd_req == 4'b0 && !(tag_s3_valid_q && tag_s3_q[T_REC]))
+  else $error("ak_zrd: idle with a store read in flight");
 
   c_idle :
   cover property (@(posedge ak_clk) disable iff (!ak_rst_n) ak_zrd_idle);
@@ -138,5 +155,7 @@ bind ak_zrd ak_zrd_sva #(
     .tag_s3_valid_q(tag_s3_valid_q),
     .tag_s3_q(tag_s3_q),
     .ak_resync_close(ak_resync_close),
+    .ak_resync_finish(ak_resync_finish),
+    .ak_zrd_done_valid(ak_zrd_done_valid),
     .ak_zrd_idle(ak_zrd_idle)
 );

@@ -42,6 +42,7 @@ module ak_csr (
     ak_resync_hold_next,
     ak_resync_close_next,
     ak_resync_rebuild_next,
+    ak_resync_finish_next,
     ak_front_idle,
     ak_wr_idle,
     ak_zrd_idle,
@@ -147,6 +148,7 @@ module ak_csr (
   output wire ak_resync_hold_next;
   output wire ak_resync_close_next;
   output wire ak_resync_rebuild_next;
+  output wire ak_resync_finish_next;
   input wire ak_front_idle;
   input wire ak_wr_idle;
   input wire ak_zrd_idle;
@@ -391,6 +393,7 @@ module ak_csr (
       .ak_hold_next(ak_resync_hold_next),
       .ak_close_next(ak_resync_close_next),
       .ak_rebuild_next(ak_resync_rebuild_next),
+      .ak_finish_next(ak_resync_finish_next),
       .ak_busy(resync_busy),
       .ak_wait_mark(resync_wait_mark),
       .ak_state_mismatch(state_mismatch),

@@ -20,6 +20,7 @@ module ak_csr_resync (
     ak_hold_next,
     ak_close_next,
     ak_rebuild_next,
+    ak_finish_next,
     ak_busy,
     ak_wait_mark,
     ak_state_mismatch,
@@ -64,6 +65,7 @@ module ak_csr_resync (
   output wire ak_hold_next;
   output wire ak_close_next;
   output wire ak_rebuild_next;
+  output wire ak_finish_next;
   output wire ak_busy;
   output wire ak_wait_mark;
   output wire ak_state_mismatch;
@@ -163,5 +165,7 @@ module ak_csr_resync (
   assign ak_close_next = (state_next == ST_CLOSE) || (state_next == ST_FINISH) ||
       (state_next == ST_REBUILD) || (state_next == ST_MARK);
   assign ak_rebuild_next = (state_next == ST_REBUILD);
+  assign ak_finish_next = (state_next == ST_FINISH) || (state_next == ST_REBUILD) ||
+      (state_next == ST_MARK);
 
 endmodule

@@ -29,6 +29,7 @@ module ak_zrd (
     ak_zrd_log_valid,
     ak_zrd_log,
     ak_resync_close,
+    ak_resync_finish,
     ak_zrd_idle
 );
 
@@ -112,6 +113,7 @@ module ak_zrd (
   output reg ak_zrd_log_valid;
   output reg [LOG_W-1:0] ak_zrd_log;
   input wire ak_resync_close;
+  input wire ak_resync_finish;
   output wire ak_zrd_idle;
 
   // Descriptor slice
@@ -519,33 +521,38 @@ module ak_zrd (
     end
   end
 
-  // Idle once the resync level is seen and no crossing with records is offered, loaded or in
-  // flight. Empty crossings are left out, because the writer closes one at every strobe during a
-  // resync and they read no page.
-  reg resync_q;
-  reg done_work_q;
+  // Count the crossings taken and not yet finished
+  localparam integer FLIGHT_W = 4;
+  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
 
+  wire take = ak_desc_valid && ak_desc_ready;
+  reg [FLIGHT_W-1:0] flight_q;
+  reg [FLIGHT_W-1:0] owed_q;
+  reg resync_q;
+  reg finish_q;
+
+  wire [FLIGHT_W-1:0] flight_next = flight_q + (take ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
+      - (ak_zrd_done_valid ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
+
+  // Keep the count as it stood when step 4 began and count it down as crossings finish.
+  // The writer closes an empty crossing at every tick from step 3 on, so the zone reader
+  // waits only for the crossings it held by then.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
+      flight_q <= {FLIGHT_W{1'b0}};
+      owed_q   <= {FLIGHT_W{1'b0}};
       resync_q <= 1'b0;
-      done_work_q <= 1'b0;
+      finish_q <= 1'b0;
     end else begin
+      flight_q <= flight_next;
       resync_q <= ak_resync_close;
-      done_work_q <= s4_valid_q && s4_end_q && (s4_rec_q || s4_bad_q);
+      finish_q <= ak_resync_finish;
+      if (!finish_q) owed_q <= flight_next;
+      else if (ak_zrd_done_valid && owed_q != {FLIGHT_W{1'b0}}) owed_q <= owed_q - FLIGHT_ONE;
     end
   end
 
-  // Mark the requests of crossings with records: every record read, and the end of a bad link
-  wire offer_work = ak_desc_valid && (ak_desc[AK_DESC_COUNT_LSB+:AK_COUNT_W] != {AK_COUNT_W{1'b0}});
-  wire slice_work = desc_valid && (desc_count != {AK_COUNT_W{1'b0}});
-  wire walk_work = pos_valid_q && !pos_mark_q;
-  wire issue_work = issue_valid_q && (issue_q[T_REC] || issue_q[T_BAD]);
-  wire tag_s1_work = tag_s1_valid_q && (tag_s1_q[T_REC] || tag_s1_q[T_BAD]);
-  wire tag_s2_work = tag_s2_valid_q && (tag_s2_q[T_REC] || tag_s2_q[T_BAD]);
-  wire tag_s3_work = tag_s3_valid_q && (tag_s3_q[T_REC] || tag_s3_q[T_BAD]);
-  wire s4_work = s4_valid_q && (s4_rec_q || s4_bad_q);
-
-  assign ak_zrd_idle = resync_q && ak_resync_close && !offer_work && !slice_work && !walk_work
-      && !issue_work && !tag_s1_work && !tag_s2_work && !tag_s3_work && !s4_work && !done_work_q;
+  // Idle once both levels are seen and every crossing held at step 4 has finished
+  assign ak_zrd_idle = resync_q && ak_resync_close && finish_q && (owed_q == {FLIGHT_W{1'b0}});
 
 endmodule

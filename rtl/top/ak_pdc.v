@@ -131,6 +131,7 @@ module ak_pdc (
   wire ak_resync_hold_next;
   wire ak_resync_close_next;
   wire ak_resync_rebuild_next;
+  wire ak_resync_finish_next;
   wire ak_resync_restart;
   wire ak_front_idle;
   wire ak_wr_idle;
@@ -380,6 +381,7 @@ module ak_pdc (
   (* keep *) reg wr_close_q;
   (* keep *) reg wr_rebuild_q;
   (* keep *) reg zrd_close_q;
+  (* keep *) reg zrd_finish_q;
   wire [AK_LINKS*AK_CN_W-1:0] link_cn;
   wire [AK_LINKS-1:0] link_hold;
 
@@ -397,6 +399,7 @@ module ak_pdc (
       wr_close_q <= 1'b0;
       wr_rebuild_q <= 1'b0;
       zrd_close_q <= 1'b0;
+      zrd_finish_q <= 1'b0;
     end else begin
       mon_cn_q <= ak_cn_next;
       mrg_cn_q <= ak_cn_next;
@@ -410,6 +413,7 @@ module ak_pdc (
       wr_close_q <= ak_resync_close_next;
       wr_rebuild_q <= ak_resync_rebuild_next;
       zrd_close_q <= ak_resync_close_next;
+      zrd_finish_q <= ak_resync_finish_next;
     end
   end
 
@@ -487,6 +491,7 @@ module ak_pdc (
       .ak_resync_hold_next(ak_resync_hold_next),
       .ak_resync_close_next(ak_resync_close_next),
       .ak_resync_rebuild_next(ak_resync_rebuild_next),
+      .ak_resync_finish_next(ak_resync_finish_next),
       .ak_front_idle(ak_front_idle),
       .ak_wr_idle(ak_wr_idle),
       .ak_zrd_idle(ak_zrd_idle),
@@ -897,6 +902,7 @@ module ak_pdc (
       .ak_zrd_log_valid(ak_zrd_log_valid),
       .ak_zrd_log(ak_zrd_log),
       .ak_resync_close(zrd_close_q),
+      .ak_resync_finish(zrd_finish_q),
       .ak_zrd_idle(ak_zrd_idle)
   );
 
