@@ -176,6 +176,11 @@ closed up to step 3. The empty crossings that the writer closes at every tick
 from then on are not waited for, and they read no page, so the rebuild can
 run beside them. Their end markers still reach every zone output in crossing
 order.
+Once ``ak_resync_close`` has fallen, the zone reader reports no finish of a
+crossing closed by a resync on ``ak_zrd_done_valid`` and
+``ak_zrd_badlink_valid``, although its end markers are still sent. Such a
+crossing was ticked before the restart, and the restart has already reset the
+finished pointer of ``ak_l1``.
 
 Memories and their ports
 ========================

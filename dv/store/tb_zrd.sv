@@ -175,6 +175,7 @@ module tb_zrd;
   logic [63:0] exp_beat[NZ][$];
   int exp_done_cn[$];
   bit exp_done_bad[$];
+  bit exp_done_resync[$];
   logic [37:0] exp_log[$];
 
   // Settings
@@ -200,6 +201,7 @@ module tb_zrd;
   longint records_seen = 0;
   int crossings_done = 0;
   int badlinks_done = 0;
+  int stale_done = 0;
   int first_grant = -1;
   int last_grant = -1;
   longint grant_count = 0;
@@ -369,6 +371,7 @@ module tb_zrd;
     end
     exp_done_cn.push_back(c.cn);
     exp_done_bad.push_back(bad);
+    exp_done_resync.push_back(c.resync);
   endtask
 
   // Chains and expected streams are prepared in one process
@@ -502,21 +505,29 @@ module tb_zrd;
                         zrd_idle, resync_close, finish_before, owed));
     if (zrd_idle) idle_cycles++;
 
-    // Finished crossings
-    if (done_valid) begin
+    // Finished crossings, reported unless closed by a resync and finished after the close level
+    // fell. The unit's own finish pulse only times the check.
+    if (dut.done_valid_q) begin
+      bit report;
       if (exp_done_cn.size() == 0) tb_fail("unexpected finished crossing");
+      report = !(exp_done_resync[0] && !resync_close);
+      if (done_valid !== report)
+        tb_fail($sformatf("crossing %0d: finish reported %b, expected %b", exp_done_cn[0], done_valid,
+                          report));
       if (done_cn !== 12'(exp_done_cn[0]))
         tb_fail($sformatf("finished crossing %0d, expected %0d", done_cn, exp_done_cn[0]));
-      if (badlink_valid !== exp_done_bad[0])
+      if (badlink_valid !== (exp_done_bad[0] && report))
         tb_fail($sformatf(
                 "crossing %0d: bad link %b, expected %b", done_cn, badlink_valid, exp_done_bad[0]));
+      if (exp_done_bad[0]) badlinks_done++;
+      if (!report) stale_done++;
       void'(exp_done_cn.pop_front());
       void'(exp_done_bad.pop_front());
+      void'(exp_done_resync.pop_front());
       crossings_done++;
-      if (badlink_valid) badlinks_done++;
       if (owed != 0) owed--;
-    end else if (badlink_valid) begin
-      tb_fail("bad link without a finished crossing");
+    end else if (done_valid || badlink_valid) begin
+      tb_fail("finish reported without a finished crossing");
     end
 
     // Count the crossings taken before the step 4 level was seen
@@ -599,6 +610,7 @@ module tb_zrd;
     for (int z = 0; z < NZ; z++) exp_beat[z].delete();
     exp_done_cn.delete();
     exp_done_bad.delete();
+    exp_done_resync.delete();
     exp_log.delete();
   endtask
 
@@ -753,6 +765,44 @@ module tb_zrd;
     end
   endtask
 
+  // Restart with crossings of the resync still in flight or closed after it, as the writer does
+  // with the ticks in flight at the restart
+  task automatic test_restart();
+    ready_p = 1.0;
+    for (int n = 0; n < 8; n++) begin
+      int start;
+      int restart_at;
+      int stale_before = stale_done;
+      for (int k = 0; k < 10; k++) add_crossing(pick_count(), -1);
+      for (int k = 0; k < 30; k++) add_crossing(0, -1);
+      for (int k = 0; k < 10; k++) add_crossing(pick_count(), -1);
+      make_batch(1'b1);
+      foreach (batch[k]) batch[k].resync = (k < 40);
+      flush_expected();
+      make_batch(1'b0);
+      strobe_period = 8 + n % 4;
+      strobe_from = 10;
+      finish_after = 10;
+      resync_close = 1'b1;
+      restart_at = 32 + test_random.draw(8);
+      start = cycle;
+      while (desc_sent < restart_at) begin
+        step();
+        if (cycle - start > 100000) tb_fail("restart point not reached");
+      end
+      repeat (test_random.draw(strobe_period)) step();
+      resync_close = 1'b0;
+      $display("[tb_zrd] restart %0d at period %0d with %0d crossings of the resync still to finish",
+               n, strobe_period, exp_done_cn.size() - 10);
+      finish_batch("after the restart");
+      if (stale_done == stale_before) tb_fail("no crossing of the resync finished after the restart");
+      strobe_period = 0;
+      finish_after = -1;
+      free_batch();
+    end
+    $display("[tb_zrd] %0d finishes of resync crossings held back after the restart", stale_done);
+  endtask
+
   // Reset in mid-walk, then the same chains again
   task automatic test_reset();
     for (int n = 0; n < 20; n++) begin
@@ -785,6 +835,7 @@ module tb_zrd;
       "reset": test_reset();
       "resync": test_resync();
       "resync_strobes": test_resync_strobes();
+      "restart": test_restart();
       default: tb_fail({"unknown test ", name});
     endcase
     repeat (50) step();

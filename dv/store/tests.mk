@@ -21,7 +21,7 @@ store_sto_starve_FILES := $(STORE_STO_FILES)
 store_sto_starve_ARGS := +test=starve
 
 TESTS += store_zrd_walk store_zrd_rate store_zrd_badlink store_zrd_reset store_zrd_resync \
-         store_zrd_resync_strobes
+         store_zrd_resync_strobes store_zrd_restart
 store_zrd_walk_TOP := tb_zrd
 store_zrd_walk_FILES := $(STORE_ZRD_FILES)
 store_zrd_walk_ARGS := +test=walk
@@ -40,3 +40,6 @@ store_zrd_resync_ARGS := +test=resync
 store_zrd_resync_strobes_TOP := tb_zrd
 store_zrd_resync_strobes_FILES := $(STORE_ZRD_FILES)
 store_zrd_resync_strobes_ARGS := +test=resync_strobes
+store_zrd_restart_TOP := tb_zrd
+store_zrd_restart_FILES := $(STORE_ZRD_FILES)
+store_zrd_restart_ARGS := +test=restart

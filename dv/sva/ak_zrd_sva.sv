@@ -25,7 +25,7 @@ module ak_zrd_sva #(
     input logic [T_W-1:0] tag_s3_q,
     input logic ak_resync_close,
     input logic ak_resync_finish,
-    input logic ak_zrd_done_valid,
+    input logic done_valid_q,
     input logic ak_zrd_idle
 );
 
@@ -51,7 +51,7 @@ module ak_zrd_sva #(
       owed <= 0;
       finish_seen <= 1'b0;
     end else begin
-      owed <= owed + (take && !finish_seen ? 1 : 0) - (ak_zrd_done_valid && owed != 0 ? 1 : 0);
+      owed <= owed + (take && !finish_seen ? 1 : 0) - (done_valid_q && owed != 0 ? 1 : 0);
       finish_seen <= ak_resync_finish;
     end
   end
@@ -156,6 +156,6 @@ bind ak_zrd ak_zrd_sva #(
     .tag_s3_q(tag_s3_q),
     .ak_resync_close(ak_resync_close),
     .ak_resync_finish(ak_resync_finish),
-    .ak_zrd_done_valid(ak_zrd_done_valid),
+    .done_valid_q(done_valid_q),
     .ak_zrd_idle(ak_zrd_idle)
 );

@@ -105,9 +105,9 @@ module ak_zrd (
   output wire [AK_ZONES*BEAT_W-1:0] ak_zone_tdata;
   output wire [AK_ZONES-1:0] ak_zone_tlast;
   output wire [AK_BANKS-1:0] ak_zrd_bank;
-  output reg ak_zrd_done_valid;
+  output wire ak_zrd_done_valid;
   output reg [AK_CN_W-1:0] ak_zrd_done_cn;
-  output reg ak_zrd_badlink_valid;
+  output wire ak_zrd_badlink_valid;
   output reg ak_zrd_ecc_corr;
   output reg ak_zrd_ecc_unc;
   output reg ak_zrd_log_valid;
@@ -197,6 +197,11 @@ module ak_zrd (
   reg [AK_ZONES*AK_COUNT_W-1:0] zone_count_q;
   reg walk_corr_q;
   reg walk_unc_q;
+
+  // Finished crossing
+  reg done_valid_q;
+  reg done_resync_q;
+  reg badlink_valid_q;
 
   wire [AK_ZONES*FILL_W-1:0] fill;
 
@@ -482,9 +487,10 @@ module ak_zrd (
     if (!ak_rst_n) begin
       walk_corr_q <= 1'b0;
       walk_unc_q <= 1'b0;
-      ak_zrd_done_valid <= 1'b0;
+      done_valid_q <= 1'b0;
+      done_resync_q <= 1'b0;
+      badlink_valid_q <= 1'b0;
       ak_zrd_done_cn <= {AK_CN_W{1'b0}};
-      ak_zrd_badlink_valid <= 1'b0;
     end else begin
       if (s4_valid_q && s4_end_q) begin
         walk_corr_q <= 1'b0;
@@ -493,11 +499,21 @@ module ak_zrd (
         walk_corr_q <= end_corr;
         walk_unc_q  <= end_unc;
       end
-      ak_zrd_done_valid <= s4_valid_q && s4_end_q;
-      ak_zrd_badlink_valid <= s4_valid_q && s4_end_q && s4_bad_q;
-      if (s4_valid_q && s4_end_q) ak_zrd_done_cn <= s4_cn_q;
+      done_valid_q <= s4_valid_q && s4_end_q;
+      badlink_valid_q <= s4_valid_q && s4_end_q && s4_bad_q;
+      if (s4_valid_q && s4_end_q) begin
+        ak_zrd_done_cn <= s4_cn_q;
+        done_resync_q  <= s4_flags_q[AK_DESC_FLAGS_W];
+      end
     end
   end
+
+  // Report no finish of a crossing closed by a resync once the close level has fallen. It was
+  // ticked before the restart, and the restart has already reset the finished pointer.
+  wire done_stale = done_resync_q && !ak_resync_close;
+
+  assign ak_zrd_done_valid = done_valid_q && !done_stale;
+  assign ak_zrd_badlink_valid = badlink_valid_q && !done_stale;
 
   // Reserve room for every request not yet pushed
   reg [AK_ZONES-1:0] zone_room;
@@ -532,7 +548,7 @@ module ak_zrd (
   reg finish_q;
 
   wire [FLIGHT_W-1:0] flight_next = flight_q + (take ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
-      - (ak_zrd_done_valid ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
+      - (done_valid_q ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
 
   // Keep the count as it stood when step 4 began and count it down as crossings finish.
   // The writer closes an empty crossing at every tick from step 3 on, so the zone reader
@@ -548,7 +564,7 @@ module ak_zrd (
       resync_q <= ak_resync_close;
       finish_q <= ak_resync_finish;
       if (!finish_q) owed_q <= flight_next;
-      else if (ak_zrd_done_valid && owed_q != {FLIGHT_W{1'b0}}) owed_q <= owed_q - FLIGHT_ONE;
+      else if (done_valid_q && owed_q != {FLIGHT_W{1'b0}}) owed_q <= owed_q - FLIGHT_ONE;
     end
   end
 
