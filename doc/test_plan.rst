@@ -880,6 +880,45 @@ Test                   Stimulus                                       Cover poin
                        fill the gaps between those of link 0
 ====================== ============================================== ============================================== ==================================================
 
+Resync end markers and strobe periods
+=====================================
+
+These cases live in ``dv/e2e/ak_e2e_resync_cases.svh`` and are checked by
+``dv/e2e/ak_e2e_resync_check.py`` after the model and the comparison. Eight
+links run light traffic, then empty frames for ``W + 4`` crossings, and a
+resync is written with every output ready. The testbench polls ``STATUS`` and
+logs the first read of ``RESYNC_WAIT_MARK`` as an ``M`` record, which settles
+the restart at the next marked strobe.
+
+The model leaves the crossings ticked between the write and the restart
+optional. The case checker makes each of them required before it compares
+again: an end marker on every zone output, in crossing order, with the resync
+flag and no records (``ak_resync.py`` in the model). It also reports, for
+every resync and zone, the crossings that got no end marker, and the longest
+time from the tick of such a crossing to its end marker, which it does not
+bound.
+
+The period case runs once per strobe period, because a block that never
+reaches step 8 stays in the resync until a reset. At a period where
+``RESYNC_WAIT_MARK`` has not been read 45,000 cycles after the write, the
+strobe is marked anyway, which the model takes as the restart.
+
+=========================== ========================================= ============================================ =============================================
+Test                        Stimulus                                  Cover points                                 Pass criteria
+=========================== ========================================= ============================================ =============================================
+``top_resync_markers``      Period 12, resync at crossing 150 marked  restart during the catch-up after the        ``RESYNC_WAIT_MARK`` within 40,000 cycles of
+                            at the first strobe after                 descriptor sweep, restart long after it      the write, every crossing ticked before each
+                            ``RESYNC_WAIT_MARK`` reads 1, a second                                                 restart with one end marker on all eight zones
+                            at crossing 400 marked 100 to 199                                                      in order, after the restart ``CROSSING``,
+                            crossings later                                                                        ``STATUS``, ``RESYNC_DONE``, ``STORE_USED``
+                                                                                                                   and ``RETIRED`` as the reference gives them,
+                                                                                                                   comparison passes
+``top_resync_periods_pP``   One resync at crossing 100, marked at     resync at the shortest strobe periods        as ``top_resync_markers``
+                            the first strobe after
+                            ``RESYNC_WAIT_MARK`` reads 1, at period
+                            ``P`` of 8, 9, 10, 11, 12 and 64
+=========================== ========================================= ============================================ =============================================
+
 Component self-tests
 ====================
 
@@ -896,8 +935,8 @@ Test              What it checks
 ``tb_link_p8``    The same at period 8
 ``tb_link_p64``   The same at period 64
 ``tb_refmodel``   Check values of both CRCs, the centroid against the exact center, the zone code
-                  table, the marker table cases, clustering, the mask, late hits, expiry, the queue
-                  and the comparator
+                  table, the marker table cases, clustering, the mask, late hits, expiry, the queue,
+                  the end markers of the crossings ticked in a resync and the comparator
 ================= ===================================================================================
 
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all

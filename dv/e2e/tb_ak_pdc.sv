@@ -556,6 +556,7 @@ module tb_ak_pdc;
 `include "dv/e2e/ak_e2e_ecc_cases.svh"
 `include "dv/e2e/ak_e2e_bus_cases.svh"
 `include "dv/e2e/ak_e2e_limit_cases.svh"
+`include "dv/e2e/ak_e2e_resync_cases.svh"
 
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
@@ -728,6 +729,8 @@ module tb_ak_pdc;
           bus_setup();
         end else if (limit_case(test)) begin
           limit_setup();
+        end else if (resync_case(test)) begin
+          resync_setup();
         end else begin
           front_configure();
           if (!front_cases) fail($sformatf("unknown test %s", test));
@@ -781,6 +784,7 @@ module tb_ak_pdc;
       if (ecc_case(test)) ecc_crossing(crossing);
       if (bus_case(test)) bus_crossing(crossing);
       if (limit_case(test)) limit_crossing(crossing);
+      if (resync_case(test)) resync_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -810,6 +814,7 @@ module tb_ak_pdc;
     if (ecc_case(test)) ecc_finish();
     if (bus_case(test)) bus_finish();
     if (limit_case(test)) limit_finish();
+    if (resync_case(test)) resync_finish();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);
@@ -860,6 +865,7 @@ module tb_ak_pdc;
     if (ecc_case(test)) ecc_check();
     if (bus_case(test)) bus_check();
     if (limit_case(test)) limit_check();
+    if (resync_case(test)) resync_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));
     $display("TEST PASSED");
     $finish;

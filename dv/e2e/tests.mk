@@ -134,3 +134,18 @@ $(foreach test,$(LIMIT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_accepts_lost_ARGS := $(call E2E_ARGS,top_accepts_lost) +seed=61 +crossings=500
 top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=400 +period=64
 top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64
+
+# Resync end markers and strobe periods (dv/e2e/ak_e2e_resync_cases.svh), one run of the period case per period
+RESYNC_PERIODS := 8 9 10 11 12 64
+RESYNC_TESTS := top_resync_markers $(foreach period,$(RESYNC_PERIODS),top_resync_periods_p$(period))
+TESTS += $(RESYNC_TESTS)
+$(foreach test,$(RESYNC_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(RESYNC_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_resync_markers_ARGS := $(call E2E_ARGS,top_resync_markers) +seed=71 +crossings=650
+RESYNC_PERIOD_ARGS = +test=top_resync_periods +dir=$(BUILD)/tests/top_resync_periods_p$(1) +crossings=220 +period=$(1)
+top_resync_periods_p8_ARGS := $(call RESYNC_PERIOD_ARGS,8) +seed=72
+top_resync_periods_p9_ARGS := $(call RESYNC_PERIOD_ARGS,9) +seed=73
+top_resync_periods_p10_ARGS := $(call RESYNC_PERIOD_ARGS,10) +seed=74
+top_resync_periods_p11_ARGS := $(call RESYNC_PERIOD_ARGS,11) +seed=75
+top_resync_periods_p12_ARGS := $(call RESYNC_PERIOD_ARGS,12) +seed=76
+top_resync_periods_p64_ARGS := $(call RESYNC_PERIOD_ARGS,64) +seed=77

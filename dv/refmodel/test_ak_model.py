@@ -9,8 +9,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import Compare                                     # noqa: E402
 from ak_crc import crc16_bytes, crc32_bytes, event_crc32            # noqa: E402
-from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_TIMESTAMP  # noqa: E402
+from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP  # noqa: E402
 from ak_model import Model, Options, centroid, zone_code            # noqa: E402
+from ak_resync import resync_markers, resync_spans                   # noqa: E402
 from ak_stim import read_log                                        # noqa: E402
 from ak_stimgen import Builder, body_words, frame                    # noqa: E402
 
@@ -370,6 +371,37 @@ def test_accept_during_sweep_is_resync():
         builder.accept(1000, 3)
     result = model_of(one_link(plain, crossings=20, setup=setup))
     assert result["events"][0]["alternatives"][0]["kind"] == "resync"
+
+
+def test_resync_ticks_take_end_markers():
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.write(100, 0x010, 1)
+    builder.write(START + 30 * PERIOD + 5, 0x008, 1)
+    builder.at(START + 60 * PERIOD + 3, f"M {START + 60 * PERIOD + 3}")
+    builder.run(100, lambda link, n: frame(n, []), mark_every=75)
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "stim.log")
+        builder.save(path)
+        stim = read_log(path, progress=QUIET)
+    spans, _ = resync_spans(stim)
+    assert len(spans) == 1 and spans[0]["restart"] == START + 74 * PERIOD, spans
+    assert len(spans[0]["ticked"]) == 43, spans[0]["ticked"]
+    result = Model(stim, Options(), progress=QUIET).run().expectation()
+    assert resync_markers(result, spans) == 43
+    ticked = [by_cn(result)[absolute] for absolute in spans[0]["ticked"]]
+    assert all(not entry["optional"] and entry["must"] & F_RESYNC for entry in ticked)
+    for entry in result["crossings"]:
+        entry["optional"] |= entry["wild"]
+    zones, readout = stream_of(result)
+    good = Compare(result)
+    good.zones(zones)
+    assert not good.errors, good.errors
+    last = ticked[-1]["cid"]
+    zones[3] = [beat for beat in zones[3] if not (beat[2] and (beat[1] >> 52) & 0x3FF == last)]
+    bad = Compare(result, limit=0)
+    bad.zones(zones)
+    assert bad.errors
 
 
 # Comparator
