@@ -45,7 +45,7 @@ def markers(zones):
 
 
 def walk(found, crossings):
-    """End markers matched to the expected crossings, passing over missing ones, so every gap shows."""
+    """End markers matched to the nearest expected crossing of their id, so every gap shows."""
     seen, stray = {}, {}
     for zone, ends in found.items():
         position = 0
@@ -104,7 +104,6 @@ def main():
 
     # The model with an end marker for every crossing ticked in a resync
     required = resync_markers(expected, spans)
-    crossings = [entry for entry in expected["crossings"] if not entry["optional"]]
     report(f"model: {required} crossings ticked during the resyncs, each closed at once with the resync flag")
     compare = Compare(expected)
     compare.zones(zones)
@@ -117,7 +116,7 @@ def main():
 
     # End markers of every crossing ticked before each restart, on every zone
     found = markers(zones)
-    seen, stray = walk(found, crossings)
+    seen, stray = walk(found, expected["crossings"])
     for number, span in enumerate(spans):
         if span["restart"] is None:
             continue
