@@ -168,7 +168,7 @@ and a tick spends about 11 cycles in the two units. The writer takes both
 after ``ak_resync_close`` as well.
 The zone reader counts the crossings it has taken and not yet finished, keeps
 that count as it stood when ``ak_resync_finish`` rose, and counts the kept
-value down at each ``ak_zrd_done_valid``. ``ak_zrd_idle`` is high in every
+value down as crossings finish. ``ak_zrd_idle`` is high in every
 cycle in which ``ak_resync_close`` is high and was high in the cycle before,
 ``ak_resync_finish`` was high in the cycle before and the kept count is zero.
 The writer is idle when step 4 begins, so the count covers every crossing
