@@ -120,6 +120,8 @@ module tb_ak_csr;
   wire resync_close;
   wire resync_rebuild;
   wire resync_restart;
+  wire resync_finish_next;
+  logic resync_finish;
   wire [3:0] tbl_req;
   wire tbl_we;
   wire [2:0] tbl_sel;
@@ -165,6 +167,7 @@ module tb_ak_csr;
       .ak_resync_close(resync_close),
       .ak_resync_rebuild(resync_rebuild),
       .ak_resync_restart(resync_restart),
+      .ak_resync_finish_next(resync_finish_next),
       .ak_front_idle(front_idle),
       .ak_wr_idle(wr_idle),
       .ak_zrd_idle(zrd_idle),
@@ -353,6 +356,12 @@ module tb_ak_csr;
     end
   end
 
+  // Copy the step 4 level as the block does for the zone reader
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) resync_finish <= 1'b0;
+    else resync_finish <= resync_finish_next;
+  end
+
   // Compare the shared outputs with the model
   always @(negedge ak_clk) begin
     if (ak_rst_n) begin
@@ -364,6 +373,8 @@ module tb_ak_csr;
       if (resync_rebuild !== (ref_state == REF_REBUILD))
         fail("ak_resync_rebuild differs from the model");
       if (resync_restart !== ref_restart) fail("ak_resync_restart differs from the model");
+      if (resync_finish !== (ref_state inside {REF_FINISH, REF_REBUILD, REF_MARK}))
+        fail("the copy of ak_resync_finish_next differs from the model");
     end
   end
 
