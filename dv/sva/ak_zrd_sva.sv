@@ -43,18 +43,26 @@ module ak_zrd_sva #(
 
   // Count the crossings taken before the step 4 level was seen and not yet finished
   int unsigned owed;
+  int unsigned flight;
   logic finish_seen;
   wire take = ak_desc_valid && ak_desc_ready;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       owed <= 0;
+      flight <= 0;
       finish_seen <= 1'b0;
     end else begin
       owed <= owed + (take && !finish_seen ? 1 : 0) - (done_valid_q && owed != 0 ? 1 : 0);
+      flight <= flight + (take ? 1 : 0) - (done_valid_q ? 1 : 0);
       finish_seen <= ak_resync_finish;
     end
   end
+
+  // The unit's 4-bit count of crossings in flight never wraps
+  a_flight_bound :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) flight <= 15)
+  else $error("ak_zrd: %0d crossings in flight", flight);
 
   // Idle exactly once both levels are seen and those crossings have finished, with no store
   // read in flight, because no crossing with records is closed after step 3
