@@ -26,6 +26,7 @@ module tb_zrd;
   logic [AK_CN_W-1:0] desc_cn = '0;
   logic desc_resync = 1'b0;
   logic resync_close = 1'b0;
+  logic resync_finish = 1'b0;
   wire zrd_idle;
 
   // Store ports
@@ -153,6 +154,7 @@ module tb_zrd;
       .ak_zrd_log_valid(zrd_log_valid),
       .ak_zrd_log(zrd_log),
       .ak_resync_close(resync_close),
+      .ak_resync_finish(resync_finish),
       .ak_zrd_idle(zrd_idle)
   );
 
@@ -173,12 +175,19 @@ module tb_zrd;
   logic [63:0] exp_beat[NZ][$];
   int exp_done_cn[$];
   bit exp_done_bad[$];
+  bit exp_done_resync[$];
   logic [37:0] exp_log[$];
 
   // Settings
   real ready_p = 1.0;
   real desc_p = 1.0;
   int idle_cycles = 0;
+  int strobe_period = 0;
+  int strobe_from = 0;
+  int finish_after = -1;
+  int owed = 0;
+  bit close_before = 1'b0;
+  bit finish_before = 1'b0;
   real l1_load = 0.0;
   real single_p = 0.0;
   real double_p = 0.0;
@@ -192,6 +201,7 @@ module tb_zrd;
   longint records_seen = 0;
   int crossings_done = 0;
   int badlinks_done = 0;
+  int stale_done = 0;
   int first_grant = -1;
   int last_grant = -1;
   longint grant_count = 0;
@@ -361,6 +371,7 @@ module tb_zrd;
     end
     exp_done_cn.push_back(c.cn);
     exp_done_bad.push_back(bad);
+    exp_done_resync.push_back(c.resync);
   endtask
 
   // Chains and expected streams are prepared in one process
@@ -434,13 +445,20 @@ module tb_zrd;
       desc_valid = 1'b0;
       desc_sent++;
     end
-    if (!desc_valid && desc_sent < batch.size() && chance(descriptor_random, desc_p)) begin
+    if (!desc_valid && desc_sent < batch.size() && (strobe_period == 0 || desc_sent < strobe_from ||
+        cycle % strobe_period == 0) && chance(descriptor_random, desc_p)) begin
       desc_valid = 1'b1;
       desc = batch[desc_sent].desc;
       desc_cn = 12'(batch[desc_sent].cn);
       desc_resync = batch[desc_sent].resync;
     end
     for (int z = 0; z < NZ; z++) zone_tready[z] = chance(ready_random, ready_p);
+
+    // Raise the step 4 level once the crossings of step 3 have been offered, as the sequencer
+    // does once the writer is idle
+    if (!resync_close) resync_finish = 1'b0;
+    else if (!desc_valid && desc_sent >= (finish_after < 0 ? batch.size() : finish_after))
+      resync_finish = 1'b1;
     for (int b = 0; b < NB; b++) begin
       if (l1_req[b] && l1_gnt_seen[b]) l1_req[b] = 1'b0;
       if (!l1_req[b] && chance(l1_random, l1_load)) begin
@@ -455,7 +473,12 @@ module tb_zrd;
     if (cycle > WATCHDOG) tb_fail("watchdog expired");
     desc_ready_seen = desc_valid && desc_ready;
     l1_gnt_seen = l1_gnt;
-    if (!ak_rst_n) return;
+    if (!ak_rst_n) begin
+      owed = 0;
+      close_before = 1'b0;
+      finish_before = 1'b0;
+      return;
+    end
 
     // Zone beats
     for (int z = 0; z < NZ; z++) begin
@@ -475,27 +498,42 @@ module tb_zrd;
         tb_fail("zone data not zero while idle");
     end
 
-    // Idle only in the resync level with nothing offered or unfinished
-    if (zrd_idle && (!resync_close || desc_valid || exp_done_cn.size() != 0))
-      tb_fail($sformatf("idle with resync %b, descriptor %b, %0d crossings unfinished", resync_close,
-                        desc_valid, exp_done_cn.size()));
+    // Idle exactly once both levels have been seen and every crossing taken before the step 4
+    // level was seen has finished
+    if (zrd_idle !== (close_before && resync_close && finish_before && owed == 0))
+      tb_fail($sformatf("idle %b with close %b, step 4 %b and %0d crossings of step 3 unfinished",
+                        zrd_idle, resync_close, finish_before, owed));
     if (zrd_idle) idle_cycles++;
 
-    // Finished crossings
-    if (done_valid) begin
+    // Finished crossings, reported unless closed by a resync and finished after the close level
+    // fell. The unit's own finish pulse only times the check.
+    if (dut.done_valid_q) begin
+      bit report;
       if (exp_done_cn.size() == 0) tb_fail("unexpected finished crossing");
+      report = !(exp_done_resync[0] && !resync_close);
+      if (done_valid !== report)
+        tb_fail($sformatf("crossing %0d: finish reported %b, expected %b", exp_done_cn[0], done_valid,
+                          report));
       if (done_cn !== 12'(exp_done_cn[0]))
         tb_fail($sformatf("finished crossing %0d, expected %0d", done_cn, exp_done_cn[0]));
-      if (badlink_valid !== exp_done_bad[0])
+      if (badlink_valid !== (exp_done_bad[0] && report))
         tb_fail($sformatf(
                 "crossing %0d: bad link %b, expected %b", done_cn, badlink_valid, exp_done_bad[0]));
+      if (exp_done_bad[0]) badlinks_done++;
+      if (!report) stale_done++;
       void'(exp_done_cn.pop_front());
       void'(exp_done_bad.pop_front());
+      void'(exp_done_resync.pop_front());
       crossings_done++;
-      if (badlink_valid) badlinks_done++;
-    end else if (badlink_valid) begin
-      tb_fail("bad link without a finished crossing");
+      if (owed != 0) owed--;
+    end else if (done_valid || badlink_valid) begin
+      tb_fail("finish reported without a finished crossing");
     end
+
+    // Count the crossings taken before the step 4 level was seen
+    if (desc_ready_seen && !finish_before) owed++;
+    close_before  = resync_close;
+    finish_before = resync_finish;
 
     // ECC results of the walk
     if (zrd_log_valid) begin
@@ -572,6 +610,7 @@ module tb_zrd;
     for (int z = 0; z < NZ; z++) exp_beat[z].delete();
     exp_done_cn.delete();
     exp_done_bad.delete();
+    exp_done_resync.delete();
     exp_log.delete();
   endtask
 
@@ -676,7 +715,7 @@ module tb_zrd;
       $display("[tb_zrd] resync %0d: idle %0d cycles after the last crossing", n, cycle - start);
       free_batch();
 
-      // Crossings closed during the resync carry the flag and take the idle away
+      // Crossings closed after step 4 began carry the flag and leave the idle alone
       for (int k = 0; k < 3; k++) add_crossing(0, -1);
       make_batch(1'b1);
       foreach (batch[k]) batch[k].resync = 1'b1;
@@ -690,6 +729,78 @@ module tb_zrd;
       if (zrd_idle) tb_fail("idle after the resync level fell");
     end
     if (idle_cycles == 0) tb_fail("never idle");
+  endtask
+
+  // Crossings of step 3, then an empty crossing closed at every strobe of periods 8 to 11
+  task automatic test_resync_strobes();
+    ready_p = 1.0;
+    for (int period = 8; period <= 11; period++) begin
+      int start;
+      int idle_seen;
+      for (int k = 0; k < 20; k++) add_crossing(pick_count(), -1);
+      for (int k = 0; k < 60; k++) add_crossing(0, -1);
+      make_batch(1'b1);
+      for (int k = 20; k < 80; k++) batch[k].resync = 1'b1;
+      flush_expected();
+      make_batch(1'b0);
+      strobe_period = period;
+      strobe_from = 20;
+      finish_after = 20 + test_random.draw(3);
+      repeat (test_random.draw(101)) step();
+      resync_close = 1'b1;
+      start = cycle;
+      idle_seen = 0;
+      while (!(desc_sent == batch.size() && expected_empty())) begin
+        step();
+        if (desc_sent > 40 && zrd_idle) idle_seen++;
+        if (cycle - start > 100000) tb_fail("strobe batch did not finish");
+      end
+      if (idle_seen == 0) tb_fail($sformatf("never idle under strobes at period %0d", period));
+      $display("[tb_zrd] period %0d: idle in %0d cycles of the last 40 strobes", period, idle_seen);
+      strobe_period = 0;
+      finish_after = -1;
+      free_batch();
+      resync_close = 1'b0;
+      repeat (2) step();
+    end
+  endtask
+
+  // Restart with crossings of the resync still in flight or closed after it, as the writer does
+  // with the ticks in flight at the restart
+  task automatic test_restart();
+    ready_p = 1.0;
+    for (int n = 0; n < 8; n++) begin
+      int start;
+      int restart_at;
+      int stale_before = stale_done;
+      for (int k = 0; k < 10; k++) add_crossing(pick_count(), -1);
+      for (int k = 0; k < 30; k++) add_crossing(0, -1);
+      for (int k = 0; k < 10; k++) add_crossing(pick_count(), -1);
+      make_batch(1'b1);
+      foreach (batch[k]) batch[k].resync = (k < 40);
+      flush_expected();
+      make_batch(1'b0);
+      strobe_period = 8 + n % 4;
+      strobe_from = 10;
+      finish_after = 10;
+      resync_close = 1'b1;
+      restart_at = 32 + test_random.draw(8);
+      start = cycle;
+      while (desc_sent < restart_at) begin
+        step();
+        if (cycle - start > 100000) tb_fail("restart point not reached");
+      end
+      repeat (test_random.draw(strobe_period)) step();
+      resync_close = 1'b0;
+      $display("[tb_zrd] restart %0d at period %0d with %0d crossings of the resync still to finish",
+               n, strobe_period, exp_done_cn.size() - 10);
+      finish_batch("after the restart");
+      if (stale_done == stale_before) tb_fail("no crossing of the resync finished after the restart");
+      strobe_period = 0;
+      finish_after = -1;
+      free_batch();
+    end
+    $display("[tb_zrd] %0d finishes of resync crossings held back after the restart", stale_done);
   endtask
 
   // Reset in mid-walk, then the same chains again
@@ -723,6 +834,8 @@ module tb_zrd;
       "badlink": test_badlink();
       "reset": test_reset();
       "resync": test_resync();
+      "resync_strobes": test_resync_strobes();
+      "restart": test_restart();
       default: tb_fail({"unknown test ", name});
     endcase
     repeat (50) step();

@@ -29,6 +29,7 @@ module ak_zrd (
     ak_zrd_log_valid,
     ak_zrd_log,
     ak_resync_close,
+    ak_resync_finish,
     ak_zrd_idle
 );
 
@@ -104,14 +105,15 @@ module ak_zrd (
   output wire [AK_ZONES*BEAT_W-1:0] ak_zone_tdata;
   output wire [AK_ZONES-1:0] ak_zone_tlast;
   output wire [AK_BANKS-1:0] ak_zrd_bank;
-  output reg ak_zrd_done_valid;
+  output wire ak_zrd_done_valid;
   output reg [AK_CN_W-1:0] ak_zrd_done_cn;
-  output reg ak_zrd_badlink_valid;
+  output wire ak_zrd_badlink_valid;
   output reg ak_zrd_ecc_corr;
   output reg ak_zrd_ecc_unc;
   output reg ak_zrd_log_valid;
   output reg [LOG_W-1:0] ak_zrd_log;
   input wire ak_resync_close;
+  input wire ak_resync_finish;
   output wire ak_zrd_idle;
 
   // Descriptor slice
@@ -195,6 +197,11 @@ module ak_zrd (
   reg [AK_ZONES*AK_COUNT_W-1:0] zone_count_q;
   reg walk_corr_q;
   reg walk_unc_q;
+
+  // Finished crossing
+  reg done_valid_q;
+  reg done_resync_q;
+  reg badlink_valid_q;
 
   wire [AK_ZONES*FILL_W-1:0] fill;
 
@@ -480,9 +487,10 @@ module ak_zrd (
     if (!ak_rst_n) begin
       walk_corr_q <= 1'b0;
       walk_unc_q <= 1'b0;
-      ak_zrd_done_valid <= 1'b0;
+      done_valid_q <= 1'b0;
+      done_resync_q <= 1'b0;
+      badlink_valid_q <= 1'b0;
       ak_zrd_done_cn <= {AK_CN_W{1'b0}};
-      ak_zrd_badlink_valid <= 1'b0;
     end else begin
       if (s4_valid_q && s4_end_q) begin
         walk_corr_q <= 1'b0;
@@ -491,11 +499,21 @@ module ak_zrd (
         walk_corr_q <= end_corr;
         walk_unc_q  <= end_unc;
       end
-      ak_zrd_done_valid <= s4_valid_q && s4_end_q;
-      ak_zrd_badlink_valid <= s4_valid_q && s4_end_q && s4_bad_q;
-      if (s4_valid_q && s4_end_q) ak_zrd_done_cn <= s4_cn_q;
+      done_valid_q <= s4_valid_q && s4_end_q;
+      badlink_valid_q <= s4_valid_q && s4_end_q && s4_bad_q;
+      if (s4_valid_q && s4_end_q) begin
+        ak_zrd_done_cn <= s4_cn_q;
+        done_resync_q  <= s4_flags_q[AK_DESC_FLAGS_W];
+      end
     end
   end
+
+  // Report no finish of a crossing closed by a resync once the close level has fallen. It was
+  // ticked before the restart, and the restart has already reset the finished pointer.
+  wire done_stale = done_resync_q && !ak_resync_close;
+
+  assign ak_zrd_done_valid = done_valid_q && !done_stale;
+  assign ak_zrd_badlink_valid = badlink_valid_q && !done_stale;
 
   // Reserve room for every request not yet pushed
   reg [AK_ZONES-1:0] zone_room;
@@ -519,19 +537,38 @@ module ak_zrd (
     end
   end
 
-  // Idle once the resync level is seen and no crossing is offered, loaded or in flight
-  reg resync_q;
+  // Count the crossings taken and not yet finished
+  localparam integer FLIGHT_W = 4;
+  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 1;
 
+  wire take = ak_desc_valid && ak_desc_ready;
+  reg [FLIGHT_W-1:0] flight_q;
+  reg [FLIGHT_W-1:0] owed_q;
+  reg resync_q;
+  reg finish_q;
+
+  wire [FLIGHT_W-1:0] flight_next = flight_q + (take ? FLIGHT_ONE : {FLIGHT_W{1'b0}})
+      - (done_valid_q ? FLIGHT_ONE : {FLIGHT_W{1'b0}});
+
+  // Keep the count as it stood when step 4 began and count it down as crossings finish.
+  // The writer closes an empty crossing at every tick from step 3 on, so the zone reader
+  // waits only for the crossings it held by then.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
+      flight_q <= {FLIGHT_W{1'b0}};
+      owed_q   <= {FLIGHT_W{1'b0}};
       resync_q <= 1'b0;
+      finish_q <= 1'b0;
     end else begin
+      flight_q <= flight_next;
       resync_q <= ak_resync_close;
+      finish_q <= ak_resync_finish;
+      if (!finish_q) owed_q <= flight_next;
+      else if (done_valid_q && owed_q != {FLIGHT_W{1'b0}}) owed_q <= owed_q - FLIGHT_ONE;
     end
   end
 
-  assign ak_zrd_idle = resync_q && ak_resync_close && !ak_desc_valid && !desc_valid && !pos_valid_q
-      && !issue_valid_q && !tag_s1_valid_q && !tag_s2_valid_q && !tag_s3_valid_q && !s4_valid_q
-      && !ak_zrd_done_valid;
+  // Idle once both levels are seen and every crossing held at step 4 has finished
+  assign ak_zrd_idle = resync_q && ak_resync_close && finish_q && (owed_q == {FLIGHT_W{1'b0}});
 
 endmodule
