@@ -1412,9 +1412,10 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
    A frame whose marker has arrived 10 or more cycles before the edge that
    completes the write to ``CTRL.RESYNC`` is committed, and one whose marker
    arrives later may be discarded.
-2. Drain the front end. Open clusters close cut, and the FIFOs empty.
+2. Drain the front end. Open clusters close cut, and every cluster and token
+   leaves the FIFOs. Ticks go on.
 3. Close every open crossing with the resync flag.
-4. Let the zone reader finish every closed crossing.
+4. Let the zone reader finish every crossing closed up to the end of step 3.
 5. Finish the event in progress, and answer queued and newly arriving accepts
    with empty events flagged resync.
 6. Freeze the expiry engine and the frees owned by queue entries. Queued
@@ -1424,10 +1425,11 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
    descriptor write, and the rebuild reclaims its pages.
 7. Rebuild the free lists from every page, retired ones included, and
    invalidate the descriptor table. The rebuild starts once the writer has
-   closed, the zone reader has no closed crossing left, the event in progress
-   has been sent, the trigger unit has started the event of every accept
-   sampled before the resync began, overflow events included, no pop is in
-   flight and no splice request is pending.
+   closed, the zone reader has finished every crossing closed up to the end
+   of step 3, the event in progress has been sent, the trigger unit has
+   started the event of every accept sampled before the resync began,
+   overflow events included, no pop is in flight and no splice request is
+   pending.
 8. Wait for the next strobe with ``ak_bx_mark_i``. At that strobe the crossing
    counter restarts at 0, together with the writer's crossing, the expiry
    pointer and the zone reader's finished pointer, the parsers enter adopt
@@ -1435,7 +1437,9 @@ Writing ``CTRL.RESYNC`` starts a resync, which runs in order:
 
 From step 3 to the restart, the writer closes every newly ticked crossing at
 once with the resync flag and no records, so the zone outputs keep receiving
-an end marker for every crossing. Event numbers restart at 0 at the restart,
+an end marker for every crossing. Steps 4 and 7 do not wait for these
+crossings, and one that finishes after the restart does not count as finished
+for the expiry of the new run. Event numbers restart at 0 at the restart,
 and an accept sampled with the marked strobe gets an empty resync event,
 numbered 0 of the new run.
 
