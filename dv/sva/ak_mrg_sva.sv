@@ -28,7 +28,8 @@ module ak_mrg_sva (
     slice_count_q,
     head_valid,
     head_pop,
-    tick_take
+    tick_take,
+    tick_old
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -63,6 +64,7 @@ module ak_mrg_sva (
   input wire [AK_LINKS-1:0] head_valid;
   input wire [AK_LINKS-1:0] head_pop;
   input wire tick_take;
+  input wire tick_old;
 
   // Cycles a head may wait at a ready output with nothing moving: the strobe cycle and the tick
   localparam integer GRANT_BOUND = 4;
@@ -82,6 +84,7 @@ module ak_mrg_sva (
   longint enable_change[AK_LINKS];
   longint strobe_cycle[$];
   logic [AK_CN_W-1:0] tick_pending[$];
+  logic tick_formed[$];
   longint cycle;
   logic strobe_seen;
   logic restart_seen;
@@ -124,6 +127,7 @@ module ak_mrg_sva (
       end
       strobe_cycle.delete();
       tick_pending.delete();
+      tick_formed.delete();
       cycle <= 0;
       strobe_seen <= 1'b0;
       restart_seen <= 1'b0;
@@ -134,15 +138,14 @@ module ak_mrg_sva (
       restart_seen <= ak_resync_restart;
       enable_prev <= ak_cfg_link_enable;
 
+      // The old crossing range keeps its waiting ticks ahead of tick 0 at a restart
       if (strobe_seen) begin
-        // A restart drops the ticks of the old crossing range that are still waiting
-        if (restart_seen) begin
-          tick_pending.delete();
-          strobe_cycle.delete();
-        end
         tick_pending.push_back(ak_cn);
         strobe_cycle.push_back(cycle);
       end
+
+      // Note the ticks of the old crossing range, which carry no mask
+      if (tick_take) tick_formed.push_back(tick_old);
 
       for (int l = 0; l < AK_LINKS; l++) begin
         logic [AK_LBEAT_W-1:0] beat;
@@ -172,11 +175,14 @@ module ak_mrg_sva (
 
       if (out_fire && ak_mrg_tick_valid) begin
         longint strobed;
+        logic old;
+        old = tick_formed.size() != 0 && tick_formed[0];
+        if (tick_formed.size() != 0) void'(tick_formed.pop_front());
         strobed = strobe_cycle.size() != 0 ? strobe_cycle[0] : cycle;
         if (tick_pending.size() != 0) void'(tick_pending.pop_front());
         if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
         for (int l = 0; l < AK_LINKS; l++) begin
-          if (!ak_mrg_tick_mask[l] && ak_cfg_link_enable[l] && enable_change[l] < strobed - 1) begin
+          if (!old && !ak_mrg_tick_mask[l] && ak_cfg_link_enable[l] && enable_change[l] < strobed - 1) begin
             declared[l] <= 1'b1;
             declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} - 1;
           end
@@ -297,5 +303,6 @@ bind ak_mrg ak_mrg_sva u_sva (
     .slice_count_q(slice_count_q),
     .head_valid(head_valid),
     .head_pop(head_pop),
-    .tick_take(tick_take)
+    .tick_take(tick_take),
+    .tick_old(tick_old)
 );

@@ -593,6 +593,7 @@ module tb_wr;
   bit resync_mode = 1'b0;
   int resync_cycle = 0;
   int n_resync_closes = 0;
+  bit old_era = 1'b0;
   bit spread_on = 1'b0;
   int spread_takes[$];
   int spread_records[$];
@@ -1449,6 +1450,14 @@ module tb_wr;
       close_k++;
     end
     if (desc_taken) begin
+      // Old crossings closed after the restart are not reported to the trigger unit
+      if (old_era && x.exists(desc_k) && !x[desc_k].closed_seen && close_k == desc_k) begin
+        x[desc_k].accepting = 1'b0;
+        x[desc_k].closed_seen = 1'b1;
+        x[desc_k].close_cycle = cycle;
+        close_k++;
+      end
+
       // Closes after the resync level carry the resync mark, and no others do
       if (desc_resync && !resync_mode)
         tb_fail($sformatf("crossing %0d marked closed by a resync outside a resync", desc_k));
@@ -2344,7 +2353,7 @@ module tb_wr;
     check_spread("spread after the sweep");
     spread_takes.delete();
     spread_records.delete();
-    resync_rebuild_restart();
+    resync_rebuild_restart(1'b0);
     hits_min = 4;
     hits_max = 14;
     spread_on = 1'b1;
@@ -2363,18 +2372,38 @@ module tb_wr;
     hits_min = 4;
     hits_max = 14;
     repeat (200) step();
-    resync_rebuild_restart();
+    resync_rebuild_restart(1'b0);
     hits_min = 4;
     hits_max = 14;
     run_crossings(200);
     finish_checks("resync");
   endtask
 
-  // Close every crossing, rebuild the lists and restart at crossing 0, with a stale tick and
-  // progress of the old era still in the stream
-  task automatic resync_rebuild_restart();
+  // Crossings keep being ticked through the descriptor sweep, and the restart follows the
+  // rebuild at once with ticks of the old era still in flight
+  task automatic test_resync_sweep();
+    bank_busy_p = 0.03;
+    run_crossings(100);
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    hits_min = 4;
+    hits_max = 14;
+    repeat (200) step();
+    resync_rebuild_restart(1'b1);
+    hits_min = 4;
+    hits_max = 14;
+    run_crossings(200);
+    finish_checks("resync sweep");
+  endtask
+
+  // Close every crossing, rebuild the lists and restart at crossing 0, with a tick and progress
+  // of the old era still in the stream. Every crossing ticked before the restart must get its
+  // resync close ahead of crossing 0. With at_once the restart comes in the cycle the rebuild is
+  // reported done, while ticks keep coming, otherwise once the stream has drained.
+  task automatic resync_rebuild_restart(bit at_once);
     int start;
     int old_k;
+    int swept;
     gen_on = 1'b0;
     while (beats.size() > 0) step();
     resync_close = 1'b1;
@@ -2401,42 +2430,65 @@ module tb_wr;
     repeat (2) step();
     resync_rebuild = 1'b1;
     start = cycle;
+    swept = gen_k;
     while (!rebuild_done) begin
       step();
       if (cycle - start > 5000) tb_fail("rebuild did not finish");
     end
-    repeat (10) step();
-    own_on = 1'b1;
-    check_ownership();
-    if (store_used != 0 || store_retired != 0)
-      tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
-    $display("[tb_wr] resync: rebuilt after %0d cycles, %0d crossings closed", cycle - start, close_k);
+    $display("[tb_wr] resync: rebuilt after %0d cycles, %0d crossings ticked meanwhile, %0d closed",
+             cycle - start, gen_k - swept, close_k);
+    if (!at_once) begin
+      repeat (10) step();
+      own_on = 1'b1;
+      check_ownership();
+      if (store_used != 0 || store_retired != 0)
+        tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
+      gen_on = 1'b0;
+      while (beats.size() > 0) step();
+      check_counts("resync first era");
+    end
     gen_on = 1'b0;
-    while (beats.size() > 0) step();
-    check_counts("resync first era");
     if (n_resync_closes == 0) tb_fail("no crossing marked closed by the resync");
     $display("[tb_wr] resync: %0d crossings marked closed by the resync", n_resync_closes);
-    old_k = gen_k;
     resync_restart = 1'b1;
     @(negedge ak_clk);
-    l1_on = 1'b1;
-    clear_model();
 
     // A tick and progress of the old era still in flight, then tick 0 as the merger sends it
+    old_k = gen_k + 1;
     begin
       beat_t b;
       b = empty_beat();
       b.tick_valid = 1'b1;
-      b.tick_k = old_k + 1;
+      b.tick_k = old_k;
       b.prog_valid = 1'b1;
-      b.prog_k = old_k;
-      b.stale = 1'b1;
+      b.prog_k = gen_k;
       beats.push_back(b);
       b = empty_beat();
       b.tick_valid = 1'b1;
       b.tick_k = 0;
+      b.stale = 1'b1;
       beats.push_back(b);
     end
+    gen_k = old_k;
+
+    // Every old crossing closes without a report to the trigger unit, then tick 0 is taken
+    old_era = 1'b1;
+    start = cycle;
+    while (desc_k <= old_k || beats.size() > 0) begin
+      step();
+      if (cycle - start > 2000)
+        tb_fail($sformatf("crossing %0d ticked before the restart got no close, last %0d", desc_k, old_k));
+    end
+    old_era = 1'b0;
+    repeat (2) step();
+    $display("[tb_wr] resync: crossings up to %0d closed after the restart", old_k);
+    own_on = 1'b1;
+    check_ownership();
+    if (store_used != 0 || store_retired != 0)
+      tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
+    check_counts("resync first era");
+    l1_on = 1'b1;
+    clear_model();
   endtask
 
   initial begin
@@ -2474,6 +2526,7 @@ module tb_wr;
       "quarantine_unknown": test_quarantine_unknown();
       "reset": test_reset();
       "resync": test_resync();
+      "resync_sweep": test_resync_sweep();
       "take_burst": test_take_burst();
       "pick_full": test_pick_full();
       "pick_read": test_pick_read();

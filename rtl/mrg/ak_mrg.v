@@ -143,7 +143,9 @@ module ak_mrg (
   // Ticks
   reg [AK_CN_W-1:0] tick_count_q;
   reg [AK_CN_W-1:0] tick_cn_q;
+  reg [AK_CN_W-1:0] old_count_q;
   wire tick_pending;
+  wire tick_old;
   wire tick_take;
   wire tick_add;
   wire tick_last;
@@ -351,7 +353,7 @@ module ak_mrg (
       end
 
       // Mark the link incomplete when its pointer has not reached the crossing the tick closes
-      assign tick_mask[g] = enable_q[g] && ptr_age > close_age;
+      assign tick_mask[g] = enable_q[g] && ptr_age > close_age && !(tick_pending && tick_old);
 
       assign busy_terms[g] = ak_cfg_link_enable[g] &&
           ak_rx_fill[g*FILL_W+:FILL_W] > ak_cfg_mrg_busy;
@@ -379,24 +381,34 @@ module ak_mrg (
     else if (prog_take) prog_q <= prog_cand;
   end
 
-  // Count the ticks waiting for a beat; a restart drops those of the old crossing range
+  // Count the ticks waiting for a beat
+  // Ticks of the old crossing range still waiting at a restart go out ahead of tick 0, so the
+  // writer closes every crossing ticked before the restart. They carry no mask, since the
+  // completion pointers have been reloaded.
   assign tick_pending = tick_count_q != {AK_CN_W{1'b0}};
   assign tick_take = tick_pending && beat_ready;
 
   assign tick_add = strobe_q && (tick_take || tick_count_q != TICK_COUNT_MAX);
   assign tick_last = tick_count_q == CN_ONE;
+  assign tick_old = old_count_q != {AK_CN_W{1'b0}};
+  wire [AK_CN_W-1:0] old_left = tick_count_q - {{(AK_CN_W - 1) {1'b0}}, tick_take};
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       tick_count_q <= {AK_CN_W{1'b0}};
       tick_cn_q <= {AK_CN_W{1'b0}};
+      old_count_q <= {AK_CN_W{1'b0}};
     end else if (restart_q && strobe_q) begin
-      tick_count_q <= CN_ONE;
-      tick_cn_q <= ak_cn;
+      tick_count_q <= old_left + CN_ONE;
+      old_count_q  <= old_left;
+      if (old_left == {AK_CN_W{1'b0}}) tick_cn_q <= ak_cn;
+      else tick_cn_q <= tick_cn_q + {{(AK_CN_W - 1) {1'b0}}, tick_take};
     end else begin
       if (tick_take && !tick_add) tick_count_q <= tick_count_q - CN_ONE;
       else if (tick_add && !tick_take) tick_count_q <= tick_count_q + CN_ONE;
+      if (tick_take && tick_old) old_count_q <= old_count_q - CN_ONE;
       if (tick_add && (!tick_pending || (tick_take && tick_last))) tick_cn_q <= ak_cn;
+      else if (tick_take && old_count_q == CN_ONE) tick_cn_q <= {AK_CN_W{1'b0}};
       else if (tick_take) tick_cn_q <= tick_cn_q + CN_ONE;
     end
   end

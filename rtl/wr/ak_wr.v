@@ -281,6 +281,7 @@ module ak_wr (
   wire free_rebuilt;
   reg free_rebuilt_q;
   wire close_room;
+  wire close_pass_room;
   wire late_ready;
   wire exp_ready;
   wire desc_ecc_corr;
@@ -359,6 +360,7 @@ module ak_wr (
   wire close_valid;
   wire close_write;
   wire close_resync;
+  wire close_old;
   wire [CN_W-1:0] close_cn;
   wire [AK_REC_W-1:0] close_desc;
   wire [AK_LINKS-1:0] close_mask;
@@ -403,6 +405,7 @@ module ak_wr (
       .ak_close_entry(close_entry),
       .ak_close_pending(close_pending),
       .ak_close_room(close_room),
+      .ak_close_pass_room(close_pass_room),
       .ak_expiry_cn(ak_l1_expiry_cn),
       .ak_expiry_frozen(ak_l1_expiry_frozen),
       .ak_resync_close(ak_resync_close),
@@ -412,6 +415,7 @@ module ak_wr (
       .ak_close_valid(close_valid),
       .ak_close_write(close_write),
       .ak_close_resync(close_resync),
+      .ak_close_old(close_old),
       .ak_close_cn(close_cn),
       .ak_close_desc(close_desc),
       .ak_close_mask(close_mask),
@@ -546,14 +550,16 @@ module ak_wr (
 
   assign ak_l1_free_ready = free_mark ? exp_ready : free_port_ready && free_fire_ok;
 
-  // Report the rebuild done once the lists are rebuilt and the descriptor sweep has ended
+  // Report the rebuild done once the lists are rebuilt, the descriptor sweep has ended and every
+  // crossing ticked so far has closed
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) free_rebuilt_q <= 1'b0;
     else if (ak_resync_restart) free_rebuilt_q <= 1'b0;
     else if (free_rebuilt) free_rebuilt_q <= 1'b1;
   end
 
-  assign ak_rebuild_done = free_rebuilt_q && desc_ready_init;
+  assign ak_rebuild_done = free_rebuilt_q && desc_ready_init && cache_idle
+      && !(beat_valid && beat_tick_valid);
 
   // Late crossings on their way to the descriptor table
   wire late_idle;
@@ -596,6 +602,7 @@ module ak_wr (
       .ak_close_cn(close_cn),
       .ak_close_desc(close_desc),
       .ak_close_room(close_room),
+      .ak_close_pass_room(close_pass_room),
       .ak_desc_valid(ak_desc_valid),
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
@@ -658,6 +665,8 @@ module ak_wr (
   );
 
   // Register the close and count
+  // A close of the old crossing range after a restart is not reported to the trigger unit,
+  // whose closed pointer restarted with it.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_wr_ready <= 1'b0;
@@ -670,7 +679,7 @@ module ak_wr (
       ak_wr_cnt_flags <= {FLAGS_W{1'b0}};
     end else begin
       if (free_ready && desc_ready_init) ak_wr_ready <= 1'b1;
-      ak_wr_closed_valid <= close_valid;
+      ak_wr_closed_valid <= close_valid && !close_old;
       if (close_valid) ak_wr_closed_cn <= close_cn;
       ak_wr_cnt_clusters <= s2_store;
       ak_wr_cnt_closed <= close_valid;

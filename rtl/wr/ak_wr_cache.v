@@ -32,6 +32,7 @@ module ak_wr_cache (
     ak_close_entry,
     ak_close_pending,
     ak_close_room,
+    ak_close_pass_room,
     ak_expiry_cn,
     ak_expiry_frozen,
     ak_resync_close,
@@ -41,6 +42,7 @@ module ak_wr_cache (
     ak_close_valid,
     ak_close_write,
     ak_close_resync,
+    ak_close_old,
     ak_close_cn,
     ak_close_desc,
     ak_close_mask,
@@ -95,6 +97,7 @@ module ak_wr_cache (
   output wire [ENTRY_W-1:0] ak_close_entry;
   input wire ak_close_pending;
   input wire ak_close_room;
+  input wire ak_close_pass_room;
   input wire [CN_W-1:0] ak_expiry_cn;
   input wire ak_expiry_frozen;
   input wire ak_resync_close;
@@ -104,6 +107,7 @@ module ak_wr_cache (
   output reg ak_close_valid;
   output reg ak_close_write;
   output reg ak_close_resync;
+  output reg ak_close_old;
   output reg [CN_W-1:0] ak_close_cn;
   output reg [AK_REC_W-1:0] ak_close_desc;
   output reg [AK_LINKS-1:0] ak_close_mask;
@@ -133,12 +137,12 @@ module ak_wr_cache (
   reg tok_closed_q;
   reg [ENTRIES-1:0] tok_hit_q;
 
-  // Side bands of the beats still in flight from before the restart name old crossings,
-  // so ticks, progress and tokens are ignored after the restart until tick 0 arrives.
+  // Beats still in flight at the restart belong to the old crossing range, and tick 0 of the
+  // merger follows them. Their ticks are closed as resync crossings, their progress and tokens
+  // are ignored, and the writer restarts its crossings when it takes tick 0.
   reg restart_wait_q;
-  wire tick_zero = ak_tick_valid && ak_tick_cn == {CN_W{1'b0}};
-  wire side_ok = !restart_wait_q || tick_zero;
-  wire tick_valid = ak_tick_valid && side_ok;
+  wire tick_valid = ak_tick_valid;
+  wire tick_restart = restart_wait_q && ak_tick_cn == {CN_W{1'b0}};
   wire prog_valid = ak_prog_valid && !restart_wait_q;
   wire tok_valid = ak_tok_valid && !restart_wait_q;
 
@@ -157,15 +161,16 @@ module ak_wr_cache (
   wire [CN_W-1:0] window = window_wide[CN_W-1:0];
   wire unused_window = ^window_wide[CN_W+AK_WINDOW_W-1:CN_W];
 
-  // Take a tick when its entry is free
-  // A tick of the crossing that the entry already holds is taken without reopening it,
-  // because the restart opens crossing 0 and the merger then ticks it.
+  // Take a tick when its entry is free, and tick 0 of a restart once every old crossing closed
+  // A tick of the crossing that the entry already holds is taken without reopening it.
   wire [ENTRY_W-1:0] tick_entry = ak_tick_cn[ENTRY_W-1:0];
   wire tick_again = open_q[tick_entry] && entry_cn_q[tick_entry] == ak_tick_cn;
-  assign ak_tick_blocked = tick_valid && open_q[tick_entry] && !tick_again;
+  assign ak_tick_blocked = tick_valid && (tick_restart ? (|open_q) || ak_close_valid :
+      open_q[tick_entry] && !tick_again);
   wire tick_take = ak_beat_take && tick_valid;
   wire [CN_W-1:0] latest_cn = ak_tick_cn - window - 1'b1;
   wire [ENTRY_W-1:0] latest_entry = latest_cn[ENTRY_W-1:0];
+  wire latest_open = open_q[latest_entry] && entry_cn_q[latest_entry] == latest_cn;
 
   // Judge a token against the crossings that take hits when it is taken
   // A crossing cut by a tick stops taking hits at once but closes a few cycles later. Judging
@@ -205,6 +210,30 @@ module ak_wr_cache (
   wire [AK_SRC_W-1:0] tok_log_src = {1'b0, tok_link};
   assign ak_tok_log = {{DETAIL_W{1'b0}}, tok_log_src, tok_cause, tok_log_cn};
 
+  // Close the oldest open crossing once it is due and every write is granted
+  wire [ENTRY_W-1:0] close_entry = close_cn_q[ENTRY_W-1:0];
+  wire [CN_W-1:0] close_age = cur_q - close_cn_q;
+  wire [CN_W-1:0] prog_age = cur_q - prog_q;
+  wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
+  wire close_due = prog_age <= close_age || close_age > window || resync_q;
+  wire close_pending = ak_close_pending || tok_valid_q;
+  wire close_arm = close_open && accept_q[close_entry] && close_due;
+
+  // The close writes descriptor entry n mod 1024 only once the expiry engine has passed
+  // n - 1024. A resync freezes the engine, so a close then skips the write instead,
+  // because waiting would hold the merger while the front end drains.
+  wire [CN_W-1:0] expiry_span = close_cn_q - ak_expiry_cn;
+  wire entry_free = expiry_span[CN_W-1:CID_W] == {(CN_W - CID_W) {1'b0}};
+  wire unused_span = ^expiry_span[CID_W-1:0];
+
+  // A resync close that writes no descriptor needs only room toward the zone reader.
+  wire [AK_COUNT_W-1:0] close_count = count_q[close_entry];
+  wire close_empty = close_count == {AK_COUNT_W{1'b0}};
+  wire close_write = (!resync_q || !close_empty) && entry_free;
+  wire close_room = close_write ? ak_close_room : ak_close_pass_room;
+  wire close_go = close_open && !accept_q[close_entry] && !close_pending && close_room
+      && (entry_free || resync_q || ak_expiry_frozen) && !ak_resync_restart;
+
   // Collect flags from tokens, the hit in s2 and late hits of closing crossings
   reg [FLAGS_W-1:0] flag_set[0:ENTRIES-1];
   always @(*) begin
@@ -217,24 +246,6 @@ module ak_wr_cache (
     end
   end
 
-  // Close the oldest open crossing once it is due and every write is granted
-  wire [ENTRY_W-1:0] close_entry = close_cn_q[ENTRY_W-1:0];
-  wire [CN_W-1:0] close_age = cur_q - close_cn_q;
-  wire [CN_W-1:0] prog_age = cur_q - prog_q;
-  wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
-  wire close_due = prog_age <= close_age || close_age > window || resync_q;
-  wire close_pending = ak_close_pending || tok_valid_q;
-  wire close_arm = close_open && accept_q[close_entry] && close_due;
-  // The close writes descriptor entry n mod 1024 only once the expiry engine has passed
-  // n - 1024. A resync freezes the engine, so a close then skips the write instead,
-  // because waiting would hold the merger while the front end drains.
-  wire [CN_W-1:0] expiry_span = close_cn_q - ak_expiry_cn;
-  wire entry_free = expiry_span[CN_W-1:CID_W] == {(CN_W - CID_W) {1'b0}};
-  wire unused_span = ^expiry_span[CID_W-1:0];
-  wire close_go = close_open && !accept_q[close_entry] && !close_pending && ak_close_room
-      && (entry_free || resync_q || ak_expiry_frozen) && !ak_resync_restart;
-  wire [AK_COUNT_W-1:0] close_count = count_q[close_entry];
-  wire close_empty = close_count == {AK_COUNT_W{1'b0}};
   wire [FLAGS_W-1:0] close_flags = flags_q[close_entry]
       | ((mask_q[close_entry] != {AK_LINKS{1'b0}}) ? (1 << AK_FLAG_INCOMPLETE) : {FLAGS_W{1'b0}});
   wire [CNHI_W-1:0] close_hi = close_cn_q[CID_W+:CNHI_W];
@@ -252,7 +263,7 @@ module ak_wr_cache (
   assign close_desc[AK_DESC_VALID_BIT] = 1'b1;
 
   assign ak_close_entry = close_entry;
-  assign ak_cur_cn = cur_q;
+  assign ak_cur_cn = restart_wait_q ? {CN_W{1'b0}} : cur_q;
   assign ak_idle = resync_q && !(|open_q) && !tok_valid_q && !ak_close_valid;
 
   // Advance crossings, open and close entries, and update the cache
@@ -287,40 +298,33 @@ module ak_wr_cache (
       end
 
       // Open the ticked crossing and note the mask of the crossing it closes at the latest
-      if (tick_take && tick_zero) restart_wait_q <= 1'b0;
       if (tick_take) begin
         cur_q <= ak_tick_cn;
         if (!tick_again) begin
           open_q[tick_entry] <= 1'b1;
-          accept_q[tick_entry] <= !resync_q;
+          accept_q[tick_entry] <= tick_restart ? !ak_resync_close : !resync_q;
           entry_cn_q[tick_entry] <= ak_tick_cn;
           count_q[tick_entry] <= {AK_COUNT_W{1'b0}};
           flags_q[tick_entry] <= {FLAGS_W{1'b0}};
           mask_q[tick_entry] <= {AK_LINKS{1'b0}};
         end
-        if (open_q[latest_entry] && entry_cn_q[latest_entry] == latest_cn) begin
+        if (latest_open) begin
           mask_q[latest_entry]   <= ak_tick_mask;
           accept_q[latest_entry] <= 1'b0;
         end
       end
 
-      // Close everything at a resync, and restart at crossing 0
+      // Close everything at a resync, and restart at crossing 0 with tick 0
       if (ak_resync_close) begin
         resync_q <= 1'b1;
         accept_q <= {ENTRIES{1'b0}};
       end
-      if (ak_resync_restart) begin
-        resync_q <= 1'b0;
-        restart_wait_q <= 1'b1;
-        cur_q <= {CN_W{1'b0}};
+      if (ak_resync_restart) restart_wait_q <= 1'b1;
+      if (tick_take && tick_restart) begin
+        resync_q <= ak_resync_close;
+        restart_wait_q <= 1'b0;
         prog_q <= {CN_W{1'b1}};
         close_cn_q <= {CN_W{1'b0}};
-        open_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-        accept_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-        entry_cn_q[0] <= {CN_W{1'b0}};
-        count_q[0] <= {AK_COUNT_W{1'b0}};
-        flags_q[0] <= {FLAGS_W{1'b0}};
-        mask_q[0] <= {AK_LINKS{1'b0}};
       end
     end
   end
@@ -344,6 +348,7 @@ module ak_wr_cache (
       ak_close_valid <= 1'b0;
       ak_close_write <= 1'b0;
       ak_close_resync <= 1'b0;
+      ak_close_old <= 1'b0;
       ak_close_cn <= {CN_W{1'b0}};
       ak_close_desc <= {AK_REC_W{1'b0}};
       ak_close_mask <= {AK_LINKS{1'b0}};
@@ -356,8 +361,9 @@ module ak_wr_cache (
       end
       ak_close_valid <= close_go;
       if (close_go) begin
-        ak_close_write <= (!resync_q || !close_empty) && entry_free;
+        ak_close_write <= close_write;
         ak_close_resync <= resync_q;
+        ak_close_old <= restart_wait_q;
         ak_close_cn <= close_cn_q;
         ak_close_desc <= close_desc;
         ak_close_mask <= mask_q[close_entry];

@@ -14,6 +14,7 @@ module ak_wr_desc (
     ak_close_cn,
     ak_close_desc,
     ak_close_room,
+    ak_close_pass_room,
     ak_desc_valid,
     ak_desc_ready,
     ak_desc,
@@ -93,6 +94,7 @@ module ak_wr_desc (
   input wire [CN_W-1:0] ak_close_cn;
   input wire [AK_REC_W-1:0] ak_close_desc;
   output wire ak_close_room;
+  output wire ak_close_pass_room;
   output wire ak_desc_valid;
   input wire ak_desc_ready;
   output wire [AK_REC_W-1:0] ak_desc;
@@ -225,6 +227,7 @@ module ak_wr_desc (
   wire close_force = hold_count_q >= HOLD_FORCE;
   wire port_room = !wb_next && (close_force || !((port_close || port_wb) && read_wait));
   assign ak_close_room = fifo_count <= FIFO_ROOM && !sweep_q && port_room;
+  assign ak_close_pass_room = fifo_count <= FIFO_ROOM;
   assign ak_ready = !sweep_q;
   assign ak_idle = !sweep_q && port_idle && !late_q && !exp_q && !ak_desc_valid;
   assign ak_late_ready = !late_q || late_cn_q == ak_late_cn;
