@@ -61,6 +61,7 @@ module tb_ak_mrg;
   bit rand_init;
   bit mixed;
   bit idle_case;
+  bit window_writes;
   int run_crossings;
   int watchdog;
   bit verbose;
@@ -182,6 +183,12 @@ module tb_ak_mrg;
   longint n_out_clusters;
   longint n_out_tokens;
   longint n_ticks;
+  int n_window_writes;
+  int n_repeats;
+  int repeats_owed;
+  longint window_write_cycle;
+  logic [AK_CN_W-1:0] last_out_tick;
+  bit out_tick_seen;
   longint n_progress;
   longint n_older_checks;
   longint n_equal_checks;
@@ -497,7 +504,11 @@ module tb_ak_mrg;
       n_progress++;
     end
 
-    if (mrg_tick_valid) begin
+    // A window write owes one repeat of the last tick, which no strobe asked for
+    if (mrg_tick_valid && repeats_owed > 0 && out_tick_seen && mrg_tick_cn == last_out_tick) begin
+      repeats_owed--;
+      n_repeats++;
+    end else if (mrg_tick_valid) begin
       tick_t expected;
       logic [AK_CN_W-1:0] closes;
       int delay;
@@ -511,9 +522,13 @@ module tb_ak_mrg;
         fail($sformatf("tick %0d arrived %0d unstalled cycles after its strobe", mrg_tick_cn, delay
              ));
       closes = mrg_tick_cn - cfg_window - 1'b1;
+      last_out_tick = mrg_tick_cn;
+      out_tick_seen = 1;
       for (int l = 0; l < LINKS; l++) begin
         bit steady;
-        steady = enable_change[l] + 2 < expected.cycle;
+        // A tick strobed before the last window write may carry the mask of the old window
+        steady = enable_change[l] + 2 < expected.cycle
+            && window_write_cycle + 2 < longint'(expected.cycle);
         if (!steady) continue;
         if (!cfg_enable[l]) begin
           if (mrg_tick_mask[l]) fail($sformatf("tick %0d marks disabled link %0d", mrg_tick_cn, l));
@@ -635,6 +650,12 @@ module tb_ak_mrg;
     throughput = 0;
     mixed = 0;
     idle_case = 0;
+    window_writes = 0;
+    n_window_writes = 0;
+    n_repeats = 0;
+    repeats_owed = 0;
+    window_write_cycle = -1000;
+    out_tick_seen = 0;
     fe_strobe = 0;
     rand_init = 0;
     run_crossings = 400;
@@ -714,6 +735,11 @@ module tb_ak_mrg;
         mixed = 1;
         err_pct = 1;
         run_crossings = 2000;
+      end
+      "window": begin
+        window_writes = 1;
+        bp_pct = 10;
+        run_crossings = 400;
       end
       "idle": begin
         idle_case = 1;
@@ -985,6 +1011,17 @@ module tb_ak_mrg;
     // Hold the output for longer than two strobe periods, so ticks queue up
     if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
     else mrg_ready <= draining || (hold && idle_case) || ready_random.draw(100) >= bp_pct;
+    // Write a new window now and then, which owes one repeated tick
+    if (window_writes && !in_reset && !draining && cycle % 331 == 200) begin
+      logic [AK_WINDOW_W-1:0] next_window;
+      next_window = AK_WINDOW_W'(1 + test_random.draw(30));
+      if (next_window == cfg_window) next_window = (cfg_window == 5'd30) ? 5'd1 : cfg_window + 1'b1;
+      cfg_window <= next_window;
+      repeats_owed++;
+      n_window_writes++;
+      window_write_cycle = cycle;
+    end
+
     cn <= next_cn;
     strobe <= next_strobe;
     restart <= next_restart;
@@ -1091,6 +1128,11 @@ module tb_ak_mrg;
     if (drain_reset_delay >= 0 && !drain_release_strobe)
       fail("the reset in the drain was not released in a strobe cycle");
     if (case_name == "enable" && n_enable_rises == 0) fail("no link was enabled");
+    if (window_writes) begin
+      $display("[tb] window: %0d writes, %0d repeated ticks", n_window_writes, n_repeats);
+      if (n_window_writes == 0 || n_repeats != n_window_writes)
+        fail($sformatf("%0d window writes, %0d repeated ticks", n_window_writes, n_repeats));
+    end
     if (case_name == "fe_strobe") begin
       $display("[tb] late link at the closing tick: %0d complete, %0d incomplete", n_fe_clear,
                n_fe_set);

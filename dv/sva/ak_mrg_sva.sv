@@ -29,6 +29,7 @@ module ak_mrg_sva (
     head_valid,
     head_pop,
     tick_take,
+    repeat_take,
     tick_old
 );
   // verilator lint_off UNUSEDPARAM
@@ -64,6 +65,7 @@ module ak_mrg_sva (
   input wire [AK_LINKS-1:0] head_valid;
   input wire [AK_LINKS-1:0] head_pop;
   input wire tick_take;
+  input wire repeat_take;
   input wire tick_old;
 
   // Cycles a head may wait at a ready output with nothing moving: the strobe cycle and the tick
@@ -84,7 +86,12 @@ module ak_mrg_sva (
   longint enable_change[AK_LINKS];
   longint strobe_cycle[$];
   logic [AK_CN_W-1:0] tick_pending[$];
-  logic tick_formed[$];
+  typedef struct packed {
+    logic repeated;
+    logic old;
+    logic [AK_WINDOW_W-1:0] window;
+  } formed_t;
+  formed_t tick_formed[$];
   longint cycle;
   logic strobe_seen;
   logic restart_seen;
@@ -144,8 +151,10 @@ module ak_mrg_sva (
         strobe_cycle.push_back(cycle);
       end
 
-      // Note the ticks of the old crossing range, which carry no mask
-      if (tick_take) tick_formed.push_back(tick_old);
+      // Note the window each tick is formed with, and whether it repeats the last one
+      if (tick_take || repeat_take) begin
+        tick_formed.push_back('{repeat_take, tick_take && tick_old, ak_cfg_window});
+      end
 
       for (int l = 0; l < AK_LINKS; l++) begin
         logic [AK_LBEAT_W-1:0] beat;
@@ -175,16 +184,19 @@ module ak_mrg_sva (
 
       if (out_fire && ak_mrg_tick_valid) begin
         longint strobed;
-        logic old;
-        old = tick_formed.size() != 0 && tick_formed[0];
+        formed_t formed;
+        formed = tick_formed.size() != 0 ? tick_formed[0] : '{1'b0, 1'b0, ak_cfg_window};
         if (tick_formed.size() != 0) void'(tick_formed.pop_front());
         strobed = strobe_cycle.size() != 0 ? strobe_cycle[0] : cycle;
-        if (tick_pending.size() != 0) void'(tick_pending.pop_front());
-        if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
+        if (!formed.repeated) begin
+          if (tick_pending.size() != 0) void'(tick_pending.pop_front());
+          if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
+        end
         for (int l = 0; l < AK_LINKS; l++) begin
-          if (!old && !ak_mrg_tick_mask[l] && ak_cfg_link_enable[l] && enable_change[l] < strobed - 1) begin
+          if (!formed.old && !ak_mrg_tick_mask[l] && ak_cfg_link_enable[l]
+              && enable_change[l] < strobed - 1) begin
             declared[l] <= 1'b1;
-            declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} - 1;
+            declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, formed.window} - 1;
           end
         end
       end
@@ -246,7 +258,7 @@ module ak_mrg_sva (
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) stuck_q <= 4'd0;
-    else if ((|head_valid) && ak_mrg_ready && !(|head_pop) && !tick_take)
+    else if ((|head_valid) && ak_mrg_ready && !(|head_pop) && !tick_take && !repeat_take)
       stuck_q <= stuck_q + {3'd0, stuck_q != 4'hF};
     else stuck_q <= 4'd0;
   end
@@ -304,5 +316,6 @@ bind ak_mrg ak_mrg_sva u_sva (
     .head_valid(head_valid),
     .head_pop(head_pop),
     .tick_take(tick_take),
+    .repeat_take(repeat_take),
     .tick_old(tick_old)
 );

@@ -314,7 +314,7 @@ bind ak_wr ak_wr_sva #(
     .s2_cn(s2_hit_q[CN_W-1:0]),
     .s2_page(s2_page),
     .s2_count(s2_count_q),
-    .tick_take(u_cache.tick_take && !u_cache.tick_again),
+    .tick_take(u_cache.tick_take && !u_cache.tick_repeat),
     .tick_entry(u_cache.tick_entry),
     .close_go(u_cache.close_go),
     .close_entry(close_entry),

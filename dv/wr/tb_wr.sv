@@ -594,6 +594,8 @@ module tb_wr;
   int resync_cycle = 0;
   int n_resync_closes = 0;
   bit old_era = 1'b0;
+  bit window_loose = 1'b0;
+  int n_guessed = 0;
   bit spread_on = 1'b0;
   int spread_takes[$];
   int spread_records[$];
@@ -623,6 +625,7 @@ module tb_wr;
   int n_incomplete_logs = 0;
   int n_retire_logs = 0;
   int exp_incomplete_logs = 0;
+  int maybe_incomplete_logs = 0;
   int exp_tok_logs = 0;
   bit tok_cause_check = 1'b0;
   logic [37:0] exp_tok_entries[$];
@@ -771,6 +774,9 @@ module tb_wr;
             x[cut].incomplete = 1'b1;
             exp_incomplete_logs++;
           end
+        end else if (window_loose && b.mask != 0 && !x[cut].closed_seen) begin
+          // A repeated tick finds the crossing it names still closing, so its mask may be logged
+          maybe_incomplete_logs++;
         end
       end
     end
@@ -1032,7 +1038,17 @@ module tb_wr;
       tb_fail($sformatf("crossing %0d: bad descriptor header %h", k, d));
     if (count > x[k].sent)
       tb_fail($sformatf("crossing %0d: count %0d above %0d hits sent", k, count, x[k].sent));
-    if (count < x[k].sent && !d[AK_DESC_FLAGS_LSB+AK_FLAG_FULL])
+    got = d[AK_DESC_FLAGS_LSB+:10];
+
+    // Around a window write a crossing that a lowered window passes before its own tick stops
+    // taking hits earlier than the model expects. Its hits then count as late, and it must carry
+    // the incomplete flag whenever it lost one.
+    if (window_loose && count < x[k].sent && !got[AK_FLAG_FULL]) begin
+      n_late += x[k].sent - count;
+      x[k].late_sent = 1'b1;
+      x[k].sent = count;
+    end
+    if (count < x[k].sent && !got[AK_FLAG_FULL])
       tb_fail($sformatf("crossing %0d: count %0d below %0d sent without store full", k, count,
                         x[k].sent));
     n_drops += x[k].sent - count;
@@ -1040,8 +1056,15 @@ module tb_wr;
     want = x[k].flags;
     if (x[k].incomplete) want[AK_FLAG_INCOMPLETE] = 1'b1;
     if (count < x[k].sent) want[AK_FLAG_FULL] = 1'b1;
-    got = d[AK_DESC_FLAGS_LSB+:10];
     if (x[k].late_sent) want[AK_FLAG_LATE] = got[AK_FLAG_LATE];
+
+    // A crossing may then also be flagged incomplete on its progress alone
+    if (window_loose) begin
+      if (x[k].late_sent && !got[AK_FLAG_INCOMPLETE])
+        tb_fail($sformatf("crossing %0d: hits lost without the incomplete flag, flags %b", k, got));
+      if (got[AK_FLAG_INCOMPLETE] && !want[AK_FLAG_INCOMPLETE]) n_guessed++;
+      want[AK_FLAG_INCOMPLETE] = got[AK_FLAG_INCOMPLETE];
+    end
     if (got != want) tb_fail($sformatf("crossing %0d: flags %b, expected %b", k, got, want));
     for (int f = 0; f < 10; f++) if (want[f]) n_flag[f]++;
     check_chain(k, d);
@@ -1573,6 +1596,7 @@ module tb_wr;
     p_late = 0;
     p_full = 0;
     exp_incomplete_logs = 0;
+    maybe_incomplete_logs = 0;
     n_incomplete_logs = 0;
     exp_tok_logs = 0;
     n_closed_tok_logs = 0;
@@ -1655,6 +1679,9 @@ module tb_wr;
       if (f != AK_FLAG_LATE && p_flag[f] != n_flag[f])
         tb_fail($sformatf("%s: FLAG_COUNT[%0d] pulses %0d, expected %0d", label, f, p_flag[f], n_flag[f]));
     end
+    if (n_incomplete_logs > exp_incomplete_logs
+        && n_incomplete_logs <= exp_incomplete_logs + maybe_incomplete_logs)
+      exp_incomplete_logs = n_incomplete_logs;
     if (n_incomplete_logs != exp_incomplete_logs)
       tb_fail($sformatf("%s: %0d incomplete log entries, expected %0d", label, n_incomplete_logs,
                         exp_incomplete_logs));
@@ -2491,6 +2518,62 @@ module tb_wr;
     clear_model();
   endtask
 
+  // WINDOW is lowered from 8 to 1 with two ticks formed under the old window still in flight,
+  // then hits of the crossing that the second one now cuts and of the next one, and the
+  // repeated tick of the write
+  task automatic test_window_lower();
+    int g;
+    beat_t b;
+    bank_busy_p = 0.02;
+    window_loose = 1'b1;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 60) step();
+
+    // Let the hits and progress of the ticked crossings out, crossing g stays open and empty
+    gen_ticks = 1'b0;
+    while (pend_k.size() > 0 || gen_prog < gen_k - 1 || beats.size() > 0) step();
+    gen_on = 1'b0;
+    g = gen_k;
+
+    // Both ticks name crossing g - 8 and g - 7, complete, so their masks are zero
+    cfg_window = 5'd1;
+    for (int t = 1; t <= 2; t++) begin
+      b = empty_beat();
+      b.tick_valid = 1'b1;
+      b.tick_k = g + t;
+      beats.push_back(b);
+    end
+    for (int i = 0; i < 12; i++) begin
+      b = empty_beat();
+      b.hit_valid = 1'b1;
+      b.hit_k = (i < 6) ? g : g + 1;
+      b.hit = make_hit(b.hit_k, 1'b0);
+      beats.push_back(b);
+    end
+    b = empty_beat();
+    b.tick_valid = 1'b1;
+    b.tick_k = g + 2;
+    b.mask = 16'h0008;
+    beats.push_back(b);
+    gen_k = g + 2;
+    gen_prog = g;
+    last_tick = cycle;
+    while (beats.size() > 0) step();
+
+    // Crossing g lost the hits behind its cut, so it must be flagged incomplete
+    while (desc_k <= g) step();
+    if (!x[g].late_sent) tb_fail($sformatf("crossing %0d took the hits behind its cut", g));
+    if (!x[g].desc[AK_DESC_FLAGS_LSB+AK_FLAG_INCOMPLETE])
+      tb_fail($sformatf("crossing %0d lost hits without the incomplete flag, flags %b", g,
+                        x[g].desc[AK_DESC_FLAGS_LSB+:10]));
+
+    // Go on at the new window
+    run_crossings(g + 80);
+    finish_checks("window lower");
+    $display("[tb_wr] window lower: %0d crossings flagged incomplete on their progress alone", n_guessed);
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "basic";
@@ -2527,6 +2610,7 @@ module tb_wr;
       "reset": test_reset();
       "resync": test_resync();
       "resync_sweep": test_resync_sweep();
+      "window_lower": test_window_lower();
       "take_burst": test_take_burst();
       "pick_full": test_pick_full();
       "pick_read": test_pick_read();

@@ -39,6 +39,9 @@ module ak_mrg (
   localparam [AK_CN_W-1:0] CN_ONE = 1;
   localparam [AK_CN_W-1:0] PTR_AGE_MAX = 12'h800;
   localparam [AK_CN_W-1:0] TICK_COUNT_MAX = {AK_CN_W{1'b1}};
+  localparam integer OWED_W = 6;
+  localparam [OWED_W-1:0] OWED_ONE = 1;
+  localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
 
   // Output beat fields, cluster first
   localparam integer BEAT_MASK_LSB = 0;
@@ -144,9 +147,15 @@ module ak_mrg (
   reg [AK_CN_W-1:0] tick_count_q;
   reg [AK_CN_W-1:0] tick_cn_q;
   reg [AK_CN_W-1:0] old_count_q;
+  reg [AK_CN_W-1:0] last_tick_q;
+  reg started_q;
+  reg [AK_WINDOW_W-1:0] window_seen_q;
+  reg [OWED_W-1:0] owed_q;
   wire tick_pending;
   wire tick_old;
   wire tick_take;
+  wire repeat_take;
+  wire [AK_CN_W-1:0] tick_out_cn;
   wire tick_add;
   wire tick_last;
   wire [AK_CN_W-1:0] close_age;
@@ -301,7 +310,8 @@ module ak_mrg (
   end
 
   // Send error and range tokens one per beat, and only when every strobe is ticked
-  assign token_window = beat_ready && tick_count_q == {AK_CN_W{1'b0}} && !strobe_q;
+  assign token_window = beat_ready && tick_count_q == {AK_CN_W{1'b0}} && !strobe_q
+      && owed_q == {OWED_W{1'b0}};
   assign token_req = (head_error | head_range) & ~token_blocked & {AK_LINKS{token_window}};
 
   ak_rr_arb #(
@@ -413,8 +423,31 @@ module ak_mrg (
     end
   end
 
+  // Repeat the last tick after each window write
+  // Ticks formed before the write carry masks of the old window. The writer takes the repeated
+  // tick as the sign that every later tick was formed with the new one.
+  wire window_write = started_q && ak_cfg_window != window_seen_q;
+  assign repeat_take = owed_q != {OWED_W{1'b0}} && !tick_pending && beat_ready;
+  assign tick_out_cn = tick_pending ? tick_cn_q : last_tick_q;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      last_tick_q <= {AK_CN_W{1'b0}};
+      started_q <= 1'b0;
+      window_seen_q <= AK_DEFAULT_WINDOW;
+      owed_q <= {OWED_W{1'b0}};
+    end else begin
+      started_q <= 1'b1;
+      window_seen_q <= ak_cfg_window;
+      if (tick_take) last_tick_q <= tick_cn_q;
+      if (window_write && !repeat_take)
+        owed_q <= owed_q + {{(OWED_W - 1) {1'b0}}, owed_q != OWED_MAX};
+      else if (repeat_take && !window_write) owed_q <= owed_q - OWED_ONE;
+    end
+  end
+
   // Age the crossing that a waiting tick closes
-  assign close_age = cn_q - tick_cn_q + {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} + CN_ONE;
+  assign close_age = cn_q - tick_out_cn + {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} + CN_ONE;
 
   // Let a cluster ride ahead of a waiting tick only when it is older than the tick
   assign clu_tick_gap = tick_cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
@@ -422,9 +455,10 @@ module ak_mrg (
   assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || clu_before_tick);
 
   // Form the beat
-  assign beat_valid = clu_take || (|token_take) || prog_take || tick_take;
+  wire tick_out = tick_take || repeat_take;
+  assign beat_valid = clu_take || (|token_take) || prog_take || tick_out;
   assign beat = {
-    clu_take, clu_s2, |token_take, token_out, prog_take, prog_cand, tick_take, tick_cn_q, tick_mask
+    clu_take, clu_s2, |token_take, token_out, prog_take, prog_cand, tick_out, tick_out_cn, tick_mask
   };
 
   ak_pipe_reg #(

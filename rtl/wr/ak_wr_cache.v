@@ -64,6 +64,9 @@ module ak_wr_cache (
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer DETAIL_W = 16;
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
+  localparam integer OWED_W = 6;
+  localparam [OWED_W-1:0] OWED_ONE = 1;
+  localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -162,15 +165,30 @@ module ak_wr_cache (
   wire unused_window = ^window_wide[CN_W+AK_WINDOW_W-1:CN_W];
 
   // Take a tick when its entry is free, and tick 0 of a restart once every old crossing closed
-  // A tick of the crossing that the entry already holds is taken without reopening it.
+  // A repeated tick of the current crossing follows a window write and opens nothing.
   wire [ENTRY_W-1:0] tick_entry = ak_tick_cn[ENTRY_W-1:0];
-  wire tick_again = open_q[tick_entry] && entry_cn_q[tick_entry] == ak_tick_cn;
+  wire tick_repeat = ak_tick_cn == cur_q && !tick_restart;
   assign ak_tick_blocked = tick_valid && (tick_restart ? (|open_q) || ak_close_valid :
-      open_q[tick_entry] && !tick_again);
+      open_q[tick_entry] && !tick_repeat);
   wire tick_take = ak_beat_take && tick_valid;
   wire [CN_W-1:0] latest_cn = ak_tick_cn - window - 1'b1;
   wire [ENTRY_W-1:0] latest_entry = latest_cn[ENTRY_W-1:0];
   wire latest_open = open_q[latest_entry] && entry_cn_q[latest_entry] == latest_cn;
+
+  // Count the window writes whose repeated tick has not arrived yet
+  // Ticks formed before a write carry masks of the old window. Until the repeated tick of the
+  // last write arrives, a crossing cut at its tick is also flagged incomplete while the
+  // progress has not reached it, because its mask may name an older crossing.
+  reg started_q;
+  reg [AK_WINDOW_W-1:0] window_seen_q;
+  reg [OWED_W-1:0] owed_q;
+  wire window_write = started_q && ak_cfg_window != window_seen_q;
+  wire repeat_take = tick_take && tick_repeat;
+  wire repeat_last = repeat_take && owed_q == OWED_ONE;
+  wire window_unsure = window_write || (owed_q != {OWED_W{1'b0}} && !repeat_last);
+  wire [CN_W-1:0] latest_gap = latest_cn - prog_q;
+  wire latest_behind = latest_gap != {CN_W{1'b0}} && !latest_gap[CN_W-1];
+  wire latest_guess = tick_take && latest_open && window_unsure && latest_behind && !resync_q;
 
   // Judge a token against the crossings that take hits when it is taken
   // A crossing cut by a tick stops taking hits at once but closes a few cycles later. Judging
@@ -211,13 +229,17 @@ module ak_wr_cache (
   assign ak_tok_log = {{DETAIL_W{1'b0}}, tok_log_src, tok_cause, tok_log_cn};
 
   // Close the oldest open crossing once it is due and every write is granted
+  // A crossing that a lowered window passes before its tick cut it is due by age, and it is
+  // flagged incomplete unless the progress has reached it, since no tick mask names it.
   wire [ENTRY_W-1:0] close_entry = close_cn_q[ENTRY_W-1:0];
   wire [CN_W-1:0] close_age = cur_q - close_cn_q;
   wire [CN_W-1:0] prog_age = cur_q - prog_q;
   wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
-  wire close_due = prog_age <= close_age || close_age > window || resync_q;
+  wire close_reached = prog_age <= close_age;
+  wire close_due = close_reached || close_age > window || resync_q;
   wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
+  wire age_guess = close_arm && !close_reached && !resync_q;
 
   // The close writes descriptor entry n mod 1024 only once the expiry engine has passed
   // n - 1024. A resync freezes the engine, so a close then skips the write instead,
@@ -234,7 +256,7 @@ module ak_wr_cache (
   wire close_go = close_open && !accept_q[close_entry] && !close_pending && close_room
       && (entry_free || resync_q || ak_expiry_frozen) && !ak_resync_restart;
 
-  // Collect flags from tokens, the hit in s2 and late hits of closing crossings
+  // Collect flags from tokens, the hit in s2, late hits of closing crossings and guessed cuts
   reg [FLAGS_W-1:0] flag_set[0:ENTRIES-1];
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -242,6 +264,10 @@ module ak_wr_cache (
       if (ak_s2_done && ak_s2_entry == i[ENTRY_W-1:0]) flag_set[i] = flag_set[i] | ak_s2_flags;
       if (ak_late_flag && s1_entry == i[ENTRY_W-1:0]) begin
         flag_set[i] = flag_set[i] | (1 << AK_FLAG_LATE);
+      end
+      if ((latest_guess && latest_entry == i[ENTRY_W-1:0])
+          || (age_guess && close_entry == i[ENTRY_W-1:0])) begin
+        flag_set[i] = flag_set[i] | (1 << AK_FLAG_INCOMPLETE);
       end
     end
   end
@@ -274,6 +300,9 @@ module ak_wr_cache (
       close_cn_q <= {CN_W{1'b0}};
       resync_q <= 1'b0;
       restart_wait_q <= 1'b0;
+      started_q <= 1'b0;
+      window_seen_q <= AK_DEFAULT_WINDOW;
+      owed_q <= {OWED_W{1'b0}};
       open_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
       accept_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
       for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -283,8 +312,14 @@ module ak_wr_cache (
         mask_q[i] <= {AK_LINKS{1'b0}};
       end
     end else begin
-      // Record the progress
+      // Record the progress and the window writes
       if (ak_beat_take && prog_valid) prog_q <= ak_prog_cn;
+      started_q <= 1'b1;
+      window_seen_q <= ak_cfg_window;
+      if (window_write && !repeat_take)
+        owed_q <= owed_q + {{(OWED_W - 1) {1'b0}}, owed_q != OWED_MAX};
+      else if (repeat_take && !window_write && owed_q != {OWED_W{1'b0}})
+        owed_q <= owed_q - OWED_ONE;
 
       // Set flags and write back the count
       for (i = 0; i < ENTRIES; i = i + 1) flags_q[i] <= flags_q[i] | flag_set[i];
@@ -300,7 +335,7 @@ module ak_wr_cache (
       // Open the ticked crossing and note the mask of the crossing it closes at the latest
       if (tick_take) begin
         cur_q <= ak_tick_cn;
-        if (!tick_again) begin
+        if (!tick_repeat) begin
           open_q[tick_entry] <= 1'b1;
           accept_q[tick_entry] <= tick_restart ? !ak_resync_close : !resync_q;
           entry_cn_q[tick_entry] <= ak_tick_cn;
