@@ -2406,8 +2406,8 @@ module tb_wr;
     finish_checks("resync");
   endtask
 
-  // Crossings keep being ticked through the descriptor sweep, and the restart follows the
-  // rebuild at once with ticks of the old era still in flight
+  // Crossings keep being ticked every 8 cycles through the descriptor sweep, and the restart
+  // follows the rebuild at once with ticks of the old era still in flight
   task automatic test_resync_sweep();
     bank_busy_p = 0.03;
     run_crossings(100);
@@ -2416,7 +2416,9 @@ module tb_wr;
     hits_min = 4;
     hits_max = 14;
     repeat (200) step();
+    period = 8;
     resync_rebuild_restart(1'b1);
+    period = 12;
     hits_min = 4;
     hits_max = 14;
     run_crossings(200);

@@ -551,15 +551,24 @@ module ak_wr (
   assign ak_l1_free_ready = free_mark ? exp_ready : free_port_ready && free_fire_ok;
 
   // Report the rebuild done once the lists are rebuilt, the descriptor sweep has ended and every
-  // crossing ticked so far has closed
+  // crossing ticked so far has closed, and hold it until the restart
+  reg  rebuild_done_q;
+  wire caught_up = cache_idle && !(beat_valid && beat_tick_valid);
+
   always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) free_rebuilt_q <= 1'b0;
-    else if (ak_resync_restart) free_rebuilt_q <= 1'b0;
-    else if (free_rebuilt) free_rebuilt_q <= 1'b1;
+    if (!ak_rst_n) begin
+      free_rebuilt_q <= 1'b0;
+      rebuild_done_q <= 1'b0;
+    end else if (ak_resync_restart) begin
+      free_rebuilt_q <= 1'b0;
+      rebuild_done_q <= 1'b0;
+    end else begin
+      if (free_rebuilt) free_rebuilt_q <= 1'b1;
+      if (free_rebuilt_q && desc_ready_init && caught_up) rebuild_done_q <= 1'b1;
+    end
   end
 
-  assign ak_rebuild_done = free_rebuilt_q && desc_ready_init && cache_idle
-      && !(beat_valid && beat_tick_valid);
+  assign ak_rebuild_done = rebuild_done_q;
 
   // Late crossings on their way to the descriptor table
   wire late_idle;
