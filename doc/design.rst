@@ -54,6 +54,19 @@ A beat between the merger and the writer may carry a cluster and any of the
 three side bands at once. Within a beat the cluster comes first, then the
 token, then the progress, then the tick.
 
+A tick's mask is formed by the merger for the crossing that its window names
+when it forms the tick, and the writer cuts the crossing that its own window
+names when it takes the tick. After every write of ``WINDOW`` the merger
+therefore sends its last tick once more, with a mask formed under the new
+window, and sends no token or progress while the repeat waits. The writer
+takes a tick of its current crossing as such a repeat and opens nothing for it.
+It counts the writes whose repeat has not yet arrived, and until then it also
+flags a crossing cut at its tick incomplete while the progress has not reached
+that crossing, because a tick formed before the write carries the mask of an
+older crossing. A crossing that a lowered window passes before its own tick has
+cut it gets no mask, and it is flagged incomplete when it is cut unless the
+progress has reached it.
+
 Link front end
 --------------
 
@@ -149,11 +162,20 @@ events start. ``ak_l1_idle`` waits for the kept count to reach zero besides
 the event in progress, the free port, the table read and the expiry engine,
 so accepts that arrive during the resync never hold the rebuild.
 ``ak_wr`` raises ``ak_rebuild_done`` only when the free lists have been
-rebuilt and the descriptor sweep has ended, and holds it until the restart.
+rebuilt, the descriptor sweep has ended and every crossing ticked so far has
+closed, and holds it until the restart. A resync close that writes no
+descriptor needs only room in the close FIFO, so the writer keeps closing the
+newly ticked crossings during the sweep.
 The sweep starts in the first cycle of ``ak_resync_rebuild`` and the rebuild
 as soon as no list access is in flight, so the two run side by side, and each
 runs once per resync however long the level is held. The restart can therefore
 follow the first marked strobe after ``STATUS.RESYNC_WAIT_MARK`` is set.
+Ticks of the old crossing range may still be on their way at the restart. The
+merger sends the ticks still waiting in its counter ahead of tick 0, with no
+mask, and the writer closes the crossings of all of them as resync crossings
+(``ak_desc_resync`` set) before it takes tick 0, at which it starts its own
+crossings again. These late closes are not reported on ``ak_wr_closed_valid``,
+because the trigger unit's closed pointer has already restarted.
 Inside the front end the
 translator and the centroid report ``ak_xlt_idle`` and ``ak_com_idle``. Each is
 high in every cycle that follows a cycle of ``ak_resync_hold`` and in which the
