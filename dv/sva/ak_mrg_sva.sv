@@ -28,7 +28,9 @@ module ak_mrg_sva (
     slice_count_q,
     head_valid,
     head_pop,
-    tick_take
+    tick_take,
+    repeat_take,
+    tick_old
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -63,6 +65,8 @@ module ak_mrg_sva (
   input wire [AK_LINKS-1:0] head_valid;
   input wire [AK_LINKS-1:0] head_pop;
   input wire tick_take;
+  input wire repeat_take;
+  input wire tick_old;
 
   // Cycles a head may wait at a ready output with nothing moving: the strobe cycle and the tick
   localparam integer GRANT_BOUND = 4;
@@ -82,6 +86,12 @@ module ak_mrg_sva (
   longint enable_change[AK_LINKS];
   longint strobe_cycle[$];
   logic [AK_CN_W-1:0] tick_pending[$];
+  typedef struct packed {
+    logic repeated;
+    logic old;
+    logic [AK_WINDOW_W-1:0] window;
+  } formed_t;
+  formed_t tick_formed[$];
   longint cycle;
   logic strobe_seen;
   logic restart_seen;
@@ -124,6 +134,7 @@ module ak_mrg_sva (
       end
       strobe_cycle.delete();
       tick_pending.delete();
+      tick_formed.delete();
       cycle <= 0;
       strobe_seen <= 1'b0;
       restart_seen <= 1'b0;
@@ -134,14 +145,15 @@ module ak_mrg_sva (
       restart_seen <= ak_resync_restart;
       enable_prev <= ak_cfg_link_enable;
 
+      // The old crossing range keeps its waiting ticks ahead of tick 0 at a restart
       if (strobe_seen) begin
-        // A restart drops the ticks of the old crossing range that are still waiting
-        if (restart_seen) begin
-          tick_pending.delete();
-          strobe_cycle.delete();
-        end
         tick_pending.push_back(ak_cn);
         strobe_cycle.push_back(cycle);
+      end
+
+      // Note the window each tick is formed with, and whether it repeats the last one
+      if (tick_take || repeat_take) begin
+        tick_formed.push_back('{repeat_take, tick_take && tick_old, ak_cfg_window});
       end
 
       for (int l = 0; l < AK_LINKS; l++) begin
@@ -172,13 +184,19 @@ module ak_mrg_sva (
 
       if (out_fire && ak_mrg_tick_valid) begin
         longint strobed;
+        formed_t formed;
+        formed = tick_formed.size() != 0 ? tick_formed[0] : '{1'b0, 1'b0, ak_cfg_window};
+        if (tick_formed.size() != 0) void'(tick_formed.pop_front());
         strobed = strobe_cycle.size() != 0 ? strobe_cycle[0] : cycle;
-        if (tick_pending.size() != 0) void'(tick_pending.pop_front());
-        if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
+        if (!formed.repeated) begin
+          if (tick_pending.size() != 0) void'(tick_pending.pop_front());
+          if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
+        end
         for (int l = 0; l < AK_LINKS; l++) begin
-          if (!ak_mrg_tick_mask[l] && ak_cfg_link_enable[l] && enable_change[l] < strobed - 1) begin
+          if (!formed.old && !ak_mrg_tick_mask[l] && ak_cfg_link_enable[l]
+              && enable_change[l] < strobed - 1) begin
             declared[l] <= 1'b1;
-            declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} - 1;
+            declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, formed.window} - 1;
           end
         end
       end
@@ -240,7 +258,7 @@ module ak_mrg_sva (
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) stuck_q <= 4'd0;
-    else if ((|head_valid) && ak_mrg_ready && !(|head_pop) && !tick_take)
+    else if ((|head_valid) && ak_mrg_ready && !(|head_pop) && !tick_take && !repeat_take)
       stuck_q <= stuck_q + {3'd0, stuck_q != 4'hF};
     else stuck_q <= 4'd0;
   end
@@ -297,5 +315,7 @@ bind ak_mrg ak_mrg_sva u_sva (
     .slice_count_q(slice_count_q),
     .head_valid(head_valid),
     .head_pop(head_pop),
-    .tick_take(tick_take)
+    .tick_take(tick_take),
+    .repeat_take(repeat_take),
+    .tick_old(tick_old)
 );

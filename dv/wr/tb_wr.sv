@@ -593,6 +593,9 @@ module tb_wr;
   bit resync_mode = 1'b0;
   int resync_cycle = 0;
   int n_resync_closes = 0;
+  bit old_era = 1'b0;
+  bit window_loose = 1'b0;
+  int n_guessed = 0;
   bit spread_on = 1'b0;
   int spread_takes[$];
   int spread_records[$];
@@ -622,6 +625,7 @@ module tb_wr;
   int n_incomplete_logs = 0;
   int n_retire_logs = 0;
   int exp_incomplete_logs = 0;
+  int maybe_incomplete_logs = 0;
   int exp_tok_logs = 0;
   bit tok_cause_check = 1'b0;
   logic [37:0] exp_tok_entries[$];
@@ -770,6 +774,9 @@ module tb_wr;
             x[cut].incomplete = 1'b1;
             exp_incomplete_logs++;
           end
+        end else if (window_loose && b.mask != 0 && !x[cut].closed_seen) begin
+          // A repeated tick finds the crossing it names still closing, so its mask may be logged
+          maybe_incomplete_logs++;
         end
       end
     end
@@ -1031,7 +1038,17 @@ module tb_wr;
       tb_fail($sformatf("crossing %0d: bad descriptor header %h", k, d));
     if (count > x[k].sent)
       tb_fail($sformatf("crossing %0d: count %0d above %0d hits sent", k, count, x[k].sent));
-    if (count < x[k].sent && !d[AK_DESC_FLAGS_LSB+AK_FLAG_FULL])
+    got = d[AK_DESC_FLAGS_LSB+:10];
+
+    // Around a window write a crossing that a lowered window passes before its own tick stops
+    // taking hits earlier than the model expects. Its hits then count as late, and it must carry
+    // the incomplete flag whenever it lost one.
+    if (window_loose && count < x[k].sent && !got[AK_FLAG_FULL]) begin
+      n_late += x[k].sent - count;
+      x[k].late_sent = 1'b1;
+      x[k].sent = count;
+    end
+    if (count < x[k].sent && !got[AK_FLAG_FULL])
       tb_fail($sformatf("crossing %0d: count %0d below %0d sent without store full", k, count,
                         x[k].sent));
     n_drops += x[k].sent - count;
@@ -1039,8 +1056,15 @@ module tb_wr;
     want = x[k].flags;
     if (x[k].incomplete) want[AK_FLAG_INCOMPLETE] = 1'b1;
     if (count < x[k].sent) want[AK_FLAG_FULL] = 1'b1;
-    got = d[AK_DESC_FLAGS_LSB+:10];
     if (x[k].late_sent) want[AK_FLAG_LATE] = got[AK_FLAG_LATE];
+
+    // A crossing may then also be flagged incomplete on its progress alone
+    if (window_loose) begin
+      if (x[k].late_sent && !got[AK_FLAG_INCOMPLETE])
+        tb_fail($sformatf("crossing %0d: hits lost without the incomplete flag, flags %b", k, got));
+      if (got[AK_FLAG_INCOMPLETE] && !want[AK_FLAG_INCOMPLETE]) n_guessed++;
+      want[AK_FLAG_INCOMPLETE] = got[AK_FLAG_INCOMPLETE];
+    end
     if (got != want) tb_fail($sformatf("crossing %0d: flags %b, expected %b", k, got, want));
     for (int f = 0; f < 10; f++) if (want[f]) n_flag[f]++;
     check_chain(k, d);
@@ -1449,6 +1473,14 @@ module tb_wr;
       close_k++;
     end
     if (desc_taken) begin
+      // Old crossings closed after the restart are not reported to the trigger unit
+      if (old_era && x.exists(desc_k) && !x[desc_k].closed_seen && close_k == desc_k) begin
+        x[desc_k].accepting = 1'b0;
+        x[desc_k].closed_seen = 1'b1;
+        x[desc_k].close_cycle = cycle;
+        close_k++;
+      end
+
       // Closes after the resync level carry the resync mark, and no others do
       if (desc_resync && !resync_mode)
         tb_fail($sformatf("crossing %0d marked closed by a resync outside a resync", desc_k));
@@ -1564,6 +1596,7 @@ module tb_wr;
     p_late = 0;
     p_full = 0;
     exp_incomplete_logs = 0;
+    maybe_incomplete_logs = 0;
     n_incomplete_logs = 0;
     exp_tok_logs = 0;
     n_closed_tok_logs = 0;
@@ -1646,6 +1679,9 @@ module tb_wr;
       if (f != AK_FLAG_LATE && p_flag[f] != n_flag[f])
         tb_fail($sformatf("%s: FLAG_COUNT[%0d] pulses %0d, expected %0d", label, f, p_flag[f], n_flag[f]));
     end
+    if (n_incomplete_logs > exp_incomplete_logs
+        && n_incomplete_logs <= exp_incomplete_logs + maybe_incomplete_logs)
+      exp_incomplete_logs = n_incomplete_logs;
     if (n_incomplete_logs != exp_incomplete_logs)
       tb_fail($sformatf("%s: %0d incomplete log entries, expected %0d", label, n_incomplete_logs,
                         exp_incomplete_logs));
@@ -2344,7 +2380,7 @@ module tb_wr;
     check_spread("spread after the sweep");
     spread_takes.delete();
     spread_records.delete();
-    resync_rebuild_restart();
+    resync_rebuild_restart(1'b0);
     hits_min = 4;
     hits_max = 14;
     spread_on = 1'b1;
@@ -2363,18 +2399,40 @@ module tb_wr;
     hits_min = 4;
     hits_max = 14;
     repeat (200) step();
-    resync_rebuild_restart();
+    resync_rebuild_restart(1'b0);
     hits_min = 4;
     hits_max = 14;
     run_crossings(200);
     finish_checks("resync");
   endtask
 
-  // Close every crossing, rebuild the lists and restart at crossing 0, with a stale tick and
-  // progress of the old era still in the stream
-  task automatic resync_rebuild_restart();
+  // Crossings keep being ticked every 8 cycles through the descriptor sweep, and the restart
+  // follows the rebuild at once with ticks of the old era still in flight
+  task automatic test_resync_sweep();
+    bank_busy_p = 0.03;
+    run_crossings(100);
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    hits_min = 4;
+    hits_max = 14;
+    repeat (200) step();
+    period = 8;
+    resync_rebuild_restart(1'b1);
+    period = 12;
+    hits_min = 4;
+    hits_max = 14;
+    run_crossings(200);
+    finish_checks("resync sweep");
+  endtask
+
+  // Close every crossing, rebuild the lists and restart at crossing 0, with a tick and progress
+  // of the old era still in the stream. Every crossing ticked before the restart must get its
+  // resync close ahead of crossing 0. With at_once the restart comes in the cycle the rebuild is
+  // reported done, while ticks keep coming, otherwise once the stream has drained.
+  task automatic resync_rebuild_restart(bit at_once);
     int start;
     int old_k;
+    int swept;
     gen_on = 1'b0;
     while (beats.size() > 0) step();
     resync_close = 1'b1;
@@ -2401,42 +2459,121 @@ module tb_wr;
     repeat (2) step();
     resync_rebuild = 1'b1;
     start = cycle;
+    swept = gen_k;
     while (!rebuild_done) begin
       step();
       if (cycle - start > 5000) tb_fail("rebuild did not finish");
     end
-    repeat (10) step();
-    own_on = 1'b1;
-    check_ownership();
-    if (store_used != 0 || store_retired != 0)
-      tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
-    $display("[tb_wr] resync: rebuilt after %0d cycles, %0d crossings closed", cycle - start, close_k);
+    $display("[tb_wr] resync: rebuilt after %0d cycles, %0d crossings ticked meanwhile, %0d closed",
+             cycle - start, gen_k - swept, close_k);
+    if (!at_once) begin
+      repeat (10) step();
+      own_on = 1'b1;
+      check_ownership();
+      if (store_used != 0 || store_retired != 0)
+        tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
+      gen_on = 1'b0;
+      while (beats.size() > 0) step();
+      check_counts("resync first era");
+    end
     gen_on = 1'b0;
-    while (beats.size() > 0) step();
-    check_counts("resync first era");
     if (n_resync_closes == 0) tb_fail("no crossing marked closed by the resync");
     $display("[tb_wr] resync: %0d crossings marked closed by the resync", n_resync_closes);
-    old_k = gen_k;
     resync_restart = 1'b1;
     @(negedge ak_clk);
-    l1_on = 1'b1;
-    clear_model();
 
     // A tick and progress of the old era still in flight, then tick 0 as the merger sends it
+    old_k = gen_k + 1;
     begin
       beat_t b;
       b = empty_beat();
       b.tick_valid = 1'b1;
-      b.tick_k = old_k + 1;
+      b.tick_k = old_k;
       b.prog_valid = 1'b1;
-      b.prog_k = old_k;
-      b.stale = 1'b1;
+      b.prog_k = gen_k;
       beats.push_back(b);
       b = empty_beat();
       b.tick_valid = 1'b1;
       b.tick_k = 0;
+      b.stale = 1'b1;
       beats.push_back(b);
     end
+    gen_k = old_k;
+
+    // Every old crossing closes without a report to the trigger unit, then tick 0 is taken
+    old_era = 1'b1;
+    start = cycle;
+    while (desc_k <= old_k || beats.size() > 0) begin
+      step();
+      if (cycle - start > 2000)
+        tb_fail($sformatf("crossing %0d ticked before the restart got no close, last %0d", desc_k, old_k));
+    end
+    old_era = 1'b0;
+    repeat (2) step();
+    $display("[tb_wr] resync: crossings up to %0d closed after the restart", old_k);
+    own_on = 1'b1;
+    check_ownership();
+    if (store_used != 0 || store_retired != 0)
+      tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
+    check_counts("resync first era");
+    l1_on = 1'b1;
+    clear_model();
+  endtask
+
+  // WINDOW is lowered from 8 to 1 with two ticks formed under the old window still in flight,
+  // then hits of the crossing that the second one now cuts and of the next one, and the
+  // repeated tick of the write
+  task automatic test_window_lower();
+    int g;
+    beat_t b;
+    bank_busy_p = 0.02;
+    window_loose = 1'b1;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 60) step();
+
+    // Let the hits and progress of the ticked crossings out, crossing g stays open and empty
+    gen_ticks = 1'b0;
+    while (pend_k.size() > 0 || gen_prog < gen_k - 1 || beats.size() > 0) step();
+    gen_on = 1'b0;
+    g = gen_k;
+
+    // Both ticks name crossing g - 8 and g - 7, complete, so their masks are zero
+    cfg_window = 5'd1;
+    for (int t = 1; t <= 2; t++) begin
+      b = empty_beat();
+      b.tick_valid = 1'b1;
+      b.tick_k = g + t;
+      beats.push_back(b);
+    end
+    for (int i = 0; i < 12; i++) begin
+      b = empty_beat();
+      b.hit_valid = 1'b1;
+      b.hit_k = (i < 6) ? g : g + 1;
+      b.hit = make_hit(b.hit_k, 1'b0);
+      beats.push_back(b);
+    end
+    b = empty_beat();
+    b.tick_valid = 1'b1;
+    b.tick_k = g + 2;
+    b.mask = 16'h0008;
+    beats.push_back(b);
+    gen_k = g + 2;
+    gen_prog = g;
+    last_tick = cycle;
+    while (beats.size() > 0) step();
+
+    // Crossing g lost the hits behind its cut, so it must be flagged incomplete
+    while (desc_k <= g) step();
+    if (!x[g].late_sent) tb_fail($sformatf("crossing %0d took the hits behind its cut", g));
+    if (!x[g].desc[AK_DESC_FLAGS_LSB+AK_FLAG_INCOMPLETE])
+      tb_fail($sformatf("crossing %0d lost hits without the incomplete flag, flags %b", g,
+                        x[g].desc[AK_DESC_FLAGS_LSB+:10]));
+
+    // Go on at the new window
+    run_crossings(g + 80);
+    finish_checks("window lower");
+    $display("[tb_wr] window lower: %0d crossings flagged incomplete on their progress alone", n_guessed);
   endtask
 
   initial begin
@@ -2474,6 +2611,8 @@ module tb_wr;
       "quarantine_unknown": test_quarantine_unknown();
       "reset": test_reset();
       "resync": test_resync();
+      "resync_sweep": test_resync_sweep();
+      "window_lower": test_window_lower();
       "take_burst": test_take_burst();
       "pick_full": test_pick_full();
       "pick_read": test_pick_read();
