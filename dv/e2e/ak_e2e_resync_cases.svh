@@ -55,8 +55,8 @@
     timing.accept_per_million = on ? 20000 : 0;
   endtask
 
-  // Run a resync after light traffic and empty frames, and mark the first strobe after RESYNC_WAIT_MARK
-  // reads 1 or one a number of crossings later
+  // Run a resync after light traffic and empty frames, and mark either the first strobe after
+  // RESYNC_WAIT_MARK reads 1 or one a number of crossings later
   task automatic resync_run(int hold);
     logic [31:0] value;
     longint written, waiting = -1, restart;
@@ -66,7 +66,7 @@
     resync_traffic(1'b0);
     crossing_wait(window + 4);
 
-    // Write the resync and answer one accept in it, then poll STATUS past the budget of steps 1 to 7
+    // Write the resync and send one accept during it, then poll STATUS past the budget of steps 1 to 7
     write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
     written = now();
     resync_arm_restarts();
