@@ -664,6 +664,13 @@ Crossing ``n`` opens at tick ``n``. It closes
   if the tick's incomplete mask is not zero, and the mask goes to the error
   log.
 
+A write of ``WINDOW`` applies from the next tick to every open crossing.
+Raising it keeps open crossings open longer. Lowering it closes, at that tick,
+every open crossing that the new window has passed. Such a crossing, and one
+closed at its latest tick within one strobe period of the write, is flagged
+incomplete unless every enabled link was complete through it, so it can carry
+the flag with all its records.
+
 Because the frame of crossing ``n`` ends after strobe ``n + 1``, a crossing
 never closes before tick ``n + 1``, so on-time hits are accepted at ``W = 1``.
 
@@ -802,8 +809,11 @@ Reset and every resync sweep the table, writing an all-zero, invalid word to
 each entry in 1,024 port cycles. The rebuild of a resync drops every
 write-back whose read was granted before it, together with the late flags and
 expiry marks that wait for their turn. The table grants no read during a
-sweep, and the writer makes no close until the sweep has ended. A read that
-waits for a sweep is not bound by ``AK_DT_WAIT_MAX``.
+sweep. After reset the writer makes no close until the sweep has ended. During
+the sweep of a resync it closes every crossing ticked then at once with the
+resync flag and no records, without a descriptor write and without an
+error-log entry. A read that waits for a sweep is not bound by
+``AK_DT_WAIT_MAX``.
 
 Each read that modifies costs two port cycles and every other access one. Per
 crossing the table then needs:
@@ -1471,8 +1481,14 @@ readout to let the resync go on.
 ``STATUS.RESYNC_BUSY`` is set from the write to the restart. Steps 1 to 7 take
 at most 40,000 cycles (``AK_RESYNC_MAX``) while every output is ready and the
 trigger unit owes at most 1,055 events when the resync begins, and step 8
-then waits for the marked strobe. The ``RESYNC_DONE`` interrupt is set at the
+then waits for the marked strobe. ``STATUS.RESYNC_WAIT_MARK`` is set only once the writer has closed every
+crossing ticked so far. The ``RESYNC_DONE`` interrupt is set at the
 restart. A write to ``CTRL.RESYNC`` during a resync is ignored.
+
+Every crossing whose strobe comes before the marked strobe gets its end
+marker. A crossing whose tick is still on its way to the writer at the restart
+closes with the resync flag ahead of crossing 0, so its end marker can follow
+the restart.
 
 Registers
 =========
@@ -1556,7 +1572,10 @@ Address Name                  Type Reset         Fields
 
 ``CTRL`` bits are write-one actions, and ``CTRL`` reads as ``STATUS[2:1]`` in
 bits ``[1:0]``. ``STATUS.BUSY`` reads ``ak_busy_o``. A write of ``WINDOW`` that would break ``L >= W + 2``, and a
-write of ``LATENCY`` out of range, are refused with PSLVERR.
+write of ``LATENCY`` out of range, are refused with PSLVERR. A ``WINDOW`` write
+takes effect as given in `Window and close`_. A ``LATENCY`` write applies at
+once to every crossing that the expiry engine has not passed, and a crossing
+that it has passed stays expired.
 
 Per-link counters
 -----------------
