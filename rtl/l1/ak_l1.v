@@ -294,6 +294,7 @@ module ak_l1 (
   wire cmd_quar;
   wire mark_valid;
   wire [CN_W-1:0] expiry_cn;
+  wire expiry_behind;
   wire expiry_idle;
 
   wire pop;
@@ -322,11 +323,11 @@ module ak_l1 (
   wire [DETAIL_W-1:0] ecc_detail;
 
   // Decide liveness in the expiry engine's stage, seeing this cycle's expiry. An accept is
-  // at most 2^CID_W - 1 crossings old, so a span in the top 2^CID_W numbers is negative.
-  // This holds while the engine is fewer than 2^CN_W - 2^CID_W crossings behind, which the
-  // lag limit keeps for every accept that is queued.
+  // at most 2^CID_W crossings old, so a span in the top 2^CID_W numbers is negative while the
+  // engine is less than half a counter range behind. An engine further behind has passed no
+  // accept's crossing.
   wire [CN_W-1:0] acc_span = acc_cn_s2 - expiry_cn;
-  wire acc_passed = (&acc_span[CN_W-1:CID_W]) || (commit_valid && acc_cn_s2 == commit_cn);
+  wire acc_passed = !expiry_behind && ((&acc_span[CN_W-1:CID_W]) || (commit_valid && acc_cn_s2 == commit_cn));
   wire [AGE_W+CID_W-1:0] acc_age_pad = {{AGE_W{1'b0}}, acc_age_s2};
   wire [AGE_W+LATENCY_W-1:0] latency_pad = {{AGE_W{1'b0}}, ak_cfg_latency};
   wire unused_pad = ^{acc_wrap_pad[CNHI_W], acc_age_pad[AGE_W+:CID_W], latency_pad[AGE_W+:LATENCY_W]};
@@ -445,6 +446,7 @@ module ak_l1 (
       .ak_cmd_quar(cmd_quar),
       .ak_mark_valid(mark_valid),
       .ak_expiry_cn(expiry_cn),
+      .ak_behind(expiry_behind),
       .ak_idle(expiry_idle)
   );
 

@@ -32,6 +32,7 @@ module ak_l1_expiry (
     ak_cmd_quar,
     ak_mark_valid,
     ak_expiry_cn,
+    ak_behind,
     ak_idle
 );
 
@@ -48,6 +49,8 @@ module ak_l1_expiry (
   localparam integer IDS = 1 << CID_W;
   localparam integer CNHI_W = CN_W - CID_W;
   localparam integer AGE_W = CN_W > LATENCY_W ? CN_W : LATENCY_W;
+  localparam integer WRAPS_W = 5;
+  localparam [WRAPS_W-1:0] WRAPS_MAX = {WRAPS_W{1'b1}};
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer CORR_BIT = AK_FLAG_ECC_CORR;
 
@@ -90,6 +93,7 @@ module ak_l1_expiry (
   output wire ak_cmd_quar;
   output wire ak_mark_valid;
   output wire [CN_W-1:0] ak_expiry_cn;
+  output wire ak_behind;
   output wire ak_idle;
 
   reg [1:0] state_q;
@@ -100,10 +104,36 @@ module ak_l1_expiry (
   reg unc_q;
   reg [IDS-1:0] bad_q;
 
-  // Due when its age passes L and the zone reader has finished it, also for the next crossing
+  // Count the wraps of the age, since a stalled zone output can hold the engine a counter range
+  // or more behind. The age moves by at most one per cycle, so a step between all ones and zero
+  // is a wrap. A wrap is counted a cycle late, which can only delay a pass. WRAPS_W covers ages
+  // to 131,071 crossings, past the 65,535 crossings of writer lag that the unit counts.
+  reg [CN_W-1:0] age_q;
+  reg [WRAPS_W-1:0] wraps_q;
+  wire [CN_W-1:0] age_low = ak_cn - expiry_q;
+  wire wrap_up = &age_q && age_low == {CN_W{1'b0}};
+  wire wrap_down = age_q == {CN_W{1'b0}} && &age_low;
+  wire wrapped = wraps_q != {WRAPS_W{1'b0}};
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      age_q   <= {CN_W{1'b0}};
+      wraps_q <= {WRAPS_W{1'b0}};
+    end else if (ak_restart) begin
+      age_q   <= {CN_W{1'b0}};
+      wraps_q <= {WRAPS_W{1'b0}};
+    end else begin
+      age_q <= age_low;
+      if (wrap_up && wraps_q != WRAPS_MAX) wraps_q <= wraps_q + 1'b1;
+      else if (wrap_down && wrapped) wraps_q <= wraps_q - 1'b1;
+    end
+  end
+
+  // Due when its age passes L and the zone reader has finished it, also for the next crossing.
+  // Any wrap puts the age past every latency.
   wire [CN_W-1:0] expiry_next = expiry_q + 1'b1;
   wire [AGE_W+LATENCY_W-1:0] latency_pad = {{AGE_W{1'b0}}, ak_cfg_latency};
-  wire [AGE_W+CN_W-1:0] age_pad = {{AGE_W{1'b0}}, ak_cn - expiry_q};
+  wire [AGE_W+CN_W-1:0] age_pad = {{AGE_W{1'b0}}, age_low};
   wire [AGE_W+CN_W-1:0] age_next_pad = {{AGE_W{1'b0}}, ak_cn - expiry_next};
   wire [AGE_W-1:0] latency = latency_pad[AGE_W-1:0];
   wire [AGE_W-1:0] age = age_pad[AGE_W-1:0];
@@ -111,8 +141,12 @@ module ak_l1_expiry (
   wire unused_pad = ^{latency_pad[AGE_W+:LATENCY_W], age_pad[AGE_W+:CN_W], age_next_pad[AGE_W+:CN_W]};
   wire [CN_W-1:0] done_span = done_q - expiry_q;
   wire [CN_W-1:0] done_span_next = done_q - expiry_next;
-  wire due = age > latency && !done_span[CN_W-1] && !ak_resync;
-  wire due_next = age_next > latency && !done_span_next[CN_W-1] && !ak_resync;
+  wire due = (wrapped || age > latency) && !done_span[CN_W-1] && !ak_resync;
+  wire due_next = (wrapped || age_next > latency) && !done_span_next[CN_W-1] && !ak_resync;
+
+  // Flag an engine half a counter range behind or more, where a span to it no longer tells
+  // whether an accept's crossing has been passed. Such an engine has passed none of them.
+  assign ak_behind = wrapped || age_low[CN_W-1] || age_q[CN_W-1];
 
   // Commit the read descriptor
   wire [CID_W-1:0] expiry_id = expiry_q[CID_W-1:0];
