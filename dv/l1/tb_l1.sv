@@ -1445,6 +1445,59 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // The expiry engine's crossing, told from the closes that it gates
+  function automatic int engine_total();
+    return close_next - int'(12'(12'(close_next) - expiry_cn));
+  endfunction
+
+  // Stall the zone reader until the engine is more than a counter range behind, then release it
+  task automatic test_wrap();
+    int z;
+    int released;
+    int behind;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    close_gate = 1;
+    max_records = 8;
+
+    $display("[tb] zone reader stalled at crossing %0d, the writer closes up to the table limit", zdone_next);
+    z = zdone_next;
+    zdone_hold = z;
+    wait_crossing(z + 3500);
+    $display("[tb] crossing %0d: expiry engine %0d crossings behind, live and expired accepts", cn_total,
+             cn_total - engine_total());
+    cmd_q.push_back(id_of(cn_total - 10));
+    cmd_q.push_back(id_of(cn_total - 2));
+    cmd_q.push_back(id_of(cn_total - cfg_latency - 3));
+
+    wait_crossing(z + 4096 + cfg_latency + 200);
+    if (events_seen != 0) fail("an event left while its crossing was open");
+    behind = cn_total - engine_total();
+    $display("[tb] crossing %0d: expiry engine %0d crossings behind, zone reader released", cn_total, behind);
+    if (behind != cn_total - z) fail($sformatf("expiry engine moved during the stall, %0d crossings behind", behind));
+    zdone_hold = 1 << 30;
+    released = cn_total;
+
+    // Catch up within three counter ranges of crossings
+    while (cn_total - engine_total() > cfg_latency + 8) begin
+      @(negedge ak_clk);
+      if (cn_total - released > 3 * 4096)
+        fail($sformatf("expiry engine still %0d crossings behind, %0d crossings after the release",
+                       cn_total - engine_total(), cn_total - released));
+    end
+    $display("[tb] crossing %0d: the expiry engine has caught up after %0d crossings", cn_total, cn_total - released);
+    wait_crossing(cn_total + 20);
+    behind = cn_total - engine_total();
+    if (behind > cfg_latency + 8) fail($sformatf("expiry engine fell back to %0d crossings behind", behind));
+    if (close_next < cn_total - 2) fail($sformatf("closes lag the counter by %0d crossings", cn_total - close_next));
+
+    $display("[tb] live and expired accepts after the catch-up");
+    cmd_q.push_back(id_of(cn_total - 3));
+    cmd_q.push_back(id_of(cn_total - cfg_latency - 5));
+    drain(40000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1685,6 +1738,7 @@ module tb_l1;
       "mark": test_mark();
       "handover": test_handover();
       "lag": test_lag();
+      "wrap": test_wrap();
       "lost": test_lost();
       "lost_drop": test_lost_drop();
       "restart_count": test_restart_count();
