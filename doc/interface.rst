@@ -1215,8 +1215,9 @@ engine is behind by at most the lag plus ``W + 2`` plus the 1,024 entries of
 the descriptor table.
 Entries already queued when the lag reaches the limit are still answered
 correctly however far the writer falls behind afterwards. The expiry engine
-then pauses for ``L + 1`` crossings each time it falls a further 4,096
-crossings behind, so chains return later, but none is freed early.
+counts its own age past 4,096 crossings, up to 131,071, so however far it
+falls behind, it passes every crossing older than ``L`` as soon as the zone
+reader has finished it, and none is freed early.
 
 When the zone outputs are ready again, the writer closes the crossings that it
 lags behind in order. It closes crossing ``n`` only after the expiry engine has
