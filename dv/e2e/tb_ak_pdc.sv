@@ -556,6 +556,7 @@ module tb_ak_pdc;
 `include "dv/e2e/ak_e2e_ecc_cases.svh"
 `include "dv/e2e/ak_e2e_bus_cases.svh"
 `include "dv/e2e/ak_e2e_limit_cases.svh"
+`include "dv/e2e/ak_e2e_checker_cases.svh"
 
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,

@@ -134,3 +134,18 @@ $(foreach test,$(LIMIT_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_accepts_lost_ARGS := $(call E2E_ARGS,top_accepts_lost) +seed=61 +crossings=500
 top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=400 +period=64
 top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64
+
+# Checker cases with every unit checker bound (dv/e2e/ak_e2e_checker_cases.svh), each added to a base test
+CHK_TESTS := top_chk_rx_disable_sva top_chk_scrub_lower_sva top_chk_starve_max_sva top_chk_starve_change_sva
+TESTS += $(CHK_TESTS)
+$(foreach test,$(CHK_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(CHK_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
+CHK_ARGS = +test=$(2) +chk=$(3) +dir=$(BUILD)/tests/$(1)
+top_chk_rx_disable_sva_ARGS := $(call CHK_ARGS,top_chk_rx_disable_sva,e2e_w1,rx_disable) +seed=71 +crossings=300 \
+                               +period=64 +window=30 +latency=100 +load_scale=4
+top_chk_scrub_lower_sva_ARGS := $(call CHK_ARGS,top_chk_scrub_lower_sva,e2e_one_link,scrub_lower) +seed=72 \
+                                +crossings=600
+top_chk_starve_max_sva_ARGS := $(call CHK_ARGS,top_chk_starve_max_sva,e2e_w1,starve_max) +seed=75 +crossings=1000 \
+                               +period=64 +window=3 +latency=8 +load_scale=4.7
+top_chk_starve_change_sva_ARGS := $(call CHK_ARGS,top_chk_starve_change_sva,e2e_w1,starve_change) +seed=74 \
+                                  +crossings=1000 +period=64 +window=3 +latency=8 +load_scale=4.7
