@@ -161,8 +161,11 @@ module ak_wr_desc_sva #(
       was_read[LATENCY-1][2] && wb_seen[LATENCY-1] |-> apb_rdata == wb_word[LATENCY-1])
   else $error("ak_wr_desc: APB read missed a write-back in flight");
 
-  // Scrub reads: their spacing and the time of a pass over the table
+  // Scrub reads: their spacing and the time of a pass over the table. The next read is due once
+  // the cycles since the previous one reach the interval in force, so a lowered interval makes it due
+  // at once and a raised one makes it wait again. A due read is granted within SCRUB_GRANT_MAX cycles.
   int since_scrub;
+  int overdue;
   longint pass_start;
   longint now;
   int pass_count;
@@ -176,6 +179,7 @@ module ak_wr_desc_sva #(
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       since_scrub <= 0;
+      overdue <= 0;
       now <= 0;
       pass_valid <= 1'b0;
       pass_count <= 0;
@@ -183,8 +187,12 @@ module ak_wr_desc_sva #(
     end else begin
       now <= now + 1;
       last_interval <= int'(scrub_interval);
-      if (grant_scrub || !scrub_enable || sweep || int'(scrub_interval) != last_interval) since_scrub <= 0;
+      if (grant_scrub || !scrub_enable || sweep) since_scrub <= 0;
       else since_scrub <= since_scrub + 1;
+      if (grant_scrub || !scrub_enable || sweep || since_scrub < interval) overdue <= 0;
+      else overdue <= overdue + 1;
+
+      // Time only passes made under one interval
       if (!scrub_enable || sweep || int'(scrub_interval) != last_interval) begin
         pass_valid <= 1'b0;
       end else if (grant_scrub && scrub_addr == '0) begin
@@ -202,8 +210,9 @@ module ak_wr_desc_sva #(
   end
 
   a_desc_scrub_gap :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) since_scrub < gap_bound)
-  else $error("ak_wr_desc: no scrub read for %0d cycles", since_scrub);
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) overdue < SCRUB_GRANT_MAX)
+  else $error("ak_wr_desc: no scrub read for %0d cycles, %0d of them at interval %0d or more", since_scrub, overdue,
+              interval);
 
 endmodule
 
