@@ -34,26 +34,6 @@ module ak_sto_sva #(
     input logic [3:0] scrub_evt
 );
 
-  // Skip the starvation bounds for a while after STARVE_LIMIT changes, because waits already under way
-  // were counted against the old limit
-  localparam int SETTLE = 4 * 256;
-
-  logic [7:0] starve_seen;
-  int unsigned settle;
-
-  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      starve_seen <= ak_cfg_starve;
-      settle <= SETTLE;
-    end else begin
-      starve_seen <= ak_cfg_starve;
-      if (ak_cfg_starve != starve_seen) settle <= 0;
-      else if (settle < SETTLE) settle <= settle + 1;
-    end
-  end
-
-  wire starve_check = settle >= SETTLE;
-
   for (genvar b = 0; b < 4; b++) begin : g_bank
     wire [3:0] req = {ak_l1_req[b], ak_fl_req[b], ak_wrq_req[b], ak_zrd_req[b]};
     wire [3:0] we = {ak_l1_we[b], ak_fl_we[b], ak_wrq_we[b], ak_zrd_we[b]};
@@ -141,8 +121,12 @@ module ak_sto_sva #(
     ))
     else $error("ak_sto: l1 request on bank %0d dropped or changed", b);
 
-    // Count refusals in a row and note the place of each request when it is starved
+    // Count refusals in a row and note the place of each request when it is starved. A request is
+    // bounded by the largest STARVE_LIMIT held from its first cycle on, so a write of the limit during
+    // its wait can lengthen it to the old limit but never beyond the larger of the two.
     int unsigned refused[4];
+    int unsigned limit_q[4];
+    int unsigned limit[4];
     int unsigned place_q[4];
     int unsigned place[4];
     logic [3:0] ahead[4];
@@ -150,13 +134,14 @@ module ak_sto_sva #(
 
     always_comb begin
       for (int p = 0; p < 4; p++) begin
-        starved[p] = req[p] && refused[p] >= ak_cfg_starve;
+        limit[p] = refused[p] != 0 && limit_q[p] > ak_cfg_starve ? limit_q[p] : ak_cfg_starve;
+        starved[p] = req[p] && refused[p] >= limit[p];
         place[p] = 1;
         for (int q = 0; q < 4; q++) begin
           ahead[p][q] = q != p && req[q] && (refused[q] > refused[p] || (refused[q] == refused[p] && q < p));
           place[p] += ahead[p][q];
         end
-        if (refused[p] != ak_cfg_starve) place[p] = place_q[p];
+        if (refused[p] != limit[p]) place[p] = place_q[p];
       end
     end
 
@@ -164,11 +149,13 @@ module ak_sto_sva #(
       if (!ak_rst_n) begin
         for (int p = 0; p < 4; p++) begin
           refused[p] <= 0;
+          limit_q[p] <= 0;
           place_q[p] <= 0;
         end
       end else begin
         for (int p = 0; p < 4; p++) begin
           refused[p] <= (req[p] && !gnt[p]) ? refused[p] + 1 : 0;
+          limit_q[p] <= limit[p];
           if (starved[p]) place_q[p] <= place[p];
         end
       end
@@ -176,27 +163,30 @@ module ak_sto_sva #(
 
     // Starved requests go in the order their refusals began, ties in priority order, one per cycle
     a_starved_three :
-    assert property (@(posedge ak_clk) disable iff (!ak_rst_n) starve_check |-> $countones(starved) <= 3)
+    assert property (@(posedge ak_clk) disable iff (!ak_rst_n) $countones(starved) <= 3)
     else $error("ak_sto: bank %0d has requests %b starved at once", b, starved);
 
     for (genvar p = 0; p < 4; p++) begin : g_port
       a_starved_order :
-      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-          starve_check && starved[p] && gnt[p] |-> ahead[p] == 4'b0)
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n) starved[p] && gnt[p] |-> ahead[p] == 4'b0)
       else $error("ak_sto: bank %0d grants starved port %0d ahead of ports %b", b, p, ahead[p]);
 
       a_starved_bound :
       assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-          starve_check && starved[p] && refused[p] + 1 >= ak_cfg_starve + place[p] |-> gnt[p])
+          starved[p] && refused[p] + 1 >= limit[p] + place[p] |-> gnt[p])
       else
         $error(
-            "ak_sto: bank %0d port %0d refused %0d cycles, starved in place %0d", b, p, refused[p] + 1, place[p]
+            "ak_sto: bank %0d port %0d refused %0d cycles, starved in place %0d, limit %0d",
+            b,
+            p,
+            refused[p] + 1,
+            place[p],
+            limit[p]
         );
 
       a_wait_bound :
-      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-          starve_check && req[p] && refused[p] >= ak_cfg_starve + 2 |-> gnt[p])
-      else $error("ak_sto: bank %0d port %0d refused beyond STARVE_LIMIT + 2 cycles", b, p);
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n) req[p] && refused[p] >= limit[p] + 2 |-> gnt[p])
+      else $error("ak_sto: bank %0d port %0d refused beyond its limit + 2 cycles", b, p);
     end
 
     // A scrub write-back follows its own read with no port write to the word in between
