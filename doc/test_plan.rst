@@ -626,8 +626,8 @@ with their crossing and crossing id. The test fails when no entry is dropped.
 trailer, on one accept that the solver picks. It counts the cycles with
 ``ak_ro_tready`` high from the latest of the accept, the trailer before it and
 the close of its crossing when the accept was live and the crossing open.
-``a_event_bound`` of ``ak_l1_sva`` checks the same bound in simulation. The
-proof adds these input rules:
+``a_event_bound`` of ``ak_pdc_chain_sva`` checks the same bound in simulation
+of the whole block. The proof adds these input rules:
 
 =================== ============================================================
 Input               Rule
@@ -929,10 +929,11 @@ Test                       What it checks
 Free take wait
 ==============
 
-``a_free_taken`` of ``ak_l1_sva`` cannot see the store banks, so it checks
-only the wider bound of the interface reference (Expiry), ``STARVE_LIMIT + 4``
-cycles for the writer to take a free command. The writer's unit test
-``wr_free_wait`` checks both bounds. It sends expiry frees back to back while
+``a_free_taken`` of ``ak_pdc_chain_sva`` checks both bounds of the interface
+reference (Expiry) for the writer to take a free command, ``STARVE_LIMIT + 2``
+cycles, or ``STARVE_LIMIT + 4`` when a store bank had several starved requests
+at once during the wait. The writer's unit test ``wr_free_wait`` checks both
+bounds too. It sends expiry frees back to back while
 trigger-unit reads, late flags and a scrub interval of 1 keep the descriptor
 table busy and zone reads hold the banks, so many frees wait for the
 expiry-mark register. Each free that is not a quarantine must be taken within
@@ -940,6 +941,40 @@ expiry-mark register. Each free that is not a quarantine must be taken within
 when the arbiter of its splice bank had several starved requests at once
 during the wait. The test fails unless 1,000 frees were checked and 50 of them
 waited for the expiry-mark register.
+
+Checker cases
+=============
+
+Every checker of ``dv/sva`` must hold on every input that the interface
+reference allows. Four runs of the build with every checker bound add register
+writes and sink settings to a base test while its traffic runs
+(``dv/e2e/ak_e2e_checker_cases.svh``, chosen with ``+chk=``). Each of them
+fails on a checker that takes a legal change of configuration for a fault.
+
+============================= ================ ==========================================================
+Test                          Base test        Stimulus
+============================= ================ ==========================================================
+``top_chk_rx_disable_sva``    ``e2e_w1``       Link 5 lags 20 crossings and the zone outputs stall, so
+                                               the other parsers have words waiting. ``LINK_ENABLE`` is
+                                               then written to 0x0001 between frames. The run fails
+                                               when no disabled link had a word waiting.
+``top_chk_scrub_lower_sva``   ``e2e_one_link`` ``SCRUB.INTERVAL`` 65,535 for 3,600 cycles, then 16, 8,
+                                               65,535, 8, 768, 8 and 16.
+``top_chk_starve_max_sva``    ``e2e_w1``       ``STARVE_LIMIT`` 255 at period 64, W 3 and L 8, about 48
+                                               records a crossing, an accept about every 8 cycles and
+                                               zone outputs ready 3 cycles in 4.
+``top_chk_starve_change_sva`` ``e2e_w1``       The same traffic with an accept about every 80 cycles.
+                                               ``STARVE_LIMIT`` goes from 7 to 1 ten times, 1,100
+                                               cycles apart, and then alternately to 1 and 16 every 20
+                                               to 60 cycles.
+============================= ================ ==========================================================
+
+A bound that depends on ``STARVE_LIMIT`` takes the largest value that the
+register held during the wait it bounds, and the wider figures of the
+interface reference (Expiry, Readout latency) apply when a store bank had
+several starved requests at once during that wait. A scrub read of the
+descriptor table is due once the cycles since the previous read reach the
+interval in force, so a lowered interval makes it due at once.
 
 Coverage
 ========

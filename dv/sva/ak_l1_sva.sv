@@ -6,10 +6,6 @@ module ak_l1_sva #(
     parameter integer FILL_W = 6,
     parameter integer PAGE_W = 12,
     parameter integer LAG_MAX = 1984,
-    parameter integer STARVE = 16,
-    parameter integer EVENT_FIXED = 96,
-    parameter integer PASS_MAX = 40 + 2 * STARVE,
-    parameter integer TAKE_MAX = STARVE + 4,
     parameter integer DT_READ_MAX = 12 + 3
 ) (
     input logic ak_clk,
@@ -56,23 +52,14 @@ module ak_l1_sva #(
     input logic resync,
     input logic resync_restart,
     input logic ak_ready,
-    input logic head_valid,
-    input logic [1:0] head_kind,
-    input logic head_copied,
-    input logic head_closed,
     input logic [2:0] reader_state,
-    input logic reader_res_valid,
-    input logic [9:0] reader_ovf_left,
     input logic reader_ovf_break,
     input logic [DEPTH-1:0] q_break,
     input logic [4:0] reader_used,
     input logic [4:0] reader_fifo_count,
     input logic [3:0] reader_reads,
     input logic reader_pos_valid,
-    input logic reader_ev_trig,
-    input logic [1:0] expiry_state,
-    input logic expiry_due,
-    input logic commit_valid
+    input logic reader_ev_trig
 );
 
   localparam logic [1:0] KIND_LIVE = 2'd0;
@@ -281,58 +268,8 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) accepts - headers <= NUMS)
   else $error("ak_l1: checker window too small for %0d open accepts", accepts - headers);
 
-  // Event bound: cycles with the readout ready, from the later of the accept, the previous
-  // trailer and the close of a crossing that a live head waits for, up to the trailer
-  localparam logic [2:0] RD_IDLE = 3'd0;
-  localparam logic [2:0] RD_OTRAIL = 3'd4;
-  int unsigned port_accepts;
-  int unsigned trailers;
-  int unsigned event_wait;
-  int unsigned event_records;
-  int unsigned event_wait_max;
-  int event_margin_min;
-  int unsigned pass_wait;
-  int unsigned pass_wait_max;
-  wire trailer = beat && ak_ro_tlast;
-  wire record_beat = beat && in_event && !ak_ro_tlast;
-  wire overflow_next = reader_ovf_left != '0 || reader_state == RD_OTRAIL;
-  wire wait_open = !overflow_next && reader_used == '0 && !p_valid && head_valid && head_kind == KIND_LIVE
-      && !head_copied && !head_closed && reader_state == RD_IDLE && !reader_res_valid;
-  wire event_pending = port_accepts > trailers + accepts_lost || ak_l1a_valid;
-  wire [31:0] event_bound = EVENT_FIXED + (STARVE + 1) * event_records;
-
-  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      port_accepts <= 0;
-      trailers <= 0;
-      event_wait <= 0;
-      event_records <= 0;
-      event_wait_max <= 0;
-      event_margin_min <= EVENT_FIXED;
-    end else begin
-      port_accepts <= port_accepts + int'(ak_l1a_valid);
-      trailers <= trailers + int'(trailer);
-      if (trailer) begin
-        event_wait <= 0;
-        event_records <= 0;
-        if (event_wait > event_wait_max) event_wait_max <= event_wait;
-        if (int'(event_bound) - int'(event_wait) < event_margin_min)
-          event_margin_min <= int'(event_bound) - int'(event_wait);
-      end else begin
-        if (record_beat) event_records <= event_records + 1;
-        if (wait_open || resync) event_wait <= 0;
-        else if (event_pending && ak_ro_tready) event_wait <= event_wait + 1;
-      end
-    end
-  end
-
-  a_event_bound :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) trailer |-> event_wait <= event_bound)
-  else $error("ak_l1: event of %0d records ended %0d ready cycles after its start, bound %0d", event_records,
-              event_wait, event_bound);
-
   // Descriptor reads: granted within AK_DT_WAIT_MAX cycles of the request and returned 3
-  // cycles later, which both bounds above are built on
+  // cycles later, which the event and expiry bounds of the block are built on
   int unsigned dt_wait;
   int unsigned dt_wait_max;
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
@@ -352,52 +289,12 @@ module ak_l1_sva #(
   else $error("ak_l1: descriptor read of entry %03h not returned %0d cycles after its request", ak_l1_dt_idx,
               dt_wait);
 
-  // Expiry bound: after the sweep, a due crossing is passed within PASS_MAX cycles of the
-  // later of its due cycle and the passing of the crossing before it
-  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      pass_wait <= 0;
-      pass_wait_max <= 0;
-    end else if (commit_valid || resync || !ak_ready || (expiry_state == 2'd0 && !expiry_due)) begin
-      pass_wait <= 0;
-      if (commit_valid && pass_wait + 1 > pass_wait_max) pass_wait_max <= pass_wait + 1;
-    end else begin
-      pass_wait <= pass_wait + 1;
-    end
-  end
-
-  a_expiry_bound :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) pass_wait < PASS_MAX)
-  else $error("ak_l1: expiry engine has not passed a due crossing after %0d cycles", pass_wait);
-
-  // The writer's share of a chain's return: it takes a free command within TAKE_MAX cycles,
-  // except a quarantine, which waits for its log port
-  // The reference allows STARVE + 2 cycles, and STARVE + 4 while several requests are starved
-  // at once in the bank of the splice. This unit cannot see the bank, so the wider bound is
-  // checked here and the tighter one in the writer's unit test of the free wait.
-  int unsigned take_wait;
-  int unsigned take_wait_max;
-  always_ff @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      take_wait <= 0;
-      take_wait_max <= 0;
-    end else if (!ak_l1_free_valid || ak_l1_free_ready || ak_l1_free_quarantine || !ak_ready) begin
-      take_wait <= 0;
-      if (ak_l1_free_valid && ak_l1_free_ready && take_wait + 1 > take_wait_max) take_wait_max <= take_wait + 1;
-    end else begin
-      take_wait <= take_wait + 1;
-    end
-  end
-
-  a_free_taken :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) take_wait < TAKE_MAX)
-  else $error("ak_l1: free command of crossing %03h waited %0d cycles for the writer", ak_l1_free_cn, take_wait);
-
   // Reader state: reads in flight only during a walk, the overflow flag only on overflow
   // events, and the room count made of the FIFO, the beat stage, the trailer still owed by
   // an open event and every record read in flight
   localparam logic [2:0] RD_WALK = 3'd2;
   localparam logic [2:0] RD_TRAIL = 3'd3;
+  localparam logic [2:0] RD_OTRAIL = 3'd4;
   wire reader_open = reader_state == RD_WALK || reader_state == RD_TRAIL || reader_state == RD_OTRAIL;
   wire [4:0] reader_owed = reader_fifo_count + 5'(p_valid) + 5'(reader_open) + 5'($countones(reader_reads));
 
@@ -419,9 +316,7 @@ module ak_l1_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) reader_used == reader_owed)
   else $error("ak_l1: room count %0d, %0d beats held or owed", reader_used, reader_owed);
 
-  final
-    $display("[ak_l1_sva] longest event %0d ready cycles, smallest margin to its bound %0d, longest expiry pass %0d cycles, longest free take %0d cycles, longest descriptor read %0d cycles",
-             event_wait_max, event_margin_min, pass_wait_max, take_wait_max, dt_wait_max);
+  final $display("[ak_l1_sva] longest descriptor read %0d cycles", dt_wait_max);
 
   // No free while a queued entry still owns the crossing
   logic [DEPTH-1:0] needs;
@@ -519,21 +414,12 @@ bind ak_l1 ak_l1_sva #(
     .resync(resync),
     .resync_restart(ak_resync_restart),
     .ak_ready(ak_ready),
-    .head_valid(head_valid),
-    .head_kind(head_kind),
-    .head_copied(head_copied),
-    .head_closed(head_closed),
     .reader_state(u_reader.state_q),
-    .reader_res_valid(u_reader.res_valid_q),
-    .reader_ovf_left(u_reader.ovf_left_q),
     .reader_ovf_break(u_reader.ovf_break_q),
     .q_break(u_queue.break_q),
     .reader_used(u_reader.used_q),
     .reader_fifo_count(u_reader.unused_fifo_count),
     .reader_reads({u_reader.issue_valid_q, u_reader.tag_s1_valid_q, u_reader.tag_s2_valid_q, u_reader.tag_s3_valid_q}),
     .reader_pos_valid(u_reader.pos_valid_q),
-    .reader_ev_trig(u_reader.ev_flags_q[AK_FLAG_TRIG_OVERFLOW]),
-    .expiry_state(u_expiry.state_q),
-    .expiry_due(u_expiry.due),
-    .commit_valid(commit_valid)
+    .reader_ev_trig(u_reader.ev_flags_q[AK_FLAG_TRIG_OVERFLOW])
 );
