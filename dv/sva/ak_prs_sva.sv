@@ -36,8 +36,8 @@ module ak_prs_sva (
   wire [11:0] out_first = ak_prs_data[AK_TOK_FIRST_LSB+:12];
   wire [11:0] out_last = ak_prs_data[AK_TOK_LAST_LSB+:12];
 
-  // Handshakes
-  a_rx_held: assert property (ak_rx_valid && !ak_rx_ready |=> ak_rx_valid && $stable(ak_rx_word));
+  // Handshakes. A disable empties the link's FIFO, so the word it offered may be withdrawn.
+  a_rx_held: assert property (ak_rx_valid && !ak_rx_ready |=> !ak_cfg_enable || ak_rx_valid && $stable(ak_rx_word));
   a_out_held: assert property (ak_prs_valid && !ak_prs_ready |=> ak_prs_valid && $stable(ak_prs_data));
 
   // Marker items go out before the next word is taken
