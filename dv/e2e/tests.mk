@@ -161,3 +161,18 @@ top_resync_periods_p10_ARGS := $(call RESYNC_PERIOD_ARGS,10) +seed=74
 top_resync_periods_p11_ARGS := $(call RESYNC_PERIOD_ARGS,11) +seed=75
 top_resync_periods_p12_ARGS := $(call RESYNC_PERIOD_ARGS,12) +seed=76
 top_resync_periods_p64_ARGS := $(call RESYNC_PERIOD_ARGS,64) +seed=77
+
+# Checker cases with every unit checker bound (dv/e2e/ak_e2e_checker_cases.svh), each added to a base test
+CHK_TESTS := top_chk_rx_disable_sva top_chk_scrub_lower_sva top_chk_starve_max_sva top_chk_starve_change_sva
+TESTS += $(CHK_TESTS)
+$(foreach test,$(CHK_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(CHK_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
+CHK_ARGS = +test=$(2) +chk=$(3) +dir=$(BUILD)/tests/$(1)
+top_chk_rx_disable_sva_ARGS := $(call CHK_ARGS,top_chk_rx_disable_sva,e2e_w1,rx_disable) +seed=71 +crossings=300 \
+                               +period=64 +window=30 +latency=100 +load_scale=4
+top_chk_scrub_lower_sva_ARGS := $(call CHK_ARGS,top_chk_scrub_lower_sva,e2e_one_link,scrub_lower) +seed=72 \
+                                +crossings=600
+top_chk_starve_max_sva_ARGS := $(call CHK_ARGS,top_chk_starve_max_sva,e2e_w1,starve_max) +seed=75 +crossings=1000 \
+                               +period=64 +window=3 +latency=8 +load_scale=4.7
+top_chk_starve_change_sva_ARGS := $(call CHK_ARGS,top_chk_starve_change_sva,e2e_w1,starve_change) +seed=74 \
+                                  +crossings=1000 +period=64 +window=3 +latency=8 +load_scale=4.7
