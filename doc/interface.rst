@@ -943,6 +943,12 @@ a request that finds no older starved request in its bank within
 ahead of one that is already starved. The scrubber takes only cycles in which
 none of the four requests the bank, and it is never starved.
 
+``STARVE_LIMIT`` may be written at any time. A request that is waiting when it
+is written is bounded by the larger of the old and the new limit, and after
+several writes by the largest value that the register held during its wait.
+Every figure of `Expiry`_ and `Readout latency`_ with a ``STARVE_LIMIT`` term
+holds with the largest value held during the interval that it bounds.
+
 While the writer's buffer held fewer than four free pages in the previous
 cycle, a pop read goes ahead of the record writes of its bank. The writer then
 raises no new record-queue request in a bank in which a pop waits. A record
