@@ -297,16 +297,23 @@ def check_adopt_reject(run, args):
         if flags is None:
             run.fail(f"{what}: crossing {crossing} has no end marker")
             continue
-        stored = sum(len(records) for records in seen.values())
-        report(f"{what}: crossing {crossing} flags 0x{flags:04x}, {stored} records on the zones, "
+        # An overlap record goes to its zone and the next one, so count each record on its own zone only
+        stored = sum(1 for zone in range(8) for key in seen[zone] if key[3] & 7 == zone)
+        report(f"{what}: crossing {crossing} flags 0x{flags:04x}, {stored} records on their own zones, "
                f"model {len(entry['records'])}")
         if not flags & F_INCOMPLETE:
             run.fail(f"crossing {crossing} closed without the incomplete flag, but link 7 is never adopted")
         for zone in range(8):
-            missing = Counter(strip([tuple(r) for r in entry["records"]], zone)) - Counter(seen[zone])
-            if missing:
+            wanted, got = Counter(strip([tuple(r) for r in entry["records"]], zone)), Counter(seen[zone])
+            if wanted - got:
                 run.fail(f"zone {zone} crossing {crossing}: the {what} is not stored, though its frame ended "
                          f"before the crossing closed")
+            if got - wanted:
+                run.fail(f"zone {zone} crossing {crossing}: {sum((got - wanted).values())} records that the model "
+                         f"does not store, first {next(iter(got - wanted))}")
+        if stored != len(entry["records"]):
+            run.fail(f"crossing {crossing}: {stored} records on their own zones, the model stores "
+                     f"{len(entry['records'])}")
     late = run.counters.get("0x140")
     expected_late = run.expected["counters"].get("late_hits")
     report(f"LATE_HITS {late}, model {expected_late}")
