@@ -160,6 +160,9 @@ def check_lag_wrap(run, args):
         bound = stop + run.values["behind"] * gap_fixed + TRANSPORT_MAX
         report(f"lag back at 0 or 1 by cycle {max(caught)}, {max(caught) - stop} cycles after the strobe stopped, "
                f"bound {bound - stop}")
+        if max(caught) > bound:
+            run.fail(f"lag back at 0 or 1 only {max(caught) - stop} cycles after the strobe stopped, bound "
+                     f"{bound - stop}")
 
     # Busy once the lag is 0 or 1, no accept is queued and the link FIFO is empty
     for cycle, busy, l1_busy, tag in run.notes["B"]:
