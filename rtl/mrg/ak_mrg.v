@@ -450,9 +450,10 @@ module ak_mrg (
   assign close_age = cn_q - tick_out_cn + {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} + CN_ONE;
 
   // Let a cluster ride ahead of a waiting tick only when it is older than the tick
+  // Every cluster after a restart belongs to the new run, so it waits behind the old ticks too.
   assign clu_tick_gap = tick_cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
   assign clu_before_tick = clu_tick_gap != {AK_CN_W{1'b0}} && !clu_tick_gap[AK_CN_W-1];
-  assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || clu_before_tick);
+  assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || (clu_before_tick && !tick_old));
 
   // Form the beat
   wire tick_out = tick_take || repeat_take;
