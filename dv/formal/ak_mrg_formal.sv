@@ -23,6 +23,7 @@ module ak_mrg_formal (
   logic ak_mrg_tick_valid;
   logic [11:0] ak_mrg_tick_cn;
   logic [15:0] ak_mrg_tick_mask;
+  logic ak_mrg_tick_restart;
   logic ak_mrg_prog_valid;
   logic [11:0] ak_mrg_prog_cn;
   logic ak_mrg_tok_valid;
@@ -67,6 +68,7 @@ module ak_mrg_formal (
       .ak_mrg_tick_valid(ak_mrg_tick_valid),
       .ak_mrg_tick_cn(ak_mrg_tick_cn),
       .ak_mrg_tick_mask(ak_mrg_tick_mask),
+      .ak_mrg_tick_restart(ak_mrg_tick_restart),
       .ak_mrg_prog_valid(ak_mrg_prog_valid),
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),

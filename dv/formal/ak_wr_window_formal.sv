@@ -116,6 +116,7 @@ module ak_wr_window_formal #(
       .ak_com_tick_valid(ak_com_tick_valid),
       .ak_com_tick_cn(ak_com_tick_cn),
       .ak_com_tick_mask(ak_com_tick_mask),
+      .ak_com_tick_restart(1'b0),
       .ak_com_prog_valid(ak_com_prog_valid),
       .ak_com_prog_cn(ak_com_prog_cn),
       .ak_com_tok_valid(ak_com_tok_valid),

@@ -17,6 +17,7 @@ module tb_ak_com;
     logic tick_valid;
     logic [AK_CN_W-1:0] tick_cn;
     logic [AK_LINKS-1:0] tick_mask;
+    logic tick_restart;
     logic prog_valid;
     logic [AK_CN_W-1:0] prog_cn;
     logic tok_valid;
@@ -29,6 +30,7 @@ module tb_ak_com;
     logic tick_valid;
     logic [AK_CN_W-1:0] tick_cn;
     logic [AK_LINKS-1:0] tick_mask;
+    logic tick_restart;
     logic prog_valid;
     logic [AK_CN_W-1:0] prog_cn;
     logic tok_valid;
@@ -61,6 +63,7 @@ module tb_ak_com;
       .ak_xlt_tick_valid(in_beat.tick_valid),
       .ak_xlt_tick_cn(in_beat.tick_cn),
       .ak_xlt_tick_mask(in_beat.tick_mask),
+      .ak_xlt_tick_restart(in_beat.tick_restart),
       .ak_xlt_prog_valid(in_beat.prog_valid),
       .ak_xlt_prog_cn(in_beat.prog_cn),
       .ak_xlt_tok_valid(in_beat.tok_valid),
@@ -72,6 +75,7 @@ module tb_ak_com;
       .ak_com_tick_valid(out_beat.tick_valid),
       .ak_com_tick_cn(out_beat.tick_cn),
       .ak_com_tick_mask(out_beat.tick_mask),
+      .ak_com_tick_restart(out_beat.tick_restart),
       .ak_com_prog_valid(out_beat.prog_valid),
       .ak_com_prog_cn(out_beat.prog_cn),
       .ak_com_tok_valid(out_beat.tok_valid),
@@ -148,6 +152,7 @@ module tb_ak_com;
     result.tick_valid = beat.tick_valid;
     result.tick_cn = beat.tick_cn;
     result.tick_mask = beat.tick_mask;
+    result.tick_restart = beat.tick_restart;
     result.prog_valid = beat.prog_valid;
     result.prog_cn = beat.prog_cn;
     result.tok_valid = beat.tok_valid;
@@ -208,6 +213,7 @@ module tb_ak_com;
     beat.tick_valid = beat_random.draw(100) < side_percent;
     beat.tick_cn = AK_CN_W'(beat_random.next());
     beat.tick_mask = AK_LINKS'(beat_random.next());
+    beat.tick_restart = beat.tick_cn[0] ^ beat.tick_mask[0];
     beat.prog_valid = beat_random.draw(100) < side_percent;
     beat.prog_cn = AK_CN_W'(beat_random.next());
     beat.tok_valid = beat_random.draw(100) < side_percent;
@@ -256,6 +262,7 @@ module tb_ak_com;
     beat.tick_valid = !progress;
     beat.tick_cn = crossing;
     beat.tick_mask = AK_LINKS'(test_random.next());
+    beat.tick_restart = beat.tick_cn[0] ^ beat.tick_mask[0];
     beat.prog_valid = progress;
     beat.prog_cn = crossing - 1'b1;
     return beat;

@@ -20,6 +20,7 @@ module tb_ak_xlt;
     logic tick_valid;
     logic [AK_CN_W-1:0] tick_cn;
     logic [AK_LINKS-1:0] tick_mask;
+    logic tick_restart;
     logic prog_valid;
     logic [AK_CN_W-1:0] prog_cn;
     logic tok_valid;
@@ -82,6 +83,7 @@ module tb_ak_xlt;
       .ak_mrg_tick_valid(in_beat.tick_valid),
       .ak_mrg_tick_cn(in_beat.tick_cn),
       .ak_mrg_tick_mask(in_beat.tick_mask),
+      .ak_mrg_tick_restart(in_beat.tick_restart),
       .ak_mrg_prog_valid(in_beat.prog_valid),
       .ak_mrg_prog_cn(in_beat.prog_cn),
       .ak_mrg_tok_valid(in_beat.tok_valid),
@@ -95,6 +97,7 @@ module tb_ak_xlt;
       .ak_xlt_tick_valid(out_beat.beat.tick_valid),
       .ak_xlt_tick_cn(out_beat.beat.tick_cn),
       .ak_xlt_tick_mask(out_beat.beat.tick_mask),
+      .ak_xlt_tick_restart(out_beat.beat.tick_restart),
       .ak_xlt_prog_valid(out_beat.beat.prog_valid),
       .ak_xlt_prog_cn(out_beat.beat.prog_cn),
       .ak_xlt_tok_valid(out_beat.beat.tok_valid),
@@ -285,6 +288,7 @@ module tb_ak_xlt;
     beat.tick_valid = test_random.draw(100) < 50;
     beat.tick_cn = AK_CN_W'(test_random.next());
     beat.tick_mask = AK_LINKS'(test_random.next());
+    beat.tick_restart = beat.tick_cn[0] ^ beat.tick_mask[0];
     beat.prog_valid = test_random.draw(100) < 50;
     beat.prog_cn = AK_CN_W'(test_random.next());
     beat.tok_valid = test_random.draw(100) < 50;
@@ -1033,6 +1037,7 @@ module tb_ak_xlt;
     beat.tick_valid = !progress;
     beat.tick_cn = crossing;
     beat.tick_mask = AK_LINKS'(test_random.next());
+    beat.tick_restart = beat.tick_cn[0] ^ beat.tick_mask[0];
     beat.prog_valid = progress;
     beat.prog_cn = crossing - 1'b1;
     return beat;

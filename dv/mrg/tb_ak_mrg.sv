@@ -89,6 +89,7 @@ module tb_ak_mrg;
   wire mrg_tick_valid;
   wire [AK_CN_W-1:0] mrg_tick_cn;
   wire [LINKS-1:0] mrg_tick_mask;
+  wire mrg_tick_restart;
   wire mrg_prog_valid;
   wire [AK_CN_W-1:0] mrg_prog_cn;
   wire mrg_tok_valid;
@@ -116,6 +117,7 @@ module tb_ak_mrg;
       .ak_mrg_tick_valid(mrg_tick_valid),
       .ak_mrg_tick_cn(mrg_tick_cn),
       .ak_mrg_tick_mask(mrg_tick_mask),
+      .ak_mrg_tick_restart(mrg_tick_restart),
       .ak_mrg_prog_valid(mrg_prog_valid),
       .ak_mrg_prog_cn(mrg_prog_cn),
       .ak_mrg_tok_valid(mrg_tok_valid),

@@ -12,6 +12,7 @@ module ak_com_sva (
     input logic ak_xlt_tick_valid,
     input logic [11:0] ak_xlt_tick_cn,
     input logic [15:0] ak_xlt_tick_mask,
+    input logic ak_xlt_tick_restart,
     input logic ak_xlt_prog_valid,
     input logic [11:0] ak_xlt_prog_cn,
     input logic ak_xlt_tok_valid,
@@ -23,6 +24,7 @@ module ak_com_sva (
     input logic ak_com_tick_valid,
     input logic [11:0] ak_com_tick_cn,
     input logic [15:0] ak_com_tick_mask,
+    input logic ak_com_tick_restart,
     input logic ak_com_prog_valid,
     input logic [11:0] ak_com_prog_cn,
     input logic ak_com_tok_valid,
@@ -37,7 +39,7 @@ module ak_com_sva (
   // Six stages and the two words of the output slice
   localparam int CAPACITY = 8;
   localparam int ORDER_DEPTH = 16;
-  localparam int SIDE_W = 87;
+  localparam int SIDE_W = 88;
 
   typedef struct packed {
     logic [SIDE_W-1:0] side;
@@ -55,6 +57,7 @@ module ak_com_sva (
     ak_xlt_tok,
     ak_xlt_prog_valid,
     ak_xlt_prog_cn,
+    ak_xlt_tick_restart,
     ak_xlt_tick_valid,
     ak_xlt_tick_cn,
     ak_xlt_tick_mask
@@ -64,6 +67,7 @@ module ak_com_sva (
     ak_com_tok,
     ak_com_prog_valid,
     ak_com_prog_cn,
+    ak_com_tick_restart,
     ak_com_tick_valid,
     ak_com_tick_cn,
     ak_com_tick_mask
@@ -191,6 +195,7 @@ bind ak_com ak_com_sva u_sva (
     .ak_xlt_tick_valid(ak_xlt_tick_valid),
     .ak_xlt_tick_cn(ak_xlt_tick_cn),
     .ak_xlt_tick_mask(ak_xlt_tick_mask),
+    .ak_xlt_tick_restart(ak_xlt_tick_restart),
     .ak_xlt_prog_valid(ak_xlt_prog_valid),
     .ak_xlt_prog_cn(ak_xlt_prog_cn),
     .ak_xlt_tok_valid(ak_xlt_tok_valid),
@@ -202,6 +207,7 @@ bind ak_com ak_com_sva u_sva (
     .ak_com_tick_valid(ak_com_tick_valid),
     .ak_com_tick_cn(ak_com_tick_cn),
     .ak_com_tick_mask(ak_com_tick_mask),
+    .ak_com_tick_restart(ak_com_tick_restart),
     .ak_com_prog_valid(ak_com_prog_valid),
     .ak_com_prog_cn(ak_com_prog_cn),
     .ak_com_tok_valid(ak_com_tok_valid),

@@ -10,6 +10,7 @@ module ak_xlt_sva (
     input logic ak_mrg_tick_valid,
     input logic [11:0] ak_mrg_tick_cn,
     input logic [15:0] ak_mrg_tick_mask,
+    input logic ak_mrg_tick_restart,
     input logic ak_mrg_prog_valid,
     input logic [11:0] ak_mrg_prog_cn,
     input logic ak_mrg_tok_valid,
@@ -23,6 +24,7 @@ module ak_xlt_sva (
     input logic ak_xlt_tick_valid,
     input logic [11:0] ak_xlt_tick_cn,
     input logic [15:0] ak_xlt_tick_mask,
+    input logic ak_xlt_tick_restart,
     input logic ak_xlt_prog_valid,
     input logic [11:0] ak_xlt_prog_cn,
     input logic ak_xlt_tok_valid,
@@ -62,7 +64,7 @@ module ak_xlt_sva (
 
   localparam int CAPACITY = 5;
   localparam int ORDER_DEPTH = 8;
-  localparam int SIDE_W = 87;
+  localparam int SIDE_W = 88;
   localparam int FLAGS_MASK_W = AK_CLU_W;
   localparam logic [FLAGS_MASK_W-1:0] ECC_FLAGS = (58'd1 << AK_CLU_CORR_BIT) | (58'd1 << AK_CLU_UNC_BIT);
 
@@ -71,6 +73,7 @@ module ak_xlt_sva (
     ak_mrg_tok,
     ak_mrg_prog_valid,
     ak_mrg_prog_cn,
+    ak_mrg_tick_restart,
     ak_mrg_tick_valid,
     ak_mrg_tick_cn,
     ak_mrg_tick_mask
@@ -80,6 +83,7 @@ module ak_xlt_sva (
     ak_xlt_tok,
     ak_xlt_prog_valid,
     ak_xlt_prog_cn,
+    ak_xlt_tick_restart,
     ak_xlt_tick_valid,
     ak_xlt_tick_cn,
     ak_xlt_tick_mask
@@ -257,6 +261,7 @@ bind ak_xlt ak_xlt_sva u_sva (
     .ak_mrg_tick_valid(ak_mrg_tick_valid),
     .ak_mrg_tick_cn(ak_mrg_tick_cn),
     .ak_mrg_tick_mask(ak_mrg_tick_mask),
+    .ak_mrg_tick_restart(ak_mrg_tick_restart),
     .ak_mrg_prog_valid(ak_mrg_prog_valid),
     .ak_mrg_prog_cn(ak_mrg_prog_cn),
     .ak_mrg_tok_valid(ak_mrg_tok_valid),
@@ -270,6 +275,7 @@ bind ak_xlt ak_xlt_sva u_sva (
     .ak_xlt_tick_valid(ak_xlt_tick_valid),
     .ak_xlt_tick_cn(ak_xlt_tick_cn),
     .ak_xlt_tick_mask(ak_xlt_tick_mask),
+    .ak_xlt_tick_restart(ak_xlt_tick_restart),
     .ak_xlt_prog_valid(ak_xlt_prog_valid),
     .ak_xlt_prog_cn(ak_xlt_prog_cn),
     .ak_xlt_tok_valid(ak_xlt_tok_valid),

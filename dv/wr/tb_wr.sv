@@ -33,6 +33,7 @@ module tb_wr;
   logic com_tick_valid = 1'b0;
   logic [11:0] com_tick_cn = '0;
   logic [15:0] com_tick_mask = '0;
+  logic com_tick_restart = 1'b0;
   logic com_prog_valid = 1'b0;
   logic [11:0] com_prog_cn = '0;
   logic com_tok_valid = 1'b0;
@@ -199,6 +200,7 @@ module tb_wr;
       .ak_com_tick_valid(com_tick_valid),
       .ak_com_tick_cn(com_tick_cn),
       .ak_com_tick_mask(com_tick_mask),
+      .ak_com_tick_restart(com_tick_restart),
       .ak_com_prog_valid(com_prog_valid),
       .ak_com_prog_cn(com_prog_cn),
       .ak_com_tok_valid(com_tok_valid),
@@ -692,6 +694,7 @@ module tb_wr;
     int tok_last;
     logic [AK_TOK_W-1:0] tok;
     bit stale;
+    bit restart;
   } beat_t;
 
   beat_t beats[$];
@@ -711,6 +714,7 @@ module tb_wr;
     b.tok_last = 0;
     b.tok = '0;
     b.stale = 0;
+    b.restart = 0;
     return b;
   endfunction
 
@@ -1243,6 +1247,7 @@ module tb_wr;
       com_tick_valid = beats[0].tick_valid;
       com_tick_cn = 12'(cn_of(beats[0].tick_k));
       com_tick_mask = beats[0].mask;
+      com_tick_restart = beats[0].restart;
       com_prog_valid = beats[0].prog_valid;
       com_prog_cn = 12'(cn_of(beats[0].prog_k));
       com_tok_valid = beats[0].tok_valid;
@@ -2496,6 +2501,7 @@ module tb_wr;
       b.tick_valid = 1'b1;
       b.tick_k = 0;
       b.stale = 1'b1;
+      b.restart = 1'b1;
       beats.push_back(b);
     end
     gen_k = old_k;

@@ -12,6 +12,7 @@ module ak_com (
     ak_xlt_tick_valid,
     ak_xlt_tick_cn,
     ak_xlt_tick_mask,
+    ak_xlt_tick_restart,
     ak_xlt_prog_valid,
     ak_xlt_prog_cn,
     ak_xlt_tok_valid,
@@ -23,6 +24,7 @@ module ak_com (
     ak_com_tick_valid,
     ak_com_tick_cn,
     ak_com_tick_mask,
+    ak_com_tick_restart,
     ak_com_prog_valid,
     ak_com_prog_cn,
     ak_com_tok_valid,
@@ -45,7 +47,8 @@ module ak_com (
   localparam integer SIDE_TICK_MASK_LSB = 0;
   localparam integer SIDE_TICK_CN_LSB = SIDE_TICK_MASK_LSB + AK_LINKS;
   localparam integer SIDE_TICK_BIT = SIDE_TICK_CN_LSB + AK_CN_W;
-  localparam integer SIDE_PROG_CN_LSB = SIDE_TICK_BIT + 1;
+  localparam integer SIDE_RESTART_BIT = SIDE_TICK_BIT + 1;
+  localparam integer SIDE_PROG_CN_LSB = SIDE_RESTART_BIT + 1;
   localparam integer SIDE_PROG_BIT = SIDE_PROG_CN_LSB + AK_CN_W;
   localparam integer SIDE_TOK_LSB = SIDE_PROG_BIT + 1;
   localparam integer SIDE_TOK_BIT = SIDE_TOK_LSB + AK_TOK_W;
@@ -81,6 +84,7 @@ module ak_com (
   input wire ak_xlt_tick_valid;
   input wire [AK_CN_W-1:0] ak_xlt_tick_cn;
   input wire [AK_LINKS-1:0] ak_xlt_tick_mask;
+  input wire ak_xlt_tick_restart;
   input wire ak_xlt_prog_valid;
   input wire [AK_CN_W-1:0] ak_xlt_prog_cn;
   input wire ak_xlt_tok_valid;
@@ -92,6 +96,7 @@ module ak_com (
   output wire ak_com_tick_valid;
   output wire [AK_CN_W-1:0] ak_com_tick_cn;
   output wire [AK_LINKS-1:0] ak_com_tick_mask;
+  output wire ak_com_tick_restart;
   output wire ak_com_prog_valid;
   output wire [AK_CN_W-1:0] ak_com_prog_cn;
   output wire ak_com_tok_valid;
@@ -123,6 +128,7 @@ module ak_com (
     ak_xlt_tok,
     ak_xlt_prog_valid,
     ak_xlt_prog_cn,
+    ak_xlt_tick_restart,
     ak_xlt_tick_valid,
     ak_xlt_tick_cn,
     ak_xlt_tick_mask,
@@ -289,5 +295,6 @@ module ak_com (
   assign ak_com_tick_valid = out_data[OUT_SIDE_LSB+SIDE_TICK_BIT];
   assign ak_com_tick_cn = out_data[OUT_SIDE_LSB+SIDE_TICK_CN_LSB+:AK_CN_W];
   assign ak_com_tick_mask = out_data[OUT_SIDE_LSB+SIDE_TICK_MASK_LSB+:AK_LINKS];
+  assign ak_com_tick_restart = out_data[OUT_SIDE_LSB+SIDE_RESTART_BIT];
 
 endmodule

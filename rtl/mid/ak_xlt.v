@@ -13,6 +13,7 @@ module ak_xlt (
     ak_mrg_tick_valid,
     ak_mrg_tick_cn,
     ak_mrg_tick_mask,
+    ak_mrg_tick_restart,
     ak_mrg_prog_valid,
     ak_mrg_prog_cn,
     ak_mrg_tok_valid,
@@ -26,6 +27,7 @@ module ak_xlt (
     ak_xlt_tick_valid,
     ak_xlt_tick_cn,
     ak_xlt_tick_mask,
+    ak_xlt_tick_restart,
     ak_xlt_prog_valid,
     ak_xlt_prog_cn,
     ak_xlt_tok_valid,
@@ -67,7 +69,8 @@ module ak_xlt (
   localparam integer SIDE_TICK_MASK_LSB = 0;
   localparam integer SIDE_TICK_CN_LSB = SIDE_TICK_MASK_LSB + AK_LINKS;
   localparam integer SIDE_TICK_BIT = SIDE_TICK_CN_LSB + AK_CN_W;
-  localparam integer SIDE_PROG_CN_LSB = SIDE_TICK_BIT + 1;
+  localparam integer SIDE_RESTART_BIT = SIDE_TICK_BIT + 1;
+  localparam integer SIDE_PROG_CN_LSB = SIDE_RESTART_BIT + 1;
   localparam integer SIDE_PROG_BIT = SIDE_PROG_CN_LSB + AK_CN_W;
   localparam integer SIDE_TOK_LSB = SIDE_PROG_BIT + 1;
   localparam integer SIDE_TOK_BIT = SIDE_TOK_LSB + AK_TOK_W;
@@ -107,6 +110,7 @@ module ak_xlt (
   input wire ak_mrg_tick_valid;
   input wire [AK_CN_W-1:0] ak_mrg_tick_cn;
   input wire [AK_LINKS-1:0] ak_mrg_tick_mask;
+  input wire ak_mrg_tick_restart;
   input wire ak_mrg_prog_valid;
   input wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   input wire ak_mrg_tok_valid;
@@ -120,6 +124,7 @@ module ak_xlt (
   output wire ak_xlt_tick_valid;
   output wire [AK_CN_W-1:0] ak_xlt_tick_cn;
   output wire [AK_LINKS-1:0] ak_xlt_tick_mask;
+  output wire ak_xlt_tick_restart;
   output wire ak_xlt_prog_valid;
   output wire [AK_CN_W-1:0] ak_xlt_prog_cn;
   output wire ak_xlt_tok_valid;
@@ -205,6 +210,7 @@ module ak_xlt (
     ak_mrg_tok,
     ak_mrg_prog_valid,
     ak_mrg_prog_cn,
+    ak_mrg_tick_restart,
     ak_mrg_tick_valid,
     ak_mrg_tick_cn,
     ak_mrg_tick_mask
@@ -517,6 +523,7 @@ module ak_xlt (
   assign ak_xlt_tick_valid = out_data[OUT_SIDE_LSB+SIDE_TICK_BIT];
   assign ak_xlt_tick_cn = out_data[OUT_SIDE_LSB+SIDE_TICK_CN_LSB+:AK_CN_W];
   assign ak_xlt_tick_mask = out_data[OUT_SIDE_LSB+SIDE_TICK_MASK_LSB+:AK_LINKS];
+  assign ak_xlt_tick_restart = out_data[OUT_SIDE_LSB+SIDE_RESTART_BIT];
 
   // Accept only what the FIFO can hold
   wire pop = ak_xlt_valid && ak_xlt_ready;

@@ -21,6 +21,7 @@ module ak_mrg (
     ak_mrg_tick_valid,
     ak_mrg_tick_cn,
     ak_mrg_tick_mask,
+    ak_mrg_tick_restart,
     ak_mrg_prog_valid,
     ak_mrg_prog_cn,
     ak_mrg_tok_valid,
@@ -47,7 +48,8 @@ module ak_mrg (
   localparam integer BEAT_MASK_LSB = 0;
   localparam integer BEAT_TICK_CN_LSB = BEAT_MASK_LSB + AK_LINKS;
   localparam integer BEAT_TICK_BIT = BEAT_TICK_CN_LSB + AK_CN_W;
-  localparam integer BEAT_PROG_CN_LSB = BEAT_TICK_BIT + 1;
+  localparam integer BEAT_RESTART_BIT = BEAT_TICK_BIT + 1;
+  localparam integer BEAT_PROG_CN_LSB = BEAT_RESTART_BIT + 1;
   localparam integer BEAT_PROG_BIT = BEAT_PROG_CN_LSB + AK_CN_W;
   localparam integer BEAT_TOK_LSB = BEAT_PROG_BIT + 1;
   localparam integer BEAT_TOK_BIT = BEAT_TOK_LSB + AK_TOK_W;
@@ -76,6 +78,7 @@ module ak_mrg (
   output wire ak_mrg_tick_valid;
   output wire [AK_CN_W-1:0] ak_mrg_tick_cn;
   output wire [AK_LINKS-1:0] ak_mrg_tick_mask;
+  output wire ak_mrg_tick_restart;
   output wire ak_mrg_prog_valid;
   output wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   output wire ak_mrg_tok_valid;
@@ -149,10 +152,12 @@ module ak_mrg (
   reg [AK_CN_W-1:0] old_count_q;
   reg [AK_CN_W-1:0] last_tick_q;
   reg started_q;
+  reg restart_tick_q;
   reg [AK_WINDOW_W-1:0] window_seen_q;
   reg [OWED_W-1:0] owed_q;
   wire tick_pending;
   wire tick_old;
+  wire tick_restart;
   wire tick_take;
   wire repeat_take;
   wire [AK_CN_W-1:0] tick_out_cn;
@@ -446,6 +451,16 @@ module ak_mrg (
     end
   end
 
+  // Mark tick 0 of a restart, which follows the old ticks
+  // The writer cannot tell it by number, because old ticks of crossing 0 may still be waiting.
+  assign tick_restart = tick_take && restart_tick_q && !tick_old;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) restart_tick_q <= 1'b0;
+    else if (restart_q && strobe_q) restart_tick_q <= 1'b1;
+    else if (tick_restart) restart_tick_q <= 1'b0;
+  end
+
   // Age the crossing that a waiting tick closes
   assign close_age = cn_q - tick_out_cn + {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} + CN_ONE;
 
@@ -459,7 +474,16 @@ module ak_mrg (
   wire tick_out = tick_take || repeat_take;
   assign beat_valid = clu_take || (|token_take) || prog_take || tick_out;
   assign beat = {
-    clu_take, clu_s2, |token_take, token_out, prog_take, prog_cand, tick_out, tick_out_cn, tick_mask
+    clu_take,
+    clu_s2,
+    |token_take,
+    token_out,
+    prog_take,
+    prog_cand,
+    tick_restart,
+    tick_out,
+    tick_out_cn,
+    tick_mask
   };
 
   ak_pipe_reg #(
@@ -484,6 +508,7 @@ module ak_mrg (
   assign ak_mrg_tick_valid = ak_mrg_valid && out_beat[BEAT_TICK_BIT];
   assign ak_mrg_tick_cn = out_beat[BEAT_TICK_CN_LSB+:AK_CN_W];
   assign ak_mrg_tick_mask = out_beat[BEAT_MASK_LSB+:AK_LINKS];
+  assign ak_mrg_tick_restart = ak_mrg_tick_valid && out_beat[BEAT_RESTART_BIT];
 
   // Count the beats with a cluster, token or progress in the output slice
   wire slice_in = beat_valid && beat_ready && (clu_take || (|token_take) || prog_take);

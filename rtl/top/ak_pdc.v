@@ -173,6 +173,7 @@ module ak_pdc (
   wire ak_mrg_tick_valid;
   wire [AK_CN_W-1:0] ak_mrg_tick_cn;
   wire [AK_LINKS-1:0] ak_mrg_tick_mask;
+  wire ak_mrg_tick_restart;
   wire ak_mrg_prog_valid;
   wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   wire ak_mrg_tok_valid;
@@ -189,6 +190,7 @@ module ak_pdc (
   wire ak_xlt_tick_valid;
   wire [AK_CN_W-1:0] ak_xlt_tick_cn;
   wire [AK_LINKS-1:0] ak_xlt_tick_mask;
+  wire ak_xlt_tick_restart;
   wire ak_xlt_prog_valid;
   wire [AK_CN_W-1:0] ak_xlt_prog_cn;
   wire ak_xlt_tok_valid;
@@ -207,6 +209,7 @@ module ak_pdc (
   wire ak_com_tick_valid;
   wire [AK_CN_W-1:0] ak_com_tick_cn;
   wire [AK_LINKS-1:0] ak_com_tick_mask;
+  wire ak_com_tick_restart;
   wire ak_com_prog_valid;
   wire [AK_CN_W-1:0] ak_com_prog_cn;
   wire ak_com_tok_valid;
@@ -631,6 +634,7 @@ module ak_pdc (
       .ak_mrg_tick_valid(ak_mrg_tick_valid),
       .ak_mrg_tick_cn(ak_mrg_tick_cn),
       .ak_mrg_tick_mask(ak_mrg_tick_mask),
+      .ak_mrg_tick_restart(ak_mrg_tick_restart),
       .ak_mrg_prog_valid(ak_mrg_prog_valid),
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),
@@ -653,6 +657,7 @@ module ak_pdc (
       .ak_mrg_tick_valid(ak_mrg_tick_valid),
       .ak_mrg_tick_cn(ak_mrg_tick_cn),
       .ak_mrg_tick_mask(ak_mrg_tick_mask),
+      .ak_mrg_tick_restart(ak_mrg_tick_restart),
       .ak_mrg_prog_valid(ak_mrg_prog_valid),
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),
@@ -666,6 +671,7 @@ module ak_pdc (
       .ak_xlt_tick_valid(ak_xlt_tick_valid),
       .ak_xlt_tick_cn(ak_xlt_tick_cn),
       .ak_xlt_tick_mask(ak_xlt_tick_mask),
+      .ak_xlt_tick_restart(ak_xlt_tick_restart),
       .ak_xlt_prog_valid(ak_xlt_prog_valid),
       .ak_xlt_prog_cn(ak_xlt_prog_cn),
       .ak_xlt_tok_valid(ak_xlt_tok_valid),
@@ -707,6 +713,7 @@ module ak_pdc (
       .ak_xlt_tick_valid(ak_xlt_tick_valid),
       .ak_xlt_tick_cn(ak_xlt_tick_cn),
       .ak_xlt_tick_mask(ak_xlt_tick_mask),
+      .ak_xlt_tick_restart(ak_xlt_tick_restart),
       .ak_xlt_prog_valid(ak_xlt_prog_valid),
       .ak_xlt_prog_cn(ak_xlt_prog_cn),
       .ak_xlt_tok_valid(ak_xlt_tok_valid),
@@ -718,6 +725,7 @@ module ak_pdc (
       .ak_com_tick_valid(ak_com_tick_valid),
       .ak_com_tick_cn(ak_com_tick_cn),
       .ak_com_tick_mask(ak_com_tick_mask),
+      .ak_com_tick_restart(ak_com_tick_restart),
       .ak_com_prog_valid(ak_com_prog_valid),
       .ak_com_prog_cn(ak_com_prog_cn),
       .ak_com_tok_valid(ak_com_tok_valid),
@@ -739,6 +747,7 @@ module ak_pdc (
       .ak_com_tick_valid(ak_com_tick_valid),
       .ak_com_tick_cn(ak_com_tick_cn),
       .ak_com_tick_mask(ak_com_tick_mask),
+      .ak_com_tick_restart(ak_com_tick_restart),
       .ak_com_prog_valid(ak_com_prog_valid),
       .ak_com_prog_cn(ak_com_prog_cn),
       .ak_com_tok_valid(ak_com_tok_valid),

@@ -12,6 +12,7 @@ module ak_wr (
     ak_com_tick_valid,
     ak_com_tick_cn,
     ak_com_tick_mask,
+    ak_com_tick_restart,
     ak_com_prog_valid,
     ak_com_prog_cn,
     ak_com_tok_valid,
@@ -113,7 +114,7 @@ module ak_wr (
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer DETAIL_W = 16;
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
-  localparam integer BEAT_W = 1 + AK_HIT_W + 1 + AK_CN_W + AK_LINKS + 1 + AK_CN_W + 1 + AK_TOK_W;
+  localparam integer BEAT_W = 1 + AK_HIT_W + 1 + AK_CN_W + AK_LINKS + 1 + 1 + AK_CN_W + 1 + AK_TOK_W;
   localparam integer QUEUE_DEPTH = 4;
 
   input wire ak_clk;
@@ -128,6 +129,7 @@ module ak_wr (
   input wire ak_com_tick_valid;
   input wire [AK_CN_W-1:0] ak_com_tick_cn;
   input wire [AK_LINKS-1:0] ak_com_tick_mask;
+  input wire ak_com_tick_restart;
   input wire ak_com_prog_valid;
   input wire [AK_CN_W-1:0] ak_com_prog_cn;
   input wire ak_com_tok_valid;
@@ -229,6 +231,7 @@ module ak_wr (
         ak_com_tick_valid,
         ak_com_tick_cn,
         ak_com_tick_mask,
+        ak_com_tick_restart,
         ak_com_prog_valid,
         ak_com_prog_cn,
         ak_com_tok_valid,
@@ -244,12 +247,13 @@ module ak_wr (
   wire beat_tick_valid;
   wire [AK_CN_W-1:0] beat_tick_full;
   wire [AK_LINKS-1:0] beat_tick_mask;
+  wire beat_tick_restart;
   wire beat_prog_valid;
   wire [AK_CN_W-1:0] beat_prog_full;
   wire beat_tok_valid;
   wire [AK_TOK_W-1:0] beat_tok;
   assign {beat_hit_valid, beat_hit, beat_tick_valid, beat_tick_full, beat_tick_mask,
-          beat_prog_valid, beat_prog_full, beat_tok_valid, beat_tok} = beat;
+          beat_tick_restart, beat_prog_valid, beat_prog_full, beat_tok_valid, beat_tok} = beat;
   wire [CN_W-1:0] beat_tick_cn = beat_tick_full[CN_W-1:0];
   wire [CN_W-1:0] beat_prog_cn = beat_prog_full[CN_W-1:0];
 
@@ -380,6 +384,7 @@ module ak_wr (
       .ak_tick_valid(beat_tick_valid),
       .ak_tick_cn(beat_tick_cn),
       .ak_tick_mask(beat_tick_mask),
+      .ak_tick_restart(beat_tick_restart),
       .ak_prog_valid(beat_prog_valid),
       .ak_prog_cn(beat_prog_cn),
       .ak_tok_valid(beat_tok_valid),

@@ -7,6 +7,7 @@ module ak_wr_cache (
     ak_tick_valid,
     ak_tick_cn,
     ak_tick_mask,
+    ak_tick_restart,
     ak_prog_valid,
     ak_prog_cn,
     ak_tok_valid,
@@ -75,6 +76,7 @@ module ak_wr_cache (
   input wire ak_tick_valid;
   input wire [CN_W-1:0] ak_tick_cn;
   input wire [AK_LINKS-1:0] ak_tick_mask;
+  input wire ak_tick_restart;
   input wire ak_prog_valid;
   input wire [CN_W-1:0] ak_prog_cn;
   input wire ak_tok_valid;
@@ -142,10 +144,11 @@ module ak_wr_cache (
 
   // Beats still in flight at the restart belong to the old crossing range, and tick 0 of the
   // merger follows them. Their ticks are closed as resync crossings, their progress and tokens
-  // are ignored, and the writer restarts its crossings when it takes tick 0.
+  // are ignored, and the writer restarts its crossings when it takes tick 0. Tick 0 is known by
+  // its restart flag, since an old tick of crossing 0 can still be on its way.
   reg restart_wait_q;
   wire tick_valid = ak_tick_valid;
-  wire tick_restart = restart_wait_q && ak_tick_cn == {CN_W{1'b0}};
+  wire tick_restart = restart_wait_q && ak_tick_restart;
   wire prog_valid = ak_prog_valid && !restart_wait_q;
   wire tok_valid = ak_tok_valid && !restart_wait_q;
 
