@@ -679,8 +679,8 @@ module ak_wr (
   );
 
   // Register the close and count
-  // A close of the old crossing range after a restart is not reported to the trigger unit,
-  // whose closed pointer restarted with it.
+  // A close of the old crossing range is not reported to the trigger unit once its closed
+  // pointer has restarted. That includes a close registered in the cycle of the restart pulse.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_wr_ready <= 1'b0;
@@ -693,7 +693,7 @@ module ak_wr (
       ak_wr_cnt_flags <= {FLAGS_W{1'b0}};
     end else begin
       if (free_ready && desc_ready_init) ak_wr_ready <= 1'b1;
-      ak_wr_closed_valid <= close_valid && !close_old;
+      ak_wr_closed_valid <= close_valid && !close_old && !ak_resync_restart;
       if (close_valid) ak_wr_closed_cn <= close_cn;
       ak_wr_cnt_clusters <= s2_store;
       ak_wr_cnt_closed <= close_valid;
