@@ -162,10 +162,14 @@ module ak_wr_cache (
   assign ak_s1_before = before_q[s1_entry];
   assign ak_s1_count = count_q[s1_entry];
 
-  // Window in crossing-number width
+  // Window in crossing-number width, live for the cut at a tick and as of the last tick for age
+  reg [AK_WINDOW_W-1:0] tick_window_q;
   wire [CN_W+AK_WINDOW_W-1:0] window_wide = {{CN_W{1'b0}}, ak_cfg_window};
   wire [CN_W-1:0] window = window_wide[CN_W-1:0];
-  wire unused_window = ^window_wide[CN_W+AK_WINDOW_W-1:CN_W];
+  wire [CN_W+AK_WINDOW_W-1:0] age_window_wide = {{CN_W{1'b0}}, tick_window_q};
+  wire [CN_W-1:0] age_window = age_window_wide[CN_W-1:0];
+  wire unused_window = ^{window_wide[CN_W+AK_WINDOW_W-1:CN_W],
+      age_window_wide[CN_W+AK_WINDOW_W-1:CN_W]};
 
   // Take a tick when its entry is free, and tick 0 of a restart once every old crossing closed
   // A repeated tick of the current crossing follows a window write and opens nothing.
@@ -239,7 +243,7 @@ module ak_wr_cache (
   wire [CN_W-1:0] prog_age = cur_q - prog_q;
   wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
   wire close_reached = prog_age <= close_age;
-  wire close_due = close_reached || close_age > window || resync_q;
+  wire close_due = close_reached || close_age > age_window || resync_q;
   wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
   wire age_guess = close_arm && !close_reached && !resync_q;
@@ -305,6 +309,7 @@ module ak_wr_cache (
       restart_wait_q <= 1'b0;
       started_q <= 1'b0;
       window_seen_q <= AK_DEFAULT_WINDOW;
+      tick_window_q <= AK_DEFAULT_WINDOW;
       owed_q <= {OWED_W{1'b0}};
       open_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
       accept_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
@@ -338,6 +343,7 @@ module ak_wr_cache (
       // Open the ticked crossing and note the mask of the crossing it closes at the latest
       if (tick_take) begin
         cur_q <= ak_tick_cn;
+        tick_window_q <= ak_cfg_window;
         if (!tick_repeat) begin
           open_q[tick_entry] <= 1'b1;
           accept_q[tick_entry] <= tick_restart ? !ak_resync_close : !resync_q;
