@@ -54,6 +54,7 @@ module tb_ak_mrg;
   int stall_len;
   bit toggle_enable;
   int restarts;
+  bit restart_stall;
   int resets;
   int drain_reset_delay;
   bit throughput;
@@ -138,6 +139,7 @@ module tb_ak_mrg;
     logic [31:0] cycle;
     logic [31:0] stalls;
     logic [LINKS-1:0] must_clear;
+    logic restart;
   } tick_t;
 
   typedef struct packed {
@@ -175,6 +177,7 @@ module tb_ak_mrg;
   int period_count;
   int stall_count;
   int restart_pending;
+  longint restart_release;
   bit generate_on;
   bit in_reset;
   bit busy_prev;
@@ -201,6 +204,8 @@ module tb_ak_mrg;
   longint n_mask_forced;
   longint n_range_moves;
   int n_restarts;
+  int n_restart_ticks;
+  int n_restart_meets;
   int n_resets;
   int n_drain_resets;
   bit drain_release_strobe;
@@ -508,6 +513,7 @@ module tb_ak_mrg;
 
     // A window write owes one repeat of the last tick, which no strobe asked for
     if (mrg_tick_valid && repeats_owed > 0 && out_tick_seen && mrg_tick_cn == last_out_tick) begin
+      if (mrg_tick_restart) fail($sformatf("repeated tick %0d carries the restart flag", mrg_tick_cn));
       repeats_owed--;
       n_repeats++;
     end else if (mrg_tick_valid) begin
@@ -518,6 +524,11 @@ module tb_ak_mrg;
       expected = ticks.pop_front();
       if (mrg_tick_cn != expected.crossing)
         fail($sformatf("tick %0d, expected %0d", mrg_tick_cn, expected.crossing));
+      if (mrg_tick_restart !== expected.restart)
+        fail($sformatf(
+             "tick %0d has restart flag %0b, expected %0b", mrg_tick_cn, mrg_tick_restart,
+             expected.restart));
+      if (mrg_tick_restart) n_restart_ticks++;
       delay = int'(cycle - expected.cycle) - int'(stall_count - expected.stalls);
       if (delay > max_tick_delay) max_tick_delay = delay;
       if (delay > AK_TICK_DELAY_MAX)
@@ -613,10 +624,11 @@ module tb_ak_mrg;
   endtask
 
   // Record a strobe and the claims its tick must reflect
-  task automatic record_strobe(input logic [AK_CN_W-1:0] new_cn);
+  task automatic record_strobe(input logic [AK_CN_W-1:0] new_cn, input bit marked);
     tick_t entry;
     logic [AK_CN_W-1:0] closes;
     entry.crossing = new_cn;
+    entry.restart = marked;
     entry.cycle = 32'(cycle);
     entry.stalls = 32'(stall_count);
     entry.must_clear = '0;
@@ -647,6 +659,7 @@ module tb_ak_mrg;
     stall_len = 0;
     toggle_enable = 0;
     restarts = 0;
+    restart_stall = 0;
     resets = 0;
     drain_reset_delay = -1;
     throughput = 0;
@@ -707,6 +720,13 @@ module tb_ak_mrg;
       end
       "resync": begin
         restarts = 3;
+        run_crossings = 400;
+      end
+      "restart_stall": begin
+        // Hold the output from four strobes before each mark to the frames of crossing 0, so old
+        // ticks still wait when new-run clusters reach the merger
+        restarts = 3;
+        restart_stall = 1;
         run_crossings = 400;
       end
       "reset": begin
@@ -783,6 +803,15 @@ module tb_ak_mrg;
       if (mixed && !draining) check_grant();
       if (mrg_valid && mrg_ready) take_output();
       check_idle();
+
+      // Count releases that find an old tick and a new-run cluster waiting together
+      if (restart_stall && cycle == restart_release && ticks.size() > 1 && !ticks[0].restart) begin
+        bit cluster_waits;
+        cluster_waits = 0;
+        for (int l = 0; l < LINKS; l++)
+        if (inq[l].size() != 0 && beat_type(inq[l][0].data) == AK_LBEAT_CLUSTER) cluster_waits = 1;
+        if (cluster_waits) n_restart_meets++;
+      end
 
       // Accept link beats
       for (int l = 0; l < LINKS; l++) begin
@@ -893,7 +922,7 @@ module tb_ak_mrg;
         for (int l = 0; l < LINKS; l++) reload(l, next_cn);
         prog_seen = 0;
       end
-      record_strobe(next_cn);
+      record_strobe(next_cn, restart);
       strobe_count++;
       if (!draining && strobe_count >= run_crossings) begin
         draining = 1;
@@ -937,6 +966,7 @@ module tb_ak_mrg;
         next_restart = 1;
         restart_pending = 0;
         n_restarts++;
+        restart_release = cycle + 2 * period + period / 2 + 4;
         $display("[tb] resync restart at cycle %0d", cycle + 1);
       end
     end
@@ -1012,6 +1042,9 @@ module tb_ak_mrg;
 
     // Hold the output for longer than two strobe periods, so ticks queue up
     if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
+    else if (restart_stall && (cycle < restart_release || (restart_pending != 0 &&
+        strobe_count >= (n_restarts + 1) * (run_crossings / (restarts + 1)) + 11)))
+      mrg_ready <= 1'b0;
     else mrg_ready <= draining || (hold && idle_case) || ready_random.draw(100) >= bp_pct;
     // Write a new window now and then, which owes one repeated tick
     if (window_writes && !in_reset && !draining && cycle % 331 == 200) begin
@@ -1056,6 +1089,9 @@ module tb_ak_mrg;
     in_reset = 1;
     generate_on = 1;
     restart_pending = 0;
+    restart_release = 0;
+    n_restart_ticks = 0;
+    n_restart_meets = 0;
     next_event = 1000 + test_random.draw(501);
     for (int l = 0; l < LINKS; l++) begin
       enable_change[l] = 0;
@@ -1118,7 +1154,12 @@ module tb_ak_mrg;
     if (idle_case && n_idle_seen == 0) fail("the merger never reported idle in the hold");
     if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
-    if (case_name == "resync" && n_restarts != restarts) fail("not every restart took place");
+    if (restart_stall && n_restart_meets == 0)
+      fail("no restart released an old tick and a new-run cluster together");
+    if (restarts != 0 && (n_restarts != restarts || n_restart_ticks != restarts))
+      fail($sformatf(
+           "%0d restarts and %0d flagged ticks, expected %0d", n_restarts, n_restart_ticks, restarts
+           ));
     if (case_name == "reset" && n_resets != resets) fail("not every reset took place");
     if (drain_reset_delay >= 0 && (n_drain_resets != 1 || n_resets != resets + 1))
       fail($sformatf(
