@@ -597,6 +597,7 @@ module tb_wr;
   int n_resync_closes = 0;
   bit old_era = 1'b0;
   bit window_loose = 1'b0;
+  bit restart_quiet = 1'b0;
   int n_guessed = 0;
   bit spread_on = 1'b0;
   int spread_takes[$];
@@ -720,6 +721,7 @@ module tb_wr;
 
   // Apply a beat to the model in stream order: cluster, token, progress, tick
   function automatic void model_beat(beat_t b);
+    if (b.restart) restart_quiet = 1'b0;
     if (b.stale) return;
     if (b.hit_valid) begin
       ensure(b.hit_k);
@@ -1463,6 +1465,11 @@ module tb_wr;
       x[free_cur.k].freed = 1'b1;
       x[free_cur.k].expired = 1'b1;
     end
+
+    // The trigger unit restarts its closed pointer with the restart pulse, so from then until tick 0
+    // no close may be reported to it
+    if (closed_valid && restart_quiet)
+      tb_fail($sformatf("crossing %0d reported closed after the restart pulse", closed_cn));
 
     // Closes in order
     if (closed_valid) begin
@@ -2430,11 +2437,42 @@ module tb_wr;
     finish_checks("resync sweep");
   endtask
 
+  // Restart in a resync close whose old ticks still in flight wrap through crossing 0, so an old
+  // tick 0 comes ahead of the merger's tick 0
+  task automatic test_resync_wrap(int restart_k, int old_ticks);
+    bank_busy_p = 0.03;
+    own_every = 8;
+    run_crossings(40);
+    period = 8;
+    resync_rebuild_restart(1'b0, restart_k, old_ticks);
+    period = 12;
+    hits_min = 4;
+    hits_max = 14;
+    run_crossings(100);
+    finish_checks("resync wrap");
+  endtask
+
+  // An old tick taken two cycles ahead of the restart pulse, whose close is registered in the
+  // pulse cycle
+  task automatic test_resync_edge();
+    bank_busy_p = 0.03;
+    run_crossings(60);
+    resync_rebuild_restart(1'b0, 0, 3, 1'b1);
+    hits_min = 4;
+    hits_max = 14;
+    run_crossings(100);
+    finish_checks("resync edge");
+  endtask
+
   // Close every crossing, rebuild the lists and restart at crossing 0, with a tick and progress
   // of the old era still in the stream. Every crossing ticked before the restart must get its
   // resync close ahead of crossing 0. With at_once the restart comes in the cycle the rebuild is
   // reported done, while ticks keep coming, otherwise once the stream has drained.
-  task automatic resync_rebuild_restart(bit at_once);
+  // A restart_k above zero ticks on through the resync up to that crossing before the restart.
+  // Then old_ticks old ticks follow the pulse, or with tick_before the first of them is taken two
+  // cycles ahead of it.
+  task automatic resync_rebuild_restart(bit at_once, int restart_k = 0, int old_ticks = 1,
+                                        bit tick_before = 1'b0);
     int start;
     int old_k;
     int swept;
@@ -2481,22 +2519,55 @@ module tb_wr;
       while (beats.size() > 0) step();
       check_counts("resync first era");
     end
+    // Tick on through the resync up to the crossing of the restart
+    if (restart_k > 0) begin
+      gen_on = 1'b1;
+      gen_ticks = 1'b1;
+      start = cycle;
+      while (gen_k < restart_k) begin
+        step();
+        if (cycle - start > 20 * restart_k) tb_fail($sformatf("ticks stopped at crossing %0d", gen_k));
+      end
+      gen_on = 1'b0;
+      while (beats.size() > 0) step();
+      $display("[tb_wr] resync: ticked on to crossing %0d", gen_k);
+    end
     gen_on = 1'b0;
     if (n_resync_closes == 0) tb_fail("no crossing marked closed by the resync");
     $display("[tb_wr] resync: %0d crossings marked closed by the resync", n_resync_closes);
-    resync_restart = 1'b1;
-    @(negedge ak_clk);
 
-    // A tick and progress of the old era still in flight, then tick 0 as the merger sends it
-    old_k = gen_k + 1;
-    begin
+    // Take the first old tick two cycles before the pulse, when asked to
+    old_k = gen_k + old_ticks;
+    if (tick_before) begin
       beat_t b;
       b = empty_beat();
       b.tick_valid = 1'b1;
-      b.tick_k = old_k;
-      b.prog_valid = 1'b1;
-      b.prog_k = gen_k;
+      b.tick_k = gen_k + 1;
       beats.push_back(b);
+      start = cycle;
+      do begin
+        step();
+        if (cycle - start > 200) tb_fail("the tick before the restart was not taken");
+      end while (!(dut.beat_take && dut.beat_tick_valid));
+      repeat (2) step();
+      $display("[tb_wr] resync: tick %0d taken two cycles before the restart pulse", cn_of(gen_k + 1));
+    end
+    old_era = 1'b1;
+    restart_quiet = 1'b1;
+    resync_restart = 1'b1;
+    @(negedge ak_clk);
+
+    // Ticks and progress of the old era still in flight, then tick 0 as the merger sends it
+    begin
+      beat_t b;
+      for (int k = gen_k + 1 + tick_before; k <= old_k; k++) begin
+        b = empty_beat();
+        b.tick_valid = 1'b1;
+        b.tick_k = k;
+        b.prog_valid = k == gen_k + 1;
+        b.prog_k = gen_k;
+        beats.push_back(b);
+      end
       b = empty_beat();
       b.tick_valid = 1'b1;
       b.tick_k = 0;
@@ -2507,7 +2578,6 @@ module tb_wr;
     gen_k = old_k;
 
     // Every old crossing closes without a report to the trigger unit, then tick 0 is taken
-    old_era = 1'b1;
     start = cycle;
     while (desc_k <= old_k || beats.size() > 0) begin
       step();
@@ -2582,6 +2652,72 @@ module tb_wr;
     $display("[tb_wr] window lower: %0d crossings flagged incomplete on their progress alone", n_guessed);
   endtask
 
+  // WINDOW is written from 8 to 2 between two ticks and back to 8 six cycles later, with seven
+  // crossings open that no progress has reached. Both writes apply from the next tick, which sees
+  // 8 again, so no crossing may close in between and the hits that follow must be stored.
+  task automatic test_window_blip();
+    int g;
+    beat_t b;
+    bank_busy_p = 0.02;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 40) step();
+
+    // Let the hits and progress of the ticked crossings out, crossing g stays open and empty
+    gen_ticks = 1'b0;
+    while (pend_k.size() > 0 || gen_prog < gen_k - 1 || beats.size() > 0) step();
+    gen_on = 1'b0;
+    g = gen_k;
+
+    // Tick six more crossings 20 cycles apart, with no progress
+    for (int t = 1; t <= 6; t++) begin
+      b = empty_beat();
+      b.tick_valid = 1'b1;
+      b.tick_k = g + t;
+      beats.push_back(b);
+      while (beats.size() > 0) step();
+      repeat (19) step();
+    end
+
+    $display("[tb_wr] window blip: W 2 at cycle %0d with crossings %0d to %0d open", cycle, g, g + 6);
+    cfg_window = 5'd2;
+    repeat (6) step();
+    cfg_window = 5'd8;
+    repeat (10) step();
+    for (int k = g; k <= g + 6; k++) begin
+      if (x[k].closed_seen) tb_fail($sformatf("crossing %0d closed between two ticks", k));
+    end
+
+    // The repeated ticks of both writes, then hits and progress of the open crossings
+    for (int t = 0; t < 2; t++) begin
+      b = empty_beat();
+      b.tick_valid = 1'b1;
+      b.tick_k = g + 6;
+      beats.push_back(b);
+    end
+    for (int k = g; k <= g + 5; k++) begin
+      for (int i = 0; i < 3; i++) begin
+        b = empty_beat();
+        b.hit_valid = 1'b1;
+        b.hit_k = k;
+        b.hit = make_hit(k, 1'b0);
+        beats.push_back(b);
+      end
+    end
+    b = empty_beat();
+    b.prog_valid = 1'b1;
+    b.prog_k = g + 5;
+    beats.push_back(b);
+    gen_k = g + 6;
+    gen_prog = g + 5;
+    last_tick = cycle;
+    while (beats.size() > 0) step();
+
+    // Go on at W 8
+    run_crossings(g + 60);
+    finish_checks("window blip");
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "basic";
@@ -2619,6 +2755,10 @@ module tb_wr;
       "resync": test_resync();
       "resync_sweep": test_resync_sweep();
       "window_lower": test_window_lower();
+      "window_blip": test_window_blip();
+      "resync_wrap": test_resync_wrap(CNS - 3, 4);
+      "resync_wrap_one": test_resync_wrap(CNS - 1, 1);
+      "resync_edge": test_resync_edge();
       "take_burst": test_take_burst();
       "pick_full": test_pick_full();
       "pick_read": test_pick_read();
