@@ -81,14 +81,14 @@ module ak_mrg_formal (
   // the output slice, oldest first
   localparam integer LINKS = 16;
   localparam integer VALUE_W = 16;
-  localparam integer CLU_BIT = 145;
-  localparam integer CLU_LSB = 87;
+  localparam integer CLU_BIT = 146;
+  localparam integer CLU_LSB = 88;
   localparam integer LINK_LSB = CLU_LSB + 54;
 
   wire out_valid = u_mrg.u_out.out_valid_q;
   wire skid_valid = u_mrg.u_out.skid_valid_q;
-  wire [145:0] out_data = u_mrg.u_out.out_data_q;
-  wire [145:0] skid_data = u_mrg.u_out.skid_data_q;
+  wire [146:0] out_data = u_mrg.u_out.out_data_q;
+  wire [146:0] skid_data = u_mrg.u_out.skid_data_q;
 
   logic [7:0] item_valid[LINKS];
   logic [VALUE_W-1:0] item_value[LINKS][8];
