@@ -12,6 +12,7 @@ module tb_ak_mrg;
   localparam int LINKS = AK_LINKS;
   localparam int BEAT_W = AK_LBEAT_W;
   localparam logic [AK_CN_W-1:0] CN_MASK = '1;
+  localparam int HALF_RANGE = 1 << (AK_CN_W - 1);
 
   // Bounds that the merger's pipelining is allowed to use. Once a head has been at the front
   // of its link for SETTLE cycles, the clusters already granted ahead of it may still pass it.
@@ -50,6 +51,8 @@ module tb_ak_mrg;
   int stall_link;
   int hold_cycles;
   int hold_every;
+  int long_hold_from;
+  int long_hold_len;
   int stall_from;
   int stall_len;
   bit toggle_enable;
@@ -135,6 +138,8 @@ module tb_ak_mrg;
     logic [AK_CN_W-1:0] crossing;
     logic [31:0] cycle;
     logic [31:0] stalls;
+    logic [31:0] strobe;
+    logic [31:0] ahead;
     logic [LINKS-1:0] must_clear;
   } tick_t;
 
@@ -205,6 +210,8 @@ module tb_ak_mrg;
   int drain_reset_beats;
   int n_enable_rises;
   int max_tick_delay;
+  int max_ticks_waiting;
+  longint n_far_ticks;
   longint tp_window;
   longint tp_clusters;
   longint n_fe_clear;
@@ -286,6 +293,16 @@ module tb_ak_mrg;
     return count;
   endfunction
 
+  // Frames around a long output hold carry no cluster, since a cluster held for more than the
+  // crossing range would name a newer crossing of the same number. Until the ticks have drained,
+  // only link 0 sends clusters, which must wait behind the ticks older than themselves.
+  localparam int HOLD_MARGIN = 20;
+
+  function automatic bit in_long_hold(input int margin);
+    return long_hold_len != 0 && strobe_count >= long_hold_from - margin &&
+        strobe_count < long_hold_from + long_hold_len;
+  endfunction
+
   // Schedule the frame of crossing n on one link, like the parser would send it
   task automatic schedule_frame(input int link, input logic [AK_CN_W-1:0] n, input longint due);
     int clusters;
@@ -298,6 +315,8 @@ module tb_ak_mrg;
     if (throughput) clusters = upstream[link].size() + sched[link].size() > 24 ? 0 : 5;
     else if (fe_strobe && link == 5) clusters = 1;
     else clusters = poisson_count(mean);
+    if (in_long_hold(HOLD_MARGIN) || (link != 0 && long_hold_len != 0 && ticks.size() > 8))
+      clusters = 0;
 
     // Lose frames: an error token on the expected crossing, a range token at the next good marker
     if (gen_lost[link] > 0) begin
@@ -512,11 +531,17 @@ module tb_ak_mrg;
       tick_t expected;
       logic [AK_CN_W-1:0] closes;
       int delay;
+      bit far;
       if (ticks.size() == 0) fail($sformatf("tick %0d without a strobe", mrg_tick_cn));
       expected = ticks.pop_front();
       if (mrg_tick_cn != expected.crossing)
-        fail($sformatf("tick %0d, expected %0d", mrg_tick_cn, expected.crossing));
+        fail($sformatf("tick %0d of strobe %0d, expected %0d", mrg_tick_cn, expected.strobe,
+                       expected.crossing));
       delay = int'(cycle - expected.cycle) - int'(stall_count - expected.stalls);
+      // After a long hold the ticks leave one per beat, so each also waits for those ahead of it
+      if (long_hold_len != 0) delay -= int'(expected.ahead);
+      far = strobe_count - int'(expected.strobe) + int'(cfg_window) + 1 >= HALF_RANGE;
+      if (far) n_far_ticks++;
       if (delay > max_tick_delay) max_tick_delay = delay;
       if (delay > AK_TICK_DELAY_MAX)
         fail($sformatf("tick %0d arrived %0d unstalled cycles after its strobe", mrg_tick_cn, delay
@@ -534,7 +559,8 @@ module tb_ak_mrg;
           if (mrg_tick_mask[l]) fail($sformatf("tick %0d marks disabled link %0d", mrg_tick_cn, l));
           continue;
         end
-        if (!mrg_tick_mask[l] && !reached(upper[l], closes))
+        // A crossing half the range old or more is behind every pointer that names a newer one
+        if (!mrg_tick_mask[l] && !(far ? age(upper[l]) < HALF_RANGE : reached(upper[l], closes)))
           fail($sformatf(
                "tick %0d declares link %0d complete through %0d, it is complete through %0d at most",
                mrg_tick_cn,
@@ -617,6 +643,9 @@ module tb_ak_mrg;
     entry.crossing = new_cn;
     entry.cycle = 32'(cycle);
     entry.stalls = 32'(stall_count);
+    entry.strobe = 32'(strobe_count);
+    entry.ahead = 32'(ticks.size());
+    if (ticks.size() > max_ticks_waiting) max_ticks_waiting = ticks.size();
     entry.must_clear = '0;
     closes = new_cn - cfg_window - 1'b1;
     for (int l = 0; l < LINKS; l++) begin
@@ -661,6 +690,8 @@ module tb_ak_mrg;
     run_crossings = 400;
     hold_cycles = 0;
     hold_every = 1;
+    long_hold_from = 0;
+    long_hold_len = 0;
     case (case_name)
       "hot": ;
       "lag": begin
@@ -702,6 +733,16 @@ module tb_ak_mrg;
         link_rate = 0.25;
         hot_link = -1;
         run_crossings = 400;
+      end
+      "long_hold": begin
+        // Hold the output for more strobes than the crossing range, then drain every tick
+        period = 8;
+        long_hold_from = 60;
+        long_hold_len = 4200;
+        bp_pct = 5;
+        link_rate = 0.25;
+        hot_link = -1;
+        run_crossings = long_hold_from + long_hold_len + 800;
       end
       "resync": begin
         restarts = 3;
@@ -1010,6 +1051,7 @@ module tb_ak_mrg;
 
     // Hold the output for longer than two strobe periods, so ticks queue up
     if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
+    else if (in_long_hold(0)) mrg_ready <= 1'b0;
     else mrg_ready <= draining || (hold && idle_case) || ready_random.draw(100) >= bp_pct;
     // Write a new window now and then, which owes one repeated tick
     if (window_writes && !in_reset && !draining && cycle % 331 == 200) begin
@@ -1115,6 +1157,12 @@ module tb_ak_mrg;
     end
     if (idle_case && n_idle_seen == 0) fail("the merger never reported idle in the hold");
     if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
+    if (long_hold_len != 0) begin
+      $display("[tb] long hold: %0d ticks waiting at most, %0d ticks half the range old or more",
+               max_ticks_waiting, n_far_ticks);
+      if (max_ticks_waiting <= 1 << AK_CN_W || n_far_ticks == 0)
+        fail("the hold never held more ticks than the crossing range");
+    end
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
     if (case_name == "resync" && n_restarts != restarts) fail("not every restart took place");
     if (case_name == "reset" && n_resets != resets) fail("not every reset took place");

@@ -122,6 +122,18 @@ module ak_mrg_sva (
     if (ak_mrg_clu_valid && tick_pending[i] == clu_cn) clu_ahead_of_tick = 1'b1;
   end
 
+  // Look up the crossing of the oldest strobe whose tick has not left
+  logic tick_expected;
+  logic [AK_CN_W-1:0] tick_expected_cn;
+  always_comb begin
+    tick_expected = 1'b0;
+    tick_expected_cn = '0;
+    if (tick_formed.size() != 0 && !tick_formed[0].repeated && tick_pending.size() != 0) begin
+      tick_expected = 1'b1;
+      tick_expected_cn = tick_pending[0];
+    end
+  end
+
   // Track accepted beats, epochs, strobes and declaring ticks
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -252,6 +264,17 @@ module ak_mrg_sva (
   a_no_cluster_before_tick :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) out_fire && ak_mrg_clu_valid |-> !clu_ahead_of_tick)
   else $error("ak_mrg_sva: cluster of crossing %0d passes its own tick", clu_cn);
+
+  // Every strobe gets its own tick, in order, however many wait
+  a_tick_in_order :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      out_fire && ak_mrg_tick_valid && tick_expected |-> ak_mrg_tick_cn == tick_expected_cn)
+  else
+    $error(
+        "ak_mrg_sva: tick %0d on the output, the oldest strobe without a tick is of crossing %0d",
+        ak_mrg_tick_cn,
+        tick_expected_cn
+    );
 
   // Count the cycles in which a head waits, the output is ready and neither a head nor a tick moves
   logic [3:0] stuck_q;
