@@ -67,6 +67,15 @@ older crossing. A crossing that a lowered window passes before its own tick has
 cut it gets no mask, and it is flagged incomplete when it is cut unless the
 progress has reached it.
 
+The merger counts the ticks that wait for a beat in 16 bits, as far as the
+writer lag is counted, so every strobe up to a lag of 65,535 crossings gets its
+own tick in order. While 2,048 ticks or more wait, the oldest is at least half
+the crossing range old and its crossing number no longer compares correctly.
+Such a tick carries no mask, because a completion pointer never falls that far
+behind, and no cluster rides ahead of it. Past 65,535 waiting ticks the merger
+drops the ticks of further strobes, the writer no longer closes every crossing
+in order and can stop, and only a resync brings the block back.
+
 Link front end
 --------------
 

@@ -38,7 +38,11 @@ module ak_mrg (
   localparam integer TYPE_W = 2;
   localparam [AK_CN_W-1:0] CN_ONE = 1;
   localparam [AK_CN_W-1:0] PTR_AGE_MAX = 12'h800;
-  localparam [AK_CN_W-1:0] TICK_COUNT_MAX = {AK_CN_W{1'b1}};
+  // Count waiting ticks as far as the writer lag is counted, so no tick is dropped below it
+  localparam integer COUNT_W = 16;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] TICK_COUNT_MAX = {COUNT_W{1'b1}};
+  localparam [COUNT_W-1:0] TICK_FAR = 1 << (AK_CN_W - 1);
   localparam integer OWED_W = 6;
   localparam [OWED_W-1:0] OWED_ONE = 1;
   localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
@@ -144,15 +148,16 @@ module ak_mrg (
   wire prog_take;
 
   // Ticks
-  reg [AK_CN_W-1:0] tick_count_q;
+  reg [COUNT_W-1:0] tick_count_q;
   reg [AK_CN_W-1:0] tick_cn_q;
-  reg [AK_CN_W-1:0] old_count_q;
+  reg [COUNT_W-1:0] old_count_q;
   reg [AK_CN_W-1:0] last_tick_q;
   reg started_q;
   reg [AK_WINDOW_W-1:0] window_seen_q;
   reg [OWED_W-1:0] owed_q;
   wire tick_pending;
   wire tick_old;
+  wire tick_far;
   wire tick_take;
   wire repeat_take;
   wire [AK_CN_W-1:0] tick_out_cn;
@@ -310,7 +315,7 @@ module ak_mrg (
   end
 
   // Send error and range tokens one per beat, and only when every strobe is ticked
-  assign token_window = beat_ready && tick_count_q == {AK_CN_W{1'b0}} && !strobe_q
+  assign token_window = beat_ready && tick_count_q == {COUNT_W{1'b0}} && !strobe_q
       && owed_q == {OWED_W{1'b0}};
   assign token_req = (head_error | head_range) & ~token_blocked & {AK_LINKS{token_window}};
 
@@ -363,7 +368,8 @@ module ak_mrg (
       end
 
       // Mark the link incomplete when its pointer has not reached the crossing the tick closes
-      assign tick_mask[g] = enable_q[g] && ptr_age > close_age && !(tick_pending && tick_old);
+      assign tick_mask[g] = enable_q[g] && ptr_age > close_age &&
+          !(tick_pending && (tick_old || tick_far));
 
       assign busy_terms[g] = ak_cfg_link_enable[g] &&
           ak_rx_fill[g*FILL_W+:FILL_W] > ak_cfg_mrg_busy;
@@ -395,30 +401,38 @@ module ak_mrg (
   // Ticks of the old crossing range still waiting at a restart go out ahead of tick 0, so the
   // writer closes every crossing ticked before the restart. They carry no mask, since the
   // completion pointers have been reloaded.
-  assign tick_pending = tick_count_q != {AK_CN_W{1'b0}};
+  assign tick_pending = tick_count_q != {COUNT_W{1'b0}};
   assign tick_take = tick_pending && beat_ready;
 
   assign tick_add = strobe_q && (tick_take || tick_count_q != TICK_COUNT_MAX);
-  assign tick_last = tick_count_q == CN_ONE;
-  assign tick_old = old_count_q != {AK_CN_W{1'b0}};
-  wire [AK_CN_W-1:0] old_left = tick_count_q - {{(AK_CN_W - 1) {1'b0}}, tick_take};
+  assign tick_last = tick_count_q == COUNT_ONE;
+  assign tick_old = old_count_q != {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] old_left = tick_count_q - {{(COUNT_W - 1) {1'b0}}, tick_take};
+  wire old_full = old_left == TICK_COUNT_MAX;
+
+  // Flag a head tick half the crossing range old or more
+  // Crossing numbers of such a tick compare wrongly. The waiting ticks run up to the current
+  // crossing, so the head is at least the count less one crossings old, and every completion
+  // pointer, dragged at PTR_AGE_MAX, is newer than the crossing that the tick closes.
+  assign tick_far = tick_count_q >= TICK_FAR;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      tick_count_q <= {AK_CN_W{1'b0}};
+      tick_count_q <= {COUNT_W{1'b0}};
       tick_cn_q <= {AK_CN_W{1'b0}};
-      old_count_q <= {AK_CN_W{1'b0}};
+      old_count_q <= {COUNT_W{1'b0}};
     end else if (restart_q && strobe_q) begin
-      tick_count_q <= old_left + CN_ONE;
-      old_count_q  <= old_left;
-      if (old_left == {AK_CN_W{1'b0}}) tick_cn_q <= ak_cn;
+      // Drop the newest old tick rather than tick 0 when the count is full
+      tick_count_q <= old_full ? TICK_COUNT_MAX : old_left + COUNT_ONE;
+      old_count_q  <= old_left - {{(COUNT_W - 1) {1'b0}}, old_full};
+      if (old_left == {COUNT_W{1'b0}}) tick_cn_q <= ak_cn;
       else tick_cn_q <= tick_cn_q + {{(AK_CN_W - 1) {1'b0}}, tick_take};
     end else begin
-      if (tick_take && !tick_add) tick_count_q <= tick_count_q - CN_ONE;
-      else if (tick_add && !tick_take) tick_count_q <= tick_count_q + CN_ONE;
-      if (tick_take && tick_old) old_count_q <= old_count_q - CN_ONE;
+      if (tick_take && !tick_add) tick_count_q <= tick_count_q - COUNT_ONE;
+      else if (tick_add && !tick_take) tick_count_q <= tick_count_q + COUNT_ONE;
+      if (tick_take && tick_old) old_count_q <= old_count_q - COUNT_ONE;
       if (tick_add && (!tick_pending || (tick_take && tick_last))) tick_cn_q <= ak_cn;
-      else if (tick_take && old_count_q == CN_ONE) tick_cn_q <= {AK_CN_W{1'b0}};
+      else if (tick_take && old_count_q == COUNT_ONE) tick_cn_q <= {AK_CN_W{1'b0}};
       else if (tick_take) tick_cn_q <= tick_cn_q + CN_ONE;
     end
   end
@@ -451,7 +465,7 @@ module ak_mrg (
 
   // Let a cluster ride ahead of a waiting tick only when it is older than the tick
   assign clu_tick_gap = tick_cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
-  assign clu_before_tick = clu_tick_gap != {AK_CN_W{1'b0}} && !clu_tick_gap[AK_CN_W-1];
+  assign clu_before_tick = clu_tick_gap != {AK_CN_W{1'b0}} && !clu_tick_gap[AK_CN_W-1] && !tick_far;
   assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || clu_before_tick);
 
   // Form the beat
