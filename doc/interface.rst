@@ -1200,7 +1200,10 @@ every tick that the writer takes, and it is counted without wrapping up to
 numbers. While the stream flows the lag stays at 0 or 1. It grows while
 the writer holds the stream, for example when a stalled zone output keeps it
 from passing descriptors to the zone reader, and nothing in the block limits
-how far it can grow. The trigger unit acts at two levels of it:
+how far it can grow. The block recovers by itself from a lag of up to 65,535
+crossings. Past that the merger drops the ticks of further strobes, the writer
+no longer closes every crossing in order and can stop, and a reset brings the
+block back. The trigger unit acts at two levels of it:
 
 ============ ========= =================================================
 Level        Lag       Effect
