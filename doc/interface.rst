@@ -1200,10 +1200,7 @@ every tick that the writer takes, and it is counted without wrapping up to
 numbers. While the stream flows the lag stays at 0 or 1. It grows while
 the writer holds the stream, for example when a stalled zone output keeps it
 from passing descriptors to the zone reader, and nothing in the block limits
-how far it can grow. The block recovers by itself from a lag of up to 65,535
-crossings. Past that the merger drops the ticks of further strobes, the writer
-no longer closes every crossing in order and can stop, and a reset brings the
-block back. The trigger unit acts at two levels of it:
+how far it can grow. The trigger unit acts at two levels of it:
 
 ============ ========= =================================================
 Level        Lag       Effect
@@ -1229,7 +1226,10 @@ falls behind, it passes every crossing older than ``L`` as soon as the zone
 reader has finished it, and none is freed early.
 
 When the zone outputs are ready again, the writer closes the crossings that it
-lags behind in order. It closes crossing ``n`` only after the expiry engine has
+lags behind in order. It does so after a lag of up to 65,535 crossings. Past
+that the merger drops the ticks of further strobes, the writer no longer
+closes every crossing in order and can stop, and a reset brings the block
+back. It closes crossing ``n`` only after the expiry engine has
 passed crossing ``n - 1024`` (see `Expiry`_), and after a stall of more than
 about ``1024 - L`` crossings the engine, which passes due crossings one at a
 time, sets the pace. While the lag is above 1 and every zone output is ready,
