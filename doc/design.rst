@@ -65,7 +65,9 @@ flags a crossing cut at its tick incomplete while the progress has not reached
 that crossing, because a tick formed before the write carries the mask of an
 older crossing. A crossing that a lowered window passes before its own tick has
 cut it gets no mask, and it is flagged incomplete when it is cut unless the
-progress has reached it.
+progress has reached it. The writer closes a crossing by age against the window
+it held at the last tick it took, so a write closes nothing before the next
+tick, and a write that is undone before that tick closes nothing at all.
 
 The merger counts the ticks that wait for a beat in 16 bits, as far as the
 writer lag is counted, so every strobe up to a lag of 65,535 crossings gets its
@@ -246,9 +248,13 @@ finished pointer of ``ak_l1``.
 
 Ticks of the old crossing range may still be on their way at the restart. The
 merger sends the ticks still waiting in its counter ahead of tick 0, with no
-mask, and the writer closes the crossings of all of them as resync crossings
-(``ak_desc_resync`` set) before it takes tick 0, at which it starts its own
-crossings again. These late closes are not reported on ``ak_wr_closed_valid``,
+mask, and holds every cluster behind them, because each cluster it meets then
+belongs to the new run. Tick 0 carries a restart flag (``ak_mrg_tick_restart``),
+which the translator and the centroid pass on beside the tick, since an old
+tick of crossing 0 can come ahead of it. The writer closes the crossings of the
+old ticks as resync crossings (``ak_desc_resync`` set) and starts its own
+crossings again at the flagged tick. These late closes, and a close registered
+in the cycle of the restart pulse, are not reported on ``ak_wr_closed_valid``,
 because the trigger unit's closed pointer has already restarted.
 
 Memories and their ports
