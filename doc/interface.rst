@@ -505,6 +505,11 @@ Tick
    Ticks travel in order with the clusters, so every unit after the merger
    sees exactly the clusters granted before the tick. A stalled tick is held,
    never lost, and no cluster of crossing ``c`` passes the tick ``c``.
+   At the resync restart the ticks still waiting from before the marked
+   strobe go out first, with no mask, and tick 0 follows them with a restart
+   flag. Every cluster waits behind those old ticks. The writer starts the
+   new run at the flagged tick, because an old tick of crossing 0 can come
+   ahead of it.
 Progress
    The oldest pointer over the enabled links, sent whenever it advances.
 Token
