@@ -237,10 +237,10 @@ module ak_l1_miter (
   always @(*) begin
     a_expiry: assert ({gold.u_expiry.state_q, gold.u_expiry.expiry_q, gold.u_expiry.done_q,
                        gold.u_expiry.desc_q, gold.u_expiry.corr_q, gold.u_expiry.unc_q,
-                       gold.u_expiry.bad_q}
+                       gold.u_expiry.bad_q, gold.u_expiry.age_q, gold.u_expiry.wraps_q}
                       == {gate.u_expiry.state_q, gate.u_expiry.expiry_q, gate.u_expiry.done_q,
                           gate.u_expiry.desc_q, gate.u_expiry.corr_q, gate.u_expiry.unc_q,
-                          gate.u_expiry.bad_q});
+                          gate.u_expiry.bad_q, gate.u_expiry.age_q, gate.u_expiry.wraps_q});
   end
 
   // Reader registers equal, ev_cn_q and the ECC report aside
