@@ -59,6 +59,20 @@ module ak_pdc (
   localparam [OPEN_W-1:0] OPEN_DONE = OPEN_LAST[OPEN_W-1:0];
   localparam integer EVENT_FLAGS = 3;
 
+  // Reset trees, one per unit instance and one for the top's own registers
+  localparam integer RESET_TOP = 0;
+  localparam integer RESET_CSR = 1;
+  localparam integer RESET_MON = 2;
+  localparam integer RESET_MRG = 3;
+  localparam integer RESET_XLT = 4;
+  localparam integer RESET_COM = 5;
+  localparam integer RESET_WR = 6;
+  localparam integer RESET_STO = 7;
+  localparam integer RESET_ZRD = 8;
+  localparam integer RESET_L1 = 9;
+  localparam integer RESET_LINK = 10;
+  localparam integer RESET_COPIES = RESET_LINK + AK_LINKS;
+
   // Counter positions in the event vector of the control unit
   localparam integer CNT_FLAG = 0;
   localparam integer CNT_LATE = 13;
@@ -104,6 +118,7 @@ module ak_pdc (
   output wire ak_irq_o;
 
   // Internal reset
+  wire [RESET_COPIES-1:0] ak_unit_rst_n;
   wire ak_core_rst_n;
 
   // Shared inputs
@@ -435,18 +450,22 @@ module ak_pdc (
   endgenerate
 
   // Synchronize the reset release
-  ak_rst_sync u_rst_sync (
+  ak_rst_sync #(
+      .COPIES(RESET_COPIES)
+  ) u_rst_sync (
       .ak_clk(ak_clk),
       .ak_rst_async_n(ak_rst_n),
-      .ak_rst_n(ak_core_rst_n)
+      .ak_rst_n(ak_unit_rst_n)
   );
+
+  assign ak_core_rst_n = ak_unit_rst_n[RESET_TOP];
 
   // Control unit
   ak_csr #(
       .LOG_PORTS(LOG_PORTS)
   ) u_csr (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_CSR]),
       .ak_psel_i(ak_psel_i),
       .ak_penable_i(ak_penable_i),
       .ak_pwrite_i(ak_pwrite_i),
@@ -528,7 +547,7 @@ module ak_pdc (
           .LINK(link)
       ) u_link (
           .ak_clk(ak_clk),
-          .ak_rst_n(ak_core_rst_n),
+          .ak_rst_n(ak_unit_rst_n[RESET_LINK+link]),
           .ak_cn(link_cn[link*AK_CN_W+:AK_CN_W]),
           .ak_link_data(ak_link_data_i[link*AK_WORD_W+:AK_WORD_W]),
           .ak_link_valid(ak_link_valid_i[link]),
@@ -564,7 +583,7 @@ module ak_pdc (
   // Noisy-pixel mask and hit map
   ak_mon u_mon (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_MON]),
       .ak_strobe(ak_strobe),
       .ak_cn(mon_cn_q),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
@@ -606,7 +625,7 @@ module ak_pdc (
   // Merger
   ak_mrg u_mrg (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_MRG]),
       .ak_lb_valid(ak_lb_valid),
       .ak_lb_ready(ak_lb_ready),
       .ak_lb_data(ak_lb_data),
@@ -636,7 +655,7 @@ module ak_pdc (
   // Translator
   ak_xlt u_xlt (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_XLT]),
       .ak_cn(xlt_cn_q),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
@@ -691,7 +710,7 @@ module ak_pdc (
   // Centroid
   ak_com u_com (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_COM]),
       .ak_resync_hold(com_hold_q),
       .ak_xlt_valid(ak_xlt_valid),
       .ak_xlt_ready(ak_xlt_ready),
@@ -723,7 +742,7 @@ module ak_pdc (
   // Store writer
   ak_wr u_wr (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_WR]),
       .ak_cfg_window(ak_cfg_window),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
       .ak_cfg_scrub_interval(ak_cfg_scrub_interval),
@@ -819,7 +838,7 @@ module ak_pdc (
   // Event store
   ak_sto u_sto (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_STO]),
       .ak_cn(sto_cn_q),
       .ak_cfg_starve(ak_cfg_starve),
       .ak_cfg_scrub_enable(ak_cfg_scrub_enable),
@@ -869,7 +888,7 @@ module ak_pdc (
   // Zone reader
   ak_zrd u_zrd (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_ZRD]),
       .ak_desc_valid(ak_desc_valid),
       .ak_desc_ready(ak_desc_ready),
       .ak_desc(ak_desc),
@@ -903,7 +922,7 @@ module ak_pdc (
   // Trigger unit
   ak_l1 u_l1 (
       .ak_clk(ak_clk),
-      .ak_rst_n(ak_core_rst_n),
+      .ak_rst_n(ak_unit_rst_n[RESET_L1]),
       .ak_l1a_valid(ak_l1a_valid_i),
       .ak_l1a_crossing(ak_l1a_crossing_i),
       .ak_cn(l1_cn_q),
