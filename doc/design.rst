@@ -362,29 +362,56 @@ Layout
 The block is too large for one layout on the available machines, so ``make
 pnr`` lays it out unit by unit (``PNR_UNITS`` in ``rtl/synth.mk``), each unit
 from its own file list with the one configuration of ``syn/config.mk`` and the
-one SDC of ``syn/constraints.sdc``. A unit meets other units at its ports, so
-every unit port gets the budget of an interface between units: the logic
-outside may take 30 % of the period at most (input and output delay, maximum)
-and 5 % at least (minimum, for hold). The unit then keeps 70 % of the period for
-a path from a port to its first register or from its last register to a port,
-and 40 % for a path through it. The block's own ports keep the budget of 20 %
-and 5 %. ``syn/pnr_units.sh`` sets the core utilization and placement density
-of each unit.
+one SDC of ``syn/constraints.sdc``. ``syn/pnr_units.sh`` sets the core
+utilization and placement density of each unit.
+
+A path between two units is split in half. Every unit port gives the logic
+outside half the period at most (input and output delay, maximum, 1,111 ps),
+and the clock uncertainty between a unit port and the unit's registers is half
+the skew allowed between the trees of two units (50 ps of 100 ps). The inside
+shares of the two units on a path then add up to one period less that skew. A
+path that runs from an input port of a unit straight to one of its output ports
+is left no time, so a unit that passes a signal through its logic from one
+unit to another fails its layout on that path. The minimum input and output
+delays are 0, so each side holds its own part of a path and counts on nothing
+from the far side. The block's own ports keep a budget of 20 % of the period at
+most and 5 % at least.
+
+The rule assumes that the mean insertion delays of any two unit trees, taken at
+the unit registers, differ by 100 ps at most. The block's clock tree must
+balance the units to that figure. Where two trees differ by more, the shares
+of a path between them no longer add up to one period.
 
 The port delays of a unit are taken from a virtual clock (``ak_clk_unit``),
 because inside ``ak_pdc`` the register on the far side of a unit port hangs off
-the same balanced tree as the unit's own registers. Its source latency is 0
-while the clock is ideal. After clock-tree synthesis the flow runs
-``syn/cts_latency.tcl`` in place of its own repair step. The script sets the
-latency to the mean insertion delay of the unit's tree at the slow corner,
-writes the figure to ``clock_latency`` in the unit's folder and then repairs
-setup and hold. Hold is repaired to 70 ps above zero by default
-(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because routing moved the hold
-slack of the macro write-data pins of ``ak_xlt`` by more than 60 ps after the
-repair. ``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``,
-``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mrg`` and ``ak_zrd``. In ``ak_zrd``
-and ``ak_link`` the 70 ps margin put 6,875 and 1,925 endpoints
-below it, and the repair stopped at the flow's buffer limit.
+a tree like the unit's own. Its source latency is 0 while the clock is ideal.
+After clock-tree synthesis the flow runs ``syn/cts_latency.tcl`` in place of
+its own repair step. The script sets the latency to the mean insertion delay of
+the unit's tree at the slow corner, writes the figure to ``clock_latency`` in
+the unit's folder and then repairs setup and hold. Hold is repaired to 70 ps
+above zero by default (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because
+routing moved the hold slack of the macro write-data pins of ``ak_xlt`` by more
+than 60 ps after the repair. ``syn/pnr_units.sh`` lowers the margin to 20 ps
+for ``ak_com``, ``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mon``, ``ak_mrg``,
+``ak_wr``, ``ak_xlt`` and ``ak_zrd``. In ``ak_link``, ``ak_mon``, ``ak_wr``,
+``ak_xlt`` and ``ak_zrd`` the 70 ps margin put between 1,925 and 6,875
+endpoints below it, and the repair stopped at the flow's buffer limit.
+
+The reset synchronizer keeps one copy of its last stage for the registers of
+the top level and one for each unit instance, and every copy takes the first
+stage on the same edge, so all trees are released on the same clock edge. A
+unit's ``ak_rst_n`` is driven by its copy alone, which is placed at the unit's
+edge. The port therefore gives the logic outside 10 % of the period at most
+(222 ps, the copy's clock-to-output delay and its wire) and 0 at least, and
+the unit's reset tree gets the rest. Recovery and removal are timed in the
+layouts at both corners, and ``syn/pnr_check.py`` fails a layout with a
+negative recovery or removal slack or without these figures. ``make synth``
+reports them too, at the slow corner, but before placement the reset trees
+are not buffered and their slack is not a result. The block's ``ak_rst_n`` is
+not timed, because it only reaches the synchronizer.
+
+``make synth`` lists for each unit its worst paths from input ports and to
+output ports, and every path from an input port to an output port.
 
 The store is mostly macros, so its floorplan is set apart. A utilization of 55 %
 with an aspect ratio of 0.55 gives a die of 434 by 240 um, in which the macro

@@ -43,7 +43,8 @@ fi
 sed -n '/^== Cells/,$p' "$report.log" >"$report"
 
 # Print the report, failing on a missing section
-for section in "Cells" "Setup slack" "Worst paths"; do
+for section in "Cells" "Setup slack" "Worst paths" "Input port paths" "Output port paths" \
+    "Port to port paths" "Recovery and removal"; do
   if ! grep -q "^== $section" "$report"; then
     echo "[synth] $top: FAIL (no section $section in $report)"
     exit 1
