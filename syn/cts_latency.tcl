@@ -19,7 +19,8 @@ close $file
 # Move the unit port clock to the measured latency
 set_clock_latency -source $latency [get_clocks ak_clk_unit]
 
-# Repair timing as the flow does after clock-tree synthesis
+# Repair timing as the flow does after clock-tree synthesis, with recovery and removal timed
+set ::sta_recovery_removal_checks_enabled 1
 repair_timing_helper
 detailed_placement
 check_placement -verbose

@@ -6,7 +6,8 @@ import sys
 SECTIONS = {
     "Stamp": ["stamp", "commit", "latency_ps"],
     "Cells": ["cells", "macros", "area_um2"],
-    "Slack": ["parasitics", "setup_WC", "hold_WC", "setup_BC", "hold_BC"],
+    "Slack": ["parasitics", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
+              "recovery_WC", "removal_WC", "recovery_BC", "removal_BC"],
     "Routing": ["nets", "unrouted"],
 }
 
@@ -67,10 +68,13 @@ def main(report_path, route_log_path, tree_stamp):
         errors.append(f"unparsed clock latency {values['latency_ps']}")
 
     # Judge the figures
-    for key in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]:
+    for key in SECTIONS["Slack"][1:]:
         try:
-            if float(values.get(key, "nan")) < 0:
+            slack = float(values.get(key, "0"))
+            if slack < 0:
                 errors.append(f"negative slack {key} {values[key]} ps")
+            elif not slack < 1e9:
+                errors.append(f"no timed path for {key} ({values[key]} ps)")
         except ValueError:
             errors.append(f"unparsed slack {key} {values[key]}")
     if values.get("unrouted") not in (None, "0"):

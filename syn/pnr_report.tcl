@@ -2,6 +2,7 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+set ::sta_recovery_removal_checks_enabled 1
 set_propagated_clock [all_clocks]
 
 # Name the tree and the clock latency the layout was made with
@@ -50,6 +51,20 @@ puts "parasitics $parasitics"
 foreach corner {WC BC} {
   puts [format "setup_%s %.1f" $corner [sta::worst_slack -max -corner $corner]]
   puts [format "hold_%s %.1f" $corner [sta::worst_slack -min -corner $corner]]
+}
+
+# Report worst recovery and removal slack per corner, none where no check was found
+set async_pins [all_registers -async_pins]
+foreach corner {WC BC} {
+  foreach {delay check} {max recovery min removal} {
+    set ends [find_timing_paths -path_delay $delay -corner $corner -to $async_pins \
+      -group_path_count 1 -endpoint_path_count 1]
+    set slack none
+    if {[llength $ends] == 1 && [[lindex $ends 0] check_role] eq $check} {
+      set slack [format "%.1f" [expr {[[lindex $ends 0] slack] * 1e12}]]
+    }
+    puts "${check}_$corner $slack"
+  }
 }
 
 # Count signal nets and those with no routed wire
