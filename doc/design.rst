@@ -375,7 +375,9 @@ is left no time, so a unit that passes a signal through its logic from one
 unit to another fails its layout on that path. The minimum input and output
 delays are 0, so each side holds its own part of a path and counts on nothing
 from the far side. The block's own ports keep a budget of 20 % of the period at
-most and 5 % at least.
+most and 5 % at least, also in the layout of the unit that they reach (the
+link inputs of ``ak_link``, the zone ports of ``ak_zrd``, the trigger and
+readout ports of ``ak_l1``, and the ``_i`` and ``_o`` ports of ``ak_csr``).
 
 The rule assumes that the mean insertion delays of any two unit trees, taken at
 the unit registers, differ by 100 ps at most. The block's clock tree must

@@ -45,6 +45,18 @@ if {$::env(DESIGN_NAME) eq "ak_pdc"} {
     set_clock_uncertainty -from [get_clocks $from] -to [get_clocks $to] [expr {$tree_skew / 2.0}]
   }
 
+  # Keep the block's ports that a unit drives or reads at the block's budget
+  set block_inputs [get_ports -quiet {ak_*_i ak_link_data ak_link_valid ak_zone_tready ak_l1a_* ak_ro_tready}]
+  set block_outputs [get_ports -quiet {ak_*_o ak_zone_tvalid ak_zone_tdata ak_zone_tlast ak_ro_tvalid ak_ro_tdata ak_ro_tlast}]
+  if {[llength $block_inputs] > 0} {
+    set_input_delay -max [expr {$clock_period * 0.20}] -clock ak_clk_unit $block_inputs
+    set_input_delay -min [expr {$clock_period * 0.05}] -clock ak_clk_unit $block_inputs
+  }
+  if {[llength $block_outputs] > 0} {
+    set_output_delay -max [expr {$clock_period * 0.20}] -clock ak_clk_unit $block_outputs
+    set_output_delay -min [expr {$clock_period * 0.05}] -clock ak_clk_unit $block_outputs
+  }
+
   # Give the reset tree the period less a register's delay
   # Every unit's ak_rst_n comes straight from its own copy of the synchronizer's
   # last stage, which is placed at the unit's edge.
