@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run syn/tmr_keep_check.ys: fails unless the three copies of ak_tmr_reg
-# (3*WIDTH flip-flops) survive Yosys synthesis, flat and hierarchical.
+# (3*WIDTH flip-flops) survive Yosys synthesis, flat and hierarchical, and
+# the copies of the reset synchronizer's last stage survive it too.
 set -u
 build=${BUILD:-build}/syn
 mkdir -p "$build"
@@ -11,4 +12,4 @@ if ! yosys -q -l "$log" -s syn/tmr_keep_check.ys >/dev/null 2>&1; then
   echo "[syn] tmr-keep-check: FAIL (see $log)"
   exit 1
 fi
-echo "[syn] tmr-keep-check: 3 copies kept"
+echo "[syn] tmr-keep-check: 3 TMR copies and 4 reset copies kept"

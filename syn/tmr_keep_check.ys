@@ -25,3 +25,14 @@ opt_merge -share_all
 opt_clean
 stat
 select -assert-count 25 t:$_*DFF*
+design -reset
+
+# 3. Reset synchronizer with four copies of its last stage: the first stage
+#    and the four copies must remain.
+read_slang rtl/common/ak_rst_sync.v --top ak_rst_sync -G COPIES=4
+synth -flatten -top ak_rst_sync
+opt -full
+opt_merge -share_all
+opt_clean
+stat
+select -assert-count 5 t:$_*DFF*
