@@ -58,9 +58,9 @@ set async_pins [all_registers -async_pins]
 foreach corner {WC BC} {
   foreach {delay check} {max recovery min removal} {
     set ends [find_timing_paths -path_delay $delay -corner $corner -to $async_pins \
-      -group_path_count 1 -endpoint_path_count 1]
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
     set slack none
-    if {[llength $ends] == 1 && [[lindex $ends 0] check_role] eq $check} {
+    if {[llength $ends] > 0 && [[lindex $ends 0] check_role] eq $check} {
       set slack [format "%.1f" [expr {[[lindex $ends 0] slack] * 1e12}]]
     }
     puts "${check}_$corner $slack"
