@@ -425,7 +425,11 @@ The latency that the script sets comes from placement-stage wire estimates and
 is kept for both corners. The routed tree is faster: on the store the mean
 latency was 705.8 ps before routing and 511.9 ps after global routing at the
 slow corner. Unit outputs are therefore held longer for hold, and unit inputs
-lose setup, by the difference.
+lose setup, by the difference. At the fast corner the tree is faster again
+(in ``ak_com`` the clock reached an output register at 68 ps, against the
+155.7 ps set), so every output is held longer by that difference too, and an
+input is checked for hold against a launch that late, so it can pass hold
+there with less delay than a register of a neighbouring unit needs.
 
 Every layout and every netlist carries a stamp. It is a hash of the unit's
 sources and headers from its file lists, ``syn/config.mk``, the SDC, the
