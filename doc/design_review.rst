@@ -16,7 +16,10 @@ The interface reference answers R22, R25, R26, R27, R28 and R29. The other cases
 of that review are not yet answered there, and their fix column says what the
 design does today, from a reading of its RTL. The pipelined descriptor table
 port and the page pick one cycle ahead were reviewed from their changed
-sections before their RTL was written (R30 to R36). Every earlier case
+sections before their RTL was written (R30 to R36). The repairs of the resync
+sequence, the writer lag and ``WINDOW`` writes in the merger and writer, the
+mask port and the expiry engine's age were reviewed after their RTL had been
+written, by a reviewer with only the plan and the changes (R37 to R41). Every earlier case
 held for the plan, and the plan and the interface reference were changed as
 stated, except where the fix column says otherwise. The last column names the tests and runs
 that cover the case, and says where a covering test still fails.
@@ -198,7 +201,7 @@ that cover the case, and says where a covering test still fails.
    * - R34
      - A resync in the middle of a read-modify-write lets the write-back restore a valid descriptor after the table has been invalidated, and late flags from before the resync reach the table after it.
      - medium
-     - The rebuild drops every write-back in flight and the late flags and expiry marks that wait for the table, the rebuild cycle grants no read, and the writer makes no close during the 1,024-cycle sweep. The late-flag set was already emptied at the rebuild.
+     - The rebuild drops every write-back in flight and the late flags and expiry marks that wait for the table, the rebuild cycle grants no read, and the writer writes no descriptor during the 1,024-cycle sweep. It closes the crossings ticked then as resync crossings, which write none. The late-flag set was already emptied at the rebuild.
      - ``wr_desc_rebuild`` starts rebuilds while marks and late flags are in flight and checks that no write-back follows them. ``wr_resync`` and ``e2e_resync`` run resyncs in the writer and at the top level.
    * - R35
      - An expiry mark waits for its turn while an event read of the same crossing, from an accept that arrives after the expiry, is granted first and walks a freed chain.
@@ -210,3 +213,28 @@ that cover the case, and says where a covering test still fails.
      - low
      - The summary now says that a candidate whose queue has fewer than two free entries is passed over.
      - ``wr_pick_full`` counts takes that passed over a candidate whose queue had exactly one free entry.
+   * - R37
+     - At a restart the merger output is stalled with old ticks 101 to 104 waiting, and a cluster of new crossing 0 is compared with the old tick number, so it leaves in the beat of old tick 103 and reaches the writer before tick 0, where it is late and crossing 0 closes without it and without the late flag.
+     - high
+     - A new-run cluster waits until every old tick has left the merger.
+     - ``mrg_restart_stall`` fails without the repair (``a_no_cluster_before_tick``).
+   * - R38
+     - Old ticks 4094, 4095, 0 and 1 are still on their way at a restart, the writer takes old tick 0 as the restart and old tick 1 as a new-run crossing, and the real tick 0 finds entry 0 open and holds the stream for good. With old tick 0 alone late, the real tick 0 is taken as the repeated tick of a ``WINDOW`` write.
+     - high
+     - The merger marks tick 0 of a restart with a restart flag, which the translator and centroid carry beside the tick, and the writer starts the new run at the flagged tick.
+     - ``wr_resync_wrap`` and ``wr_resync_wrap_one`` fail without the repair (crossing 4096 never closes).
+   * - R39
+     - A close made in the cycle before the restart pulse reaches the trigger unit after its closed pointer has restarted, so an accept for an open crossing of the new run is read at once and answered by an empty event.
+     - high
+     - A close at the restart pulse is not reported to the trigger unit.
+     - ``wr_resync_edge`` fails without the repair (crossing 71 reported closed after the pulse).
+   * - R40
+     - ``WINDOW`` is lowered and raised again within one strobe period, and the writer's close by age uses the live register, so three crossings close early, flagged incomplete, and their records that arrive in the next periods are late.
+     - medium
+     - The close by age uses the window in force at the last tick that the writer took, so a write applies from the next tick (interface reference, Window and close).
+     - ``wr_window_blip`` fails without the repair. ``top_window_lower`` and ``top_window_lower_sva`` lower the window eight times in traffic.
+   * - R41
+     - A restart with the merger's count of waiting ticks full wraps the count to zero, so tick 0 is never sent and the writer closes the new run's crossings as resync crossings.
+     - medium
+     - The count is 16 bits, as wide as the lag count, and a full count at a restart drops the newest old tick rather than tick 0.
+     - By reading only. ``mrg_long_hold`` holds 4,200 ticks, and no test restarts at a full count.
