@@ -140,11 +140,13 @@ Signal                    Width  Meaning
 ========================= ====== =============================================
 
 Each bank takes one read per cycle from the heads of the port queues, round
-robin, after the table port. A credit returns three cycles after it was spent
-when the bank is free, so four credits keep one read per cycle going on one
-port. ``make front-port-paths`` lists every path from an input to an output
-port of ``ak_prs``, ``ak_clu``, ``ak_link`` and ``ak_mon`` and fails on one
-through the mask port.
+robin, after the table port. A request that arrives at an empty port queue is
+offered to its bank in the same cycle and is queued only when the bank does not
+take it. A read on a free bank is therefore answered three cycles after its
+request, and its credit is back in use two cycles after it was spent, so four
+credits keep one read per cycle going on one port. ``make front-port-paths``
+lists every path from an input to an output port of ``ak_prs``, ``ak_clu``,
+``ak_link`` and ``ak_mon`` and fails on one through the mask port.
 
 Shared inputs
 =============

@@ -40,7 +40,7 @@ module ak_mon_mask_sva (
     a_within_credits: assert property (owed <= AK_MASK_CREDITS);
     a_gnt_owed: assert property (ak_mask_gnt[p] |-> owed > 0);
     a_gnt_registered: assert property (ak_mask_gnt[p] == $past(queue_take[p]));
-    a_take_queued: assert property (queue_take[p] |-> queue_valid[p]);
+    a_take_offered: assert property (queue_take[p] |-> queue_valid[p] || ak_mask_req[p]);
     a_answer_delay: assert property (ak_mask_gnt[p] |-> ##AK_MASK_ANSWER_DELAY ak_mask_rvalid[p]);
     a_rvalid_granted: assert property (ak_mask_rvalid[p] |-> $past(ak_mask_gnt[p], AK_MASK_ANSWER_DELAY));
 

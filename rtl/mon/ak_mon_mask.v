@@ -114,10 +114,12 @@ module ak_mon_mask (
   wire [AK_BANKS*AK_MASK_ADDR_W-1:0] bank_addr;
   wire [AK_BANKS-1:0] bank_read_valid;
 
-  // Port queues
+  // Port queues and the request each port offers the banks
   wire [PORTS-1:0] queue_valid;
   wire [PORTS*ADDR_W-1:0] queue_addr;
   wire [PORTS-1:0] queue_take;
+  wire [PORTS-1:0] head_valid;
+  wire [PORTS*ADDR_W-1:0] head_addr;
 
   assign ak_mask_ready = ready_q;
   assign ak_tbl_ack = (tbl_state_q == TBL_ACK);
@@ -184,7 +186,9 @@ module ak_mon_mask (
   end
 
   // Queue the requests of each port. The clusterizer sends no more than its credits, so a
-  // queue never refuses a request.
+  // queue never refuses a request. A request that arrives at an empty queue is offered to its
+  // bank at once and is queued only when the bank does not take it, so the queue costs a read on
+  // a free bank no cycle.
   genvar b;
   genvar p;
   generate
@@ -194,20 +198,26 @@ module ak_mon_mask (
       wire [QUEUE_COUNT_W-1:0] count;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      wire pass = ak_mask_req[p] && !queue_valid[p] && queue_take[p];
+
       ak_fifo #(
           .WIDTH(ADDR_W),
           .DEPTH(AK_MASK_CREDITS)
       ) u_fifo (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
-          .ak_in_valid(ak_mask_req[p]),
+          .ak_in_valid(ak_mask_req[p] && !pass),
           .ak_in_ready(room),
           .ak_in_data(ak_mask_addr[p*ADDR_W+:ADDR_W]),
           .ak_out_valid(queue_valid[p]),
-          .ak_out_ready(queue_take[p]),
+          .ak_out_ready(queue_take[p] && queue_valid[p]),
           .ak_out_data(queue_addr[p*ADDR_W+:ADDR_W]),
           .ak_count(count)
       );
+
+      assign head_valid[p] = queue_valid[p] || ak_mask_req[p];
+      assign head_addr[p*ADDR_W+:ADDR_W] = queue_valid[p] ? queue_addr[p*ADDR_W+:ADDR_W] :
+          ak_mask_addr[p*ADDR_W+:ADDR_W];
     end
   endgenerate
 
@@ -229,8 +239,8 @@ module ak_mon_mask (
       wire [AK_MASK_ADDR_W-1:0] scrub_evt_addr_unused;
 
       for (p = 0; p < PORTS; p = p + 1) begin : u_port
-        wire [ADDR_W-1:0] addr = queue_addr[p*ADDR_W+:ADDR_W];
-        assign lookup_req[p] = queue_valid[p] && ready_q && (addr[ADDR_W-1-:AK_BANK_W] == BANK);
+        wire [ADDR_W-1:0] addr = head_addr[p*ADDR_W+:ADDR_W];
+        assign lookup_req[p] = head_valid[p] && ready_q && (addr[ADDR_W-1-:AK_BANK_W] == BANK);
         assign lookup_words[p*AK_MASK_ADDR_W+:AK_MASK_ADDR_W] = addr[AK_MASK_ADDR_W-1:0];
       end
 
