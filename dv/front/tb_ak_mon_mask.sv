@@ -113,6 +113,8 @@ module tb_ak_mon_mask;
     logic [63:0] expect_data;
     logic [63:0] alt_data;
     bit racy;
+    int sent_at;
+    int credit_after;
     ak_tb_pkg::ak_tb_random port_random;
 
     initial port_random = new($sformatf("port%0d", p));
@@ -140,6 +142,7 @@ module tb_ak_mon_mask;
         end
         if (mask_gnt[p]) begin
           if (!sent) fail($sformatf("port %0d: credit returned with no request queued", p));
+          credit_after = cycle - sent_at;
           sent = 0;
           pending = 1;
           due = cycle + AK_MASK_ANSWER_DELAY;
@@ -149,11 +152,13 @@ module tb_ak_mon_mask;
         end else if (!sent && !pending && p == 9 && direct_go) begin
           req_q <= 1'b1;
           sent = 1;
+          sent_at = cycle;
           addr_q <= direct_addr;
           direct_go = 0;
         end else if (!sent && !pending && port_random.draw(100) < ports_pct) begin
           req_q <= 1'b1;
           sent = 1;
+          sent_at = cycle;
           addr_q <= (port_random.draw(4) == 0) ? 13'(port_random.next()) : 13'(port_random.draw(64));
         end
       end
@@ -413,6 +418,24 @@ module tb_ak_mon_mask;
     end
   endtask
 
+  // Send one read to each idle bank from port 9. The bank takes a read that finds its port queue
+  // empty in the cycle it arrives, so the credit is back in the next cycle and the answer
+  // AK_MASK_ANSWER_DELAY cycles after that.
+  task automatic idle_bank_reads();
+    quiesce();
+    for (int b = 0; b < 4; b++) begin
+      direct_addr = {2'(b), 11'(table_random.next())};
+      direct_go = 1;
+      repeat (10) @(negedge clk);
+      if (direct_go || g_port[9].sent || g_port[9].pending) fail($sformatf("read of bank %0d not answered", b));
+      if (g_port[9].credit_after != 2)
+        fail($sformatf("read of idle bank %0d: credit back %0d cycles after the request, expected 1",
+                       b, g_port[9].credit_after - 1));
+    end
+    $display("[mask] idle banks: every read taken in the cycle of its request, answered %0d cycles later",
+             AK_MASK_ANSWER_DELAY + 1);
+  endtask
+
   initial begin
     table_random = new("table");
     $display("[mask] reset from random state");
@@ -423,6 +446,7 @@ module tb_ak_mon_mask;
     for (int i = 0; i < 200; i++) tbl_read_check(13'(table_random.next()));
     $display("[mask] %0d lookups, %0d table writes, %0d reads, %0d flushes", lookups, table_writes, table_reads, flushes);
     if (flushes < table_writes) fail("a table write sent no flush");
+    idle_bank_reads();
     ecc_cases();
     scrub_meets_write();
     $display("[mask] reset in the middle of traffic");
