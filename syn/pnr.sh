@@ -13,7 +13,7 @@ fi
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
       DESIGN_NAME="$top" WORK_HOME="$work" NUM_CORES="$cores" SYNTH_HIERARCHICAL=0
       SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL="$PWD/syn/cts_latency.tcl" "${settings[@]}")
-export AK_LATENCY_FILE=$work/clock_latency AK_STAMP=$stamp
+export AK_REFERENCE_FILE=$work/clock_reference AK_STAMP=$stamp
 log=$work/flow.log
 report=$work/$top.pnr.rpt
 
@@ -37,7 +37,7 @@ if ! TMPDIR=/tmp "${flow[@]}" finish >>"$log" 2>&1; then
   echo "[pnr] $top: FAIL (flow, $((SECONDS - start)) s)"
   exit 1
 fi
-echo "[pnr] $top: flow done in $((SECONDS - start)) s, clock latency $(cat "$AK_LATENCY_FILE" 2>/dev/null) ps"
+echo "[pnr] $top: flow done in $((SECONDS - start)) s, port delays relative to $(cat "$AK_REFERENCE_FILE" 2>/dev/null)"
 
 # Report cells, slack per corner and routing
 echo "[pnr] $top: layout report $report"

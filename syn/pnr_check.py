@@ -4,7 +4,7 @@ import re
 import sys
 
 SECTIONS = {
-    "Stamp": ["stamp", "commit", "latency_ps"],
+    "Stamp": ["stamp", "commit", "reference_pin", "latency_WC", "latency_BC"],
     "Cells": ["cells", "macros", "area_um2"],
     "Slack": ["parasitics", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
               "recovery_WC", "removal_WC", "recovery_BC", "removal_BC"],
@@ -61,11 +61,12 @@ def main(report_path, route_log_path, tree_stamp):
     # Require the layout to be made from this tree
     if "stamp" in values and values["stamp"] != tree_stamp:
         errors.append(f"stamp {values['stamp']} is not the tree's {tree_stamp}")
-    try:
-        if not float(values.get("latency_ps", "1")) > 0:
-            errors.append(f"clock latency {values['latency_ps']} ps is not positive")
-    except ValueError:
-        errors.append(f"unparsed clock latency {values['latency_ps']}")
+    for key in ("latency_WC", "latency_BC"):
+        try:
+            if not float(values.get(key, "1")) > 0:
+                errors.append(f"clock latency {key} {values[key]} ps is not positive")
+        except ValueError:
+            errors.append(f"unparsed clock latency {key} {values[key]}")
 
     # Judge the figures
     for key in SECTIONS["Slack"][1:]:

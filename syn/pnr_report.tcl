@@ -5,15 +5,6 @@ load_design 6_final.odb 6_final.sdc
 set ::sta_recovery_removal_checks_enabled 1
 set_propagated_clock [all_clocks]
 
-# Name the tree and the clock latency the layout was made with
-set latency_file [open $::env(AK_LATENCY_FILE)]
-set latency [string trim [read $latency_file]]
-close $latency_file
-puts "== Stamp"
-puts "stamp $::env(AK_STAMP)"
-puts "commit $::env(AK_COMMIT)"
-puts "latency_ps $latency"
-
 # Take parasitics from extraction where the flow ran it
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -22,6 +13,17 @@ if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   estimate_parasitics -global_routing
   set parasitics global_routing
 }
+
+# Name the tree and the clock latency of the port delays at each corner
+set reference_file [open $::env(AK_REFERENCE_FILE)]
+set reference [get_pins [string trim [read $reference_file]]]
+close $reference_file
+puts "== Stamp"
+puts "stamp $::env(AK_STAMP)"
+puts "commit $::env(AK_COMMIT)"
+puts "reference_pin [get_full_name $reference]"
+puts [format "latency_WC %.1f" [get_property $reference arrival_max_rise]]
+puts [format "latency_BC %.1f" [get_property $reference arrival_min_rise]]
 
 # Count cells, macros and area
 set block [ord::get_db_block]
