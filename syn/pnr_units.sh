@@ -33,4 +33,5 @@ case "$1" in
   ak_wr) echo "VERILOG_TOP_PARAMS=ENTRY_W 3" ;;
   ak_csr) echo "VERILOG_TOP_PARAMS=LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3" ;;
   ak_mon) echo "VERILOG_TOP_PARAMS=HMAP_CHIPS 8" ;;
+  ak_zrd) echo "VERILOG_TOP_PARAMS=FIFO_DEPTH 8" ;;
 esac

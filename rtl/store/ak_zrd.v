@@ -40,13 +40,16 @@ module ak_zrd (
   // Total pages of the store
   parameter integer PAGES = AK_PAGES;
 
+  // Entries of each zone FIFO
+  parameter integer FIFO_DEPTH = AK_ZONE_FIFO_DEPTH;
+
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer IDX_W = PAGE_W - AK_BANK_W;
   localparam integer ADDR_W = PAGE_W;
   localparam integer ZONE_IDX_W = 3;
   localparam integer BEAT_W = AK_AXIS_W;
   localparam integer ENTRY_W = BEAT_W + 1;
-  localparam integer FILL_W = $clog2(AK_ZONE_FIFO_DEPTH + 1);
+  localparam integer FILL_W = $clog2(FIFO_DEPTH + 1);
   localparam integer RES_W = 4;
   localparam integer DETAIL_W = 16;
   localparam integer LOG_W = DETAIL_W + AK_SRC_W + AK_CAUSE_W + AK_CN_W;
@@ -56,7 +59,7 @@ module ak_zrd (
   // Admit a request only while every zone FIFO keeps room for the beats in flight,
   // with two requests of margin because the room flag is registered
   localparam integer ROOM_FREE = 4;
-  localparam integer ROOM_LIMIT_I = AK_ZONE_FIFO_DEPTH - ROOM_FREE;
+  localparam integer ROOM_LIMIT_I = FIFO_DEPTH - ROOM_FREE;
   localparam [FILL_W:0] ROOM_LIMIT = ROOM_LIMIT_I[FILL_W:0];
 
   // Descriptor fields kept by the walk
@@ -453,7 +456,9 @@ module ak_zrd (
       wire [ENTRY_W-1:0] entry_a = target[z] ? {1'b0, rec_beat} : {1'b1, end_beat};
       wire [ENTRY_W-1:0] out_entry;
 
-      ak_zrd_fifo u_fifo (
+      ak_zrd_fifo #(
+          .DEPTH(FIFO_DEPTH)
+      ) u_fifo (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
           .ak_push_a(push_a),
