@@ -60,7 +60,7 @@ if {$::env(DESIGN_NAME) eq "ak_pdc"} {
     ak_zrd {{ak_zrd_req ak_zrd_gnt} 2/3 {ak_desc_valid ak_resync_close} 1/4 ak_zrd_idle 2/4}
     ak_link {ak_resync_hold 1/4 ak_link_idle 2/4 {ak_cn ak_log} 1/3}
     ak_csr {{ak_front_idle ak_zrd_idle ak_l1_idle ak_wr_idle ak_rebuild_done} 2/4
-            {ak_resync_hold_next ak_resync_rebuild_next ak_resync_close_next} 1/4
+            {ak_resync_hold_next ak_resync_rebuild_next ak_resync_close_next ak_resync_finish_next} 1/4
             {ak_log ak_tbl_sel ak_tbl_ack ak_tbl_rdata ak_tbl_corr ak_tbl_unc} 2/3}
     ak_mon {{ak_tbl_sel ak_tbl_ack ak_tbl_rdata ak_tbl_corr ak_tbl_unc} 1/3}
     ak_xlt {{ak_tbl_sel ak_tbl_ack ak_tbl_rdata ak_tbl_corr ak_tbl_unc} 1/3}
