@@ -465,49 +465,111 @@ utilization and placement density of each unit.
 
 A path between two units is split in half. Every unit port gives the logic
 outside half the period at most (input and output delay, maximum, 1,111 ps),
-and the clock uncertainty between a unit port and the unit's registers is half
-the skew allowed between the trees of two units (50 ps of 100 ps). The inside
-shares of the two units on a path then add up to one period less that skew. A
-path that runs from an input port of a unit straight to one of its output ports
-is left no time, so a unit that passes a signal through its logic from one
-unit to another fails its layout on that path. The minimum input and output
-delays are 0, so each side holds its own part of a path and counts on nothing
-from the far side. The block's own ports keep a budget of 20 % of the period at
-most and 5 % at least, also in the layout of the unit that they reach (the
-link inputs of ``ak_link``, the zone ports of ``ak_zrd``, the trigger and
-readout ports of ``ak_l1``, and the ``_i`` and ``_o`` ports of ``ak_csr``).
+less half the skew allowed between the trees of two units (50 ps of 100 ps).
+The inside shares of the two units on a path then add up to one period less
+that skew. Because the port delays and the unit's registers share ``ak_clk``,
+the skew is added to every maximum port delay and subtracted from every
+minimum one, so the minimum delays are -50 ps. Each side then holds its own
+part of a path and counts on nothing from the far side. The block's own ports
+keep a budget of 20 % of the period at most and 5 % at least, also in the
+layout of the unit that they reach (the link inputs of ``ak_link``, the zone
+ports of ``ak_zrd``, the trigger and readout ports of ``ak_l1``, and the ``_i``
+and ``_o`` ports of ``ak_csr``).
+
+Some paths pass from an input port of a unit straight to one of its output
+ports in the same cycle, and the half-period rule would leave the unit nothing
+for them. Their ports are named in groups per unit in ``syn/constraints.sdc``
+and split the period by thirds (one unit passed through) or quarters (two).
+Every port of a group gives the logic outside the share below, and the shares
+along each assembled path add up to one period at most. The top-level logic
+between units (the AND of the idle flags into ``ak_front_idle`` and the
+concatenation of the log ports) gets no share of its own.
+
+=============================== ============================================= ========================================
+Path                            Assembled path                                Share outside each unit port
+=============================== ============================================= ========================================
+Store request and grant         requester register, ``ak_sto`` ``ak_*_req``   ``ak_sto`` requests and grants 1/3, the
+                                to the bank arbiter and ``ak_*_gnt``,         requesters' ``ak_fl_req``, ``ak_wrq_req``,
+                                requester register                            ``ak_l1_req``, ``ak_zrd_req`` and their
+                                                                              grants 2/3
+Table read                      ``ak_csr`` ``ak_tbl_sel``, the table mux of   ``ak_tbl_sel``, ``ak_tbl_ack``,
+                                ``ak_mon``, ``ak_xlt`` or ``ak_wr``, its      ``ak_tbl_rdata``, ``ak_tbl_corr`` and
+                                ``ak_tbl_rdata``, ``ak_tbl_ack``,             ``ak_tbl_unc`` 1/3 in the three units and
+                                ``ak_tbl_corr``, ``ak_tbl_unc``, read-data    2/3 in ``ak_csr``
+                                register of ``ak_csr``
+L1 free list                    ``ak_l1`` free-list registers,                ``ak_l1_free_*`` 1/3 in ``ak_wr`` and 2/3
+                                ``ak_l1_free_*`` through ``ak_wr`` to         in ``ak_l1``
+                                ``ak_l1_free_ready``, ``ak_l1`` register
+Expiry freeze                   top-level hold copy, ``ak_l1``                ``ak_resync_hold`` and
+                                ``ak_resync_hold`` to                         ``ak_l1_expiry_frozen`` 1/3 in ``ak_l1``,
+                                ``ak_l1_expiry_frozen``, ``ak_wr`` register   ``ak_l1_expiry_frozen`` 2/3 in ``ak_wr``
+Link log                        top-level crossing-number copy, ``ak_link``   ``ak_cn`` and ``ak_log`` 1/3 in
+                                ``ak_cn`` to ``ak_log``, ``ak_csr`` log       ``ak_link``, ``ak_log`` 2/3 in ``ak_csr``
+                                register
+Front idle                      top-level hold copy, ``ak_link``              ``ak_resync_hold`` 1/4 and
+                                ``ak_resync_hold`` to ``ak_link_idle``,       ``ak_link_idle`` 2/4 in ``ak_link``, the
+                                ``ak_front_idle``, ``ak_csr`` to              idle inputs of ``ak_csr`` 2/4,
+                                ``ak_resync_*_next``, top-level copies        ``ak_resync_hold_next``,
+                                                                              ``ak_resync_rebuild_next``,
+                                                                              ``ak_resync_close_next`` and
+                                                                              ``ak_resync_finish_next`` 1/4
+Reader idle                     ``ak_wr`` ``ak_desc_valid`` register or the   ``ak_desc_valid`` 3/4 in ``ak_wr``,
+                                top-level close copy, ``ak_zrd`` to           ``ak_desc_valid`` and ``ak_resync_close``
+                                ``ak_zrd_idle``, ``ak_csr`` to                1/4 and ``ak_zrd_idle`` 2/4 in
+                                ``ak_resync_*_next``, top-level copies        ``ak_zrd``, ``ak_csr`` as above
+=============================== ============================================= ========================================
+
+The other idle inputs of ``ak_csr`` (``ak_l1_idle``, ``ak_wr_idle``,
+``ak_rebuild_done``) come from registers at the half-period rule, so with the
+quarter inside ``ak_csr`` and the quarter left to the top-level copy their
+path adds up to one period. ``ak_resync_close`` also reaches the
+``ak_zrd_badlink_valid`` and ``ak_zrd_done_valid`` outputs of ``ak_zrd``, which
+keep half the period, so that path adds up to one period as well. The mask
+lookup port (``ak_mask_req``, ``ak_mask_addr``, ``ak_mask_gnt``) has no group.
 
 The rule assumes that the mean insertion delays of any two unit trees, taken at
 the unit registers, differ by 100 ps at most. The block's clock tree must
 balance the units to that figure. Where two trees differ by more, the shares
 of a path between them no longer add up to one period.
 
-The port delays of a unit are taken from a virtual clock (``ak_clk_unit``),
-because inside ``ak_pdc`` the register on the far side of a unit port hangs off
-a tree like the unit's own. Its source latency is 0 while the clock is ideal.
-After clock-tree synthesis the flow runs ``syn/cts_latency.tcl`` in place of
-its own repair step. The script sets the latency to the mean insertion delay of
-the unit's tree at the slow corner, writes the figure to ``clock_latency`` in
-the unit's folder and then repairs setup and hold. Hold is repaired to 70 ps
-above zero by default (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because
-routing moved the hold slack of the macro write-data pins of ``ak_xlt`` by more
-than 60 ps after the repair. ``syn/pnr_units.sh`` lowers the margin to 20 ps
-for ``ak_com``, ``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mon``, ``ak_mrg``,
-``ak_wr``, ``ak_xlt`` and ``ak_zrd``. In ``ak_link``, ``ak_mon``, ``ak_wr``,
-``ak_xlt`` and ``ak_zrd`` the 70 ps margin put between 1,925 and 6,875
-endpoints below it, and the repair stopped at the flow's buffer limit.
+Inside ``ak_pdc`` the register on the far side of a unit port hangs off a tree
+like the unit's own, so the port delays of a unit count from its own tree.
+Until clock-tree synthesis they are taken from the ideal ``ak_clk``. After it
+the flow runs ``syn/cts_latency.tcl`` in place of its own repair step. The
+script picks the register clock pin whose insertion delay at the slow corner is
+nearest the mean of the tree (the reference pin) and writes its name to
+``clock_reference`` in the unit's folder. It then reads the port delays back
+through ``write_sdc`` and issues each again with ``-reference_pin`` on that pin,
+so that a port delay counts from the propagated clock at the reference pin, at
+each corner with that corner's own arrival there, and in every later stage with
+that stage's parasitics. Last, it repairs setup and hold. The layout report
+names the reference pin and its clock arrival at both corners after routing
+(``latency_WC``, ``latency_BC``). The pin is chosen from placement-stage wire
+estimates, so after routing it is near the mean of the tree but not exactly at
+it.
+
+Hold is repaired to 70 ps above zero by default (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), because routing moved the hold slack of the macro
+write-data pins of ``ak_xlt`` by more than 60 ps after the repair.
+``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``, ``ak_csr``,
+``ak_l1``, ``ak_link``, ``ak_mon``, ``ak_mrg``, ``ak_wr``, ``ak_xlt`` and
+``ak_zrd``. In ``ak_link``, ``ak_mon``, ``ak_wr``, ``ak_xlt`` and ``ak_zrd``
+the 70 ps margin put between 1,925 and 6,875 endpoints below it, and the repair
+stopped at the flow's buffer limit.
 
 The reset synchronizer keeps one copy of its last stage for the registers of
 the top level and one for each unit instance, and every copy takes the first
 stage on the same edge, so all trees are released on the same clock edge. A
 unit's ``ak_rst_n`` is driven by its copy alone, which is placed at the unit's
 edge. The port therefore gives the logic outside 10 % of the period at most
-(222 ps, the copy's clock-to-output delay and its wire) and 0 at least, and
-the unit's reset tree gets the rest. Recovery and removal are timed in the
-layouts at both corners, and ``syn/pnr_check.py`` fails a layout with a
-negative recovery or removal slack or without these figures. ``make synth``
-reports them too, at the slow corner, but before placement the reset trees
-are not buffered and their slack is not a result. The block's ``ak_rst_n`` is
+(222 ps, the copy's clock-to-output delay and its wire) plus the skew, and
+-50 ps at least, and the unit's reset tree gets the rest. Recovery and removal
+are timed in the layouts at both corners, and ``syn/pnr_check.py`` fails a
+layout with a negative recovery or removal slack or without these figures.
+``make synth`` lists them too, at the slow corner, and fails on neither. Before
+placement the reset trees are not buffered and the clock is ideal, so removal
+there is negative in every unit (-78 to -93 ps) and is judged only in the
+layouts. The block's ``ak_rst_n`` is
 not timed, because it only reaches the synchronizer.
 
 ``make synth`` lists for each unit its worst paths from input ports and to
@@ -519,23 +581,13 @@ placer puts the 16 macros in one row and leaves a channel for the logic, and
 ``PLACE_PINS_ARGS`` keeps the ports off the bottom edge and off the sides beside
 the macros. The default pin placement had put most ports under the macro row.
 
-The latency that the script sets comes from placement-stage wire estimates and
-is kept for both corners. The routed tree is faster: on the store the mean
-latency was 705.8 ps before routing and 511.9 ps after global routing at the
-slow corner. Unit outputs are therefore held longer for hold, and unit inputs
-lose setup, by the difference. At the fast corner the tree is faster again
-(in ``ak_com`` the clock reached an output register at 68 ps, against the
-155.7 ps set), so every output is held longer by that difference too, and an
-input is checked for hold against a launch that late, so it can pass hold
-there with less delay than a register of a neighbouring unit needs.
-
 Every layout and every netlist carries a stamp. It is a hash of the unit's
 sources and headers from its file lists, ``syn/config.mk``, the SDC, the
 unit's settings and parameters and the flow scripts of ``syn/`` that shape the
 result (``syn/stamp.sh``). ``make pnr`` starts a unit from a clean folder when
 the folder's stamp is not the tree's, and ``syn/pnr_check.py`` fails a layout
 report whose stamp is not the tree's. The report also names the commit the
-folder was started from and the clock latency used. ``make synth`` writes the
+folder was started from and the reference pin of the port delays. ``make synth`` writes the
 stamp beside the netlist, and ``make netlist`` fails when it is missing or is
 not the stamp of the tree's full-size top.
 
@@ -548,7 +600,9 @@ SYNTH_PARAMS="<name> <value> ..."``, which prints the cells per instance.
 The cells below were counted by ``make synth SYNTH_TOP=<unit>`` with and
 without ``SYNTH_PARAMS``. The reduced ``ak_mrg`` holds one beat in each link
 queue and keeps the 31 age levels (``LEVELS``) that its grant compares across
-the links.
+the links. The reduced ``ak_zrd`` keeps 8 of the 16 entries of each zone
+FIFO. Its FIFO pointers wrap by powers of two, so there is no size between
+this one and the full one.
 
 =========== =============================================== ========= =======
 Unit        Parameters                                      Full size Reduced
