@@ -18,6 +18,7 @@ if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
 set reference_file [open $::env(AK_REFERENCE_FILE)]
 set reference [get_pins [string trim [read $reference_file]]]
 close $reference_file
+sta::find_timing_cmd 1
 puts "== Stamp"
 puts "stamp $::env(AK_STAMP)"
 puts "commit $::env(AK_COMMIT)"
