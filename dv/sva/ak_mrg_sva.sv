@@ -234,8 +234,15 @@ module ak_mrg_sva (
       ak_mrg_clu_valid || ak_mrg_tick_valid || ak_mrg_prog_valid || ak_mrg_tok_valid |-> ak_mrg_valid)
   else $error("ak_mrg_sva: side band valid without beat valid");
 
+  // Check from the second edge in reset
+  // A reset that is already low when simulation starts gives the unit's
+  // registers no falling edge, so they take their reset values only at the
+  // first clock edge, where silicon clears them at once.
+  bit reset_edge_seen;
+  always @(posedge ak_clk) reset_edge_seen <= !ak_rst_n;
+
   a_reset_quiet :
-  assert property (@(posedge ak_clk) !ak_rst_n |-> !ak_mrg_valid && ak_lb_ready == '0)
+  assert property (@(posedge ak_clk) !ak_rst_n && reset_edge_seen |-> !ak_mrg_valid && ak_lb_ready == '0)
   else $error("ak_mrg_sva: output or input active in reset");
 
   genvar g;

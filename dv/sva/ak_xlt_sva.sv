@@ -120,8 +120,15 @@ module ak_xlt_sva (
       {ak_xlt_clu, ak_xlt_entry, ak_xlt_zone}
   ));
 
+  // Check from the second edge in reset
+  // A reset that is already low when simulation starts gives the unit's
+  // registers no falling edge, so they take their reset values only at the
+  // first clock edge, where silicon clears them at once.
+  bit reset_edge_seen;
+  always @(posedge ak_clk) reset_edge_seen <= !ak_rst_n;
+
   always @(posedge ak_clk) begin
-    if (!ak_rst_n) begin
+    if (!ak_rst_n && reset_edge_seen) begin
       a_reset_quiet : assert (!ak_xlt_valid && !ak_mrg_ready && !ak_tbl_ack && !ak_swap_pending);
     end
   end
