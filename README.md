@@ -67,7 +67,8 @@ each link's receiver, parser and clusterizer form one link module (`ak_link`):
   keeps losing frames;
 - `ak_clu` and the noisy-pixel mask in `ak_mon`: single and four-pixel-group
   clustering behind a SECDED mask, with a pipelined lookup per link that
-  issues a read for every new mask word without waiting for earlier answers;
+  issues a read for every new mask word without waiting for earlier answers,
+  over a request port with credits whose grant comes from a register;
 - `ak_mrg`: oldest-crossing-first merge at one cluster per cycle, completion
   pointers, ticks with incomplete masks, progress, up to 65,535 waiting ticks,
   a repeated tick after a `WINDOW` write and a restart flag on tick 0;
@@ -125,36 +126,32 @@ Each figure comes from the make target named beside it, run on this tree.
 | Translator table readback at the target load, 2,201 crossings | 1,784 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 128 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
 | Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), the same with resync restarts, numbered from 0 after each (`l1_restart`, 190 s run alone), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved | every property proved | `make formal` |
 | Writer unit timing at 450 MHz, slow corner, before placement (earlier tree) | worst +452.3 ps (22 levels) | 333 ps (15 % of the period) | `make synth SYNTH_TOP=ak_wr` |
-| Setup slack at 450 MHz, slow corner, before placement (this tree) | worst +739.9 ps (`ak_csr`, an APB address bit to the read-data register, 21 levels), no failing path, worst of every other unit at least +755.5 ps (`ak_mrg`, a crossing-number register to a pointer age, 19 levels) | 333 ps (15 % of the period) | `make synth` |
-| Size (this tree) | 600,873 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`) | printed | `make synth` |
+| Setup slack at 450 MHz, slow corner, before placement (earlier tree, stamp 94c7c868803b85fc) | worst +739.9 ps (`ak_csr`, an APB address bit to the read-data register, 21 levels), under the earlier budgets, not run on this tree | 333 ps (15 % of the period) | `make synth` |
+| Size (earlier tree, stamp 94c7c868803b85fc) | 600,873 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`), not run on this tree | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 1,114 s wall for a local `.ci/run` of commit 95ec614 (this tree's RTL and tests) with the default `JOBS` on 8 cores beside one layout, with a cold compiler cache, ending 340 passed, 0 failed, and 6,460 s of processor time added up over every step (static checks 73 s, tests 3,643 s, coverage 4 s, proofs 1,103 s, mutants 1,634 s). Two earlier runs of this session with `JOBS=4` beside several layouts took 6,404 s and 6,788 s and failed only the coverage check, on the store harness build's `c_late_full`, which the store harness testbench's taken-back stimulus change had left unhit | 7,200 s of processor time | `.ci/run` |
+| CI time | 1,391 s wall for `make check` in a local `.ci/run` of commit 36da226 (this tree's RTL and tests) with `JOBS=4` on 8 cores beside one layout, with a cold compiler cache, ending 371 passed, 0 failed, and 6,237 s of processor time added up over every step (static checks 54 s, tests 3,535 s, coverage 3 s, proofs 1,115 s, mutants 1,526 s). An earlier run of this session at commit a27e28b ended 358 passed, 13 failed, on the checker build's reset checks and a stale mutant line, both mended since | 7,200 s of processor time | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
-`top_xlt_readback` come from the local `.ci/run` of commit fcb27e8,
-which has this tree's RTL (the top-level figures equal those of the run of commit 7a6b51d).
+`top_xlt_readback` come from the local `.ci/run` of commit a27e28b, which has
+this tree's RTL, and `top_smoke`'s from a run of this tree (the top-level
+figures equal those of the earlier tree's run of commit fcb27e8).
 The unit figures come from the branch that changed the unit, and the layout and
 synthesis figures name their stamp.
 
 ### Unit layouts
 
-Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk`, `syn/constraints.sdc` and the unit's settings in `syn/pnr_units.sh`, and checked by `syn/pnr_check.py`. Slacks are in ps at the slow (WC) and fast (BC) corners after detailed routing, with parasitics extracted. The stamp is a hash of the unit's RTL, includes, flow scripts and settings, and every stamp below is this tree's (the `ak_com` layout was made in an earlier run of the same stamp). Units past 40,000 cells are laid out at the reduced sizes of the Size column: `ak_csr` has 32,081 cells there against 59,274 at full size, `ak_l1` 30,250 against 43,568 (counted before the restart-break and resync changes), `ak_mrg` 29,630 against 45,947, `ak_wr` 33,448 against 53,675 and `ak_mon` 27,731 against 112,649, each counted by `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...`. The other units are laid out at full size, `ak_link` as one of the sixteen link slices.
+Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk`, `syn/constraints.sdc` and the unit's settings in `syn/pnr_units.sh`, and checked by `syn/pnr_check.py`. The port budgets are those of the unit plan (Layout): half the period outside every unit-to-unit port, thirds or quarters on the paths that pass through a unit in one cycle, 50 ps for the skew between unit trees, and port delays counted from a reference register clock pin of the unit's own tree at each corner. Slacks are in ps at the slow (WC) and fast (BC) corners after detailed routing, with parasitics extracted, and the latency is the reference pin's clock arrival after routing. The stamp is a hash of the unit's RTL, includes, flow scripts and settings. Units past 40,000 cells are laid out at reduced sizes (`syn/pnr_units.sh`), `ak_zrd` with zone FIFOs of 8 entries (21,071 cells against 67,490). Only the two passing rows are layouts of this tree; the other units have no routed layout with this tree's budgets.
 
-| Unit | Size | Stamp | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | Clock latency | Nets routed | DRC | Result |
+| Unit | Size | Stamp | Cells | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | Latency WC / BC | Nets routed | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `ak_com` | full | 8f03c18f43c36c8c | 5,931 | 0 | 959.7 | +970.2 / +1,194.0 | +102.3 / +46.6 | 155.8 | 5,959 of 5,959 | 0 | pass |
-| `ak_link` | full (one link slice) | 62fccc6f1828ea71 | 12,608 | 1 | 2,010.1 | +262.0 / +737.8 | +62.1 / +24.8 | 240.1 | 12,511 of 12,511 | 0 | pass |
-| `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | 1935c9b9e6f329b9 | 33,670 | 0 | 4,496.7 | +375.2 / +771.1 | +78.2 / +6.6 | 288.3 | 33,885 of 33,885 | 0 | pass |
-| `ak_mrg` | `QUEUE_DEPTH` 1 | 79721e7413a80ce4 | 25,542 | 0 | 3,617.2 | +217.5 / +793.1 | +88.7 / +30.0 | 246.5 | 26,215 of 26,215 | 0 | pass |
-| `ak_l1` | `QUEUE_DEPTH` 16 | 51979a4a330a1ffd | 33,176 | 0 | 4,460.4 | +242.7 / +738.1 | +67.8 / +0.7 | 275.4 | 33,086 of 33,086 | 0 | pass |
-| `ak_zrd` | full | 267f82c6775518f6 | 35,612 | 0 | 5,493.2 | +662.8 / +781.2 | +60.3 / -13.6 | 317.3 | 35,112 of 35,112 | 0 | fail: hold at the fast corner |
-| `ak_xlt` | full | 32c185d6a2fd152f | 12,621 | 4 | 15,303.8 | +100.4 / +635.6 | +58.9 / -42.5 | 469.2 | 12,785 of 12,785 | 0 | fail: hold at the fast corner |
-| `ak_sto` | full | d1fa1291e00804ac | 30,263 after global routing | 16 | 57,160.6 after global routing | -126.4 / not taken, after global routing | +21.2 / not taken, after global routing | 717.8 | not routed | not routed | fail: stopped in detailed routing, setup negative after global routing |
-| `ak_wr` | `ENTRY_W` 3 | f450e3e14b226d0f | 36,672 | 2 | 11,619.4 | +2.6 / +629.2 | +63.3 / -48.2 | 439.2 | 36,538 of 36,538 | 0 | fail: hold at the fast corner |
-| `ak_mon` | `HMAP_CHIPS` 8 | eb68238b3447def7 | 39,099 after clock-tree synthesis | 10 | not taken | -103.7 / not taken, during the repair in global routing | not taken | 774.4 | not routed | not routed | fail: stopped in global routing with the setup repair at -103.7 ps on `ak_mask_gnt[15]` |
+| `ak_com` | full | 80ad48437d3d1e4a | 7,054 | +415.3 / +759.4 | +95.4 / +16.3 | +1,747.5 / +1,853.1 | +98.1 / +20.9 | 133.2 / 64.1 | 7,081 of 7,081 | 0 | pass |
+| `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | b6a9e1ae76a6d7c6 | 37,292 | +26.6 / +261.2 | +61.4 / +12.3 | +1,012.0 / +1,494.6 | +102.7 / +28.3 | 226.8 / 127.3 | 37,508 of 37,508 | 0 | pass |
+| `ak_xlt` | full | d96bc5435e04dec9 | | +0.25 WC after global routing | +20.1 after global routing | | | 385.2 / 245.8 after clock-tree synthesis | not routed | | killed for memory in detailed routing (12.7 GB) |
+| `ak_l1` | `QUEUE_DEPTH` 16 | 8d0dc376de124ffe | | -30.7 WC after global routing (`u_reader.pos_rem_q[12]`) | +20.0 after global routing | | | 276.9 / 178.6 after clock-tree synthesis | not routed | | killed for memory in detailed routing (10.3 GB), setup negative after global routing |
+| `ak_wr`, `ak_mrg`, `ak_zrd`, `ak_sto`, `ak_link`, `ak_mon` | | | | | | | | | | | not laid out with this tree's budgets |
 
 ## Known issues
 
@@ -164,17 +161,17 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | Listed in `dv/known_failures.txt` with their reasons: `top_upsets`, `front_clu_reads` and `front_clu_load_reads` (Mask). `formal-l1_restart` is now proved by k-induction and no longer listed. |
+| Failing tests | Listed in `dv/known_failures.txt` with their reasons: `top_upsets`, `front_clu_reads` and `front_clu_load_reads` (Mask). The tests added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers pass. |
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp (a hash of its RTL, includes, `syn/config.mk`, the SDC, the flow scripts and the unit's settings) differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. On this tree `ak_com`, `ak_link`, `ak_csr`, `ak_mrg` and `ak_l1` pass (Unit layouts). The other units miss, and each has had at least two attempts: `ak_zrd` (three: the clock-tree hold repair at the 70 ps margin reached the flow's buffer limit, an earlier tree's run was stopped in detailed routing, and now with 20 ps it routes clean with positive setup but fails hold at the fast corner by 13.6 ps from `u_desc.skid_valid_q` to the output `ak_desc_ready`), `ak_xlt` (four: the last routes clean with setup +100.4 ps and fails hold at the fast corner by 42.5 ps from a register to the output `ak_xlt_log_valid`, as the second failed by 62.8 ps on a macro write-data pin), `ak_sto` (four: the last reached the end of global routing with setup -126.4 ps at the slow corner, a free-list request input to a bank 3 macro, and hold +21.2 ps, and its detailed routing took 12 GB and was stopped), `ak_wr` (three: an earlier tree's run was stopped for memory, the clock-tree hold repair at 70 ps reached the buffer limit with 5,226 endpoints below the margin and the worst hold +11.9 ps, and with 20 ps it routes clean with setup +2.6 ps but fails hold at the fast corner by 48.2 ps from `u_free.ak_retired[11]` to the output `ak_store_retired[11]`) and `ak_mon` (three, at `HMAP_CHIPS` 8: an earlier tree's run was stopped in its floorplan, the clock-tree hold repair at 70 ps reached the buffer limit with 4,909 endpoints below the margin and the worst -87.9 ps on a mask log output, and with 20 ps the setup repair in global routing stood at -103.7 ps on the output `ak_mask_gnt[15]` after about an hour, with a clock latency of 774.4 ps, when the run was stopped to leave the machine to the CI run). Hold is repaired to 20 ps in every unit but `ak_sto`, which keeps the 70 ps of `syn/config.mk`, because at 70 ps the repair reached the flow's buffer limit in five units although their worst hold slack was near zero or positive. The fast-corner hold misses of `ak_zrd`, `ak_xlt` and `ak_wr` and the input setup miss of `ak_sto` are all on port paths, and they come from how the port delays are set: each unit's ports are timed against a virtual clock late by the unit's own clock latency, measured at the slow corner after clock-tree synthesis from placement-stage wire estimates and kept for both corners. That figure (717.8 ps on the store against 511.9 ps measured after routing in an earlier run) is too large at the fast corner, where the tree is faster, so every output is held longer than it needs, and every input loses about as much setup. Measuring the latency after routing, per corner, would change every unit's stamp and is not built. The machine (8 cores, 23 GB and a 24 GB swap file) held about three detailed routings at once, and `ak_sto`'s first run of this tree was killed by the kernel for memory. The release is not marked: these units miss their layout, the netlist has not passed a top-level test (Netlist checks), and the mask's ECC counts differ from the interface reference (Mask). |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (600,873 cells, 62 macros, stamp 94c7c868803b85fc) passed `netlist_xreset` (292 s) and `netlist_tmr` (270 s) in Icarus. The reference-model run now uses a Verilator build of the netlist, because Icarus ran it at about 0.3 cycle per second. That build was run on the RTL (it passed, and failed with a zone data bit flipped) and on an `ak_csr` netlist. By the memory of those builds its verilation of the block needs about 16 GB. It was started on this tree's block netlist beside the layouts and stopped after 35 minutes of verilation, most of its memory swapped out, so it has not run. So `netlist_model` has never passed on a block netlist, and the requirement that the synthesized netlist pass one top-level test is not met. Verilator is two-state, so that run cannot see an unknown control output, which `netlist_xreset` checks. |
-| Synthesis figures | The block synthesis figures in the results table come from this tree's RTL (stamp 94c7c868803b85fc). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. The unit budgets changed this session (unit plan, Layout), so every earlier layout is stale. With the new budgets `ak_com` and `ak_csr` pass on this tree (Unit layouts). `ak_xlt` and `ak_l1` were killed by the kernel for memory in detailed routing beside the test builds, one attempt each, and `ak_l1` had setup -30.7 ps at the slow corner after global routing. `ak_wr`, `ak_mrg`, `ak_zrd`, `ak_sto`, `ak_link` and `ak_mon` have not been laid out with these budgets. Synthesis under them (`make synth SYNTH_TOP=<unit>` at the layout sizes, slow corner, before placement) passes every through path, and every port path but two register-path misses: `ak_wr` from `ak_fl_rvalid[2]` to `u_free/free_total_q[12]` (-169.0 ps, 26 levels) and from `ak_cfg_scrub_interval[12]` to `u_cache/close_cn_q[11]` (-0.5 ps), and `ak_mon` in `u_hmap` (-27.7 ps, 90 endpoints). Earlier runs with the old budgets: `ak_sto` stopped in clock-tree synthesis at the buffer limit (setup -368.4 ps on the request-to-grant paths, before their thirds), `ak_link` failed only on its two through paths (before their shares), and `ak_mrg` reached detailed routing with setup -18.6 ps after global routing. Removal is negative before placement in every unit (-78 to -93 ps, unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The machine held one detailed routing of about 35,000 cells beside the test builds. The release is not marked: units miss or lack their layout, the block has not been synthesized on this tree, and the mask's ECC counts differ from the interface reference (Mask). |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block was not synthesized on this tree, so no netlist check ran on it. An earlier tree's block netlist (600,873 cells, stamp 94c7c868803b85fc) passed `netlist_xreset` and `netlist_tmr` in Icarus, and `netlist_model` (Verilator, about 16 GB to verilate) has never passed on a block netlist, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on a full-size `ak_csr` netlist with the per-unit reset copies. |
+| Synthesis figures | The block synthesis figures in the results table come from an earlier tree (stamp 94c7c868803b85fc) and the earlier budgets. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. Every unit testbench but the store harness's now draws from per-source generators (test plan, Random stimulus). The harness testbench was converted too, but its new stimulus no longer filled the writer's late set, so the harness build's `c_late_full` went unhit and the local CI run failed its coverage check. The conversion was taken back, and the seven harness tests, run again on the shared `$urandom` stream, pass, with `harness_stall` filling the late set 37 times. `wr_late_full` fills the late set of the writer's own testbench on purpose. and the two checkers that make a free choice (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) draw from a checker LFSR seeded from the test seed and restarted at reset. The top-level limit cases still drew from `$urandom` through the package's free `draw` and now use the test's generator. The package keeps its free `draw`, `chance`, `uniform` and `poisson`, which no file calls. The new stimulus changed `harness_full`'s figures (store harness guide) and made `lrx_overflow` reach its merged token only by chance, so that test now fills the FIFO until a token is pending. The mutants were run again on the new stimulus (Mutants, below). |
-| CI time | The processor-time target of 7,200 s was missed after two attempts on the previous tree (12,690 s). This tree's cold-cache run took 6,460 s with the default `JOBS` (results table), mostly because `l1_restart` is now proved in about 190 s instead of reaching its 1,500 s time-out, so the target is met in that run. On 2 cores it needs at least 3,230 s of wall time by its processor time. On a loaded machine the proofs may still reach their time-out, as four did in an earlier run beside six layouts. |
+| CI time | This tree's cold-cache run took 6,237 s of processor time (results table), under the 7,200 s target, so on 2 cores it needs at least 3,118 s of wall time. On a loaded machine the proofs may still reach their time-out. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings), `e2e_recovery_sva` (8,000 crossings), `top_starve_banks_sva` and `top_lag_records_sva`. Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. In `top_starve_default` a handed-over chain was back in a free list 3 to 6 cycles before the trailer of its event was transferred (crossings 61, 82 and 142), which the interface reference (Expiry) allows once the event's last record has been read. The handed-over check enforces the upper bound after the trailer. `top_starve_banks` counts starved requests from the testbench's probes of the store requesters, because the ports do not show the banks, and it does not check the order among starved requests refused in the same cycle. `top_lag_records` compares loosely: the model leaves the crossings around the zone stall undecided, so the test checks that the records seen are a subset of the model's and that every missing one is flagged, and only the first crossings of the catch-up carry records, because a link FIFO cannot hold frames for 1,000 crossings. Its checks add allowances that the reference does not give (2 cycles from strobe to due edge, 2 cycles for the `STORE_USED` read, 4 crossings of descriptors between writer and zone reader). `ak_l1_sva` now numbers accepts from the accept port alone, where it took the expected number from the trigger unit's own stage-2 register, and on a copy of the RTL whose numbering ignored the restart it fired in three tests where the earlier checker stayed silent. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
@@ -191,6 +188,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
 | Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). The test stops the strobe during the catch-up, because at period 8 the reference's gap bound is longer than the period, so a catch-up with the strobe running is not checked, and the end-marker bound is checked for the first 23 crossings after the strobe resumes. Past 65,535 crossings of lag the merger drops ticks and the writer can stop until a reset (interface reference, Writer lag); whether a resync also brings it back is not tested. The expiry engine's age is exact to 131,071 crossings. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. A cluster held in a link queue through a stall of more than 4,096 crossings keeps its 12-bit crossing number, which then names a newer crossing. In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
 | Checkers | The four checkers that fired on input that the interface reference allows now follow it (`top_chk_rx_disable_sva`, `top_chk_scrub_lower_sva`, `top_chk_starve_max_sva`, `top_chk_starve_change_sva`, each failing on the old checker), and each still fired on a fault planted in a scratch copy of the RTL. Not every handshake checker has been read against the flushes of a resync. |
+| Front end | The mask port sends requests against 4 credits into 4-entry queues per link, and a request that finds its queue empty is offered to its bank in the cycle it arrives, so a read on a free bank is answered as before (`front_mon_mask`). That offer is a path from the clusterizer's request registers into the bank arbiters of `ak_mon`, checked only at synthesis so far. The mask part grew to about 19,900 cells for the sixteen queues. The mask columns of the top-level stall report (`ak_e2e_stall.sv`) count request and credit in one cycle and no longer mean anything; the report only prints. `tb_ak_mon_mask` keeps one read outstanding per port, so several credits in use are exercised only by the load and chain tests. `make front-port-paths` treats memories as breaks in a path. The parser sets the quiet bit of a rejected marker's frame end only when its marker queue is empty, which holds if a rejected marker in adopt mode never queues items (by reading, not tested). |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
 | Chance sync match | The sync pattern appearing across two data words costs a frame and is flagged. |
 | Corrected mask word on a removed hit | A hit that the mask removes leaves no cluster, so a corrected error in its mask word flags no crossing. The read is counted and logged. |
