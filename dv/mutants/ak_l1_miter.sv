@@ -270,12 +270,14 @@ module ak_l1_miter (
                            gold.u_reader.pos_prev_q, gold.u_reader.pos_tail_q,
                            gold.u_reader.pos_need_link_q, gold.u_reader.pos_slot_q,
                            gold.u_reader.pos_last_slot_q, gold.u_reader.pos_rem_q,
-                           gold.u_reader.pos_rem_one_q, gold.u_reader.pos_rem_many_q}
+                           gold.u_reader.rem_step_q, gold.u_reader.pos_rem_one_q,
+                           gold.u_reader.pos_rem_many_q}
                           == {gate.u_reader.pos_valid_q, gate.u_reader.pos_page_q,
                               gate.u_reader.pos_prev_q, gate.u_reader.pos_tail_q,
                               gate.u_reader.pos_need_link_q, gate.u_reader.pos_slot_q,
                               gate.u_reader.pos_last_slot_q, gate.u_reader.pos_rem_q,
-                              gate.u_reader.pos_rem_one_q, gate.u_reader.pos_rem_many_q});
+                              gate.u_reader.rem_step_q, gate.u_reader.pos_rem_one_q,
+                              gate.u_reader.pos_rem_many_q});
     a_reader_issue: assert ({gold.u_reader.issue_valid_q, gold.u_reader.issue_link_q,
                              gold.u_reader.issue_bank_q, gold.u_reader.issue_addr_q,
                              gold.u_reader.link_valid_q, gold.u_reader.link_page_q,

@@ -197,6 +197,7 @@ module ak_l1_reader (
   reg [AK_SLOT_W-1:0] pos_slot_q;
   reg [AK_SLOT_W-1:0] pos_last_slot_q;
   reg [AK_COUNT_W-1:0] pos_rem_q;
+  reg rem_step_q;
   reg pos_rem_one_q;
   reg pos_rem_many_q;
 
@@ -330,6 +331,12 @@ module ak_l1_reader (
   wire [PAGE_W-1:0] page = pos_need_link_q ? link_page : pos_page_q;
   wire create_link = !pos_tail_q && pos_slot_q == SLOT_FIRST && pos_rem_many_q;
 
+  // Count each read off the remaining count in the cycle after its creation
+  // The grant reaches create late in the cycle, and synthesis put create at the head of the
+  // borrow chain of a decrement made in the same cycle.
+  wire rem_step = create && !pos_rem_one_q;
+  wire [AK_COUNT_W-1:0] rem_now = pos_rem_q - {{(AK_COUNT_W - 1) {1'b0}}, rem_step_q};
+
   // Step the event
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -405,7 +412,6 @@ module ak_l1_reader (
       pos_need_link_q <= 1'b0;
       pos_slot_q <= SLOT_FIRST;
       pos_last_slot_q <= SLOT_FIRST;
-      pos_rem_q <= {AK_COUNT_W{1'b0}};
       pos_rem_one_q <= 1'b0;
       pos_rem_many_q <= 1'b0;
     end else if (start && plan_walk) begin
@@ -416,7 +422,6 @@ module ak_l1_reader (
       pos_need_link_q <= 1'b0;
       pos_slot_q <= SLOT_FIRST;
       pos_last_slot_q <= plan_count[AK_SLOT_W-1:0] - 1'b1;
-      pos_rem_q <= plan_count;
       pos_rem_one_q <= plan_count == 1;
       pos_rem_many_q <= plan_count > 4;
     end else if (cut) begin
@@ -425,9 +430,8 @@ module ak_l1_reader (
       if (pos_rem_one_q) begin
         pos_valid_q <= 1'b0;
       end else begin
-        pos_rem_q <= pos_rem_q - 1'b1;
-        pos_rem_one_q <= pos_rem_q == 2;
-        pos_rem_many_q <= pos_rem_q > 5;
+        pos_rem_one_q  <= rem_now == 2;
+        pos_rem_many_q <= rem_now > 5;
         if (page_done) begin
           pos_slot_q <= SLOT_FIRST;
           pos_last_slot_q <= SLOT_LAST;
@@ -440,6 +444,18 @@ module ak_l1_reader (
           pos_need_link_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // Step the remaining count
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      pos_rem_q  <= {AK_COUNT_W{1'b0}};
+      rem_step_q <= 1'b0;
+    end else begin
+      rem_step_q <= rem_step;
+      if (start && plan_walk) pos_rem_q <= plan_count;
+      else pos_rem_q <= rem_now;
     end
   end
 
@@ -466,12 +482,16 @@ module ak_l1_reader (
       link_valid_q <= 1'b0;
       link_page_q  <= {PAGE_W{1'b0}};
       link_bad_q   <= 1'b0;
-    end else if (start || ((create || cut) && pos_need_link_q)) begin
-      link_valid_q <= 1'b0;
-    end else if (link_arrive) begin
-      link_valid_q <= 1'b1;
-      link_page_q  <= ret_data[AK_REC_LINK_LSB+:PAGE_W];
-      link_bad_q   <= ret_unc;
+    end else begin
+      if (start || ((create || cut) && pos_need_link_q)) link_valid_q <= 1'b0;
+      else if (link_arrive) link_valid_q <= 1'b1;
+
+      // Load every returning link, even one used at once, to keep the grant off these registers.
+      // They are read only while link_valid_q is set.
+      if (link_arrive) begin
+        link_page_q <= ret_data[AK_REC_LINK_LSB+:PAGE_W];
+        link_bad_q  <= ret_unc;
+      end
     end
   end
 
