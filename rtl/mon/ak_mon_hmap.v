@@ -89,7 +89,7 @@ module ak_mon_hmap (
   output reg [LOG_W-1:0] ak_hmap_log;
 
   reg idle_q;
-  reg [15:0] period_q;
+  reg [15:0] tick_q;
 
   reg upd_valid_s1;
   reg upd_buf_s1;
@@ -113,21 +113,23 @@ module ak_mon_hmap (
   wire active_buf = !idle_q;
 
   // Swap at the end of the period
+  // Number the strobes of a period from one, so that MON_PERIOD, which arrives late from the
+  // register file, meets a comparator and no subtractor.
   wire period_on = (ak_cfg_mon_period != 16'd0);
-  wire swap = ak_strobe && period_on && (period_q >= ak_cfg_mon_period - PERIOD_ONE);
+  wire swap = ak_strobe && period_on && (tick_q >= ak_cfg_mon_period);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       idle_q <= 1'b0;
-      period_q <= 16'd0;
+      tick_q <= PERIOD_ONE;
       ak_hmap_swap_evt <= 1'b0;
     end else begin
       ak_hmap_swap_evt <= swap;
       if (swap) begin
-        idle_q   <= !idle_q;
-        period_q <= 16'd0;
+        idle_q <= !idle_q;
+        tick_q <= PERIOD_ONE;
       end else if (ak_strobe && period_on) begin
-        period_q <= period_q + PERIOD_ONE;
+        tick_q <= tick_q + PERIOD_ONE;
       end
     end
   end
