@@ -211,6 +211,13 @@ module ak_wr_desc (
   wire direct_write = port_close || port_sweep || (grant_l1 && ak_l1_dt_we);
   wire port_idle = !pipe_busy;
 
+  // Address a direct write apart from the read grants
+  // The pipeline compares it with the reads in flight for the close room, so it must not wait
+  // for the arbiter and the scrub interval. It equals the RAM address whenever a direct write
+  // is made.
+  wire [CID_W-1:0] write_addr = close_wr ? ak_close_cn[CID_W-1:0] :
+      (sweep_q ? sweep_idx_q : ak_l1_dt_idx);
+
   ak_rr_arb #(
       .N(PICKS)
   ) u_arb (
@@ -304,7 +311,7 @@ module ak_wr_desc (
       .ak_issue_addr(ram_addr),
       .ak_issue_cn(issue_cn),
       .ak_write_valid(direct_write),
-      .ak_write_addr(ram_addr),
+      .ak_write_addr(write_addr),
       .ak_raw(ram_raw),
       .ak_wb_valid(wb_valid),
       .ak_wb_addr(wb_addr),

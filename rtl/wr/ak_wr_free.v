@@ -392,43 +392,46 @@ module ak_wr_free (
   wire [LISTS-1:0] list_retire = list_ret & list_ret_unc;
 
   // Count each list's pages, merging a splice and a pop return of one cycle
-  // The splice settles last, so it only selects between two sums.
-  reg [ LISTS-1:0] list_splice;
-  reg [USED_W-1:0] list_count_kept[0:LISTS-1];
-  reg [USED_W-1:0] list_count_grown[0:LISTS-1];
+  // Every sum comes from the registered count and the chain, and the return, which arrives late
+  // from the store, only selects among them.
+  reg [LISTS-1:0] list_splice;
+  reg [USED_W-1:0] list_count_less[0:LISTS-1];
+  reg [USED_W-1:0] list_grown_kept[0:LISTS-1];
+  reg [USED_W-1:0] list_grown_less[0:LISTS-1];
   reg [USED_W-1:0] list_count_next[0:LISTS-1];
+  reg [USED_W-1:0] list_retire_pages[0:LISTS-1];
   always @(*) begin
     for (j = 0; j < LISTS; j = j + 1) begin
       list_splice[j] = splice_fire && splice_list == j[LIST_W-1:0];
-      list_count_kept[j] = count_q[j] - {{(USED_W - 1) {1'b0}}, list_ret[j]};
-      list_count_grown[j] = list_count_kept[j] + chain_pages;
-      list_count_next[j] = list_splice[j] ? list_count_grown[j] : list_count_kept[j];
-    end
-  end
+      list_count_less[j] = count_q[j] - 1'b1;
+      list_grown_kept[j] = count_q[j] + chain_pages;
+      list_grown_less[j] = list_count_less[j] + chain_pages;
+      if (list_splice[j])
+        list_count_next[j] = list_ret[j] ? list_grown_less[j] : list_grown_kept[j];
+      else list_count_next[j] = list_ret[j] ? list_count_less[j] : count_q[j];
 
-  // Pages that retiring lists keep, less the page that each return moves into the buffer
-  reg [USED_W-1:0] retire_pages[0:LISTS-1];
-  always @(*) begin
-    for (j = 0; j < LISTS; j = j + 1) begin
-      retire_pages[j] = list_retire[j] ? count_q[j] - 1'b1 : {USED_W{1'b0}};
+      // Pages that a retiring list keeps, less the page that its return moves into the buffer
+      // A chain spliced onto a list that retires in the same cycle is retired with the list.
+      if (!list_retire[j]) list_retire_pages[j] = {USED_W{1'b0}};
+      else if (list_splice[j]) list_retire_pages[j] = list_grown_less[j];
+      else list_retire_pages[j] = list_count_less[j];
     end
   end
-  wire [USED_W-1:0] retire_sum = (retire_pages[0] + retire_pages[1]) +
-      (retire_pages[2] + retire_pages[3]);
 
   // Count free and retired pages
-  // Everything but the chain of this cycle's free is summed first, and the free only decides
-  // whether its pages go to the free or the retired count. A chain spliced onto a list that
-  // retires in the same cycle is retired with the list.
+  // The pages of a retiring list are held one cycle and counted in the next, so that the late
+  // return meets no adder. A splice and a take count at once. A spliced chain that retires with
+  // its list counts as free for that one cycle.
+  reg [USED_W-1:0] retire_pages_q[0:LISTS-1];
+  wire [USED_W-1:0] retire_sum = (retire_pages_q[0] + retire_pages_q[1]) +
+      (retire_pages_q[2] + retire_pages_q[3]);
   wire rebuild_start = rebuild_pend_q && !(|popping_q) && !(|req_q) && !sweep_q;
   wire [USED_W-1:0] free_base = free_total_q - {{(USED_W - 1) {1'b0}}, take_fire} - retire_sum;
   wire [USED_W-1:0] retired_base = ak_retired + retire_sum;
-  wire free_gains = splice_fire && !list_retire[splice_list];
-  wire retired_gains = retire_fire || (splice_fire && list_retire[splice_list]);
   wire [USED_W-1:0] free_next = rebuild_start ? ALL_PAGES :
-      free_base + (free_gains ? chain_pages : {USED_W{1'b0}});
+      free_base + (splice_fire ? chain_pages : {USED_W{1'b0}});
   wire [USED_W-1:0] retired_next = rebuild_start ? {USED_W{1'b0}} :
-      retired_base + (retired_gains ? chain_pages : {USED_W{1'b0}});
+      retired_base + (retire_fire ? chain_pages : {USED_W{1'b0}});
 
   // Offer one pending entry, retired chains after the lists
   reg log_sel_chain;
@@ -547,6 +550,7 @@ module ak_wr_free (
       rebuild_seen_q <= 1'b0;
       sweep_done_q <= {AK_BANKS{1'b0}};
       free_total_q <= ALL_PAGES;
+      for (j = 0; j < LISTS; j = j + 1) retire_pages_q[j] <= {USED_W{1'b0}};
       peak_q <= {USED_W{1'b0}};
       ak_retired <= {USED_W{1'b0}};
       ak_rebuild_done <= 1'b0;
@@ -699,6 +703,7 @@ module ak_wr_free (
       buf_low_q <= buf_count < FREE_LOW;
       free_total_q <= free_next;
       ak_retired <= retired_next;
+      for (j = 0; j < LISTS; j = j + 1) retire_pages_q[j] <= list_retire_pages[j];
       ak_ecc_corr <= list_ret & list_ret_corr;
       ak_ecc_unc <= list_ret & list_ret_unc;
       ak_irq_retired <= retire_fire || (|list_retire);
