@@ -1130,7 +1130,7 @@ module tb_wr;
                int'(d[AK_DESC_HEAD_LSB+:12]), where);
   endtask
 
-  task automatic check_ownership();
+  task automatic check_ownership(bit counts);
     int total;
     total = 0;
     foreach (seen_page[p]) seen_page[p] = 0;
@@ -1169,6 +1169,7 @@ module tb_wr;
     foreach (unknown_chains[i]) mark_desc(unknown_chains[i].desc, "chain of an uncorrectable descriptor");
 
     foreach (seen_page[p]) total += seen_page[p];
+    if (!counts) return;
     if (total + int'(store_retired) != PAGES)
       tb_fail($sformatf("%0d pages owned and %0d retired, expected %0d", total, store_retired,
                         PAGES));
@@ -1213,6 +1214,13 @@ module tb_wr;
   int free_wait_longest = 0;
   int free_wait_marks = 0;
   int free_wait_steals = 0;
+
+  // Lists that retire, whose pages reach RETIRED and STORE_USED one cycle after the return
+  logic [3:0] live_seen = '0;
+  logic [12:0] retired_seen = '0;
+  bit quarantine_seen = 1'b0;
+  bit counts_due = 1'b0;
+  int retire_timing_checks = 0;
   event sampled;
 
   always begin
@@ -1420,6 +1428,7 @@ module tb_wr;
   endtask
 
   task automatic sample();
+    bit list_fell;
     cycle++;
     if (cycle > WATCHDOG) tb_fail("watchdog expired");
     com_taken = com_valid && com_ready;
@@ -1441,8 +1450,26 @@ module tb_wr;
     if (spread_on && dut.s2_store && spread_records.size() < 16)
       spread_records.push_back(int'(dut.s2_bank));
 
+    // Check that a list retired at the last edge is not counted yet, then compare the counters
+    // with the ownership in the next cycle
+    list_fell = dut.u_free.ak_ready && |(live_seen & ~v_live);
+    if (list_fell && !quarantine_seen) begin
+      if (store_retired != retired_seen)
+        tb_fail($sformatf("RETIRED %0d already counts the list retired at the last edge, %0d before",
+                          store_retired, retired_seen));
+      retire_timing_checks++;
+    end
+    if (counts_due && dut.u_free.ak_ready && store_retired == retired_seen)
+      tb_fail($sformatf("RETIRED %0d, still without the list retired one cycle earlier",
+                        store_retired));
+
     // Ownership, once the lists exist, before this cycle's handshakes
-    if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0)) check_ownership();
+    if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0 || counts_due))
+      check_ownership(!list_fell);
+    counts_due = list_fell;
+    live_seen = v_live;
+    retired_seen = store_retired;
+    quarantine_seen = free_taken && free_quarantine;
     check_turns();
 
     if (com_taken) model_beat(beats[0]);
@@ -1761,7 +1788,7 @@ module tb_wr;
   task automatic finish_checks(string label);
     check_counts(label);
     check_table(label);
-    check_ownership();
+    check_ownership(!counts_due);
   endtask
 
   // Steady traffic with early closes, busy banks and frees
@@ -2078,6 +2105,8 @@ module tb_wr;
     if (store_retired == 0) tb_fail("RETIRED is zero");
     if (p_retired_irq != 1) tb_fail($sformatf("%0d retired interrupts", p_retired_irq));
     if (n_retire_logs != 1) tb_fail($sformatf("%0d retired log entries", n_retire_logs));
+    if (retire_timing_checks != 1)
+      tb_fail($sformatf("%0d retirements timed, expected 1", retire_timing_checks));
     $display("[tb_wr] upset: %0d pages retired", store_retired);
     check_ecc_together("upset");
     finish_checks("upset");
@@ -2233,6 +2262,8 @@ module tb_wr;
     if (dut.u_free.live_q[1]) tb_fail("list 1 not retired");
     if (store_retired == 0) tb_fail("RETIRED is zero");
     if (p_retired_irq != 1) tb_fail($sformatf("%0d retired interrupts", p_retired_irq));
+    if (retire_timing_checks != 1)
+      tb_fail($sformatf("%0d retirements timed, expected 1", retire_timing_checks));
     $display("[tb_wr] upset_traffic: %0d pages retired", store_retired);
     finish_checks("upset_traffic");
   endtask
@@ -2512,7 +2543,7 @@ module tb_wr;
     if (!at_once) begin
       repeat (10) step();
       own_on = 1'b1;
-      check_ownership();
+      check_ownership(!counts_due);
       if (store_used != 0 || store_retired != 0)
         tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
       gen_on = 1'b0;
@@ -2588,7 +2619,7 @@ module tb_wr;
     repeat (2) step();
     $display("[tb_wr] resync: crossings up to %0d closed after the restart", old_k);
     own_on = 1'b1;
-    check_ownership();
+    check_ownership(!counts_due);
     if (store_used != 0 || store_retired != 0)
       tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
     check_counts("resync first era");
