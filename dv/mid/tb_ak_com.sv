@@ -255,18 +255,7 @@ module tb_ak_com;
     return count;
   endfunction
 
-  // Tick and progress beats of the strobes, without a cluster
-  function automatic beat_t strobe_beat(input logic [AK_CN_W-1:0] crossing, input bit progress);
-    beat_t beat;
-    beat = '0;
-    beat.tick_valid = !progress;
-    beat.tick_cn = crossing;
-    beat.tick_mask = AK_LINKS'(test_random.next());
-    beat.tick_restart = beat.tick_cn[0] ^ beat.tick_mask[0];
-    beat.prog_valid = progress;
-    beat.prog_cn = crossing - 1'b1;
-    return beat;
-  endfunction
+  `include "dv/mid/ak_mid_strobe.svh"
 
   // Drive, collect and compare
   always @(posedge ak_clk) begin

@@ -1030,18 +1030,7 @@ module tb_ak_xlt;
              busy_hold_cycles);
   endtask
 
-  // Tick and progress beats of the strobes, without a cluster
-  function automatic beat_t strobe_beat(input logic [AK_CN_W-1:0] crossing, input bit progress);
-    beat_t beat;
-    beat = '0;
-    beat.tick_valid = !progress;
-    beat.tick_cn = crossing;
-    beat.tick_mask = AK_LINKS'(test_random.next());
-    beat.tick_restart = beat.tick_cn[0] ^ beat.tick_mask[0];
-    beat.prog_valid = progress;
-    beat.prog_cn = crossing - 1'b1;
-    return beat;
-  endfunction
+  `include "dv/mid/ak_mid_strobe.svh"
 
   // Strobes at periods 8 to 11 go on under the hold with every output ready
   task automatic test_idle_strobes();
