@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams                        # noqa: E402
 from ak_e2e_trig_check import F_CORR, F_UNC, kind, readout_bound, starve_limit   # noqa: E402
+from ak_e2e_verdict import Checks, verdict                                       # noqa: E402
 
 LAG_BUSY = 992
 LAG_LIMIT = 1984
@@ -26,7 +27,7 @@ def report(text):
     print(f"[bus] {text}", flush=True)
 
 
-class Run:
+class Run(Checks):
     def __init__(self, folder):
         with open(os.path.join(folder, "expected.json")) as source:
             self.expected = json.load(source)
@@ -59,14 +60,7 @@ class Run:
                 self.events.append((current[0][0], current[0][1], [b for _, b in current[1:-1]], current[-1][1],
                                     current[-1][0]))
                 current = []
-        self.errors = []
-
-    def fail(self, text):
-        self.errors.append(text)
-        report(f"FAIL: {text}")
-
-    def marker(self, name):
-        return [int(fields[0]) for fields in self.notes["P"] if " ".join(fields[1:]).startswith(name)]
+        super().__init__(report)
 
     def strobes_between(self, first, last):
         return sum(1 for cycle in self.strobes if first < cycle <= last)
@@ -256,11 +250,7 @@ def main():
                       [(int(c), int(v)) for c, v in run.notes["R"]],
                       lambda index, event: kind(event) == "resync" or (event[3] >> 32) & (F_CORR | F_UNC),
                       run.fail)
-    if run.errors:
-        print(f"TEST FAILED: {len(run.errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(run.errors, report)
 
 
 if __name__ == "__main__":

@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from ak_compare import Compare, read_streams   # noqa: E402
 from ak_e2e_front_check import front_checks      # noqa: E402
+from ak_e2e_verdict import verdict               # noqa: E402
 
 F_RECEIVER = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 4)
 F_INCOMPLETE, F_LATE, F_FULL = 1 << 5, 1 << 6, 1 << 7
@@ -406,13 +407,7 @@ def main():
     if args.front:
         errors += front_checks(args.folder, expected, readout, flagged, report)
 
-    for error in errors[:20]:
-        report(f"FAIL: {error}")
-    if errors:
-        print(f"TEST FAILED: {len(errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(errors, report, 20)
 
 
 if __name__ == "__main__":

@@ -9,6 +9,7 @@ from collections import Counter, defaultdict
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 
+from ak_e2e_verdict import Checks, verdict   # noqa: E402
 from ak_model import translate_record   # noqa: E402
 
 CAUSE_CORRECTED, CAUSE_UNCORRECTABLE, CAUSE_RETIRED = 8, 9, 16
@@ -38,14 +39,14 @@ def report(text):
     print(f"[ecc] {text}", flush=True)
 
 
-class Run:
+class Run(Checks):
     def __init__(self, folder):
         self.upsets, self.entries, self.words, self.drops, self.tails = [], [], defaultdict(list), [], {}
         self.chains = []
         self.plants, self.late_drops, self.late_words = defaultdict(list), [], []
         self.values, self.phases, self.heads = {}, {}, defaultdict(dict)
         self.retire_expected = None
-        self.errors = []
+        super().__init__(report)
         path = os.path.join(folder, "ecc.log")
         if not os.path.exists(path):
             self.fail(f"{path} missing")
@@ -94,10 +95,6 @@ class Run:
                                             "original": int(fields[5], 16), "word": int(fields[6], 16)})
                 else:
                     self.fail(f"unknown line in ecc.log: {line.strip()}")
-
-    def fail(self, text):
-        self.errors.append(text)
-        report(f"FAIL: {text}")
 
     def value(self, name):
         if name not in self.values:
@@ -538,11 +535,7 @@ def main():
         run.fail(f"unknown case {args.case}")
     if not run.upsets and not run.plants:
         run.fail("no upset placed")
-    if run.errors:
-        print(f"TEST FAILED: {len(run.errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(run.errors, report)
 
 
 if __name__ == "__main__":

@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from ak_compare import read_streams          # noqa: E402
 from ak_e2e_check import align               # noqa: E402
 from ak_e2e_trig_check import kind, read_notes, readout_bound, split_events  # noqa: E402
+from ak_e2e_verdict import Checks, verdict                                   # noqa: E402
 
 QUEUE = 32
 ANSWERED = 1023
@@ -26,7 +27,7 @@ def report(text):
     print(f"[limit] {text}", flush=True)
 
 
-class Run:
+class Run(Checks):
     def __init__(self, folder):
         with open(os.path.join(folder, "expected.json")) as source:
             self.expected = json.load(source)
@@ -43,14 +44,7 @@ class Run:
                     self.writes.append((int(fields[1]), int(fields[2], 16), int(fields[3], 16), int(fields[5])))
         self.notes, self.values = read_notes(os.path.join(folder, "limit.log"))
         self.events = split_events(readout)
-        self.errors = []
-
-    def fail(self, text):
-        self.errors.append(text)
-        report(f"FAIL: {text}")
-
-    def marker(self, name):
-        return [int(fields[0]) for fields in self.notes["P"] if fields[1] == name]
+        super().__init__(report)
 
     def value(self, name):
         if name not in self.values:
@@ -242,11 +236,7 @@ def main():
     run = Run(args.folder)
     report(f"{args.case}: {len(run.accepts)} accepts, {len(run.events)} events")
     CASES[args.case](run, args)
-    if run.errors:
-        print(f"TEST FAILED: {len(run.errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(run.errors, report)
 
 
 if __name__ == "__main__":

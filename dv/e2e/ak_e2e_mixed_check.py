@@ -14,6 +14,7 @@ from ak_compare import read_streams            # noqa: E402
 from ak_e2e_check import align                 # noqa: E402
 from ak_e2e_front_check import bounded, counters  # noqa: E402
 from ak_e2e_trig_check import check_desc_table  # noqa: E402
+from ak_e2e_verdict import Checks, verdict     # noqa: E402
 from ak_stim import read_log                   # noqa: E402
 
 # A stalled zone holds the walk of every zone, and the backlog drains at the rate left over by the
@@ -41,17 +42,13 @@ def report(text):
     print(f"[mixed] {text}", flush=True)
 
 
-class Run:
+class Run(Checks):
     """The parts of the trigger checker's run that its descriptor check reads."""
 
     def __init__(self, expected, notes):
         self.crossings = {entry["crossing"]: entry for entry in expected["crossings"]}
         self.notes = {"D": notes["D"]}
-        self.errors = []
-
-    def fail(self, text):
-        self.errors.append(text)
-        report(f"FAIL: {text}")
+        super().__init__(report)
 
     def tick(self, absolute):
         entry = self.crossings.get(absolute)
@@ -247,17 +244,6 @@ def errlog_after_clear(expected, notes):
     return errors
 
 
-def verdict(errors, report):
-    """Report the first failures and return the exit code of the check."""
-    for error in errors[:20]:
-        report(f"FAIL: {error}")
-    if errors:
-        print(f"TEST FAILED: {len(errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -285,7 +271,7 @@ def main():
     if args.clears:
         errors = counters_since_clear(args.folder, expected, readout, notes)
         errors += errlog_after_clear(expected, notes)
-        return verdict(errors, report)
+        return verdict(errors, report, 20)
 
     if args.counters_only:
         errors = counters(notes, args.folder, expected, readout, report)
@@ -295,7 +281,7 @@ def main():
         report(f"{len(notes['DISABLE'])} disables and {len(notes['ENABLE'])} enables inside frames")
         if not notes["DISABLE"]:
             errors.append("no link disabled")
-        return verdict(errors, report)
+        return verdict(errors, report, 20)
 
     errors = stimulus(args.folder, notes)
     errors += on_time(args, expected, zones, notes)
@@ -305,7 +291,7 @@ def main():
     check_desc_table(run, args)
     errors += run.errors
 
-    return verdict(errors, report)
+    return verdict(errors, report, 20)
 
 
 if __name__ == "__main__":

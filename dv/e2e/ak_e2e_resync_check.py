@@ -9,6 +9,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 
 from ak_compare import Compare, read_streams      # noqa: E402
+from ak_e2e_verdict import verdict                  # noqa: E402
 from ak_resync import resync_markers, resync_spans  # noqa: E402
 from ak_stim import RESYNC_MAX, read_log            # noqa: E402
 
@@ -147,13 +148,7 @@ def main():
             report(f"zone {zone}: {len(stray[zone])} end markers match no expected crossing, first crossing id "
                    f"{cid} at cycle {cycle}")
 
-    for error in errors[:20]:
-        report(f"FAIL: {error}")
-    if errors:
-        print(f"TEST FAILED: {len(errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(errors, report, 20)
 
 
 if __name__ == "__main__":

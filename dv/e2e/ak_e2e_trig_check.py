@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams        # noqa: E402
 from ak_e2e_check import align             # noqa: E402
+from ak_e2e_verdict import Checks, verdict  # noqa: E402
 
 F_LATE, F_FULL, F_CORR, F_UNC = 1 << 6, 1 << 7, 1 << 8, 1 << 9
 F_OVERFLOW, F_EXPIRED, F_RESYNC = 1 << 10, 1 << 11, 1 << 12
@@ -72,7 +73,7 @@ def split_events(readout):
     return events
 
 
-class Run:
+class Run(Checks):
     def __init__(self, args):
         folder = args.folder
         with open(os.path.join(folder, "expected.json")) as source:
@@ -97,18 +98,11 @@ class Run:
         self.notes, self.values = read_notes(os.path.join(folder, "trig.log"))
         self.events = split_events(readout)
         self.crossings = {entry["crossing"]: entry for entry in self.expected["crossings"]}
-        self.errors = []
-
-    def fail(self, text):
-        self.errors.append(text)
-        report(f"FAIL: {text}")
+        super().__init__(report)
 
     def tick(self, absolute):
         entry = self.crossings.get(absolute)
         return None if entry is None else entry["tick"]
-
-    def marker(self, name):
-        return [int(fields[0]) for fields in self.notes["P"] if fields[1] == name]
 
     def store_samples(self):
         high = self.expected["counters"].get("store_peak_hi", 0)
@@ -1124,11 +1118,7 @@ def main():
                       [(int(c), int(v)) for c, v in run.notes["R"]],
                       lambda index, event: kind(event) == "resync" or resync is None or event[4] >= resync,
                       run.fail)
-    if run.errors:
-        print(f"TEST FAILED: {len(run.errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(run.errors, report)
 
 
 if __name__ == "__main__":

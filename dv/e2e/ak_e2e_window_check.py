@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams, zone_members          # noqa: E402
 from ak_e2e_trig_check import kind, split_events, starve_limit   # noqa: E402
+from ak_e2e_verdict import verdict                               # noqa: E402
 
 F_INCOMPLETE = 1 << 5
 CATCH_UP_FIXED = 56
@@ -340,11 +341,7 @@ def main():
     report(f"{args.case}: {len(run.strobes)} strobes, {len(run.groups[0])} end markers on zone 0, "
            f"{len(run.events)} events")
     CASES[args.case](run, args)
-    if run.errors:
-        print(f"TEST FAILED: {len(run.errors)} check failures")
-        return 1
-    report("all checks passed")
-    return 0
+    return verdict(run.errors, report)
 
 
 if __name__ == "__main__":
