@@ -77,10 +77,6 @@ module ak_pdc_chain_sva #(
     return many ? EVENT_FIXED + 2 + (starve + 3) * records : EVENT_FIXED + (starve + 1) * records;
   endfunction
 
-  function automatic int larger(int first, int second);
-    return first > second ? first : second;
-  endfunction
-
   // Count refusals in a row of every store request. A request counts as starved once they reach the
   // smaller of this cycle's and the last cycle's limit, so that a write of the limit never hides one.
   wire [BANKS-1:0] port_req[4];
@@ -161,17 +157,62 @@ module ak_pdc_chain_sva #(
   int unsigned bank_trailer[BANKS];
 
   // Largest limit and several starved, since the due clock's start, the command's load and the hand-over
-  int due_limit;
-  logic due_several;
-  int cmd_limit;
-  logic cmd_several;
-  int bank_limit[BANKS];
-  logic bank_several[BANKS];
+  int due_limit_now;
+  logic due_several_now;
+  int cmd_limit_now;
+  logic cmd_several_now;
+  int bank_limit_now[BANKS];
+  logic bank_several_now[BANKS];
+  wire cmd_due = commit_valid && cmd_valid;
+
+  ak_pdc_wait_sva u_due_wait (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .limit(limit),
+      .several(several),
+      .restart(commit_valid || due_idle || quiet),
+      .load(1'b0),
+      .load_limit(0),
+      .load_several(1'b0),
+      .step(1'b0),
+      .count(),
+      .limit_now(due_limit_now),
+      .several_now(due_several_now)
+  );
+
+  ak_pdc_wait_sva u_cmd_wait (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .limit(limit),
+      .several(several),
+      .restart(1'b0),
+      .load(!quiet && (cmd_due || duty_free)),
+      .load_limit(cmd_due ? due_limit_now : limit),
+      .load_several(cmd_due ? due_several_now : several),
+      .step(1'b0),
+      .count(),
+      .limit_now(cmd_limit_now),
+      .several_now(cmd_several_now)
+  );
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    ak_pdc_wait_sva u_bank_wait (
+        .ak_clk(ak_clk),
+        .ak_rst_n(ak_rst_n),
+        .limit(limit),
+        .several(several),
+        .restart(1'b0),
+        .load(!quiet && splice_fire && splice_bank == 2'(b) && free_take),
+        .load_limit(cmd_limit_now),
+        .load_several(cmd_several_now),
+        .step(1'b0),
+        .count(),
+        .limit_now(bank_limit_now[b]),
+        .several_now(bank_several_now[b])
+    );
+  end
+
   int late_bound;
-  wire [31:0] due_limit_now = larger(due_limit, limit);
-  wire due_several_now = due_several || several;
-  wire [31:0] cmd_limit_now = larger(cmd_limit, limit);
-  wire cmd_several_now = cmd_several || several;
   logic ecc_seen;
   int unsigned returns_due;
   int unsigned returns_handed;
@@ -189,17 +230,9 @@ module ak_pdc_chain_sva #(
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       due_at <= 0;
-      due_limit <= 0;
-      due_several <= 1'b0;
       cmd_from <= FROM_NONE;
-      cmd_limit <= 0;
-      cmd_several <= 1'b0;
       late_bound <= 0;
-      for (int b = 0; b < BANKS; b++) begin
-        bank_from[b] <= FROM_NONE;
-        bank_limit[b] <= 0;
-        bank_several[b] <= 1'b0;
-      end
+      for (int b = 0; b < BANKS; b++) bank_from[b] <= FROM_NONE;
       ecc_seen <= 1'b0;
       returns_due <= 0;
       returns_handed <= 0;
@@ -214,61 +247,43 @@ module ak_pdc_chain_sva #(
       if (ecc_report) ecc_seen <= 1'b1;
 
       // Restart the due clock at every pass and while nothing is due
-      due_limit <= due_limit_now;
-      due_several <= due_several_now;
-      if (commit_valid || due_idle || quiet) begin
-        due_at <= now + 1;
-        due_limit <= 0;
-        due_several <= 1'b0;
-      end
+      if (commit_valid || due_idle || quiet) due_at <= now + 1;
 
       // Load the free command
-      cmd_limit <= cmd_limit_now;
-      cmd_several <= cmd_several_now;
       if (quiet) begin
         cmd_from <= FROM_NONE;
-      end else if (commit_valid && cmd_valid) begin
+      end else if (cmd_due) begin
         cmd_from <= cmd_quar ? FROM_NONE : FROM_DUE;
         cmd_due_at <= due_at;
-        cmd_limit <= due_limit_now;
-        cmd_several <= due_several_now;
       end else if (duty_free) begin
         cmd_from <= head_quar ? FROM_NONE : FROM_TRAILER;
         cmd_trailer <= trail_pushed;
-        cmd_limit <= limit;
-        cmd_several <= several;
       end else if (free_take) begin
         cmd_from <= FROM_NONE;
       end
 
       // Hand a taken command to the bank of its splice write, and check it at the grant
       for (int b = 0; b < BANKS; b++) begin
-        int bank_limit_now;
-        bit bank_several_now;
-        bank_limit_now = larger(bank_limit[b], limit);
-        bank_several_now = bank_several[b] || several;
-        bank_limit[b] <= bank_limit_now;
-        bank_several[b] <= bank_several_now;
         if (quiet) begin
           bank_from[b] <= FROM_NONE;
         end else begin
           if (splice_grant[b] && bank_from[b] == FROM_DUE) begin
             returns_due <= returns_due + 1;
             if (now - bank_due_at[b] > worst_due) worst_due <= int'(now - bank_due_at[b]);
-            if (now - bank_due_at[b] > due_bound(bank_limit_now, bank_several_now)) begin
+            if (now - bank_due_at[b] > due_bound(bank_limit_now[b], bank_several_now[b])) begin
               late_due <= 1'b1;
               late_took <= now - bank_due_at[b];
-              late_bound <= due_bound(bank_limit_now, bank_several_now);
+              late_bound <= due_bound(bank_limit_now[b], bank_several_now[b]);
             end
           end
           if (splice_grant[b] && bank_from[b] == FROM_TRAILER) begin
             returns_handed <= returns_handed + 1;
             if (trail_sent > bank_trailer[b] || (trail_take && trail_sent == bank_trailer[b])) begin
               if (int'(since_trailer(b)) > worst_handed) worst_handed <= int'(since_trailer(b));
-              if (since_trailer(b) > handed_bound(bank_limit_now, bank_several_now)) begin
+              if (since_trailer(b) > handed_bound(bank_limit_now[b], bank_several_now[b])) begin
                 late_handed <= 1'b1;
                 late_took <= since_trailer(b);
-                late_bound <= handed_bound(bank_limit_now, bank_several_now);
+                late_bound <= handed_bound(bank_limit_now[b], bank_several_now[b]);
               end
             end
           end
@@ -277,8 +292,6 @@ module ak_pdc_chain_sva #(
             bank_from[b] <= ecc_seen ? FROM_NONE : cmd_from;
             bank_due_at[b] <= cmd_due_at;
             bank_trailer[b] <= cmd_trailer;
-            bank_limit[b] <= cmd_limit_now;
-            bank_several[b] <= cmd_several_now;
           end
         end
       end
@@ -307,17 +320,30 @@ module ak_pdc_chain_sva #(
   int unsigned event_records;
   int unsigned event_wait_max;
   int event_margin_min;
-  int event_limit;
-  logic event_several;
+  int event_limit_now;
+  logic event_several_now;
   wire beat = ak_ro_tvalid && ak_ro_tready;
   wire record_beat = beat && in_event && !ak_ro_tlast;
   wire overflow_next = reader_ovf_left != '0 || reader_state == RD_OTRAIL;
   wire wait_open = !overflow_next && reader_used == '0 && !p_valid && head_valid && head_kind == KIND_LIVE
       && !head_copied && !head_closed && reader_state == RD_IDLE && !reader_res_valid;
   wire event_pending = port_accepts > trailers + accepts_lost || ak_l1a_valid;
-  wire [31:0] event_limit_now = larger(event_limit, limit);
-  wire event_several_now = event_several || several;
   wire [31:0] event_bound_now = event_bound(event_limit_now, event_several_now, event_records);
+
+  ak_pdc_wait_sva u_event_wait (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .limit(limit),
+      .several(several),
+      .restart(trail_take || wait_open || resync),
+      .load(1'b0),
+      .load_limit(0),
+      .load_several(1'b0),
+      .step(event_pending && ak_ro_tready),
+      .count(event_wait),
+      .limit_now(event_limit_now),
+      .several_now(event_several_now)
+  );
 
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -325,36 +351,21 @@ module ak_pdc_chain_sva #(
       trailers <= 0;
       accepts_lost <= 0;
       in_event <= 1'b0;
-      event_wait <= 0;
       event_records <= 0;
       event_wait_max <= 0;
       event_margin_min <= EVENT_FIXED;
-      event_limit <= 0;
-      event_several <= 1'b0;
     end else begin
       port_accepts <= port_accepts + int'(ak_l1a_valid);
       trailers <= trailers + int'(trail_take);
       accepts_lost <= accepts_lost + int'(lost);
       if (beat) in_event <= !ak_ro_tlast;
-      event_limit <= event_limit_now;
-      event_several <= event_several_now;
       if (trail_take) begin
-        event_wait <= 0;
         event_records <= 0;
-        event_limit <= 0;
-        event_several <= 1'b0;
         if (event_wait > event_wait_max) event_wait_max <= event_wait;
         if (int'(event_bound_now) - int'(event_wait) < event_margin_min)
           event_margin_min <= int'(event_bound_now) - int'(event_wait);
-      end else begin
-        if (record_beat) event_records <= event_records + 1;
-        if (wait_open || resync) begin
-          event_wait <= 0;
-          event_limit <= 0;
-          event_several <= 1'b0;
-        end else if (event_pending && ak_ro_tready) begin
-          event_wait <= event_wait + 1;
-        end
+      end else if (record_beat) begin
+        event_records <= event_records + 1;
       end
     end
   end
@@ -368,28 +379,28 @@ module ak_pdc_chain_sva #(
   // due cycle and the passing of the crossing before it
   int unsigned pass_wait;
   int unsigned pass_wait_max;
-  int pass_limit;
-  logic pass_several;
-  wire [31:0] pass_limit_now = larger(pass_limit, limit);
-  wire pass_several_now = pass_several || several;
+  int pass_limit_now;
+  logic pass_several_now;
   wire [31:0] pass_bound_now = pass_bound(pass_limit_now, pass_several_now);
 
+  ak_pdc_wait_sva u_pass_wait (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .limit(limit),
+      .several(several),
+      .restart(commit_valid || resync || !ak_ready || due_idle),
+      .load(1'b0),
+      .load_limit(0),
+      .load_several(1'b0),
+      .step(1'b1),
+      .count(pass_wait),
+      .limit_now(pass_limit_now),
+      .several_now(pass_several_now)
+  );
+
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      pass_wait <= 0;
-      pass_wait_max <= 0;
-      pass_limit <= 0;
-      pass_several <= 1'b0;
-    end else if (commit_valid || resync || !ak_ready || due_idle) begin
-      pass_wait <= 0;
-      pass_limit <= 0;
-      pass_several <= 1'b0;
-      if (commit_valid && pass_wait + 1 > pass_wait_max) pass_wait_max <= pass_wait + 1;
-    end else begin
-      pass_wait <= pass_wait + 1;
-      pass_limit <= pass_limit_now;
-      pass_several <= pass_several_now;
-    end
+    if (!ak_rst_n) pass_wait_max <= 0;
+    else if (commit_valid && pass_wait + 1 > pass_wait_max) pass_wait_max <= pass_wait + 1;
   end
 
   a_expiry_bound :
@@ -401,28 +412,28 @@ module ak_pdc_chain_sva #(
   // its log port
   int unsigned take_wait;
   int unsigned take_wait_max;
-  int take_limit;
-  logic take_several;
-  wire [31:0] take_limit_now = larger(take_limit, limit);
-  wire take_several_now = take_several || several;
+  int take_limit_now;
+  logic take_several_now;
   wire [31:0] take_bound_now = take_bound(take_limit_now, take_several_now);
 
+  ak_pdc_wait_sva u_take_wait (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .limit(limit),
+      .several(several),
+      .restart(!ak_l1_free_valid || ak_l1_free_ready || ak_l1_free_quarantine || !ak_ready),
+      .load(1'b0),
+      .load_limit(0),
+      .load_several(1'b0),
+      .step(1'b1),
+      .count(take_wait),
+      .limit_now(take_limit_now),
+      .several_now(take_several_now)
+  );
+
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) begin
-      take_wait <= 0;
-      take_wait_max <= 0;
-      take_limit <= 0;
-      take_several <= 1'b0;
-    end else if (!ak_l1_free_valid || ak_l1_free_ready || ak_l1_free_quarantine || !ak_ready) begin
-      take_wait <= 0;
-      take_limit <= 0;
-      take_several <= 1'b0;
-      if (ak_l1_free_valid && ak_l1_free_ready && take_wait + 1 > take_wait_max) take_wait_max <= take_wait + 1;
-    end else begin
-      take_wait <= take_wait + 1;
-      take_limit <= take_limit_now;
-      take_several <= take_several_now;
-    end
+    if (!ak_rst_n) take_wait_max <= 0;
+    else if (free_take && take_wait + 1 > take_wait_max) take_wait_max <= take_wait + 1;
   end
 
   a_free_taken :
