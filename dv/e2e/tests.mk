@@ -93,7 +93,8 @@ top_upsets_free_ARGS := $(call E2E_ARGS,top_upsets_free) +seed=42 +crossings=126
 top_scrub_drop_ARGS := $(call E2E_ARGS,top_scrub_drop) +seed=44 +crossings=14000 $(ECC_PATHS)
 
 # Every unit checker of dv/sva bound into one build of the testbench, shared by the runs below. Each
-# checker file carries its own bind to its unit, so the list follows the checker files by name.
+# checker file carries its own bind to its unit, or is a part that a checker instantiates, so the
+# list follows the checker files by name.
 E2E_SVA_FILES := $(E2E_FILES) -Idv/store $(sort $(wildcard dv/sva/*_sva.sv))
 E2E_SVA_TESTS := top_mixed_sva e2e_load_sva e2e_recovery_sva top_starve_banks_sva top_lag_records_sva \
                  top_window_lower_sva
