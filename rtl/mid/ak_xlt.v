@@ -233,11 +233,16 @@ module ak_xlt (
   end
 
   // Select the copy by the cluster's crossing
+  // The new copy serves the clusters no older than the swap, whose crossings run from swap_cn
+  // to ak_cn. Test that range with comparisons rather than by subtracting ages, because ak_cn
+  // arrives late in the cycle and reaches the macro enables through this test.
   wire [AK_CN_W-1:0] crossing_s1 = clu_s1[AK_CLU_CN_LSB+:AK_CN_W];
-  wire [AK_CN_W-1:0] cluster_age_s1 = ak_cn - crossing_s1;
-  wire [AK_CN_W-1:0] swap_age = ak_cn - swap_cn;
   wire swap_reached_now = swap_reached || (ak_cn == swap_cn);
-  wire use_new_s1 = ak_swap_pending && swap_reached_now && (cluster_age_s1 <= swap_age);
+  wire swap_wrapped = ak_cn < swap_cn;
+  wire from_swap_s1 = crossing_s1 >= swap_cn;
+  wire up_to_now_s1 = crossing_s1 <= ak_cn;
+  wire since_swap_s1 = swap_wrapped ? from_swap_s1 || up_to_now_s1 : from_swap_s1 && up_to_now_s1;
+  wire use_new_s1 = ak_swap_pending && swap_reached_now && since_swap_s1;
   wire copy_s1 = active_copy ^ use_new_s1;
   wire lookup_s1 = valid_s1 && clu_valid_s1;
   wire [AK_XLT_IDX_W-1:0] index_s1 = {
@@ -264,7 +269,12 @@ module ak_xlt (
 
   // Give each scrubber the cycles its copy, the decoder and the encoder leave free
   wire [1:0] scrub_free;
-  wire [1:0] scrub_ask = scrub_req & scrub_free;
+  wire [1:0] scrub_ask;
+
+  // Let a write-back ask from its state alone. The scrubber also withdraws it on a write to its
+  // address, but that write is a table or sweep write, which scrub_free already excludes, and the
+  // check would put the table address compare ahead of the macro enables.
+  assign scrub_ask = (scrub_req | scrub_we) & scrub_free;
 
   assign scrub_free[0] = !lookup_s1 && !sweeping && !table_read_go &&
       !(table_write_go && (!table_copy || scrub_we[0]));
@@ -274,8 +284,12 @@ module ak_xlt (
   assign scrub_go[1] = scrub_ask[1] && (!scrub_ask[0] || scrub_turn);
 
   // Encode write data
+  // Pick the scrub data from the scrubbers' states rather than from scrub_go, which waits on the
+  // table ports. A scrub write is made only while neither the table nor the sweep writes, and then
+  // both scrubbers are equally free, so the two choices agree in every cycle with a scrub write.
+  wire scrub_data_one = scrub_we[1] && (!scrub_we[0] || scrub_turn);
   wire [ENTRY_W-1:0] encode_data = sweeping ? {ENTRY_W{1'b0}} :
-      table_write_go ? ak_tbl_wdata : scrub_go[1] ? scrub_wdata[1] : scrub_wdata[0];
+      table_write_go ? ak_tbl_wdata : scrub_data_one ? scrub_wdata[1] : scrub_wdata[0];
 
   ak_secded_enc u_enc (
       .ak_data(encode_data),
