@@ -17,9 +17,11 @@
   int     window_after = 400;
   int     window_tail = 200;
   int     window_drops = 8;
+  int     window_return = 0;
 
   function automatic bit window_case(string name);
-    return name == "top_lag_wrap" || name == "top_window_lower" || name == "top_adopt_reject";
+    return name == "top_lag_wrap" || name == "top_lag_wrap_running" || name == "top_window_lower"
+           || name == "top_adopt_reject";
   endfunction
 
   // Claim the case before any process starts. The main process takes an unknown name as a front-end
@@ -61,13 +63,22 @@
     if (window_fd == 0) fail($sformatf("cannot write %s/window.log", folder));
     window_note($sformatf("CASE %s", test));
     case (test)
-      "top_lag_wrap": begin
+      "top_lag_wrap", "top_lag_wrap_running": begin
         void'($value$plusargs("stall=%d", window_stall));
         link_drive[0] = 1'b1;
         link_mean[0] = 0.0;
         timing.accept_per_million = 0;
         window_cycles = longint'(window_stall + window_after + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
                         + longint'(1024 - latency) * (WINDOW_ENGINE_FIXED + 2 * WINDOW_STARVE) + 10000;
+
+        // Wait for the return as long as the reference allows for the catch-up with the strobe stopped. With it
+        // running the reference gives no bound, because a gap between end markers may be longer than the period.
+        if (test == "top_lag_wrap_running") begin
+          window_tail = 1100;
+          window_return = (window_stall + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) / period;
+          void'($value$plusargs("tail=%d", window_tail));
+          void'($value$plusargs("return=%d", window_return));
+        end
       end
       "top_window_lower": begin
         void'($value$plusargs("drops=%d", window_drops));
@@ -104,10 +115,14 @@
     $display("[tb] %s: ak_busy_o %0d, STATUS.L1_BUSY %0d (%s)", test, busy, status[AK_STATUS_L1_BUSY], tag);
   endtask
 
-  // Zone outputs stalled past a lag of 4,096 crossings, released with the strobe running, then the strobe
-  // stopped until the writer has closed every crossing it lags behind
-  task automatic window_lag_wrap();
-    longint current, quiet_limit;
+  function automatic void window_caught(string how);
+    window_note($sformatf("P %0d caught", now()));
+    if (stim_fd != 0) $fwrite(stim_fd, "C %0d\n", now());
+    $display("[tb] %s: crossing %0d closed at cycle %0d, %s", test, window_ends - 1, now(), how);
+  endfunction
+
+  // Stall every zone output past a lag of 4,096 crossings, then release them for good with the strobe running
+  task automatic window_stall_release();
     int step;
     repeat (40) wait_strobe();
 
@@ -127,7 +142,27 @@
     window_note($sformatf("P %0d release", now()));
     $display("[tb] %s: zone outputs released at cycle %0d, crossing %0d, %0d end markers", test, now(),
              window_strobes, window_ends);
-    for (step = 0; step < window_after; step++) begin
+  endtask
+
+  // Strobe on with accepts of young crossings, then note the counts for the checker
+  task automatic window_accept_tail();
+    window_note($sformatf("P %0d resume", now()));
+    for (int step = 0; step < window_tail; step++) begin
+      wait_strobe();
+      if (step % 20 == 5) begin
+        accept_age(2 + step % 7);
+        accept_age(window + 4);
+      end
+    end
+    window_busy("end");
+    window_note($sformatf("V ends %0d", window_ends));
+    window_note($sformatf("V strobes %0d", window_strobes));
+  endtask
+
+  // Catch-up with the strobe stopped once the writer lags no further behind than after window_after crossings
+  task automatic window_catch_up_stopped();
+    longint current, quiet_limit;
+    for (int step = 0; step < window_after; step++) begin
       wait_strobe();
       if (step % 100 == 99) $display("[tb] %s: %0d crossings after the release, %0d crossings not closed", test,
                                      step + 1, window_strobes - window_ends);
@@ -144,32 +179,56 @@
              current - window_ends);
     quiet_limit = 4 * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) + WINDOW_TRANSPORT;
     while (window_ends < current && now() - window_last_end <= quiet_limit) @(posedge clk);
-    if (window_ends >= current) begin
-      window_note($sformatf("P %0d caught", now()));
-      if (stim_fd != 0) $fwrite(stim_fd, "C %0d\n", now());
-      $display("[tb] %s: crossing %0d closed at cycle %0d", test, current - 1, now());
-    end else begin
-      $display("[tb] %s: no end marker for %0d cycles with %0d crossings not closed", test, quiet_limit,
-               current - window_ends);
-    end
+    if (window_ends >= current) window_caught("strobe stopped");
+    else $display("[tb] %s: no end marker for %0d cycles with %0d crossings not closed", test, quiet_limit,
+                  current - window_ends);
 
     // Let the expiry engine pass every crossing that came due, one pass at a time
     repeat ((1024 - latency) * (WINDOW_ENGINE_FIXED + 2 * WINDOW_STARVE) + 100) @(posedge clk);
     window_busy("settled");
-
-    // Strobe again, with accepts of young crossings
     timing.running = 1'b1;
-    window_note($sformatf("P %0d resume", now()));
-    for (step = 0; step < window_tail; step++) begin
+  endtask
+
+  // Catch-up with the strobe running, until the crossings not closed fit the window again. Accepts while the
+  // writer is far past its lag limit, and one below the limit that waits for its open crossing.
+  task automatic window_catch_up_running();
+    longint behind;
+    bit below = 1'b0;
+    int step = 0;
+    do begin
       wait_strobe();
-      if (step % 20 == 5) begin
-        accept_age(2 + step % 7);
+      step++;
+      behind = window_strobes - window_ends;
+      if (step == 100 || step == 600) begin
+        accept_age(5);
         accept_age(window + 4);
+        window_busy("lagging");
       end
+      if (!below && behind < 1500) begin
+        below = 1'b1;
+        accept_age(3);
+        window_busy("lagging");
+      end
+      if (step % 2000 == 0) $display("[tb] %s: %0d crossings after the release, %0d crossings not closed", test,
+                                     step, behind);
+    end while (behind > window + 2 && step < window_return);
+    window_note($sformatf("V return_budget %0d", window_return));
+    if (behind <= window + 2) begin
+      window_caught($sformatf("%0d crossings after the release", step));
+      window_busy("back");
+    end else begin
+      $display("[tb] %s: %0d crossings not closed after %0d crossings with the strobe running", test, behind, step);
     end
-    window_busy("end");
-    window_note($sformatf("V ends %0d", window_ends));
-    window_note($sformatf("V strobes %0d", window_strobes));
+  endtask
+
+  task automatic window_lag_wrap();
+    window_stall_release();
+    if (test == "top_lag_wrap") window_catch_up_stopped();
+    else window_catch_up_running();
+    window_accept_tail();
+
+    // End the run with the tail, because its length is only a budget for the catch-up
+    if (test != "top_lag_wrap") crossings = int'(window_strobes) + 2;
   endtask
 
   // Stop every link after a strobe and lower WINDOW while the last frames arrive, then restart the links
@@ -254,7 +313,7 @@
       wait (timing.running);
       limit += window_cycles;
       case (test)
-        "top_lag_wrap": window_lag_wrap();
+        "top_lag_wrap", "top_lag_wrap_running": window_lag_wrap();
         "top_window_lower": window_lower();
         default: window_adopt_reject();
       endcase

@@ -2,6 +2,7 @@
 """Ackee-PDC checks of the writer-lag wrap, WINDOW change and adopt-mode frame-end cases"""
 
 import argparse
+import bisect
 import json
 import os
 import sys
@@ -20,6 +21,11 @@ READOUT_BASE = 96
 LAG_SLACK = 64
 CROSSING_RANGE = 4096
 DESC_ENTRIES = 1024
+LAG_BUSY = 992
+LAG_LIMIT = 1984
+OVERFLOW_CID = 0x3FF
+CLOSE_TO_END = 64
+STATUS_FOLLOW = 2
 
 
 def report(text):
@@ -69,6 +75,7 @@ class Run:
                 else:
                     records.append(beat)
             self.groups[zone] = groups
+        self.end_cycles = {zone: [cycle for cycle, _, _ in self.groups[zone]] for zone in range(8)}
         self.notes, self.values = defaultdict(list), {}
         with open(os.path.join(folder, "window.log")) as log:
             for line in log:
@@ -111,51 +118,149 @@ class Run:
         return cycle, end, records
 
 
-def check_lag_wrap(run, args):
-    stall, release, stop = run.marker("stall"), run.marker("release"), run.marker("stop")
-    resume = run.marker("resume")
-    if not (stall and release and stop and resume):
-        run.fail("the case log lacks its stall, release, stop or resume record")
-        return
-    stall, release, stop, resume = stall[0], release[0], stop[0], resume[0]
-    current = run.values["current"]
-    limit = starve_limit(run.writes, release)
-    gap_fixed = CATCH_UP_FIXED + 2 * limit
-    held = sum(1 for strobe in run.strobes if stall < strobe <= release)
+def stall_release(run):
+    """Release cycle, failing a stall that does not take the lag past the counter range."""
+    stall, release = run.marker("stall"), run.marker("release")
+    if not (stall and release):
+        run.fail("the case log lacks its stall or release record")
+        return None
+    held = sum(1 for strobe in run.strobes if stall[0] < strobe <= release[0])
     report(f"zone outputs stalled for {held} strobes, so the writer lagged at least {held - LAG_SLACK} crossings "
-           f"at the release; strobe stopped at crossing {current}, {run.values['behind']} crossings not closed")
+           f"at the release at cycle {release[0]}")
     if held - LAG_SLACK <= CROSSING_RANGE:
         run.fail(f"the stall of {held} strobes does not take the lag past {CROSSING_RANGE}")
+    return release[0]
 
-    # While the lag is above 1, consecutive end markers at most 56 + 2 STARVE_LIMIT cycles apart plus one cycle
-    # per record. The last crossing closes early on its link's frame end, so it also has the transport time.
-    over, worst, caught = [], 0, []
+
+def ends_by(run, cycle):
+    """Crossings with an end marker by a cycle, on the zone that has the most."""
+    return max(bisect.bisect_right(run.end_cycles[zone], cycle) for zone in range(8))
+
+
+def lag_bounds(run, cycle, window):
+    """Bounds of the writer lag at a cycle from the end markers. The writer has taken the tick of every crossing
+    that has ended, and not the tick that closes at the latest the first crossing with no end marker by then.
+    Up to LAG_SLACK crossings can be closed and wait in the zone FIFOs of a stalled output."""
+    current = run.crossing_at(cycle)
+    newest = ends_by(run, cycle) - 1
+    first_open = ends_by(run, cycle + CLOSE_TO_END) + LAG_SLACK
+    return max(0, current - (first_open + window + 1)), current - newest
+
+
+def catch_up_gaps(run, release, first_back, allowance):
+    """Gaps between consecutive end markers on every zone from the release up to crossing first_back, which the
+    lag is above 1 for, against 56 + 2 STARVE_LIMIT cycles plus one per record plus allowance(crossing)."""
+    gap_fixed = CATCH_UP_FIXED + 2 * starve_limit(run.writes, release)
+    over, worst, checked = [], 0, 0
     for zone in range(8):
         previous = release
-        last = None
         for crossing, (cycle, end, records) in enumerate(run.groups[zone]):
-            if cycle <= release or crossing >= current:
+            if cycle <= release or crossing >= first_back:
                 continue
-            allowed = gap_fixed + len(records) + (TRANSPORT_MAX if crossing == current - 1 else 0)
+            allowed = gap_fixed + len(records) + allowance(crossing)
             worst = max(worst, cycle - previous - len(records))
+            checked += 1
             if cycle - previous > allowed:
                 over.append((zone, crossing, cycle, cycle - previous, allowed))
             previous = cycle
-            last = (crossing, cycle)
-        if last is None or last[0] < current - 1:
-            closed = last[0] + 1 if last else 0
-            quiet = max(cycle for cycle, _, _ in run.groups[zone]) if run.groups[zone] else 0
-            run.fail(f"zone {zone}: crossing {current - 1} not closed when the strobe resumed, the writer stopped "
-                     f"with {current - closed} crossings not closed, last end marker at cycle {quiet} (strobe "
-                     f"stopped at cycle {stop})")
-        else:
-            caught.append(last[1])
-    report(f"catch-up: worst gap between end markers {worst} cycles less records, bound {gap_fixed}")
+    report(f"catch-up: {checked} gaps between end markers, worst {worst} cycles less records, bound {gap_fixed}")
     for zone, crossing, cycle, gap, allowed in over[:3]:
         run.fail(f"zone {zone}: end marker of crossing {crossing} at cycle {cycle} came {gap} cycles after the "
                  f"one before, bound {allowed}")
     if len(over) > 3:
         run.fail(f"{len(over)} gaps over the bound in all")
+    return gap_fixed
+
+
+def end_sequence(run):
+    """Exactly one end marker on every zone for every crossing up to the one before the last strobe, in order."""
+    wanted = len(run.strobes)
+    for zone in range(8):
+        ids = [(end >> 52) & 0x3FF for _, end, _ in run.groups[zone]]
+        wrong = [crossing for crossing, cid in enumerate(ids) if cid != crossing % DESC_ENTRIES]
+        if wrong:
+            run.fail(f"zone {zone}: end marker {wrong[0]} names crossing id {ids[wrong[0]]}, "
+                     f"{len(wrong)} out of order")
+        if len(ids) != wanted:
+            run.fail(f"zone {zone}: {len(ids)} end markers, crossings 0 to {wanted - 1} ended before the last "
+                     f"strobe")
+    report(f"end markers of crossings 0 to {wanted - 1} on every zone checked for order and count")
+
+
+def check_busy(run, args):
+    """STATUS.L1_BUSY and ak_busy_o set at the samples where the lag is surely at the busy level, and clear
+    once the catch-up is over."""
+    for cycle, busy, l1_busy, tag in run.notes["B"]:
+        cycle = int(cycle)
+        lag_lo, lag_hi = lag_bounds(run, cycle - STATUS_FOLLOW, args.window)
+        report(f"ak_busy_o {busy}, STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), lag {lag_lo} to {lag_hi}")
+        if tag in ("stalled", "lagging"):
+            if lag_lo >= LAG_BUSY and (busy != "1" or l1_busy != "1"):
+                run.fail(f"ak_busy_o {busy} and STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}) with a lag of "
+                         f"at least {lag_lo}")
+        elif busy != "0" or l1_busy != "0":
+            run.fail(f"ak_busy_o {busy} and STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), after the catch-up")
+
+
+def check_accepts(run, args):
+    """Every accept answered as its lag gives: at the limit a trigger-overflow event, below it a full event of a
+    young crossing, each within the readout bound of its start."""
+    previous, counts = 0, Counter()
+    for index, ((cycle, cid), event) in enumerate(zip(run.accepts, run.events)):
+        now = run.crossing_at(cycle)
+        crossing = now - (now - cid) % DESC_ENTRIES
+        lag_lo, lag_hi = lag_bounds(run, cycle + 1, args.window)
+        if lag_lo >= LAG_LIMIT:
+            wanted = {"overflow"}
+        elif lag_hi < LAG_LIMIT:
+            wanted = {"full"}
+        else:
+            wanted = {"overflow", "full"}
+        seen = kind(event)
+        seen_cid = (event[1] >> 50) & 0x3FF
+        counts[seen] += 1
+        if seen not in wanted or seen_cid != (cid if seen == "full" else OVERFLOW_CID):
+            run.fail(f"accept {index} at cycle {cycle} for crossing {crossing} (lag {lag_lo} to {lag_hi}): {seen} "
+                     f"event for crossing id {seen_cid}, the reference gives {' or '.join(sorted(wanted))}")
+            previous = event[4]
+            continue
+        start = max(cycle, previous)
+        if seen == "full":
+            ends = [group[0] for group in (run.group(zone, crossing) for zone in range(8)) if group is not None]
+            start = max([start] + ([min(ends)] if ends else []))
+        limit = starve_limit(run.writes, cycle)
+        bound = READOUT_BASE + (limit + 1) * len(event[2])
+        if event[4] - start > bound:
+            run.fail(f"event {index} ended {event[4] - start} cycles after its start, bound {bound}")
+        previous = event[4]
+    report(f"{len(run.accepts)} accepts, {len(run.events)} events: "
+           + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+    if len(run.events) != len(run.accepts) or not run.accepts:
+        run.fail(f"{len(run.accepts)} accepts and {len(run.events)} events")
+
+
+def check_lag_wrap(run, args):
+    release = stall_release(run)
+    stop, resume = run.marker("stop"), run.marker("resume")
+    if release is None or not (stop and resume):
+        run.fail("the case log lacks its stop or resume record")
+        return
+    stop, resume = stop[0], resume[0]
+    current = run.values["current"]
+    report(f"strobe stopped at crossing {current}, {run.values['behind']} crossings not closed")
+
+    # The last crossing closes early on its link's frame end, so it also has the transport time
+    gap_fixed = catch_up_gaps(run, release, current, lambda crossing: TRANSPORT_MAX if crossing == current - 1 else 0)
+    caught = []
+    for zone in range(8):
+        closed = sum(1 for cycle, _, _ in run.groups[zone] if cycle <= resume)
+        if closed < current:
+            quiet = max(cycle for cycle, _, _ in run.groups[zone]) if run.groups[zone] else 0
+            run.fail(f"zone {zone}: crossing {current - 1} not closed when the strobe resumed, the writer stopped "
+                     f"with {current - closed} crossings not closed, last end marker at cycle {quiet} (strobe "
+                     f"stopped at cycle {stop})")
+        else:
+            caught.append(run.groups[zone][current - 1][0])
     if len(caught) == 8:
         bound = stop + run.values["behind"] * gap_fixed + TRANSPORT_MAX
         report(f"lag back at 0 or 1 by cycle {max(caught)}, {max(caught) - stop} cycles after the strobe stopped, "
@@ -163,65 +268,101 @@ def check_lag_wrap(run, args):
         if max(caught) > bound:
             run.fail(f"lag back at 0 or 1 only {max(caught) - stop} cycles after the strobe stopped, bound "
                      f"{bound - stop}")
-
-    # Busy once the lag is 0 or 1, no accept is queued and the link FIFO is empty
-    for cycle, busy, l1_busy, tag in run.notes["B"]:
-        report(f"ak_busy_o {busy}, STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag})")
-        if tag != "stalled" and (busy != "0" or l1_busy != "0"):
-            run.fail(f"ak_busy_o {busy} and STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), after the catch-up")
+    check_busy(run, args)
 
     # End-marker bound for the crossings ticked after the resume whose close cannot wait for the engine, which
     # had passed every crossing of age L + 1 or more when the strobe resumed
-    bound = (args.window + 1) * args.period + TRANSPORT_MAX
     last = current + DESC_ENTRIES - 1 - args.latency
+    checked, worst, bound = end_bound(run, args, current + 1, last)
+    report(f"after the resume: {checked} end markers of crossings {current + 1} to {last} checked, worst "
+           f"{worst} cycles, bound {bound}")
+    end_sequence(run)
+    check_accepts(run, args)
+
+
+def end_bound(run, args, first, last):
+    """End markers of crossings first to last on every zone within (W + 1) P + 64 cycles of their strobes and
+    without flags, since the only link is healthy."""
+    bound = (args.window + 1) * args.period + TRANSPORT_MAX
     checked, worst, late, flagged = 0, 0, [], []
-    for crossing in range(current + 1, len(run.strobes) + 1):
+    for crossing in range(first, last + 1):
         tick = run.tick(crossing)
         for zone in range(8):
             group = run.group(zone, crossing)
             if group is None:
-                if crossing <= last:
-                    late.append((zone, crossing, None))
-                continue
-            latency = group[0] - tick
-            if crossing > last:
+                late.append((zone, crossing, None))
                 continue
             checked += 1
-            worst = max(worst, latency)
-            if latency > bound:
-                late.append((zone, crossing, latency))
+            worst = max(worst, group[0] - tick)
+            if group[0] - tick > bound:
+                late.append((zone, crossing, group[0] - tick))
             if (group[1] >> 22) & 0xFFFF:
                 flagged.append((zone, crossing, (group[1] >> 22) & 0xFFFF))
-    report(f"after the resume: {checked} end markers of crossings {current + 1} to {last} checked, worst "
-           f"{worst} cycles, bound {bound}")
     for zone, crossing, latency in late[:3]:
         run.fail(f"zone {zone}: end marker of crossing {crossing} "
                  + ("missing" if latency is None else f"{latency} cycles after its strobe, bound {bound}"))
+    if len(late) > 3:
+        run.fail(f"{len(late)} end markers late or missing in all")
     for zone, crossing, flags in flagged[:3]:
         run.fail(f"zone {zone}: crossing {crossing} of the healthy link flagged 0x{flags:04x}")
+    return checked, worst, bound
 
-    # Every accept after the resume names a live crossing: a full event within the readout bound
-    previous = 0
-    full = 0
-    for index, ((cycle, cid), event) in enumerate(zip(run.accepts, run.events)):
-        now = run.crossing_at(cycle)
-        crossing = now - (now - cid) % DESC_ENTRIES
-        seen = kind(event)
-        if seen != "full" or (event[1] >> 50) & 0x3FF != cid:
-            run.fail(f"accept {index} at cycle {cycle} for crossing {crossing}: {seen} event for crossing id "
-                     f"{(event[1] >> 50) & 0x3FF}, the reference gives a full event")
-            previous = event[4]
-            continue
-        full += 1
-        ends = [group[0] for group in (run.group(zone, crossing) for zone in range(8)) if group is not None]
-        start = max([cycle, previous] + ([min(ends)] if ends else []))
-        bound_events = READOUT_BASE + (limit + 1) * len(event[2])
-        if event[4] - start > bound_events:
-            run.fail(f"event {index} ended {event[4] - start} cycles after its start, bound {bound_events}")
-        previous = event[4]
-    report(f"{len(run.accepts)} accepts after the resume, {len(run.events)} events, {full} full")
-    if len(run.events) != len(run.accepts) or not run.accepts:
-        run.fail(f"{len(run.accepts)} accepts and {len(run.events)} events")
+
+def check_lag_wrap_running(run, args):
+    release = stall_release(run)
+    if release is None:
+        return
+    budget = run.values.get("return_budget", 0)
+    bound = (args.window + 1) * args.period + TRANSPORT_MAX
+    last = len(run.strobes) - 1
+    released = sum(1 for strobe in run.strobes if strobe > release)
+
+    # End-marker latency over the zones of every crossing that ended after the release
+    latency = {}
+    for crossing in range(len(run.groups[0])):
+        groups = [run.group(zone, crossing) for zone in range(8)]
+        if all(groups) and groups[0][0] > release:
+            latency[crossing] = max(group[0] for group in groups) - run.tick(crossing)
+
+    # The lag is back at 0 or 1 from the first crossing whose latency is within a strobe period of the lowest
+    # latency of the crossings after it, a few crossings after the latency first meets the normal bound
+    ended = sorted(latency)
+    lowest, floor = {}, None
+    for crossing in reversed(ended):
+        floor = latency[crossing] if floor is None else min(floor, latency[crossing])
+        lowest[crossing] = floor
+    within = next((crossing for crossing in ended if latency[crossing] <= bound), None)
+    back = None
+    if within is not None:
+        back = next((crossing for crossing in ended
+                     if crossing >= within and latency[crossing] <= lowest[crossing] + args.period), None)
+    if back is None:
+        newest = min(len(run.groups[zone]) for zone in range(8)) - 1
+        run.fail(f"the lag never came back: {last - newest} crossings not closed at the end of the run, "
+                 f"{released} strobes after the release against a wait of {budget}")
+        catch_up_gaps(run, release, len(run.strobes), lambda crossing: 0)
+        end_sequence(run)
+        check_accepts(run, args)
+        return
+    returned = max(run.group(zone, back)[0] for zone in range(8))
+    after = sum(1 for strobe in run.strobes if release < strobe <= returned)
+    report(f"normal end-marker bound met again from crossing {within}, {latency[within]} cycles after its strobe")
+    report(f"lag back at 0 or 1 with crossing {back}, its end markers by cycle {returned}, {returned - release} "
+           f"cycles and {after} strobes after the release (the run waited up to {budget} strobes)")
+
+    # Gaps of the catch-up, then the normal bound on every crossing from the first that met it to the last
+    catch_up_gaps(run, release, back, lambda crossing: 0)
+    checked, worst, _ = end_bound(run, args, within, last)
+    report(f"{checked} end markers of crossings {within} to {last} checked against the normal bound, worst {worst} "
+           f"cycles, bound {bound}")
+    report(f"after the return: worst end-marker latency {max(latency[c] for c in ended if c > back)} cycles over "
+           f"crossings {back + 1} to {last}")
+    if last - back < DESC_ENTRIES:
+        run.fail(f"the run ended {last - back} crossings after the return, fewer than a turn of the "
+                 f"{DESC_ENTRIES} descriptors")
+    check_busy(run, args)
+    end_sequence(run)
+    check_accepts(run, args)
 
 
 def crossing_records(run, crossing):
@@ -324,8 +465,8 @@ def check_adopt_reject(run, args):
         run.fail(f"LATE_HITS {late}, the model counts {expected_late} late hits")
 
 
-CASES = {"top_lag_wrap": check_lag_wrap, "top_window_lower": check_window_lower,
-         "top_adopt_reject": check_adopt_reject}
+CASES = {"top_lag_wrap": check_lag_wrap, "top_lag_wrap_running": check_lag_wrap_running,
+         "top_window_lower": check_window_lower, "top_adopt_reject": check_adopt_reject}
 
 
 def main():

@@ -137,11 +137,14 @@ top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=4
 top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64
 
 # Writer-lag wrap, WINDOW change and adopt-mode frame-end cases (dv/e2e/ak_e2e_window_cases.svh)
-WINDOW_TESTS := top_lag_wrap top_window_lower top_adopt_reject
+WINDOW_TESTS := top_lag_wrap top_lag_wrap_running top_window_lower top_adopt_reject
 TESTS += $(WINDOW_TESTS)
 $(foreach test,$(WINDOW_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(WINDOW_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_lag_wrap_ARGS := $(call E2E_ARGS,top_lag_wrap) +seed=71 +crossings=4860 +period=8 +stall=4200
+# The case ends the run 1,100 crossings after the return, and the crossings cover the stall, the longest wait
+# for the return and that tail
+top_lag_wrap_running_ARGS := $(call E2E_ARGS,top_lag_wrap_running) +seed=74 +crossings=51700 +period=8 +stall=4200
 top_window_lower_ARGS := $(call E2E_ARGS,top_window_lower) +seed=72 +crossings=560 +period=16 +drops=8
 top_window_lower_sva_ARGS := +test=top_window_lower +dir=$(BUILD)/tests/top_window_lower_sva +seed=72 \
                              +crossings=560 +period=16 +drops=8
