@@ -899,6 +899,29 @@ after which the expiry engine has passed every crossing of age ``L + 1`` or
 more. For the first ``1023 - L`` crossings after the strobe resumes, a close
 cannot wait for the engine, so the end-marker bound applies to them.
 
+``top_lag_wrap_running`` shares the stall, the release and the accepts of
+young crossings with ``top_lag_wrap`` but keeps the strobe running through the
+catch-up. At period 8 the reference gives no bound on such a catch-up, because
+a gap of ``56 + 2 * STARVE_LIMIT`` cycles between end markers is longer than
+the period. The case therefore waits for the return as long as the reference
+allows for the catch-up with the strobe stopped, ``(lag + 2) * (56 + 2 *
+STARVE_LIMIT)`` cycles (46,222 strobes for a stall of 4,200), and it ends the
+run 1,100 crossings after the return, so that every descriptor is used once
+more. Every crossing from the first after the release whose end markers meet
+``(W + 1) P + 64`` on every zone must meet that bound. At the engine's pace the
+latency then falls by a few cycles per crossing, so the lag counts as back at 0
+or 1 from the first crossing whose latency is within one strobe period of the
+lowest latency of the crossings after it, and the gap bound of the catch-up
+applies up to there.
+
+Both checkers bound the writer lag at an accept or a status read from the end
+markers. The writer has taken the tick of every crossing that has ended, and
+not the tick that closes the first crossing that has no end marker 64 cycles
+later. Up to 64 closed crossings can wait in the zone FIFOs of a stalled
+output, and the lower bound leaves them out. An accept whose lag is surely at
+the limit must get a trigger-overflow event, and one whose lag is surely below
+it a full event.
+
 The reference does not say from which crossing a write of ``WINDOW`` takes
 effect. The model therefore leaves every crossing that is open at such a
 write undecided and lists the records that the links sent to it before their
@@ -906,27 +929,34 @@ frame ends. A crossing that closes without the incomplete flag must hold all
 of them. ``top_window_lower_sva`` runs the same case in the build with every
 unit checker bound, where no checker may fire.
 
-====================== ============================================== ============================================== ==================================================
-Test                   Stimulus                                       Cover points                                   Pass criteria
-====================== ============================================== ============================================== ==================================================
-``top_lag_wrap``       One link of empty frames at period 8, zone     writer lag past 4,096 crossings, catch-up      the lag above 4,096 at the release, end markers
-                       outputs stalled for 4,200 crossings, released  across the crossing range, expiry engine       of the catch-up at most ``56 + 2 * STARVE_LIMIT``
-                       for good, 400 more crossings, strobe stopped   pacing the writer                              cycles apart plus one per record, every crossing
-                       until the writer has caught up, then 200                                                      up to the stop closed, ``ak_busy_o`` and
-                       crossings with accepts of ages 2 to 12                                                        ``STATUS.L1_BUSY`` low after the catch-up,
-                                                                                                                     end markers within ``(W + 1) P + 64`` and
-                                                                                                                     unflagged, every accept a full event within the
-                                                                                                                     readout bound
-``top_window_lower``   Sixteen links at 0.6 cluster per crossing,     WINDOW write while crossings are open, incom-  no record that a link did not send, every
-                       period 16, eight times: links stopped after a  plete flag from a shorter window               crossing open at a write that closes without the
-                       strobe, ``WINDOW`` lowered to 1, 3 or 2 30 to                                                 incomplete flag holds every record sent to it
-                       40 cycles later, restored, links restarted                                                    before its links' frame ends, comparison passes
-``top_adopt_reject``   Link 7 alone in fixed single mode at period    open cluster at the end of a frame whose       each cluster stored in its crossing, which closes
-                       24, W 4, markers naming the crossing two       marker adopt mode rejects                      incomplete, ``LATE_HITS`` equal to the model's
-                       ahead, four times a two-hit cluster in frame                                                  (0), comparison passes
-                       ``s``, eight empty frames and a one-hit
-                       cluster in frame ``s + 9``
-====================== ============================================== ============================================== ==================================================
+======================== ============================================== ============================================== ==================================================
+Test                     Stimulus                                       Cover points                                   Pass criteria
+======================== ============================================== ============================================== ==================================================
+``top_lag_wrap``         One link of empty frames at period 8, zone     writer lag past 4,096 crossings, catch-up      the lag above 4,096 at the release, end markers
+                         outputs stalled for 4,200 crossings, released  across the crossing range, expiry engine       of the catch-up at most ``56 + 2 * STARVE_LIMIT``
+                         for good, 400 more crossings, strobe stopped   pacing the writer                              cycles apart plus one per record, every crossing
+                         until the writer has caught up, then 200                                                      up to the stop closed, ``ak_busy_o`` and
+                         crossings with accepts of ages 2 to 12                                                        ``STATUS.L1_BUSY`` low after the catch-up,
+                                                                                                                       end markers within ``(W + 1) P + 64`` and
+                                                                                                                       unflagged, every accept a full event within the
+                                                                                                                       readout bound
+``top_lag_wrap_running`` As ``top_lag_wrap``, with the strobe running   catch-up against a running strobe at period 8, end markers of the catch-up within the gap of
+                         through the catch-up, accepts of ages 5 and 12 accepts at and below the lag limit while the   ``top_lag_wrap``, the return within the wait, then
+                         at 100 and 600 crossings after the release,    writer lags                                    every crossing within ``(W + 1) P + 64`` and
+                         one of age 3 once fewer than 1,500 crossings                                                  unflagged for 1,100 crossings, exactly one end
+                         are open, then 1,100 crossings with accepts of                                                marker per crossing and zone in order, overflow
+                         ages 2 to 12                                                                                  events at the limit, full events below it, each
+                                                                                                                       within the readout bound
+``top_window_lower``     Sixteen links at 0.6 cluster per crossing,     WINDOW write while crossings are open, incom-  no record that a link did not send, every
+                         period 16, eight times: links stopped after a  plete flag from a shorter window               crossing open at a write that closes without the
+                         strobe, ``WINDOW`` lowered to 1, 3 or 2 30 to                                                 incomplete flag holds every record sent to it
+                         40 cycles later, restored, links restarted                                                    before its links' frame ends, comparison passes
+``top_adopt_reject``     Link 7 alone in fixed single mode at period    open cluster at the end of a frame whose       each cluster stored in its crossing, which closes
+                         24, W 4, markers naming the crossing two       marker adopt mode rejects                      incomplete, ``LATE_HITS`` equal to the model's
+                         ahead, four times a two-hit cluster in frame                                                  (0), comparison passes
+                         ``s``, eight empty frames and a one-hit
+                         cluster in frame ``s + 9``
+======================== ============================================== ============================================== ==================================================
 
 Resync end markers and strobe periods
 =====================================
