@@ -144,7 +144,7 @@
              window_strobes, window_ends);
   endtask
 
-  // Strobe on with accepts of young crossings, then note the counts for the checker
+  // Send accepts of young crossings with the strobe running, then note the counts for the checker
   task automatic window_accept_tail();
     window_note($sformatf("P %0d resume", now()));
     for (int step = 0; step < window_tail; step++) begin
@@ -159,7 +159,7 @@
     window_note($sformatf("V strobes %0d", window_strobes));
   endtask
 
-  // Catch-up with the strobe stopped once the writer lags no further behind than after window_after crossings
+  // Stop the strobe for the catch-up once the zones have run window_after crossings after the release
   task automatic window_catch_up_stopped();
     longint current, quiet_limit;
     for (int step = 0; step < window_after; step++) begin
@@ -189,8 +189,8 @@
     timing.running = 1'b1;
   endtask
 
-  // Catch-up with the strobe running, until the crossings not closed fit the window again. Accepts while the
-  // writer is far past its lag limit, and one below the limit that waits for its open crossing.
+  // Keep the strobe running until the crossings not closed fit the window again. Send accepts while the writer
+  // is far past its lag limit, and one below the limit that waits for its open crossing.
   task automatic window_catch_up_running();
     longint behind;
     bit below = 1'b0;
