@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import read_streams, zone_members          # noqa: E402
 from ak_e2e_trig_check import kind, split_events, starve_limit   # noqa: E402
-from ak_e2e_verdict import verdict                               # noqa: E402
+from ak_e2e_verdict import Checks, verdict                       # noqa: E402
 
 F_INCOMPLETE = 1 << 5
 CATCH_UP_FIXED = 56
@@ -41,8 +41,9 @@ def strip(records, zone):
     return [(r[0], r[1], r[2], r[3], r[5]) for r in records if zone_members(r, zone)]
 
 
-class Run:
+class Run(Checks):
     def __init__(self, args):
+        super().__init__(report)
         folder = args.folder
         with open(os.path.join(folder, "expected.json")) as source:
             self.expected = json.load(source)
@@ -93,14 +94,6 @@ class Run:
                     fields = line.split()
                     if len(fields) == 3 and fields[0] == "COUNTER":
                         self.counters[fields[1]] = int(fields[2])
-        self.errors = []
-
-    def fail(self, text):
-        self.errors.append(text)
-        report(f"FAIL: {text}")
-
-    def marker(self, name):
-        return [int(fields[0]) for fields in self.notes["P"] if fields[1] == name]
 
     def tick(self, crossing):
         return self.strobes[crossing - 1] if 0 < crossing <= len(self.strobes) else None
