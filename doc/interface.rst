@@ -1241,7 +1241,11 @@ time, sets the pace. While the lag is above 1 and every zone output is ready,
 consecutive end markers on a zone output are at most ``56 + 2 * STARVE_LIMIT``
 cycles apart (88 at the default), plus one cycle for each record that the later
 crossing sends to that output. Of this, ``40 + 2 * STARVE_LIMIT`` is the
-engine's pass and 16 is the close and the walk of the zone reader. The readout
+engine's pass and 16 is the close and the walk of the zone reader. While the
+strobe goes on, the lag falls only by the crossings closed beyond those ticked
+meanwhile. The engine passes a crossing without records in about 7 cycles, so
+at a strobe period of 8 the lag falls by about one crossing in seven strobes
+once the engine sets the pace. The readout
 bound (see `Readout latency`_) holds throughout, because it counts from the
 close of a live accept's crossing. The end-marker bound (see `Latency`_)
 applies again to a crossing once the lag is back at 0 or 1 and the engine has
