@@ -11,6 +11,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from ak_compare import Compare, read_streams   # noqa: E402
 from ak_e2e_front_check import front_checks      # noqa: E402
+from ak_resync import check_resync_markers, resync_markers, resync_spans  # noqa: E402
+from ak_stim import read_log                     # noqa: E402
 
 F_RECEIVER = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 4)
 F_INCOMPLETE, F_LATE, F_FULL = 1 << 5, 1 << 6, 1 << 7
@@ -271,6 +273,15 @@ def main():
         upsets = list_upsets(args.folder)
         relaxed, full = allow_retired_lists(args, expected, zones, upsets[0] if upsets else None)
 
+    # Crossings that each resync restart owes end markers
+    spans = []
+    if any(note.startswith("resync written at cycle") for note in expected["notes"]):
+        stim = read_log(os.path.join(args.folder, "stim.log"), progress=lambda text: None, links=False)
+        spans, _ = resync_spans(stim)
+        required = resync_markers(expected, spans)
+        report(f"resync: {len(spans)} resyncs, {sum(span['restart'] is not None for span in spans)} restarts, "
+               f"{required} crossings ticked in them closed at once with the resync flag")
+
     # How much of the run the model decided exactly
     exact = [e for e in crossings if not e["optional"] and not e["wild"] and not e["maybe"]
              and e["closing"] != "either" and e["may"] == e["must"]]
@@ -286,6 +297,8 @@ def main():
         compare.fail(line)
     errors += compare.errors
     report(f"comparison: {len(compare.errors)} mismatches")
+    if spans:
+        errors += check_resync_markers(expected, zones, spans, report)
 
     matched = align(zones, crossings)
     ticked = [e for e in crossings if e["tick"] is not None and not e["optional"] and not e["wild"]]

@@ -1,16 +1,16 @@
 #!/usr/bin/env python3
-"""Ackee-PDC checks of the resync end-marker and strobe-period cases"""
+"""Ackee-PDC checks of the resync cases: step 8 in time, and the events of the accepts around each restart"""
 
 import argparse
-import json
+import bisect
 import os
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 
-from ak_compare import Compare, read_streams      # noqa: E402
-from ak_resync import resync_markers, resync_spans  # noqa: E402
-from ak_stim import RESYNC_MAX, read_log            # noqa: E402
+from ak_compare import read_streams      # noqa: E402
+from ak_resync import resync_spans       # noqa: E402
+from ak_stim import RESYNC_MAX, read_log  # noqa: E402
 
 REG_STATUS = 0x00C
 STATUS_WAIT_MARK = 1 << 8
@@ -23,42 +23,56 @@ def report(text):
     print(f"[resync] {text}", flush=True)
 
 
-def spans_text(numbers):
-    """Crossing numbers as runs, for instance 64 to 135."""
-    runs, start = [], None
-    for index, number in enumerate(numbers):
-        if start is None:
-            start = number
-        if index + 1 == len(numbers) or numbers[index + 1] != number + 1:
-            runs.append(f"{start}" if start == number else f"{start} to {number}")
-            start = None
-    return ", ".join(runs)
+def split_events(readout):
+    """Events of the readout: cycle of the header, event number, header count and final flags."""
+    events, beats = [], []
+    for cycle, beat, last in readout:
+        beats.append((cycle, beat))
+        if last:
+            header, trailer = beats[0][1], beats[-1][1]
+            events.append((beats[0][0], (header >> 12) & 0xFF, (header >> 36) & 0x3FFF,
+                           (trailer >> 32) & 0xFFFF, len(beats) - 2))
+            beats = []
+    return events
 
 
-def markers(zones):
-    """End markers of every zone: cycle, crossing id, flags and record count."""
-    found = {}
-    for zone, beats in zones.items():
-        found[zone] = [(cycle, (beat >> 52) & 0x3FF, (beat >> 22) & 0xFFFF, (beat >> 38) & 0x3FFF)
-                       for cycle, beat, last in beats if last and beat >> 62 == 2]
-    return found
-
-
-def walk(found, crossings):
-    """End markers matched to the nearest expected crossing of their id, so every gap shows."""
-    seen, stray = {}, {}
-    for zone, ends in found.items():
-        position = 0
-        seen[zone], stray[zone] = {}, []
-        for cycle, cid, flags, count in ends:
-            match = next((k for k in range(position, min(position + 1024, len(crossings)))
-                          if crossings[k]["cid"] == cid), None)
-            if match is None:
-                stray[zone].append((cycle, cid))
-                continue
-            seen[zone][crossings[match]["crossing"]] = (cycle, flags, count)
-            position = match + 1
-    return seen, stray
+def event_checks(stim, spans, timeline, readout):
+    """Every accept gets exactly one event, in accept order, numbered from 0 after the reset and after each
+    restart, and an accept sampled from a resync write to its marked strobe gets an empty event flagged
+    resync."""
+    errors = []
+    starts = sorted(era.start for era in timeline.eras)
+    accepts = sorted(cycle for cycle, _ in stim.accepts if not timeline.in_reset(cycle))
+    numbers, counted = [], {}
+    for cycle in accepts:
+        run = bisect.bisect_right(starts, cycle) - 1
+        numbers.append(counted.get(run, 0) & 0xFF)
+        counted[run] = counted.get(run, 0) + 1
+    events = split_events(readout)
+    report(f"{len(accepts)} accepts in {len(counted)} runs of event numbers, {len(events)} events")
+    if len(events) != len(accepts):
+        errors.append(f"{len(events)} events for {len(accepts)} accepts")
+    windows = [(span["write"], span["restart"]) for span in spans if span["restart"] is not None]
+    wrong_number, not_resync, in_resync = [], [], 0
+    for index, (cycle, (start, number, count, final, records)) in enumerate(zip(accepts, events)):
+        if number != numbers[index]:
+            wrong_number.append((index, cycle, number, numbers[index]))
+        if any(write <= cycle <= restart for write, restart in windows):
+            in_resync += 1
+            if count or records or not final & F_RESYNC:
+                not_resync.append((index, cycle, count, records, final))
+    report(f"{in_resync} accepts sampled from a resync write to its marked strobe, {len(not_resync)} of them "
+           f"not answered by an empty resync event; {len(wrong_number)} events numbered out of their run")
+    if wrong_number:
+        index, cycle, number, want = wrong_number[0]
+        errors.append(f"{len(wrong_number)} events numbered out of their run, first event {index} for the accept "
+                      f"at cycle {cycle}: number {number}, expected {want}")
+    if not_resync:
+        index, cycle, count, records, final = not_resync[0]
+        errors.append(f"{len(not_resync)} accepts in a resync not answered by an empty resync event, first event "
+                      f"{index} for the accept at cycle {cycle}: count {count}, {records} records, final flags "
+                      f"0x{final:04x}")
+    return errors
 
 
 def main():
@@ -68,10 +82,8 @@ def main():
     parser.add_argument("--period", type=int, default=12)
     args = parser.parse_args()
 
-    stim = read_log(os.path.join(args.folder, "stim.log"), progress=lambda text: None)
-    with open(os.path.join(args.folder, "expected.json")) as source:
-        expected = json.load(source)
-    zones, readout = read_streams(os.path.join(args.folder, "streams.log"))
+    stim = read_log(os.path.join(args.folder, "stim.log"), progress=lambda text: None, links=False)
+    _, readout = read_streams(os.path.join(args.folder, "streams.log"))
     with open(os.path.join(args.folder, "resync.log")) as source:
         notes = [line.split() for line in source if line.strip()]
     errors = []
@@ -102,50 +114,8 @@ def main():
         if span["restart"] is None:
             errors.append(f"resync {number}: no restart settled by a marked strobe")
 
-    # The model with an end marker for every crossing ticked in a resync
-    required = resync_markers(expected, spans)
-    report(f"model: {required} crossings ticked during the resyncs, each closed at once with the resync flag")
-    compare = Compare(expected)
-    compare.zones(zones)
-    compare.events(readout)
-    report(f"comparison with the model: {len(compare.errors)} mismatches")
-    for text in compare.errors[:12]:
-        report(f"mismatch: {text}")
-    if compare.errors:
-        errors.append(f"{len(compare.errors)} mismatches with the model, first: {compare.errors[0]}")
-
-    # End markers of every crossing ticked before each restart, on every zone
-    found = markers(zones)
-    seen, stray = walk(found, expected["crossings"])
-    for number, span in enumerate(spans):
-        if span["restart"] is None:
-            continue
-        ticked = span["ticked"]
-        cn = {entry["crossing"]: entry["cn"] for entry in expected["crossings"]}
-        report(f"resync {number}: {len(ticked)} crossings ticked from the write to the restart "
-               + (f"(crossings {cn.get(ticked[0])} to {cn.get(ticked[-1])})" if ticked else ""))
-        worst, unflagged = 0, 0
-        for zone in range(8):
-            missing = [absolute for absolute in ticked if absolute not in seen[zone]]
-            for absolute in ticked:
-                if absolute in seen[zone]:
-                    cycle, flags, count = seen[zone][absolute]
-                    worst = max(worst, cycle - span["ticks"][absolute])
-                    unflagged += not flags & F_RESYNC
-            if missing:
-                names = [cn.get(absolute, absolute) for absolute in missing]
-                which = ", the last one ticked before the marked strobe among them" if ticked[-1] in missing else ""
-                report(f"resync {number}, zone {zone}: no end marker for {len(missing)} of {len(ticked)} "
-                       f"crossings, {spans_text(names)}{which}")
-                errors.append(f"resync {number}, zone {zone}: no end marker for {len(missing)} crossings ticked "
-                              f"before the restart, {spans_text(names)}{which}")
-        report(f"resync {number}: end markers of these crossings up to {worst} cycles after their tick, "
-               f"{unflagged} of them without the resync flag")
-    for zone in range(8):
-        if stray[zone]:
-            cycle, cid = stray[zone][0]
-            report(f"zone {zone}: {len(stray[zone])} end markers match no expected crossing, first crossing id "
-                   f"{cid} at cycle {cycle}")
+    # Events of the accepts around each restart
+    errors += event_checks(stim, spans, timeline, readout)
 
     for error in errors[:20]:
         report(f"FAIL: {error}")

@@ -41,11 +41,14 @@ class Stimulus:
     end: int = 0
 
 
-def read_log(path, progress=print):
+def read_log(path, progress=print, links=True):
+    """Stimulus of a log; with links False the link words are passed over, which is much faster."""
     stim = Stimulus()
     lines = 0
     with open(path) as log:
         for line in log:
+            if not links and line.startswith("L "):
+                continue
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue

@@ -11,7 +11,7 @@ from ak_compare import Compare                                     # noqa: E402
 from ak_crc import crc16_bytes, crc32_bytes, event_crc32            # noqa: E402
 from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP  # noqa: E402
 from ak_model import Model, Options, centroid, zone_code            # noqa: E402
-from ak_resync import resync_markers, resync_spans                   # noqa: E402
+from ak_resync import check_resync_markers, owed, resync_markers, resync_spans  # noqa: E402
 from ak_stim import read_log                                        # noqa: E402
 from ak_stimgen import Builder, body_words, frame                    # noqa: E402
 
@@ -391,17 +391,69 @@ def test_resync_ticks_take_end_markers():
     assert resync_markers(result, spans) == 43
     ticked = [by_cn(result)[absolute] for absolute in spans[0]["ticked"]]
     assert all(not entry["optional"] and entry["must"] & F_RESYNC for entry in ticked)
+    owed_at_restart = set(owed(spans[0], by_cn(result)))
+    assert len(owed_at_restart) == 49 and not any(by_cn(result)[absolute]["optional"] for absolute in owed_at_restart)
     for entry in result["crossings"]:
+        if entry["crossing"] in owed_at_restart:
+            entry["wild"] = False
         entry["optional"] |= entry["wild"]
     zones, readout = stream_of(result)
     good = Compare(result)
     good.zones(zones)
     assert not good.errors, good.errors
+    assert not check_resync_markers(result, zones, spans, QUIET)
+
+    # A repeated end marker and a missing one are both caught
     last = ticked[-1]["cid"]
+    repeated = dict(zones)
+    index = next(k for k, beat in enumerate(zones[5]) if beat[2] and (beat[1] >> 52) & 0x3FF == last)
+    repeated[5] = zones[5][:index + 1] + [zones[5][index]] + zones[5][index + 1:]
+    errors = check_resync_markers(result, repeated, spans, QUIET)
+    assert len(errors) == 1 and "more than one end marker" in errors[0], errors
     zones[3] = [beat for beat in zones[3] if not (beat[2] and (beat[1] >> 52) & 0x3FF == last)]
+    errors = check_resync_markers(result, zones, spans, QUIET)
+    assert len(errors) == 1 and "the last one ticked before the marked strobe" in errors[0], errors
     bad = Compare(result, limit=0)
     bad.zones(zones)
     assert bad.errors
+
+
+def test_resync_restart_behind_old_crossing_zero():
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.write(100, 0x010, 1)
+    builder.write(START + 4060 * PERIOD + 5, 0x008, 1)
+    builder.at(START + 4090 * PERIOD + 3, f"M {START + 4090 * PERIOD + 3}")
+    builder.run(4110, lambda link, n: frame(n, []), mark_every=4097)
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "stim.log")
+        builder.save(path)
+        stim = read_log(path, progress=QUIET)
+    spans, _ = resync_spans(stim)
+    result = Model(stim, Options(), progress=QUIET).run().expectation()
+    resync_markers(result, spans)
+    old_zero, new_zero = spans[0]["ticked"][-1], spans[0]["ticked"][-1] + 1
+    assert (by_cn(result)[old_zero]["cn"], by_cn(result)[new_zero]["cn"]) == (0, 0)
+    for entry in result["crossings"]:
+        if entry["crossing"] in owed(spans[0], by_cn(result)) or entry["crossing"] == new_zero:
+            entry["wild"] = entry["optional"] = False
+        entry["optional"] |= entry["wild"]
+    zones, readout = stream_of(result)
+    assert not check_resync_markers(result, zones, spans, QUIET)
+
+    # The new crossing 0 alone is taken for the old one, which then lacks the resync flag
+    ends = [k for k, beat in enumerate(zones[2]) if beat[2] and (beat[1] >> 52) & 0x3FF == 0][-2:]
+    cut = dict(zones)
+    cut[2] = zones[2][:ends[0]] + zones[2][ends[0] + 1:]
+    errors = check_resync_markers(result, cut, spans, QUIET)
+    assert len(errors) == 1 and "zone 2: 1 crossings ticked in the resync end without the resync flag" in errors[0], \
+        errors
+
+    # A second end marker of the old crossing 0 is taken for the new one, and the comparison rejects it
+    cut[2] = zones[2][:ends[0] + 1] + zones[2][ends[0]:]
+    bad = Compare(result, limit=0)
+    bad.zones(cut)
+    assert any("zone 2 crossing 0" in error for error in bad.errors), bad.errors
 
 
 # Comparator
