@@ -181,11 +181,12 @@ class Timeline:
             elif what == "waiting":
                 seen_waiting = waiting_mark
             elif what == "resync":
-                seen_waiting = False
+                # A write during a resync is ignored, so the status read before it still settles the restart
                 if era is not None and not waiting_mark and cycle >= era.ready:
                     era.end = cycle
                     era.resync_write = cycle
                     waiting_mark = True
+                    seen_waiting = False
                     self.notes.append(f"resync written at cycle {cycle}")
             else:
                 mark = what[1]

@@ -418,6 +418,25 @@ def test_resync_ticks_take_end_markers():
     assert bad.errors
 
 
+def test_resync_write_on_the_marked_strobe_is_ignored():
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.write(100, 0x010, 1)
+    builder.write(START + 30 * PERIOD + 5, 0x008, 1)
+    builder.at(START + 60 * PERIOD + 3, f"M {START + 60 * PERIOD + 3}")
+    builder.write(START + 73 * PERIOD + 7, 0x008, 1)
+    builder.write(START + 74 * PERIOD, 0x008, 1)
+    builder.write(START + 74 * PERIOD + 1, 0x008, 1)
+    builder.run(100, lambda link, n: frame(n, []), mark_every=75)
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "stim.log")
+        builder.save(path)
+        stim = read_log(path, progress=QUIET)
+    spans, _ = resync_spans(stim)
+    assert [(span["write"], span["restart"]) for span in spans] == \
+        [(START + 30 * PERIOD + 5, START + 74 * PERIOD), (START + 74 * PERIOD + 1, None)], spans
+
+
 def test_resync_restart_behind_old_crossing_zero():
     builder = Builder(PERIOD, START)
     builder.link(0)
