@@ -933,38 +933,70 @@ Resync end markers and strobe periods
 
 These cases live in ``dv/e2e/ak_e2e_resync_cases.svh`` and are checked by
 ``dv/e2e/ak_e2e_resync_check.py`` after the model and the comparison. Eight
-links run light traffic, then empty frames for ``W + 4`` crossings, and a
-resync is written with every output ready. The testbench polls ``STATUS`` and
-logs the first read of ``RESYNC_WAIT_MARK`` as an ``M`` record, which settles
-the restart at the next marked strobe.
+links run light traffic and a resync is written with every output ready. The
+testbench polls ``STATUS`` and logs the first read of ``RESYNC_WAIT_MARK`` as
+an ``M`` record, which settles the restart at the next marked strobe.
 
 The model leaves the crossings ticked between the write and the restart
-optional. The case checker makes each of them required before it compares
-again: an end marker on every zone output, in crossing order, with the resync
-flag and no records (``ak_resync.py`` in the model). It also reports, for
-every resync and zone, the crossings that got no end marker, and the longest
-time from the tick of such a crossing to its end marker, which it does not
-bound.
+optional, and the crossings open at the write optional when the run ends
+within ``AK_RESYNC_MAX`` of the write. In every top-level test with a
+resync, the top-level check makes both kinds required before it compares:
+each gets exactly one end marker on every zone output, in crossing order,
+and one ticked in the resync carries the resync flag and no records
+(``ak_resync.py`` in the model). The check reports, for every resync and
+zone, the crossings with no end marker or with more than one, and the longest
+time from the tick of a crossing ticked in the resync to its end marker, which
+it does not bound. A second end marker of an old crossing 0 that comes right
+before the new crossing 0 has the same crossing id and is taken for the new
+one, so the comparison and not this check rejects it.
+
+The case checker adds two checks of its own. ``RESYNC_WAIT_MARK`` must read 1
+within ``AK_RESYNC_MAX`` of the write. Every accept must get exactly one
+event, in accept order, numbered from 0 after the reset and after each
+restart, and an accept sampled from the edge of the write to the marked
+strobe must get an empty event flagged resync.
 
 The period case runs once per strobe period, because a block that never
 reaches step 8 stays in the resync until a reset. At a period where
 ``RESYNC_WAIT_MARK`` has not been read 45,000 cycles after the write, the
 strobe is marked anyway, which the model takes as the restart.
 
+The chained case writes ``CTRL.RESYNC`` at a set distance from the marked
+strobe that ends the resync before it. The distance is counted from the edge
+that samples the marked strobe to the edge that completes the write. A write
+at distance 0 falls in the resync that the strobe ends, so the model ignores
+it, and the testbench expects ``RESYNC_BUSY`` clear 40 cycles later. When the
+block ignores a write at any other distance, the testbench reports it and
+writes again, so the next distance still follows a restart.
+
 =========================== ========================================= ============================================ =============================================
 Test                        Stimulus                                  Cover points                                 Pass criteria
 =========================== ========================================= ============================================ =============================================
-``top_resync_markers``      Period 12, resync at crossing 150 marked  restart during the catch-up after the        ``RESYNC_WAIT_MARK`` within 40,000 cycles of
-                            at the first strobe after                 descriptor sweep, restart long after it      the write, every crossing ticked before each
-                            ``RESYNC_WAIT_MARK`` reads 1, a second                                                 restart with one end marker on all eight zones
-                            at crossing 400 marked 100 to 199                                                      in order, after the restart ``CROSSING``,
-                            crossings later                                                                        ``STATUS``, ``RESYNC_DONE``, ``STORE_USED``
-                                                                                                                   and ``RETIRED`` as the reference gives them,
-                                                                                                                   comparison passes
-``top_resync_periods_pP``   One resync at crossing 100, marked at     resync at the shortest strobe periods        as ``top_resync_markers``
+``top_resync_markers``      Period 12, empty frames for ``W + 4``     restart during the catch-up after the        ``RESYNC_WAIT_MARK`` within 40,000 cycles of
+                            crossings, resync at crossing 150 marked  descriptor sweep, restart long after it      the write, every crossing ticked before each
+                            at the first strobe after                                                              restart with one end marker on all eight zones
+                            ``RESYNC_WAIT_MARK`` reads 1, a second                                                 in order, after the restart ``CROSSING``,
+                            at crossing 400 marked 100 to 199                                                      ``STATUS``, ``RESYNC_DONE``, ``STORE_USED``
+                            crossings later                                                                        and ``RETIRED`` as the reference gives them,
+                                                                                                                   events as above, comparison passes
+``top_resync_periods_pP``   Empty frames for ``W + 4`` crossings,     resync at the shortest strobe periods        as ``top_resync_markers``
+                            one resync at crossing 100, marked at
                             the first strobe after
                             ``RESYNC_WAIT_MARK`` reads 1, at period
                             ``P`` of 8, 9, 10, 11, 12 and 64
+``top_resync_again``        Period 12, traffic throughout, ten        resync written 1, 2, 3, 4, 6, 13, 30 and 40  as ``top_resync_markers``, with
+                            resyncs from crossing 60, each marked at  edges after a restart, write on the          ``RESYNC_BUSY`` set after each write and clear
+                            the first strobe after                    marked strobe, accept with the marked        40 cycles after a write at distance 0, ten
+                            ``RESYNC_WAIT_MARK``, the next            strobe                                       restarts
+                            ``CTRL.RESYNC`` completing 0, 1, 2, 3,
+                            4, 30, 13, 40 and 6 edges after the
+                            marked strobe (a new resync after the
+                            write at 0), accepts of ages 0 to
+                            ``W + 2`` and older before and after
+``top_resync_old_zero``     Period 8, traffic throughout, resync at   restart with the old run's tick of crossing  as ``top_resync_again``, the old crossing 0
+                            crossing 3,850 held until the counter     0 on its way to the writer                   ending with the resync flag ahead of the new
+                            wraps to 0, the next strobe marked with                                                crossing 0, two restarts
+                            an accept, a second resync 2 edges later
 =========================== ========================================= ============================================ =============================================
 
 Component self-tests
@@ -984,7 +1016,8 @@ Test              What it checks
 ``tb_link_p64``   The same at period 64
 ``tb_refmodel``   Check values of both CRCs, the centroid against the exact center, the zone code
                   table, the marker table cases, clustering, the mask, late hits, expiry, the queue,
-                  the end markers of the crossings ticked in a resync and the comparator
+                  the end markers of the crossings ticked in a resync (a restart behind an old
+                  crossing 0 among them) and the comparator
 ================= ===================================================================================
 
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all

@@ -7,8 +7,15 @@
   int     resync_runs = 0;
   real    resync_mean = 0.25;
 
+  // Distances from the marked strobe to the next CTRL.RESYNC write, in edges
+  int     resync_distances[$] = '{0, 1, 2, 3, 4, 30, 13, 40, 6};
+  longint resync_written = -1;
+
   function automatic bit resync_case(string name);
-    return name == "top_resync_markers" || name == "top_resync_periods";
+    case (name)
+      "top_resync_markers", "top_resync_periods", "top_resync_again", "top_resync_old_zero": return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic void resync_note(string text);
@@ -29,7 +36,12 @@
     timing.accept_per_million = 20000;
     timing.accept_age_max = 100;
     check_args = "--resync";
-    resync_cycles = (test == "top_resync_markers" ? 2 : 1) * (AK_RESYNC_MAX_TB + 30000);
+    case (test)
+      "top_resync_markers": resync_cycles = 2 * (AK_RESYNC_MAX_TB + 30000);
+      "top_resync_again": resync_cycles = resync_distances.size() * (AK_RESYNC_MAX_TB + 10000);
+      "top_resync_old_zero": resync_cycles = 2 * (AK_RESYNC_MAX_TB + 10000);
+      default: resync_cycles = AK_RESYNC_MAX_TB + 30000;
+    endcase
     resync_note($sformatf("CASE %s %0d %0d", test, period, window));
   endtask
 
@@ -55,33 +67,33 @@
     timing.accept_per_million = on ? 20000 : 0;
   endtask
 
-  // Run a resync after light traffic and empty frames, and mark either the first strobe after
-  // RESYNC_WAIT_MARK reads 1 or one a number of crossings later
-  task automatic resync_run(int hold);
-    logic [31:0] value;
-    longint written, waiting = -1, restart;
-    int crossing_first, crossing_last;
-
-    // Send empty frames on every link
-    resync_traffic(1'b0);
-    crossing_wait(window + 4);
-
-    // Write the resync and send one accept during it, then poll STATUS past the budget of steps 1 to 7
+  // Write CTRL.RESYNC, arm the restarts of the links and the timing, and send one accept during the resync
+  task automatic resync_write();
     write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
-    written = now();
+    resync_begun();
+  endtask
+
+  task automatic resync_begun();
+    resync_written = now();
     resync_arm_restarts();
     accept_age(20 + test_random.draw(40));
-    resync_note($sformatf("RESYNC %0d %0d", written, timing.period));
-    $display("[tb] resync %0d written at cycle %0d, period %0d", resync_runs, written, timing.period);
+    resync_note($sformatf("RESYNC %0d %0d", resync_written, timing.period));
+    $display("[tb] resync %0d written at cycle %0d, period %0d", resync_runs, resync_written, timing.period);
+  endtask
+
+  // Poll STATUS past the budget of steps 1 to 7, and log the read that shows RESYNC_WAIT_MARK
+  task automatic resync_wait_mark();
+    logic [31:0] value;
+    longint waiting = -1;
     do begin
       repeat (5) @(posedge clk);
       read_register(AK_REG_STATUS, value);
       if (value[AK_STATUS_RESYNC_WAIT_MARK]) waiting = now();
-    end while (waiting < 0 && now() < written + AK_RESYNC_MAX_TB + 4);
+    end while (waiting < 0 && now() < resync_written + AK_RESYNC_MAX_TB + 4);
     if (waiting < 0) begin
       problem($sformatf("period %0d: STATUS 0x%03x at cycle %0d, %0d cycles after the resync write, %s",
-                        timing.period, value, now(), now() - written, "without RESYNC_WAIT_MARK"));
-      while (waiting < 0 && now() < written + AK_RESYNC_MAX_TB + 5000) begin
+                        timing.period, value, now(), now() - resync_written, "without RESYNC_WAIT_MARK"));
+      while (waiting < 0 && now() < resync_written + AK_RESYNC_MAX_TB + 5000) begin
         repeat (100) @(posedge clk);
         read_register(AK_REG_STATUS, value);
         if (value[AK_STATUS_RESYNC_WAIT_MARK]) waiting = now();
@@ -92,9 +104,49 @@
     if (waiting >= 0 && stim_fd != 0) $fwrite(stim_fd, "M %0d\n", waiting);
     resync_note($sformatf("WAIT %0d %0d", waiting, value));
     if (waiting >= 0)
-      $display("[tb] resync %0d: RESYNC_WAIT_MARK read 1 %0d cycles after the write", resync_runs, waiting - written);
+      $display("[tb] resync %0d: RESYNC_WAIT_MARK read 1 %0d cycles after the write", resync_runs,
+               waiting - resync_written);
     else
       $display("[tb] resync %0d: RESYNC_WAIT_MARK never read 1, STATUS 0x%03x", resync_runs, value);
+  endtask
+
+  // Check the values after the restart. STORE_USED is 0 only while the links send empty frames, since the
+  // first hits of the new run are written within 40 cycles at the shortest periods.
+  task automatic resync_restarted(longint restart, bit quiet);
+    logic [31:0] value;
+    int crossing_first, crossing_last;
+    repeat (40) @(posedge clk);
+    crossing_first = timing.crossing;
+    read_register(AK_REG_CROSSING, value);
+    crossing_last = timing.crossing;
+    if (value + 1 < crossing_first || value > crossing_last)
+      problem($sformatf("CROSSING reads %0d after the restart, %0d strobes since the marked one", value,
+                        crossing_last));
+    read_register(AK_REG_STATUS, value);
+    if (value[AK_STATUS_RESYNC_BUSY] || value[AK_STATUS_RESYNC_WAIT_MARK] || !value[AK_STATUS_READY])
+      problem($sformatf("STATUS 0x%03x after the restart", value));
+    read_register(AK_REG_IRQ_STATUS, value);
+    if (!value[AK_IRQ_RESYNC_DONE]) problem("IRQ_STATUS.RESYNC_DONE clear after the restart");
+    write_register(AK_REG_IRQ_STATUS, 32'h1 << AK_IRQ_RESYNC_DONE);
+    read_register(AK_REG_STORE_USED, value);
+    if (quiet && value != 0) problem($sformatf("STORE_USED %0d after the restart", value));
+    read_register(AK_REG_RETIRED, value);
+    if (value != 0) problem($sformatf("RETIRED %0d after the restart", value));
+    resync_note($sformatf("RESTART %0d", now()));
+    resync_runs++;
+  endtask
+
+  // Run a resync after light traffic and empty frames, and mark either the first strobe after
+  // RESYNC_WAIT_MARK reads 1 or one a number of crossings later
+  task automatic resync_run(int hold);
+    logic [31:0] value;
+    longint restart;
+
+    // Send empty frames on every link
+    resync_traffic(1'b0);
+    crossing_wait(window + 4);
+    resync_write();
+    resync_wait_mark();
 
     // Mark a strobe, at once or held back
     if (hold > 0) begin
@@ -110,30 +162,129 @@
     restart = now();
     resync_note($sformatf("MARK %0d %0d", restart, hold));
     $display("[tb] resync %0d: marked strobe at cycle %0d, %0d crossings held back", resync_runs, restart, hold);
-
-    // Check the values after the restart, before the links send again
-    repeat (40) @(posedge clk);
-    crossing_first = timing.crossing;
-    read_register(AK_REG_CROSSING, value);
-    crossing_last = timing.crossing;
-    if (value + 1 < crossing_first || value > crossing_last)
-      problem($sformatf("CROSSING reads %0d after the restart, %0d strobes since the marked one", value,
-                        crossing_last));
-    read_register(AK_REG_STATUS, value);
-    if (value[AK_STATUS_RESYNC_BUSY] || value[AK_STATUS_RESYNC_WAIT_MARK] || !value[AK_STATUS_READY])
-      problem($sformatf("STATUS 0x%03x after the restart", value));
-    read_register(AK_REG_IRQ_STATUS, value);
-    if (!value[AK_IRQ_RESYNC_DONE]) problem("IRQ_STATUS.RESYNC_DONE clear after the restart");
-    write_register(AK_REG_IRQ_STATUS, 32'h1 << AK_IRQ_RESYNC_DONE);
-    read_register(AK_REG_STORE_USED, value);
-    if (value != 0) problem($sformatf("STORE_USED %0d after the restart", value));
-    read_register(AK_REG_RETIRED, value);
-    if (value != 0) problem($sformatf("RETIRED %0d after the restart", value));
-    resync_note($sformatf("RESTART %0d", now()));
-    resync_runs++;
+    resync_restarted(restart, 1'b1);
 
     // Start light traffic again
     resync_traffic(1'b1);
+  endtask
+
+  // Called at the edge that samples a strobe: mark the next strobe, send an accept with it when asked, and
+  // complete a CTRL.RESYNC write a number of edges after it. A write at the marked edge itself falls in
+  // the resync that the strobe ends, so it is ignored.
+  task automatic resync_mark_again(int distance, bit accept_with_mark, output longint restart);
+    logic [31:0] value;
+    longint written = -1;
+    int cid;
+
+    timing.mark_every = 1;
+    fork
+      begin
+        repeat (timing.period) @(posedge clk);
+        restart = now();
+        if (!(strobe && mark)) problem($sformatf("no marked strobe at cycle %0d", restart));
+        timing.mark_every = 0;
+      end
+      if (accept_with_mark) begin
+        repeat (timing.period - 2) @(posedge clk);
+        @(negedge clk);
+        cid = test_random.draw(1024);
+        timing.accept(cid);
+      end
+      if (distance >= 0) begin
+        repeat (timing.period + distance - 3) @(posedge clk);
+        write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
+        written = apb.done_at;
+      end
+    join
+    resync_note($sformatf("MARK %0d 0", restart));
+    $display("[tb] resync %0d: marked strobe at cycle %0d%s", resync_runs, restart,
+             accept_with_mark ? $sformatf(", with an accept for crossing id %0d", cid) : "");
+    if (distance < 0) begin
+      resync_restarted(restart, 1'b0);
+      return;
+    end
+    $display("[tb] resync %0d: CTRL.RESYNC written at cycle %0d, %0d edges after the marked strobe", resync_runs,
+             written, written - restart);
+    if (written - restart != distance)
+      problem($sformatf("CTRL.RESYNC written %0d edges after the marked strobe, where %0d were meant",
+                        written - restart, distance));
+
+    // The restart, and the second resync unless its write fell on the marked edge
+    if (distance == 0) begin
+      resync_note($sformatf("IGNORED %0d", written));
+      resync_restarted(restart, 1'b0);
+      return;
+    end
+    resync_begun();
+
+    // Write again when the block has ignored the write, so that the next distance still follows a restart
+    read_register(AK_REG_STATUS, value);
+    if (!value[AK_STATUS_RESYNC_BUSY]) begin
+      problem($sformatf("STATUS 0x%03x after a CTRL.RESYNC write %0d edges after the restart at cycle %0d", value,
+                        distance, restart));
+      resync_note($sformatf("IGNORED %0d", written));
+      resync_write();
+    end
+    read_register(AK_REG_IRQ_STATUS, value);
+    if (!value[AK_IRQ_RESYNC_DONE]) problem("IRQ_STATUS.RESYNC_DONE clear after the restart");
+    write_register(AK_REG_IRQ_STATUS, 32'h1 << AK_IRQ_RESYNC_DONE);
+    resync_note($sformatf("RESTART %0d", now()));
+    resync_runs++;
+  endtask
+
+  // Accepts of the newest crossings and of older ones, a crossing apart
+  task automatic resync_accepts();
+    for (int age = 0; age <= window + 2; age += 3) begin
+      accept_age(age);
+      crossing_wait(1);
+    end
+    accept_age(window + 20 + test_random.draw(60));
+  endtask
+
+  // Resyncs in a chain, each CTRL.RESYNC written at its distance after the marked strobe of the one before
+  task automatic resync_again();
+    longint restart;
+    bit pending = 1'b0;
+    foreach (resync_distances[k]) begin
+      if (!pending) begin
+        resync_accepts();
+        resync_write();
+      end
+      resync_wait_mark();
+      wait_strobe();
+      resync_mark_again(resync_distances[k], k % 2 == 0, restart);
+      pending = resync_distances[k] > 0;
+      if (!pending) begin
+        crossing_wait(2);
+        resync_accepts();
+        crossing_wait(20);
+      end
+    end
+    if (pending) begin
+      resync_wait_mark();
+      wait_strobe();
+      resync_mark_again(-1, 1'b1, restart);
+    end
+  endtask
+
+  // Hold the mark until the crossing counter has wrapped to 0, and mark the strobe after that one, so the
+  // old run's tick of crossing 0 is on its way at the restart
+  task automatic resync_old_zero();
+    longint restart;
+    resync_accepts();
+    resync_write();
+    resync_wait_mark();
+    if (timing.crossing < 3000) problem($sformatf("crossing %0d at the mark wait, past the wrap", timing.crossing));
+    do wait_strobe(); while (timing.crossing != 0);
+    $display("[tb] crossing counter wrapped to 0 at cycle %0d", now());
+    resync_mark_again(2, 1'b1, restart);
+    crossing_wait(1);
+    resync_accepts();
+    resync_wait_mark();
+    wait_strobe();
+    resync_mark_again(-1, 1'b0, restart);
+    crossing_wait(2);
+    resync_accepts();
   endtask
 
   task automatic resync_crossing(int crossing);
@@ -143,12 +294,19 @@
       if (crossing == 400) resync_run(100 + test_random.draw(100));
     end
     if (test == "top_resync_periods" && crossing == 100) resync_run(0);
+    if (test == "top_resync_again" && crossing == 60) resync_again();
+    if (test == "top_resync_old_zero" && timing.crossing == 3850) resync_old_zero();
   endtask
 
   task automatic resync_finish();
+    int runs;
     resync_note($sformatf("RUNS %0d", resync_runs));
-    if (resync_runs != (test == "top_resync_markers" ? 2 : 1))
-      problem($sformatf("%0d resyncs run in %s", resync_runs, test));
+    case (test)
+      "top_resync_markers", "top_resync_old_zero": runs = 2;
+      "top_resync_again": runs = resync_distances.size() + 1;
+      default: runs = 1;
+    endcase
+    if (resync_runs != runs) problem($sformatf("%0d resyncs run in %s, %0d expected", resync_runs, test, runs));
     $fclose(resync_fd);
     resync_fd = 0;
   endtask

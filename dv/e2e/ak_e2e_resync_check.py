@@ -12,6 +12,7 @@ from ak_compare import read_streams      # noqa: E402
 from ak_resync import resync_spans       # noqa: E402
 from ak_stim import RESYNC_MAX, read_log  # noqa: E402
 
+REG_CTRL = 0x008
 REG_STATUS = 0x00C
 STATUS_WAIT_MARK = 1 << 8
 # Edges by which a STATUS read may trail the status bit it returns
@@ -91,9 +92,22 @@ def main():
     # Resyncs of the run and the restart each one settles
     spans, timeline = resync_spans(stim)
     runs = sum(1 for fields in notes if fields[0] == "RESYNC")
-    report(f"{runs} resyncs written at period {args.period}, {len(spans)} found in the stimulus log")
+    ignored = sum(1 for fields in notes if fields[0] == "IGNORED")
+    report(f"{runs} resyncs written at period {args.period}, {len(spans)} found in the stimulus log, "
+           f"{ignored} writes on a marked strobe ignored")
     if runs == 0 or len(spans) != runs:
         errors.append(f"{runs} resyncs written, {len(spans)} found in the stimulus log")
+
+    # Writes that follow a marked strobe closely, and whether the model takes them as a resync
+    marks = [cycle for cycle, mark in stim.strobes if mark]
+    started = {span["write"] for span in spans}
+    near = []
+    for cycle, address, data, _, slverr in stim.writes:
+        before = bisect.bisect_right(marks, cycle) - 1
+        if address == REG_CTRL and data & 1 and not slverr and before >= 0 and cycle - marks[before] <= 64:
+            near.append(f"{cycle - marks[before]} ({'a resync' if cycle in started else 'ignored'})")
+    if near:
+        report(f"CTRL.RESYNC written a number of edges after a marked strobe: {', '.join(near)}")
 
     # Step 8 within AK_RESYNC_MAX of the write
     for number, span in enumerate(spans):
