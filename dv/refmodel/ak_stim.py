@@ -41,11 +41,14 @@ class Stimulus:
     end: int = 0
 
 
-def read_log(path, progress=print):
+def read_log(path, progress=print, links=True):
+    """Stimulus of a log; with links False the link words are passed over, which is much faster."""
     stim = Stimulus()
     lines = 0
     with open(path) as log:
         for line in log:
+            if not links and line.startswith("L "):
+                continue
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
@@ -178,11 +181,12 @@ class Timeline:
             elif what == "waiting":
                 seen_waiting = waiting_mark
             elif what == "resync":
-                seen_waiting = False
+                # A write during a resync is ignored, so the status read before it still settles the restart
                 if era is not None and not waiting_mark and cycle >= era.ready:
                     era.end = cycle
                     era.resync_write = cycle
                     waiting_mark = True
+                    seen_waiting = False
                     self.notes.append(f"resync written at cycle {cycle}")
             else:
                 mark = what[1]
