@@ -352,8 +352,11 @@ Signal                    Width  Meaning
 ========================= ====== =============================================
 
 The bank RAM instances are ``u_bank[b].u_ram`` (``ak_ram_sp``), whose array
-``mem`` the testbench may upset. ``ak_sto`` reports the bank each port is
-granted, so the writer can steer allocation away from busy banks.
+``mem`` the testbench may upset. The store registers each granted access and
+applies it to the RAM in the next cycle, so a write granted in cycle ``t`` is
+in ``mem`` after the rising edge that ends cycle ``t + 1``, and a read granted
+in cycle ``t`` sees ``mem`` as it is at that edge. ``ak_sto`` reports the bank
+each port is granted, so the writer can steer allocation away from busy banks.
 
 Writer, zone reader and trigger unit
 ------------------------------------

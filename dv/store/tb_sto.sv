@@ -470,9 +470,10 @@ module tb_sto;
   endtask
 
   // Write and let it reach the array
+  // The bank takes an access in the cycle after its grant.
   task automatic write_word(int p, int b, int a, logic [63:0] d);
     access (p, b, 1'b1, a, d);
-    step();
+    repeat (2) step();
   endtask
 
   // Read and expect a result

@@ -141,15 +141,17 @@ module ak_sto (
       wire [AK_REC_W-1:0] dec_data;
       wire dec_corr;
       wire dec_unc;
+      reg access_s1_q;
+      reg write_s1_q;
+      reg [ADDR_W-1:0] addr_s1_q;
+      reg [AK_REC_W-1:0] wdata_s1_q;
       reg [REQS-1:0] rd_s1_q;
       reg [REQS-1:0] rd_s2_q;
       reg [REQS-1:0] rd_s3_q;
-      reg [AK_ECC_W-1:0] raw_s2_q;
       reg [AK_REC_W-1:0] data_s3_q;
       reg corr_s3_q;
       reg unc_s3_q;
       reg port_wr_q;
-      reg [ADDR_W-1:0] port_wr_addr_q;
 
       // Arbitrate
       assign req = {scrub_req, ak_l1_req[b], ak_fl_req[b], ak_wrq_req[b], ak_zrd_req[b]};
@@ -177,9 +179,28 @@ module ak_sto (
           | ({AK_REC_W{gnt[PORT_L1]}} & ak_l1_wdata[b*AK_REC_W+:AK_REC_W])
           | ({AK_REC_W{gnt[PORT_SCRUB]}} & scrub_wdata);
 
+      // Access the bank in the cycle after the grant
+      // A requester's write data then meets only the source mux before a
+      // register, and the encoder and the wire to the macros get a full period.
+      // Every access moves by the same cycle, so reads and writes keep their order.
+      always @(posedge ak_clk or negedge ak_rst_n) begin
+        if (!ak_rst_n) begin
+          access_s1_q <= 1'b0;
+          write_s1_q  <= 1'b0;
+        end else begin
+          access_s1_q <= access;
+          write_s1_q  <= write;
+        end
+      end
+
+      always @(posedge ak_clk) begin
+        addr_s1_q <= addr;
+        if (write) wdata_s1_q <= wdata;
+      end
+
       // Encode and access the bank
       ak_secded_enc u_enc (
-          .ak_data(wdata),
+          .ak_data(wdata_s1_q),
           .ak_code(code)
       );
 
@@ -188,16 +209,16 @@ module ak_sto (
           .WIDTH(AK_ECC_W)
       ) u_ram (
           .ak_clk(ak_clk),
-          .ak_en(access),
-          .ak_we(write),
-          .ak_addr(addr),
+          .ak_en(access_s1_q),
+          .ak_we(write_s1_q),
+          .ak_addr(addr_s1_q),
           .ak_wdata(code),
           .ak_rdata(raw)
       );
 
       // Decode and return reads three cycles after the grant
       ak_secded_dec u_dec (
-          .ak_code(raw_s2_q),
+          .ak_code(raw),
           .ak_data(dec_data),
           .ak_corrected(dec_corr),
           .ak_uncorrectable(dec_unc)
@@ -218,13 +239,11 @@ module ak_sto (
       end
 
       always @(posedge ak_clk) begin
-        if (rd_s1_q != {REQS{1'b0}}) raw_s2_q <= raw;
         if (rd_s2_q != {REQS{1'b0}}) begin
           data_s3_q <= dec_data;
           corr_s3_q <= dec_corr;
           unc_s3_q  <= dec_unc;
         end
-        port_wr_addr_q <= addr;
       end
 
       // Scrub on idle cycles
@@ -247,7 +266,7 @@ module ak_sto (
           .ak_scrub_corr(corr_s3_q),
           .ak_scrub_unc(unc_s3_q),
           .ak_mem_wr(port_wr_q),
-          .ak_mem_wr_addr(port_wr_addr_q),
+          .ak_mem_wr_addr(addr_s1_q),
           .ak_scrub_corr_evt(scrub_corr_evt[b]),
           .ak_scrub_unc_evt(scrub_unc_evt[b]),
           .ak_scrub_evt_addr(scrub_evt_addr[b*ADDR_W+:ADDR_W])
