@@ -285,13 +285,42 @@ module tb_wr;
 
   // Backdoor views of the store and of the writer's structures
 
+  // Take a write granted in the previous cycle from the store's access register
+  // The bank applies each access in the cycle after its grant, so the array
+  // does not hold that write yet.
   function automatic logic [71:0] mem_word(int b, int a);
+    logic write;
+    logic [AW-1:0] address;
+    logic [63:0] data;
+    logic [71:0] word;
     case (b)
-      0: return u_sto.u_bank[0].u_ram.mem[a];
-      1: return u_sto.u_bank[1].u_ram.mem[a];
-      2: return u_sto.u_bank[2].u_ram.mem[a];
-      default: return u_sto.u_bank[3].u_ram.mem[a];
+      0: begin
+        write = u_sto.u_bank[0].write_s1_q;
+        address = u_sto.u_bank[0].addr_s1_q;
+        data = u_sto.u_bank[0].wdata_s1_q;
+        word = u_sto.u_bank[0].u_ram.mem[a];
+      end
+      1: begin
+        write = u_sto.u_bank[1].write_s1_q;
+        address = u_sto.u_bank[1].addr_s1_q;
+        data = u_sto.u_bank[1].wdata_s1_q;
+        word = u_sto.u_bank[1].u_ram.mem[a];
+      end
+      2: begin
+        write = u_sto.u_bank[2].write_s1_q;
+        address = u_sto.u_bank[2].addr_s1_q;
+        data = u_sto.u_bank[2].wdata_s1_q;
+        word = u_sto.u_bank[2].u_ram.mem[a];
+      end
+      default: begin
+        write = u_sto.u_bank[3].write_s1_q;
+        address = u_sto.u_bank[3].addr_s1_q;
+        data = u_sto.u_bank[3].wdata_s1_q;
+        word = u_sto.u_bank[3].u_ram.mem[a];
+      end
     endcase
+    if (write && address == AW'(a)) return tb_encode(data);
+    return word;
   endfunction
 
   task automatic mem_flip(int b, int a, int bit0, int bit1);
