@@ -117,6 +117,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Stimulus across builds | `top_mixed` at seed 44: stimulus logs of the shared coverage build and of the build with every checker bound identical, line by line. Every unit testbench but the store harness's draws from per-source generators, and their tests gave equal run logs in the plain and the coverage build (every test of ten testbenches, at least one test of each other) | identical | `make test-top_stim_match`, `make COVERAGE=0 test-<name>` against `make test-<name>` |
 | Resync at every strobe period | `RESYNC_WAIT_MARK` 1,056 to 1,064 cycles after the `CTRL.RESYNC` write at periods 8, 9, 10, 11, 12 and 64 with light traffic, every crossing ticked before the restart with its end marker on all eight zone outputs, at most 28 cycles after its tick, no mismatch with the model | 40,000 cycles (`AK_RESYNC_MAX`), an end marker for every crossing | `make test-top_resync_periods_p8` (and `_p9` to `_p64`), `make test-top_resync_markers` |
 | Writer catch-up past a counter range | `top_lag_wrap` (period 8, zone outputs stalled for 4,200 strobes): worst gap between end markers 7 cycles less records against 88, lag back at 0 or 1 21,807 cycles after the strobe stopped, every accept after the resume answered by a full event | the lag back at 0 or 1, gaps within `56 + 2 * STARVE_LIMIT` | `make test-top_lag_wrap` |
+| Writer catch-up with the strobe running | `top_lag_wrap_running` (period 8, zone outputs stalled for 4,200 strobes, strobe never stopped): lag back at 0 or 1 22,175 strobes (177,403 cycles) after the release, worst gap between end markers 10 cycles against 88, worst end marker after the return 61 cycles against 136, one end marker per crossing on every zone, 115 accepts answered in order, 129 s of processor time | the lag back at 0 or 1 | `make test-top_lag_wrap_running` |
 | `WINDOW` lowered in traffic | eight writes lowering W from 8 to 1, 2 or 3 with 93 crossings open: 38 flagged incomplete, no record missing from a crossing closed without the flag, no mismatch with the model | no crossing unflagged with records missing | `make test-top_window_lower`, `make test-top_window_lower_sva` |
 | Peak store occupancy at the target load | STORE_PEAK 2,981 pages (testbench count 2,991, model 2,988 to 3,004) | printed | `make test-e2e_load` |
 | Period 8, 20,000 crossings | 135,513 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 127 cycles against 168, STORE_PEAK 2,116 pages (testbench count 2,125, model 2,122 to 2,140) | no cluster dropped | `make test-e2e_p8` |
@@ -186,7 +187,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. |
 | Resync | Steps 1 to 7 end at every strobe period from 8 to 64 (`top_resync_periods_p8` to `_p64`), and every crossing ticked before the restart gets its end marker with the resync flag, at most 28 cycles after its tick (`top_resync_markers`, `top_resync_periods_p8` to `_p64`). `e2e_resync`, `top_resync_first`, `top_mixed` and the swap cases still leave the end markers of crossings ticked during a resync unchecked, and the flags of those crossings are checked only for the resync flag. If a new resync reached step 3 within about 30 cycles of a restart, crossings of the old run that finish then would be reported to the trigger unit again (by reasoning, not tested). A restart with an old tick of crossing 0 still on its way is tested in the writer's unit testbench only. A new-run cluster waits behind the old ticks of a restart, which is right only because the resync waits for an idle merger before the mark. No proof covers the restart path or `WINDOW` writes, because the proof wrappers keep the window constant and tie the restart low. |
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
-| Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). The test stops the strobe during the catch-up, because at period 8 the reference's gap bound is longer than the period, so a catch-up with the strobe running is not checked, and the end-marker bound is checked for the first 23 crossings after the strobe resumes. Past 65,535 crossings of lag the merger drops ticks and the writer can stop until a reset (interface reference, Writer lag); whether a resync also brings it back is not tested. The expiry engine's age is exact to 131,071 crossings. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. A cluster held in a link queue through a stall of more than 4,096 crossings keeps its 12-bit crossing number, which then names a newer crossing. In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
+| Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. Past 65,535 crossings of lag the merger drops ticks and the writer can stop until a reset (interface reference, Writer lag); whether a resync also brings it back is not tested. The expiry engine's age is exact to 131,071 crossings. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. A cluster held in a link queue through a stall of more than 4,096 crossings keeps its 12-bit crossing number, which then names a newer crossing. In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
 | Checkers | The four checkers that fired on input that the interface reference allows now follow it (`top_chk_rx_disable_sva`, `top_chk_scrub_lower_sva`, `top_chk_starve_max_sva`, `top_chk_starve_change_sva`, each failing on the old checker), and each still fired on a fault planted in a scratch copy of the RTL. Not every handshake checker has been read against the flushes of a resync. |
 | Front end | The mask port sends requests against 4 credits into 4-entry queues per link, and a request that finds its queue empty is offered to its bank in the cycle it arrives, so a read on a free bank is answered as before (`front_mon_mask`). That offer is a path from the clusterizer's request registers into the bank arbiters of `ak_mon`, checked only at synthesis so far. The mask part grew to about 19,900 cells for the sixteen queues. The mask columns of the top-level stall report (`ak_e2e_stall.sv`) count request and credit in one cycle and no longer mean anything; the report only prints. `tb_ak_mon_mask` keeps one read outstanding per port, so several credits in use are exercised only by the load and chain tests. `make front-port-paths` treats memories as breaks in a path. The parser sets the quiet bit of a rejected marker's frame end only when its marker queue is empty, which holds if a rejected marker in adopt mode never queues items (by reading, not tested). |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
