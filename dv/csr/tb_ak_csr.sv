@@ -348,7 +348,8 @@ module tb_ak_csr;
         REF_FINISH:
         if (ref_in_state >= AK_RESYNC_SETTLE - 1 && zrd_idle && l1_idle) ref_next = REF_REBUILD;
         REF_REBUILD: if (ref_in_state >= AK_RESYNC_SETTLE - 1 && rebuild_done) ref_next = REF_MARK;
-        default: if (ref_restart) ref_next = REF_IDLE;
+        // A write completed one edge after the marked strobe comes after the restart
+        default: if (ref_restart) ref_next = resync_commit ? REF_DRAIN : REF_IDLE;
       endcase
       ref_state <= ref_next;
       ref_in_state <= (ref_next != ref_state) ? 0 : ref_in_state + 1;
@@ -1687,6 +1688,70 @@ module tb_ak_csr;
     strobes_on = 1'b0;
   endtask
 
+  // Note the cycle of every restart pulse
+  int unsigned restart_cycle = 0;
+  always @(negedge ak_clk) if (resync_restart) restart_cycle = cycle;
+
+  // Complete a CTRL.RESYNC write a given number of edges after the next marked strobe. A
+  // transfer started at a rising edge completes two edges later.
+  task automatic write_after_mark(input int distance);
+    int waited = 0;
+    while (ref_state != REF_MARK) begin
+      @(negedge ak_clk);
+      if (++waited > 5000) fail("resync never reached the wait for the mark");
+    end
+    // Find the strobe before the marked one, still waiting for the mark
+    forever begin
+      @(posedge ak_clk);
+      if (ref_state != REF_MARK) fail("the marked strobe came before the write could be placed");
+      if (strobe_i && (strobe_number + 1) % mark_every == 0) break;
+    end
+    repeat (STROBE_PERIOD + distance - 2) @(posedge ak_clk);
+    write_reg(AK_REG_CTRL, 32'h1);
+    repeat (2) @(negedge ak_clk);
+    expect_eq("edges from the restart to the write", last_setup_cycle + 2 - restart_cycle,
+              32'(distance));
+  endtask
+
+  // A write on the marked strobe's edge falls in the resync it ends, and one from the next
+  // edge on starts a new resync
+  task automatic test_resync_again();
+    logic [31:0] data;
+    int waited;
+    reset_dut(1'b1);
+    strobes_on = 1'b1;
+    mark_every = 8;
+    write_reg(AK_REG_IRQ_ENABLE, 32'h08);
+    repeat (100) @(negedge ak_clk);
+
+    $display("[%0d] write on the marked edge", cycle);
+    write_reg(AK_REG_CTRL, 32'h1);
+    write_after_mark(0);
+    if (resync_hold) fail("a write on the marked edge started a resync");
+    check_reg(AK_REG_STATUS, 32'h01);
+    expect_eq("restarts", restarts, 1);
+
+    for (int distance = 1; distance <= 3; distance++) begin
+      $display("[%0d] write %0d edges after the marked strobe", cycle, distance);
+      write_reg(AK_REG_IRQ_STATUS, 32'h08);
+      write_reg(AK_REG_CTRL, 32'h1);
+      write_after_mark(distance);
+      if (!resync_hold) fail($sformatf("no resync after a write %0d edges after the restart", distance));
+      check_reg(AK_REG_STATUS, 32'h0B);
+      read_reg(AK_REG_IRQ_STATUS, data);
+      expect_eq("IRQ_STATUS.RESYNC_DONE", 32'(data[AK_IRQ_RESYNC_DONE]), 32'd1);
+      waited = 0;
+      while (!resync_restart) begin
+        @(negedge ak_clk);
+        if (++waited > 2000) fail("the new resync never restarted");
+      end
+      repeat (3) @(negedge ak_clk);
+      check_reg(AK_REG_STATUS, 32'h01);
+    end
+    expect_eq("restarts", restarts, 7);
+    strobes_on = 1'b0;
+  endtask
+
   // Accepts that get no event: ACCEPTS_LOST counts the trigger unit's pulses and clears with the
   // other counters, its entries pass the unit's log port, and its own drops count as lost
   task automatic test_accepts_lost();
@@ -1961,6 +2026,7 @@ module tb_ak_csr;
       "sweep": test_sweep();
       "reset": test_reset();
       "resync": test_resync();
+      "resync_again": test_resync_again();
       "swap": test_swap();
       "accepts_lost": test_accepts_lost();
       "apb_chain": test_apb_chain();

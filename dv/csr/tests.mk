@@ -4,7 +4,7 @@ AK_CSR_TB_FILES := -f rtl/ak_csr.f dv/sva/ak_csr_sva.sv dv/tb/ak_tb_pkg.sv dv/tb
 AK_HMAP_TB_FILES := -f rtl/ak_mon_hmap.f dv/sva/ak_mon_hmap_sva.sv dv/sva/ak_mon_hmap_bank_sva.sv \
                     dv/tb/ak_tb_pkg.sv dv/csr/tb_ak_mon_hmap.sv
 
-AK_CSR_CASES := regs counters errlog errlog_sources irq tmr table sweep reset resync swap apb_chain accepts_lost
+AK_CSR_CASES := regs counters errlog errlog_sources irq tmr table sweep reset resync resync_again swap apb_chain accepts_lost
 TESTS += $(addprefix csr_,$(AK_CSR_CASES))
 $(foreach c,$(AK_CSR_CASES),$(eval csr_$(c)_TOP := tb_ak_csr))
 $(foreach c,$(AK_CSR_CASES),$(eval csr_$(c)_FILES := $(AK_CSR_TB_FILES)))

@@ -91,6 +91,8 @@ module ak_csr_resync (
   // Step through the resync
   // An idle input is taken only from the AK_RESYNC_SETTLE-th cycle in a state,
   // because a unit can still show the idle it had before the level changed.
+  // A start in the restart cycle comes after the marked strobe's edge, so it goes
+  // straight to the drain and the hold stays high across the restart.
   wire settled = (settle == SETTLE_LAST);
 
   always @(*) begin
@@ -101,7 +103,7 @@ module ak_csr_resync (
       ST_CLOSE: if (settled && ak_wr_idle) state_next = ST_FINISH;
       ST_FINISH: if (settled && ak_zrd_idle && ak_l1_idle) state_next = ST_REBUILD;
       ST_REBUILD: if (settled && ak_rebuild_done) state_next = ST_MARK;
-      ST_MARK: if (ak_resync_restart) state_next = ST_IDLE;
+      ST_MARK: if (ak_resync_restart) state_next = ak_start ? ST_DRAIN : ST_IDLE;
       default: state_next = ST_IDLE;
     endcase
   end
