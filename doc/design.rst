@@ -179,6 +179,12 @@ Signal                    Width  Meaning
 ``ak_resync_restart``     1      one-cycle pulse at the restart strobe
 ========================= ====== ====================================================
 
+A resync written in the cycle of ``ak_resync_restart``, one edge after the
+marked strobe, goes straight from step 8 to the drain. ``ak_resync_hold`` then
+stays high across the restart, and ``ak_resync_close``, ``ak_resync_finish``
+and ``ak_resync_rebuild`` fall at the restart as usual. Every unit acts on the
+restart pulse itself and never on a fall of the hold.
+
 The crossing counter and the resync sequencer's state are triplicated
 registers in ``ak_csr``. So that no voter drives the logic of more than one
 unit, ``ak_pdc`` gives each consumer group its own register copy of ``ak_cn``
@@ -212,9 +218,12 @@ and ``ak_link`` ANDs the three into ``ak_link_idle``. ``ak_front_idle`` is
 formed in ``ak_pdc`` from the sixteen ``ak_link_idle`` bits, ``ak_mrg_idle``,
 ``ak_xlt_idle`` and ``ak_com_idle``.
 ``ak_l1`` counts the events it owes and has not started, keeps that count as
-it stood when ``ak_resync_hold`` rose, and counts the kept value down as
-events start. ``ak_l1_idle`` waits for the kept count to reach zero besides
-the event in progress, the free port, the table read and the expiry engine,
+it stood when the resync began, and counts the kept value down as events
+start. The kept count follows the live one while the trigger unit is not in a
+resync, and the restart pulse takes the unit out of the resync for one cycle,
+so a resync that starts with the restart takes its own count as well.
+``ak_l1_idle`` waits for the kept count to reach zero besides the event in
+progress, the free port, the table read and the expiry engine,
 so accepts that arrive during the resync never hold the rebuild.
 ``ak_wr`` raises ``ak_rebuild_done`` only when the free lists have been
 rebuilt, the descriptor sweep has ended and every crossing ticked so far has

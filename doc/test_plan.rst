@@ -1076,6 +1076,19 @@ Test                       What it checks
                            back in order from its first.
 ========================== =========================================================================
 
+Resync write after a restart
+============================
+
+The control unit's test ``csr_resync_again`` completes a ``CTRL.RESYNC``
+write 0, 1, 2 and 3 edges after the marked strobe that ends a resync, with
+the units answering each step after a fixed delay. The write on the marked
+strobe's edge must be ignored and ``STATUS`` must then read ``0x001``. Every
+later write must start a new resync, with ``STATUS`` reading ``0x00B`` and
+``IRQ_STATUS.RESYNC_DONE`` set, which then runs to its own restart. The
+testbench model of the sequencer takes a write in the cycle of the restart
+pulse as a new resync, so ``ak_resync_hold`` must stay high across that
+restart, and the test checks the distance from the restart to each write.
+
 Free take wait
 ==============
 
