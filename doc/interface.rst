@@ -1500,9 +1500,14 @@ readout to let the resync go on.
 ``STATUS.RESYNC_BUSY`` is set from the write to the restart. Steps 1 to 7 take
 at most 40,000 cycles (``AK_RESYNC_MAX``) while every output is ready and the
 trigger unit owes at most 1,055 events when the resync begins, and step 8
-then waits for the marked strobe. ``STATUS.RESYNC_WAIT_MARK`` is set only once the writer has closed every
-crossing ticked so far. The ``RESYNC_DONE`` interrupt is set at the
-restart. A write to ``CTRL.RESYNC`` during a resync is ignored.
+then waits for the marked strobe. ``STATUS.RESYNC_WAIT_MARK`` is set only
+once the writer has closed every crossing ticked so far. The ``RESYNC_DONE``
+interrupt is set at the restart. A write to ``CTRL.RESYNC`` that completes at
+the edge of the marked strobe or earlier in a resync is ignored. A write that
+completes at the next edge or later starts a new resync, and
+``STATUS.RESYNC_BUSY`` then stays set across the restart. A frame whose marker
+arrived before that restart is discarded, so step 1 commits no frame of the old
+run.
 
 Every crossing whose strobe comes before the marked strobe gets its end
 marker. A crossing whose tick is still on its way to the writer at the restart
