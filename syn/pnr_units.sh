@@ -15,9 +15,11 @@ esac
 # With 70 ps the repair after clock-tree synthesis reached the flow's buffer
 # limit in ak_zrd (6,875 endpoints below the margin), ak_link (1,925), ak_xlt
 # (2,210) and ak_wr (5,226), although the worst hold slack was positive in
-# these, and in ak_mon (4,909, worst -87.9 ps on a mask log output).
+# these, in ak_mon (4,909, worst -87.9 ps on a mask log output), and in ak_sto
+# after 4,137 buffers (worst -50.8 ps on a macro address pin driven straight
+# from the bank's access register).
 case "$1" in
-  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_xlt|ak_wr|ak_mon) echo "HOLD_SLACK_MARGIN=20" ;;
+  ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_xlt|ak_wr|ak_mon|ak_sto) echo "HOLD_SLACK_MARGIN=20" ;;
 esac
 
 # Keep the store ports off the edges that the macro row lines. The pin placer
