@@ -573,11 +573,13 @@ it.
 Hold is repaired to 70 ps above zero by default (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``), because routing moved the hold slack of the macro
 write-data pins of ``ak_xlt`` by more than 60 ps after the repair.
-``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``, ``ak_csr``,
-``ak_l1``, ``ak_link``, ``ak_mon``, ``ak_mrg``, ``ak_wr``, ``ak_xlt`` and
-``ak_zrd``. In ``ak_link``, ``ak_mon``, ``ak_wr``, ``ak_xlt`` and ``ak_zrd``
-the 70 ps margin put between 1,925 and 6,875 endpoints below it, and the repair
-stopped at the flow's buffer limit.
+``syn/pnr_units.sh`` lowers the margin to 20 ps for every unit: ``ak_com``,
+``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mon``, ``ak_mrg``, ``ak_sto``,
+``ak_wr``, ``ak_xlt`` and ``ak_zrd``. In ``ak_link``, ``ak_mon``, ``ak_wr``,
+``ak_xlt`` and ``ak_zrd`` the 70 ps margin put between 1,925 and 6,875
+endpoints below it, and in ``ak_sto``, whose bank access registers drive the
+macro pins, the repair left -50.8 ps on a macro address pin after 4,137
+buffers. In each the repair stopped at the flow's buffer limit.
 
 The reset synchronizer keeps one copy of its last stage for the registers of
 the top level and one for each unit instance, and every copy takes the first
