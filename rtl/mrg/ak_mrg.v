@@ -94,6 +94,7 @@ module ak_mrg (
   reg strobe_q;
   reg restart_q;
   reg [AK_CN_W-1:0] cn_q;
+  wire cn_step;
   reg [AK_LINKS-1:0] enable_q;
 
   // Link heads
@@ -140,7 +141,7 @@ module ak_mrg (
 
   // Completion pointers
   reg [AK_LINKS*AK_CN_W-1:0] ptr_q;
-  reg [AK_LINKS*AK_CN_W-1:0] ptr_age_q;
+  wire [AK_LINKS*AK_CN_W-1:0] ptr_age;
 
   // Progress
   wire tree_valid;
@@ -200,7 +201,12 @@ module ak_mrg (
     end
   end
 
-  // Queue each link
+  // Flag a crossing step, which the counter makes by one at most outside a restart
+  assign cn_step = ak_cn != cn_q;
+
+  // Queue each link, aged against the registered crossing
+  // Every head sees a crossing step one cycle late and all heads see it together, which leaves
+  // their order as it was.
   generate
     for (g = 0; g < AK_LINKS; g = g + 1) begin : g_link
       ak_mrg_link #(
@@ -213,7 +219,7 @@ module ak_mrg (
           .ak_lb_valid(ak_lb_valid[g]),
           .ak_lb_ready(ak_lb_ready[g]),
           .ak_lb_data(ak_lb_data[g*AK_LBEAT_W+:AK_LBEAT_W]),
-          .ak_cn(ak_cn),
+          .ak_cn(cn_q),
           .ak_oldest_valid(oldest_valid),
           .ak_oldest_cn(oldest_cn),
           .ak_pop(head_pop[g]),
@@ -341,39 +347,36 @@ module ak_mrg (
   generate
     for (g = 0; g < AK_LINKS; g = g + 1) begin : g_ptr
       wire [AK_CN_W-1:0] ptr = ptr_q[g*AK_CN_W+:AK_CN_W];
-      wire [AK_CN_W-1:0] ptr_age = ptr_age_q[g*AK_CN_W+:AK_CN_W];
       wire [AK_CN_W-1:0] token_cn = head_cn[g*AK_CN_W+:AK_CN_W];
-      wire [AK_CN_W-1:0] stay_age = ak_cn - ptr;
+      wire [AK_CN_W-1:0] token_age = cn_q - token_cn;
+      wire [AK_CN_W-1:0] step_age = ptr_age[g*AK_CN_W+:AK_CN_W] + CN_ONE;
       wire reload = restart_q || (ak_cfg_link_enable[g] && !enable_q[g]);
       wire take = (frame_end_take[g] || (token_take[g] && head_range[g])) &&
-          head_age[g*AK_CN_W+:AK_CN_W] < ptr_age;
-      wire drag = stay_age > PTR_AGE_MAX;
+          token_age < ptr_age[g*AK_CN_W+:AK_CN_W];
+
+      // Drag a pointer that falls half the crossing range behind, so its age never wraps
+      // Both outcomes come from the registered crossing and the late step picks one. The keep
+      // stops synthesis from folding the step back into the compare.
+      (* keep *) wire drag_hold = ptr_age[g*AK_CN_W+:AK_CN_W] > PTR_AGE_MAX;
+      (* keep *) wire drag_step = step_age > PTR_AGE_MAX;
+      wire drag = cn_step ? drag_step : drag_hold;
+
+      // Age the pointer against the registered crossing
+      assign ptr_age[g*AK_CN_W+:AK_CN_W] = cn_q - ptr;
 
       // Hold a token while a cluster of its link is still ahead of the insertion point
       assign token_blocked[g] = clu_valid_s2 && clu_link_s2 == g[AK_LINK_W-1:0];
 
       // Move the pointer forward at the insertion point, reload it at enable and restart
       always @(posedge ak_clk or negedge ak_rst_n) begin
-        if (!ak_rst_n) begin
-          ptr_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
-          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
-        end else if (reload) begin
-          ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - CN_ONE;
-          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= CN_ONE;
-        end else if (take) begin
-          ptr_q[g*AK_CN_W+:AK_CN_W] <= token_cn;
-          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - token_cn;
-        end else if (drag) begin
-          // Drag a pointer that falls half the crossing range behind, so its age never wraps
-          ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - PTR_AGE_MAX;
-          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= PTR_AGE_MAX;
-        end else begin
-          ptr_age_q[g*AK_CN_W+:AK_CN_W] <= stay_age;
-        end
+        if (!ak_rst_n) ptr_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
+        else if (reload) ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - CN_ONE;
+        else if (take) ptr_q[g*AK_CN_W+:AK_CN_W] <= token_cn;
+        else if (drag) ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - PTR_AGE_MAX;
       end
 
       // Mark the link incomplete when its pointer has not reached the crossing the tick closes
-      assign tick_mask[g] = enable_q[g] && ptr_age > close_age &&
+      assign tick_mask[g] = enable_q[g] && ptr_age[g*AK_CN_W+:AK_CN_W] > close_age &&
           !(tick_pending && (tick_old || tick_far));
 
       assign busy_terms[g] = ak_cfg_link_enable[g] &&
@@ -386,7 +389,7 @@ module ak_mrg (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
       .ak_valid(enable_q),
-      .ak_age(ptr_age_q),
+      .ak_age(ptr_age),
       .ak_cn(ptr_q),
       .ak_oldest_valid(tree_valid),
       .ak_oldest_cn(tree_cn)
