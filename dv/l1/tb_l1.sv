@@ -307,8 +307,10 @@ module tb_l1;
   bit wr_hold_en = 0;
   int wr_hold = 0;
   logic [11:0] wr_cn = '0;
+  int wr_total = 0;
   bit close_gate = 0;
   localparam int LAG_MAX = 2048 - 64;
+  localparam int LAG_BUSY = LAG_MAX / 2;
   localparam int OVF_ANSWERED = 1023;
   bit free_valid_prev = 0;
   bit hold_prev = 0;
@@ -776,9 +778,15 @@ module tb_l1;
       end
     end
 
-    // Writer's crossing: follows the counter one step per cycle unless it is held
-    if (!ak_rst_n) wr_cn <= '0;
-    else if (!wr_hold_en && wr_cn != cn) wr_cn <= wr_cn + 1'b1;
+    // Writer's crossing: follows the counter one step per cycle unless it is held, counted
+    // in full so that it also catches up from a lag of a whole counter range
+    if (!ak_rst_n) begin
+      wr_cn <= '0;
+      wr_total = 0;
+    end else if (!wr_hold_en && wr_total != cn_total) begin
+      wr_cn <= wr_cn + 1'b1;
+      wr_total++;
+    end
 
     // Crossing counter: the count changes in the cycle after the strobe
     restart <= 1'b0;
@@ -928,6 +936,7 @@ module tb_l1;
     epoch++;
     cn <= '0;
     wr_cn <= '0;
+    wr_total = 0;
     cn_total = 0;
     strobe_count = 0;
     close_next = 0;
@@ -1445,6 +1454,51 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // Hold the writer for a whole counter range, so that the 12-bit lag steps from all ones to
+  // zero. Accepts arrive in every cycle around that step and busy is watched in every cycle.
+  task automatic test_lag_range();
+    int busy_low = 0;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    while (wr_cn != cn) @(negedge ak_clk);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    $display("[tb] writer held at crossing %0d", wr_hold);
+
+    // Watch busy from well past its level until the writer is released
+    fork
+      begin
+        wait_crossing(wr_hold + LAG_BUSY + 4);
+        while (wr_hold_en) begin
+          if (!l1_busy) busy_low++;
+          @(negedge ak_clk);
+        end
+      end
+    join_none
+
+    // Send one accept per cycle from a lag of 4,095 until the lag has been 4,096 for a while
+    wait_crossing(wr_hold + 4095);
+    $display("[tb] crossing %0d: lag 4,095, accepts in every cycle across the step to 4,096", cn_total);
+    while (cn_total < wr_hold + 4097) begin
+      cmd_q.push_back(id_of(cn_total - 3));
+      @(negedge ak_clk);
+    end
+    drain(20000);
+    if (u_dut.u_queue.fill_q != 0) fail("an accept took an entry with the writer 4,096 crossings behind");
+
+    wait_crossing(cn_total + 20);
+    $display("[tb] writer released at crossing %0d", cn_total);
+    wr_hold_en = 0;
+    if (busy_low != 0)
+      fail($sformatf("busy was low in %0d cycles with the writer more than %0d crossings behind", busy_low, LAG_BUSY));
+    while (wr_total != cn_total) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    if (l1_busy) fail("busy after the writer caught up");
+    cmd_q.push_back(id_of(cn_total - 3));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   // The expiry engine's crossing, told from the closes that it gates
   function automatic int engine_total();
     return close_next - int'(12'(12'(close_next) - expiry_cn));
@@ -1738,6 +1792,7 @@ module tb_l1;
       "mark": test_mark();
       "handover": test_handover();
       "lag": test_lag();
+      "lag_range": test_lag_range();
       "wrap": test_wrap();
       "lost": test_lost();
       "lost_drop": test_lost_drop();

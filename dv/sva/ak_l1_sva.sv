@@ -171,6 +171,20 @@ module ak_l1_sva #(
       !lag_fresh |-> cn_step <= CN_W'(1) && wr_step <= CN_W'(1))
   else $error("ak_l1: crossing counter or writer crossing moved by more than one");
 
+  // Check the lag steps that the unit relies on, a resync included. The lag moves by at most
+  // one per cycle, and in the cycle after a restart it is below the busy level.
+  wire [CN_W-1:0] lag_unit = ak_cn - ak_wr_cn;
+  wire [CN_W-1:0] lag_move = lag_unit - (cn_prev - wr_prev);
+
+  a_lag_move :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      !restart_prev |-> lag_move == '0 || lag_move == CN_W'(1) || lag_move == '1)
+  else $error("ak_l1: writer lag moved by %0d in one cycle", lag_move);
+
+  a_lag_restart :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) restart_prev |-> lag_unit < CN_W'(LAG_MAX / 2))
+  else $error("ak_l1: writer lag %0d in the cycle after a restart", lag_unit);
+
   a_overflow_rule :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       acc_valid_s2 |-> (ovf_inc || ovf_add || lost) == (held_ref == DEPTH || lag_limit_q))

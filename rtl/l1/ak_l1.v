@@ -179,8 +179,33 @@ module ak_l1 (
   reg [3:0] lag_wraps_q;
   reg lag_block_q;
   reg lag_busy_q;
-  wire lag_wrap_up = &lag_q && lag == {CN_W{1'b0}};
-  wire lag_wrap_down = lag_q == {CN_W{1'b0}} && &lag;
+  wire lag_clear = resync || restart_q;
+
+  // Tell the step from the two low bits of the lag
+  // ak_cn and ak_wr_cn arrive late in the cycle, so only the low bits of their difference feed
+  // the wraps and the levels, and the levels are compared on the registered lag.
+  wire [1:0] lag_low = lag[1:0];
+  wire lag_up = lag_low == lag_q[1:0] + 2'd1;
+  wire lag_down = lag_low == lag_q[1:0] - 2'd1;
+  wire lag_q_ones = &lag_q;
+  wire lag_q_zero = lag_q == {CN_W{1'b0}};
+  wire lag_wrap_up = lag_q_ones && lag_up;
+  wire lag_wrap_down = lag_q_zero && lag_down;
+
+  // Compare this cycle's lag with the levels from the registered lag and the step
+  // Both counters restart at the same crossing, so the lag in the cycle after a restart is
+  // taken as below the busy level, whatever step its low bits show.
+  wire block_hold = lag_q >= LAG_LIMIT;
+  wire block_up = lag_q >= LAG_LIMIT - 1'b1 && !lag_q_ones;
+  wire block_down = lag_q > LAG_LIMIT || lag_q_zero;
+  wire busy_hold = lag_q >= LAG_BUSY;
+  wire busy_up = lag_q >= LAG_BUSY - 1'b1 && !lag_q_ones;
+  wire busy_down = lag_q > LAG_BUSY || lag_q_zero;
+  wire lag_over_limit = !restart_q && (lag_up ? block_up : (lag_down ? block_down : block_hold));
+  wire lag_over_busy = !restart_q && (lag_up ? busy_up : (lag_down ? busy_down : busy_hold));
+
+  // Hold the levels in the cycle that wraps the lag, before the count has moved
+  wire lag_wrapped = lag_wraps_q != 4'd0 || (lag_wrap_up && !lag_clear);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -192,11 +217,11 @@ module ak_l1 (
     end else begin
       lag_q <= lag;
       restart_q <= ak_resync_restart;
-      if (resync || restart_q) lag_wraps_q <= 4'd0;
+      if (lag_clear) lag_wraps_q <= 4'd0;
       else if (lag_wrap_up && lag_wraps_q != 4'hF) lag_wraps_q <= lag_wraps_q + 1'b1;
       else if (lag_wrap_down && lag_wraps_q != 4'd0) lag_wraps_q <= lag_wraps_q - 1'b1;
-      lag_block_q <= lag >= LAG_LIMIT || lag_wraps_q != 4'd0;
-      lag_busy_q <= lag >= LAG_BUSY || lag_wraps_q != 4'd0;
+      lag_block_q <= lag_over_limit || lag_wrapped;
+      lag_busy_q  <= lag_over_busy || lag_wrapped;
     end
   end
 
