@@ -409,13 +409,14 @@ it were not, and the take selects between them. The writer's peak of pages in
 use is a register that follows the registered count, and the port reports the
 larger of the two, so it never reads below the count.
 
-A pop that returns an uncorrectable link retires its list, and the pages that
-the list keeps reach ``ak_store_used`` and ``ak_store_retired`` one cycle after
-the return. They are held per list for that cycle, because the return comes
-from the store late in the cycle and must not meet the adders of the counts.
-A chain spliced onto that list in the cycle of the return counts as free for
-the same cycle and is then retired with the list. The ``RETIRED`` interrupt,
-takes, splices and quarantined chains keep their cycle.
+A pop that returns an uncorrectable link retires its list. The pages that the
+list keeps are held per list for one cycle before they enter the free and
+retired counts, because the return comes from the store late in the cycle and
+must not meet the adders of the counts. ``ak_store_used`` and
+``ak_store_retired`` add the held pages back from those registers, so they
+count the list from the cycle after the return, and the peak sees them there.
+A chain spliced onto that list in the cycle of the return is held with the
+list's pages.
 
 Events to the control unit
 ==========================

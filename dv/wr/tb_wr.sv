@@ -1159,7 +1159,7 @@ module tb_wr;
                int'(d[AK_DESC_HEAD_LSB+:12]), where);
   endtask
 
-  task automatic check_ownership(bit counts);
+  task automatic check_ownership();
     int total;
     total = 0;
     foreach (seen_page[p]) seen_page[p] = 0;
@@ -1198,7 +1198,6 @@ module tb_wr;
     foreach (unknown_chains[i]) mark_desc(unknown_chains[i].desc, "chain of an uncorrectable descriptor");
 
     foreach (seen_page[p]) total += seen_page[p];
-    if (!counts) return;
     if (total + int'(store_retired) != PAGES)
       tb_fail($sformatf("%0d pages owned and %0d retired, expected %0d", total, store_retired,
                         PAGES));
@@ -1244,11 +1243,10 @@ module tb_wr;
   int free_wait_marks = 0;
   int free_wait_steals = 0;
 
-  // Lists that retire, whose pages reach RETIRED and STORE_USED one cycle after the return
+  // Lists that retire, whose pages RETIRED and STORE_USED count from the cycle after the return
   logic [3:0] live_seen = '0;
   logic [12:0] retired_seen = '0;
   bit quarantine_seen = 1'b0;
-  bit counts_due = 1'b0;
   int retire_timing_checks = 0;
   event sampled;
 
@@ -1479,23 +1477,18 @@ module tb_wr;
     if (spread_on && dut.s2_store && spread_records.size() < 16)
       spread_records.push_back(int'(dut.s2_bank));
 
-    // Check that a list retired at the last edge is not counted yet, then compare the counters
-    // with the ownership in the next cycle
+    // Check that a list retired at the last edge is counted at once, and compare the counters
+    // with the ownership in that cycle
     list_fell = dut.u_free.ak_ready && |(live_seen & ~v_live);
     if (list_fell && !quarantine_seen) begin
-      if (store_retired != retired_seen)
-        tb_fail($sformatf("RETIRED %0d already counts the list retired at the last edge, %0d before",
-                          store_retired, retired_seen));
+      if (store_retired == retired_seen)
+        tb_fail($sformatf("RETIRED %0d does not count the list retired at the last edge",
+                          store_retired));
       retire_timing_checks++;
     end
-    if (counts_due && dut.u_free.ak_ready && store_retired == retired_seen)
-      tb_fail($sformatf("RETIRED %0d, still without the list retired one cycle earlier",
-                        store_retired));
 
     // Ownership, once the lists exist, before this cycle's handshakes
-    if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0 || counts_due))
-      check_ownership(!list_fell);
-    counts_due = list_fell;
+    if (own_on && dut.u_free.ak_ready && (cycle % own_every == 0 || list_fell)) check_ownership();
     live_seen = v_live;
     retired_seen = store_retired;
     quarantine_seen = free_taken && free_quarantine;
@@ -1817,7 +1810,7 @@ module tb_wr;
   task automatic finish_checks(string label);
     check_counts(label);
     check_table(label);
-    check_ownership(!counts_due);
+    check_ownership();
   endtask
 
   // Steady traffic with early closes, busy banks and frees
@@ -2572,7 +2565,7 @@ module tb_wr;
     if (!at_once) begin
       repeat (10) step();
       own_on = 1'b1;
-      check_ownership(!counts_due);
+      check_ownership();
       if (store_used != 0 || store_retired != 0)
         tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
       gen_on = 1'b0;
@@ -2648,7 +2641,7 @@ module tb_wr;
     repeat (2) step();
     $display("[tb_wr] resync: crossings up to %0d closed after the restart", old_k);
     own_on = 1'b1;
-    check_ownership(!counts_due);
+    check_ownership();
     if (store_used != 0 || store_retired != 0)
       tb_fail($sformatf("after rebuild %0d used, %0d retired", store_used, store_retired));
     check_counts("resync first era");

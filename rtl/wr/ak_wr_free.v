@@ -112,7 +112,7 @@ module ak_wr_free (
   input wire ak_peak_reset;
   output wire [USED_W-1:0] ak_used;
   output wire [USED_W-1:0] ak_peak;
-  output reg [USED_W-1:0] ak_retired;
+  output wire [USED_W-1:0] ak_retired;
   output reg [LISTS-1:0] ak_ecc_corr;
   output reg [LISTS-1:0] ak_ecc_unc;
   output reg ak_irq_retired;
@@ -162,6 +162,7 @@ module ak_wr_free (
   // Counts
   reg [USED_W-1:0] free_total_q;
   reg [USED_W-1:0] peak_q;
+  reg [USED_W-1:0] retired_q;
 
   // Pending log entries, one slot per list and one for retired chains
   reg [LISTS-1:0] log_ecc_q;
@@ -191,7 +192,6 @@ module ak_wr_free (
   wire [AK_CN_W-1:0] log_cn = ak_cn;
 
   assign ak_ready = !sweep_q && !rebuild_pend_q;
-  assign ak_used = ALL_PAGES - free_total_q;
   assign ak_idle = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
 
   // Report the peak with the current count included, so it never reads below the count
@@ -253,8 +253,7 @@ module ak_wr_free (
   wire rest_clear = rest_room && !ak_busy[rest_bank];
   wire [LISTS-1:0] pick_one = {{(LISTS - 1) {1'b0}}, 1'b1} << pick_list_q;
   wire [LISTS-1:0] after_room = (cand_room & ~pick_one) | (rest_room ? pick_one : {LISTS{1'b0}});
-  wire [LISTS-1:0] after_clear = (cand_clear & ~pick_one) |
-      (rest_clear ? pick_one : {LISTS{1'b0}});
+  wire [LISTS-1:0] after_clear = (cand_clear & ~pick_one) | (rest_clear ? pick_one : {LISTS{1'b0}});
 
   // Choose the next pick one cycle ahead, with and without a take of the current one
   // Both choices come from registered state only, and the take just selects between them, so a
@@ -274,7 +273,7 @@ module ak_wr_free (
 
   wire [SLOT_W-1:0] pick_slot = {pick_list_q, pick_half_q};
   assign ak_pick_valid = pick_valid_q && ak_ready;
-  assign ak_pick_page = pick_page_q;
+  assign ak_pick_page  = pick_page_q;
 
   // Drop only when every list is down to its last page
   reg lists_low;
@@ -419,15 +418,18 @@ module ak_wr_free (
   end
 
   // Count free and retired pages
-  // The pages of a retiring list are held one cycle and counted in the next, so that the late
-  // return meets no adder. A splice and a take count at once. A spliced chain that retires with
-  // its list counts as free for that one cycle.
+  // The pages of a retiring list are held one cycle before they enter the counts, so that the late
+  // return meets no adder, and the outputs add the held pages back from registers. A chain spliced
+  // onto a list that retires in the same cycle is free in the counts for that cycle and held with
+  // the list's pages.
   reg [USED_W-1:0] retire_pages_q[0:LISTS-1];
   wire [USED_W-1:0] retire_sum = (retire_pages_q[0] + retire_pages_q[1]) +
       (retire_pages_q[2] + retire_pages_q[3]);
   wire rebuild_start = rebuild_pend_q && !(|popping_q) && !(|req_q) && !sweep_q;
   wire [USED_W-1:0] free_base = free_total_q - {{(USED_W - 1) {1'b0}}, take_fire} - retire_sum;
-  wire [USED_W-1:0] retired_base = ak_retired + retire_sum;
+  wire [USED_W-1:0] retired_base = retired_q + retire_sum;
+  assign ak_used = ALL_PAGES - free_total_q + retire_sum;
+  assign ak_retired = retired_base;
   wire [USED_W-1:0] free_next = rebuild_start ? ALL_PAGES :
       free_base + (splice_fire ? chain_pages : {USED_W{1'b0}});
   wire [USED_W-1:0] retired_next = rebuild_start ? {USED_W{1'b0}} :
@@ -490,8 +492,9 @@ module ak_wr_free (
       wire [IDX_W-1:0] index = sweep_addr_q[g][ADDR_W-1-:IDX_W];
       wire [AK_BANK_W-1:0] bank = g;
       wire [AK_BANK_W-1:0] next_bank = bank + 1'b1;
-      assign sweep_next[g] = (next_bank == first_bank(index)) ? {next_bank, index + IDX_STEP} :
-          {next_bank, index};
+      assign sweep_next[g] = (next_bank == first_bank(
+          index
+      )) ? {next_bank, index + IDX_STEP} : {next_bank, index};
     end
   endgenerate
 
@@ -552,7 +555,7 @@ module ak_wr_free (
       free_total_q <= ALL_PAGES;
       for (j = 0; j < LISTS; j = j + 1) retire_pages_q[j] <= {USED_W{1'b0}};
       peak_q <= {USED_W{1'b0}};
-      ak_retired <= {USED_W{1'b0}};
+      retired_q <= {USED_W{1'b0}};
       ak_rebuild_done <= 1'b0;
       ak_ecc_corr <= {LISTS{1'b0}};
       ak_ecc_unc <= {LISTS{1'b0}};
@@ -629,9 +632,9 @@ module ak_wr_free (
         take_turn_q <= pick_list_q + 1'b1;
       end
       pick_valid_q <= next_first[LIST_W] && ak_ready;
-      pick_list_q <= next_list;
-      pick_half_q <= next_half;
-      pick_page_q <= next_page;
+      pick_list_q  <= next_list;
+      pick_half_q  <= next_half;
+      pick_page_q  <= next_page;
 
       // Note which slot of a list holds the page popped first
       for (j = 0; j < LISTS; j = j + 1) begin
@@ -702,7 +705,7 @@ module ak_wr_free (
 
       buf_low_q <= buf_count < FREE_LOW;
       free_total_q <= free_next;
-      ak_retired <= retired_next;
+      retired_q <= retired_next;
       for (j = 0; j < LISTS; j = j + 1) retire_pages_q[j] <= list_retire_pages[j];
       ak_ecc_corr <= list_ret & list_ret_corr;
       ak_ecc_unc <= list_ret & list_ret_unc;
