@@ -19,7 +19,11 @@ port and the page pick one cycle ahead were reviewed from their changed
 sections before their RTL was written (R30 to R36). The repairs of the resync
 sequence, the writer lag and ``WINDOW`` writes in the merger and writer, the
 mask port and the expiry engine's age were reviewed after their RTL had been
-written, by a reviewer with only the plan and the changes (R37 to R41). Every earlier case
+written, by a reviewer with only the plan and the changes (R37 to R41). The timing
+changes of the trigger unit's reader, the writer's free-list counts and
+descriptor table, the hit map, the translator, the store and the merger were
+reviewed against the RTL before them, with small equivalence checks of old
+against new logic, and one fault was found (R42). Every earlier case
 held for the plan, and the plan and the interface reference were changed as
 stated, except where the fix column says otherwise. The last column names the tests and runs
 that cover the case, and says where a covering test still fails.
@@ -238,3 +242,8 @@ that cover the case, and says where a covering test still fails.
      - medium
      - The count is 16 bits, as wide as the lag count, and a full count at a restart drops the newest old tick rather than tick 0.
      - By reading only. ``mrg_long_hold`` holds 4,200 ticks, and no test restarts at a full count.
+   * - R42
+     - A list retires at an uncorrectable pop return and its pages are held one cycle before the free and retired counts, so a splice or a rebuild in the next cycle hides them from ``STORE_USED``, and ``STORE_PEAK`` reads up to a chain's pages low.
+     - medium
+     - ``STORE_USED`` and ``RETIRED`` add the held pages back from their registers, so they count the list from the cycle after the return.
+     - ``wr_upset`` and ``wr_upset_traffic`` fail without the repair (``RETIRED`` not counting the list in the cycle after the return). The peak after a splice in that cycle is covered by reasoning and the review's bounded check only.
