@@ -246,4 +246,4 @@ that cover the case, and says where a covering test still fails.
      - A list retires at an uncorrectable pop return and its pages are held one cycle before the free and retired counts, so a splice or a rebuild in the next cycle hides them from ``STORE_USED``, and ``STORE_PEAK`` reads up to a chain's pages low.
      - medium
      - ``STORE_USED`` and ``RETIRED`` add the held pages back from their registers, so they count the list from the cycle after the return.
-     - ``wr_upset`` and ``wr_upset_traffic`` fail without the repair (``RETIRED`` not counting the list in the cycle after the return). The peak after a splice in that cycle is covered by reasoning and the review's bounded check only.
+     - ``wr_upset`` fails without the repair (``RETIRED`` not counting the list in the cycle after the return), and ``wr_upset_traffic`` checks the same. The peak after a splice in that cycle is covered by reasoning and the review's bounded check only.
