@@ -623,21 +623,23 @@ design. You can check the size of a choice with ``make synth SYNTH_TOP=<unit>
 SYNTH_PARAMS="<name> <value> ..."``, which prints the cells per instance.
 
 The cells below were counted by ``make synth SYNTH_TOP=<unit>`` with and
-without ``SYNTH_PARAMS``. The reduced ``ak_mrg`` holds one beat in each link
-queue and keeps the 31 age levels (``LEVELS``) that its grant compares across
-the links. The reduced ``ak_zrd`` keeps 8 of the 16 entries of each zone
+without ``SYNTH_PARAMS``, the reduced sizes at the commit named beside them and
+the full sizes on an earlier tree. The reduced ``ak_mrg`` holds one beat in each
+link queue and keeps the 31 age levels (``LEVELS``) that its grant compares
+across the links. The reduced ``ak_zrd`` keeps 8 of the 16 entries of each zone
 FIFO. Its FIFO pointers wrap by powers of two, so there is no size between
 this one and the full one.
 
-=========== =============================================== ========= =======
-Unit        Parameters                                      Full size Reduced
-=========== =============================================== ========= =======
-``ak_csr``  ``LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3``   59,274    32,081
-``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    30,250
-``ak_mon``  ``HMAP_CHIPS 8``                                112,649   27,731
-``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    29,630
-``ak_wr``   ``ENTRY_W 3``                                   53,675    33,448
-=========== =============================================== ========= =======
+=========== =============================================== ========= ======= =========
+Unit        Parameters                                      Full size Reduced Counted at
+=========== =============================================== ========= ======= =========
+``ak_csr``  ``LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3``   59,274    32,292  d60afc1
+``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    31,967  d60afc1
+``ak_mon``  ``HMAP_CHIPS 8``                                112,649   33,640  57443af
+``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    30,274  c688ffe
+``ak_wr``   ``ENTRY_W 3``                                   53,675    34,034  d248f93
+``ak_zrd``  ``FIFO_DEPTH 8``                                67,490    21,071  c0fbaa4
+=========== =============================================== ========= ======= =========
 
 The hit map of ``ak_mon`` takes one pair of RAMs, with its queue and engine,
 for every eight chips that it holds (``HMAP_CHIPS``, 64 by default). The
