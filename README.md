@@ -136,9 +136,9 @@ Each figure comes from the make target named beside it, run on this tree.
 | CI time | 1,764 s wall for `make check` in a local `.ci/run` of commit a5a63a2 (this tree's RTL and tests) with `JOBS=3` on 8 cores beside one layout, with a cold compiler cache, ending 376 passed, 0 failed, and 6,928 s of processor time added up over every step (static checks 69 s, tests 4,272 s, coverage 5 s, proofs 1,010 s, mutants 1,569 s). An earlier run of this session at commit a1cf74c was stopped in its builds when the retired-count repair went in | 7,200 s of processor time | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
-`top_xlt_readback` come from the local `.ci/run` of commit a27e28b, which has
-this tree's RTL, and `top_smoke`'s from a run of this tree (the top-level
-figures equal those of the earlier tree's run of commit fcb27e8).
+`top_xlt_readback` come from the local `.ci/run` of commit a5a63a2, which has
+this tree's RTL, and equal those of the earlier trees' runs of commits a27e28b
+and fcb27e8.
 The unit figures come from the branch that changed the unit, and the layout and
 synthesis figures name their stamp.
 
