@@ -556,6 +556,14 @@ for the first. Which accept counts as the first after a restart (the one in
 stage 1 in the restart cycle) follows the RTL and the proof wrapper, and no
 unit test puts an accept in that cycle.
 
+``l1_lag_range`` holds the writer back a whole counter range and sends an
+accept in every cycle across the step of the lag from 4,095 to 4,096, checking
+the busy level in every cycle and that no accept at or above the limit takes an
+entry. The unit reads the lag's step from the low bits of the crossing
+difference, and ``a_lag_move`` and ``a_lag_restart`` check what that relies on:
+the lag moves by at most one per cycle outside a restart, and is below the busy
+level in the cycle after one.
+
 ``l1_restart`` is the same check with a restart allowed at any point of a
 resync after the unit's idle, as the sequencer allows it. The numbers start
 again at zero after a restart, so the trigger unit marks the first accept
