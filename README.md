@@ -171,7 +171,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), `ak_com`, `ak_link`, `ak_zrd`, `ak_xlt` and `ak_csr` pass on this tree's stamps, and `ak_l1` passes on the stamp before its last change, the lag levels judged from the lag's low bits, which has not been laid out (Unit layouts). `ak_wr` misses by -54.4 ps and `ak_mon` by -10.2 ps at the slow corner after global routing, in their first layouts under these budgets, and were not routed: in `ak_wr` the scrub interval input reaches the descriptor table macro's write data through the scrub compare, the grant select and the SECDED encoder in one cycle, and in `ak_mon` a mask address input reaches the FIFO of a mask queue. `ak_sto` and `ak_mrg` reached global routing with +17.5 ps and +0.18 ps and were not routed, because the machine held one detailed routing of this size (10 to 13 GB) at a time beside the test runs. The misses of this session's first layouts were mended in the RTL and laid out again: `ak_l1` (-30.7 ps on the reader's remaining count from the store grant, then +1.0 ps on the lag wraps from the writer's crossing number after global routing, mended after the passing layout), `ak_xlt` (+0.25 ps after global routing on a macro write-data pin from the table ports), `ak_sto` (-20.8 ps after global routing on macro write data, now registered one cycle after the grant, which first left -50.8 ps of hold on a macro address pin at the 70 ps repair margin and the buffer limit, so the store repairs hold to 20 ps like every other unit) and `ak_mrg` (-12.1 ps after global routing on the head levels from the crossing number). Every input-to-register path of a unit layout loses about 110 to 170 ps of setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (-78 to -93 ps, unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: `ak_wr` and `ak_mon` miss, `ak_sto`, `ak_mrg` and `ak_l1` have no routed layout of this tree, the block has not been synthesized on this tree, and the mask's ECC counts differ from the interface reference (Mask). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), `ak_com`, `ak_link`, `ak_zrd`, `ak_xlt` and `ak_csr` pass on this tree's stamps, and `ak_l1` passes on the stamp before its last change, the lag levels judged from the lag's low bits, which has not been laid out (Unit layouts). `ak_wr` misses by -54.4 ps and `ak_mon` by -10.2 ps at the slow corner after global routing, in their first layouts under these budgets, and were not routed: in `ak_wr` the scrub interval input reaches the descriptor table macro's write data through the scrub compare, the grant select and the SECDED encoder in one cycle, and in `ak_mon` a mask address input reaches the FIFO of a mask queue. `ak_sto` and `ak_mrg` reached global routing with +17.5 ps and +0.18 ps and were not routed, because the machine held one detailed routing of this size (10 to 13 GB) at a time beside the test runs. The misses of this session's first layouts were mended in the RTL and laid out again: `ak_l1` (-30.7 ps on the reader's remaining count from the store grant, then +1.0 ps on the lag wraps from the writer's crossing number after global routing, mended after the passing layout), `ak_xlt` (+0.25 ps after global routing on a macro write-data pin from the table ports), `ak_sto` (-20.8 ps after global routing on macro write data, now registered one cycle after the grant, which first left -50.8 ps of hold on a macro address pin at the 70 ps repair margin and the buffer limit, so the store repairs hold to 20 ps like every other unit) and `ak_mrg` (-12.1 ps after global routing on the head levels from the crossing number). Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (-78 to -93 ps, unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: `ak_wr` and `ak_mon` miss, `ak_sto`, `ak_mrg` and `ak_l1` have no routed layout of this tree, the block has not been synthesized on this tree, and the mask's ECC counts differ from the interface reference (Mask). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block was not synthesized on this tree, because the unit layouts took the machine's memory for the session, so no netlist check ran on it. An earlier tree's block netlist (600,873 cells, stamp 94c7c868803b85fc) passed `netlist_xreset` and `netlist_tmr` in Icarus, and `netlist_model` (Verilator, about 16 GB to verilate) has never passed on a block netlist, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on a full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis figures in the results table come from an earlier tree (stamp 94c7c868803b85fc) and the earlier budgets, so whether every path of this tree keeps 15 % of the period before placement is not known. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
