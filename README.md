@@ -133,7 +133,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 1,764 s wall for `make check` in a local `.ci/run` of commit a5a63a2 (this tree's RTL and tests) with `JOBS=3` on 8 cores beside one layout, with a cold compiler cache, ending 376 passed, 0 failed, and 6,928 s of processor time added up over every step (static checks 69 s, tests 4,272 s, coverage 5 s, proofs 1,010 s, mutants 1,569 s). An earlier run of this session at commit a1cf74c was stopped in its builds when the retired-count repair went in | 7,200 s of processor time | `.ci/run` |
+| CI time | 1,764 s wall for `make check` in a local `.ci/run` of commit a5a63a2 (this tree's RTL and tests) with `JOBS=3` on 8 cores beside one layout, with a cold compiler cache, ending 376 passed, 0 failed, and 6,928 s of processor time added up over every step (static checks 69 s, tests 4,272 s, coverage 5 s, proofs 1,010 s, mutants 1,569 s). An earlier run at commit a1cf74c was stopped in its builds when the retired-count repair went in | 7,200 s of processor time | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
 `top_xlt_readback` come from the local `.ci/run` of commit a5a63a2, which has
@@ -154,8 +154,8 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_xlt` | full | 6e961b5e591658be | caa6fa8 | 12,692 | +15.5 / +543.3 | +52.3 / +7.5 | +1,420.2 / +1,686.0 | +190.9 / +55.3 | 273.8 / 151.9 | 12,917 of 12,917 | 0 | pass |
 | `ak_l1` | `QUEUE_DEPTH` 16 | 0c0b601a4a578ceb | 102301e | 34,628 | +24.3 / +398.4 | +43.0 / +17.1 | +1,104.3 / +1,550.0 | +119.4 / +26.0 | 221.4 / 125.2 | 34,529 of 34,529 | 0 | pass on the stamp before the lag-level change; this tree's stamp de6c86541820aac2 is not laid out |
 | `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | 121ed693ebae2828 | fb86f3a | 36,359 | +76.1 / +280.2 | +48.7 / +9.2 | +1,082.0 / +1,511.4 | +99.1 / +22.5 | 223.0 / 125.6 | 36,577 of 36,577 | 0 | pass |
-| `ak_sto` | full | 3cb9b93af19d2c51 | 85a764a | | +17.5 WC after global routing | +20.1 after global routing | | | | not routed | | not routed in this session |
-| `ak_mrg` | `QUEUE_DEPTH` 1 | ec6256338faa2a7a | 2fdc230 | | +0.18 WC after global routing (`ak_cfg_window[2]` to `u_out.skid_data_q[4]`) | +20.1 after global routing | | | | not routed | | not routed in this session |
+| `ak_sto` | full | 3cb9b93af19d2c51 | 85a764a | | +17.5 WC after global routing | +20.1 after global routing | | | | not routed | | not routed |
+| `ak_mrg` | `QUEUE_DEPTH` 1 | ec6256338faa2a7a | 2fdc230 | | +0.18 WC after global routing (`ak_cfg_window[2]` to `u_out.skid_data_q[4]`) | +20.1 after global routing | | | | not routed | | not routed |
 | `ak_mon` | `HMAP_CHIPS` 8 | af449974e520f22c | 102301e | | -10.2 WC after global routing (137 endpoints, `ak_mask_addr[89]` to a mask queue of `u_mask`) | +20.3 after global routing | | | | not routed | | miss |
 | `ak_wr` | `ENTRY_W` 3 | ebc21efabe1d390b | 102301e | | -54.4 WC after global routing (21 endpoints, `ak_cfg_scrub_interval[0]` through the scrub compare, the grant select and the SECDED encoder to the descriptor table macro's `wd_in[32]`) | +20.0 after global routing | | | | not routed | | miss; this tree's stamp differs (the retired-count change after it) |
 
@@ -171,13 +171,13 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), `ak_com`, `ak_link`, `ak_zrd`, `ak_xlt` and `ak_csr` pass on this tree's stamps, and `ak_l1` passes on the stamp before its last change, the lag levels judged from the lag's low bits, which has not been laid out (Unit layouts). `ak_wr` misses by -54.4 ps and `ak_mon` by -10.2 ps at the slow corner after global routing, in their first layouts under these budgets, and were not routed: in `ak_wr` the scrub interval input reaches the descriptor table macro's write data through the scrub compare, the grant select and the SECDED encoder in one cycle, and in `ak_mon` a mask address input reaches the FIFO of a mask queue. `ak_sto` and `ak_mrg` reached global routing with +17.5 ps and +0.18 ps and were not routed, because the machine held one detailed routing of this size (10 to 13 GB) at a time beside the test runs. The misses of this session's first layouts were mended in the RTL and laid out again: `ak_l1` (-30.7 ps on the reader's remaining count from the store grant, then +1.0 ps on the lag wraps from the writer's crossing number after global routing, mended after the passing layout), `ak_xlt` (+0.25 ps after global routing on a macro write-data pin from the table ports), `ak_sto` (-20.8 ps after global routing on macro write data, now registered one cycle after the grant, which first left -50.8 ps of hold on a macro address pin at the 70 ps repair margin and the buffer limit, so the store repairs hold to 20 ps like every other unit) and `ak_mrg` (-12.1 ps after global routing on the head levels from the crossing number). Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (-78 to -93 ps, unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: `ak_wr` and `ak_mon` miss, `ak_sto`, `ak_mrg` and `ak_l1` have no routed layout of this tree, the block has not been synthesized on this tree, and the mask's ECC counts differ from the interface reference (Mask). |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block was not synthesized on this tree, because the unit layouts took the machine's memory for the session, so no netlist check ran on it. An earlier tree's block netlist (600,873 cells, stamp 94c7c868803b85fc) passed `netlist_xreset` and `netlist_tmr` in Icarus, and `netlist_model` (Verilator, about 16 GB to verilate) has never passed on a block netlist, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on a full-size `ak_csr` netlist with the per-unit reset copies. |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), `ak_com`, `ak_link`, `ak_zrd`, `ak_xlt` and `ak_csr` pass on this tree's stamps, and `ak_l1` passes on the stamp before its last change, the lag levels judged from the lag's low bits, which has not been laid out (Unit layouts). `ak_wr` misses by -54.4 ps and `ak_mon` by -10.2 ps at the slow corner after global routing, in their first layouts under these budgets, and were not routed: in `ak_wr` the scrub interval input reaches the descriptor table macro's write data through the scrub compare, the grant select and the SECDED encoder in one cycle, and in `ak_mon` a mask address input reaches the FIFO of a mask queue. `ak_sto` and `ak_mrg` reached global routing with +17.5 ps and +0.18 ps and were not routed, because the machine held one detailed routing of this size (10 to 13 GB) at a time beside the test runs. The misses of the first layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (-30.7 ps on the reader's remaining count from the store grant, then +1.0 ps on the lag wraps from the writer's crossing number after global routing, mended after the passing layout), `ak_xlt` (+0.25 ps after global routing on a macro write-data pin from the table ports), `ak_sto` (-20.8 ps after global routing on macro write data, now registered one cycle after the grant, which first left -50.8 ps of hold on a macro address pin at the 70 ps repair margin and the buffer limit, so the store repairs hold to 20 ps like every other unit) and `ak_mrg` (-12.1 ps after global routing on the head levels from the crossing number). Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (-78 to -93 ps, unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: `ak_wr` and `ak_mon` miss, `ak_sto`, `ak_mrg` and `ak_l1` have no routed layout of this tree, the block has not been synthesized on this tree, and the mask's ECC counts differ from the interface reference (Mask). |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block was not synthesized on this tree, because the unit layouts took the machine's memory, so no netlist check ran on it. An earlier tree's block netlist (600,873 cells, stamp 94c7c868803b85fc) passed `netlist_xreset` and `netlist_tmr` in Icarus, and `netlist_model` (Verilator, about 16 GB to verilate) has never passed on a block netlist, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on a full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis figures in the results table come from an earlier tree (stamp 94c7c868803b85fc) and the earlier budgets, so whether every path of this tree keeps 15 % of the period before placement is not known. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. Every unit testbench but the store harness's now draws from per-source generators (test plan, Random stimulus). The harness testbench was converted too, but its new stimulus no longer filled the writer's late set, so the harness build's `c_late_full` went unhit and the local CI run failed its coverage check. The conversion was taken back, and the seven harness tests, run again on the shared `$urandom` stream, pass, with `harness_stall` filling the late set 37 times. `wr_late_full` fills the late set of the writer's own testbench on purpose. and the two checkers that make a free choice (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) draw from a checker LFSR seeded from the test seed and restarted at reset. The top-level limit cases still drew from `$urandom` through the package's free `draw` and now use the test's generator. The package keeps its free `draw`, `chance`, `uniform` and `poisson`, which no file calls. The new stimulus changed `harness_full`'s figures (store harness guide) and made `lrx_overflow` reach its merged token only by chance, so that test now fills the FIFO until a token is pending. The mutants were run again on the new stimulus (Mutants, below). |
-| CI time | This tree's cold-cache run took 6,928 s of processor time (results table), 4 % under the 7,200 s target, so on 2 cores it needs at least 3,464 s of wall time. The tests added this session (`top_lag_wrap_running` 129 s alone, the resync end-marker checks in every resync test) took most of the rise from 6,237 s, and one more long test would pass the target. On a loaded machine the proofs may still reach their time-out. |
+| CI time | This tree's cold-cache run took 6,928 s of processor time (results table), 4 % under the 7,200 s target, so on 2 cores it needs at least 3,464 s of wall time. The tests added since commit 36da226 (`top_lag_wrap_running` 129 s alone, the resync end-marker checks in every resync test) took most of the rise from 6,237 s, and one more long test would pass the target. On a loaded machine the proofs may still reach their time-out. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings), `e2e_recovery_sva` (8,000 crossings), `top_starve_banks_sva` and `top_lag_records_sva`. Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. In `top_starve_default` a handed-over chain was back in a free list 3 to 6 cycles before the trailer of its event was transferred (crossings 61, 82 and 142), which the interface reference (Expiry) allows once the event's last record has been read. The handed-over check enforces the upper bound after the trailer. `top_starve_banks` counts starved requests from the testbench's probes of the store requesters, because the ports do not show the banks, and it does not check the order among starved requests refused in the same cycle. `top_lag_records` compares loosely: the model leaves the crossings around the zone stall undecided, so the test checks that the records seen are a subset of the model's and that every missing one is flagged, and only the first crossings of the catch-up carry records, because a link FIFO cannot hold frames for 1,000 crossings. Its checks add allowances that the reference does not give (2 cycles from strobe to due edge, 2 cycles for the `STORE_USED` read, 4 crossings of descriptors between writer and zone reader). `ak_l1_sva` now numbers accepts from the accept port alone, where it took the expected number from the trigger unit's own stage-2 register, and on a copy of the RTL whose numbering ignored the restart it fired in three tests where the earlier checker stayed silent. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). In the first cycle of a resync the checker starts its lag count afresh while the unit still uses the previous cycle's wrap count, so a wrapped lag keeps blocking for that cycle (by reading, not tested). |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
