@@ -19,12 +19,25 @@ QUIET = lambda text: None  # noqa: E731
 START, PERIOD = 4200, 12
 
 
-def model_of(builder, **options):
+def stim_of(builder):
     with tempfile.TemporaryDirectory() as folder:
         path = os.path.join(folder, "stim.log")
         builder.save(path)
-        stim = read_log(path, progress=QUIET)
-    return Model(stim, Options(**options), progress=QUIET).run().expectation()
+        return read_log(path, progress=QUIET)
+
+
+def model_of(builder, **options):
+    return Model(stim_of(builder), Options(**options), progress=QUIET).run().expectation()
+
+
+def resync_builder(write_crossing, mark_crossing):
+    """One link, a CTRL.RESYNC write and the marked strobe, at crossings counted from START."""
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.write(100, 0x010, 1)
+    builder.write(START + write_crossing * PERIOD + 5, 0x008, 1)
+    builder.at(START + mark_crossing * PERIOD + 3, f"M {START + mark_crossing * PERIOD + 3}")
+    return builder
 
 
 def by_cn(result):
@@ -281,11 +294,7 @@ def test_mask_read_once_per_cluster():
 
     def frames(link, n):
         return frame(n, body_words([(n, 1, 5, row, 3) for row in rows.get(n, (200,))], False, False))
-    with tempfile.TemporaryDirectory() as folder:
-        path = os.path.join(folder, "stim.log")
-        one_link(frames).save(path)
-        stim = read_log(path, progress=QUIET)
-    model = Model(stim, Options(), progress=QUIET).run()
+    model = Model(stim_of(one_link(frames)), Options(), progress=QUIET).run()
     traces = [words for _, words, _ in model.mask_words[0] if len(words) > 1]
     word = (1 << 7) | (5 << 2)
     assert traces == [[word, word, word, word + 1, word + 1, word + 1]], traces
@@ -374,16 +383,9 @@ def test_accept_during_sweep_is_resync():
 
 
 def test_resync_ticks_take_end_markers():
-    builder = Builder(PERIOD, START)
-    builder.link(0)
-    builder.write(100, 0x010, 1)
-    builder.write(START + 30 * PERIOD + 5, 0x008, 1)
-    builder.at(START + 60 * PERIOD + 3, f"M {START + 60 * PERIOD + 3}")
+    builder = resync_builder(30, 60)
     builder.run(100, lambda link, n: frame(n, []), mark_every=75)
-    with tempfile.TemporaryDirectory() as folder:
-        path = os.path.join(folder, "stim.log")
-        builder.save(path)
-        stim = read_log(path, progress=QUIET)
+    stim = stim_of(builder)
     spans, _ = resync_spans(stim)
     assert len(spans) == 1 and spans[0]["restart"] == START + 74 * PERIOD, spans
     assert len(spans[0]["ticked"]) == 43, spans[0]["ticked"]
@@ -419,35 +421,21 @@ def test_resync_ticks_take_end_markers():
 
 
 def test_resync_write_on_the_marked_strobe_is_ignored():
-    builder = Builder(PERIOD, START)
-    builder.link(0)
-    builder.write(100, 0x010, 1)
-    builder.write(START + 30 * PERIOD + 5, 0x008, 1)
-    builder.at(START + 60 * PERIOD + 3, f"M {START + 60 * PERIOD + 3}")
+    builder = resync_builder(30, 60)
     builder.write(START + 73 * PERIOD + 7, 0x008, 1)
     builder.write(START + 74 * PERIOD, 0x008, 1)
     builder.write(START + 74 * PERIOD + 1, 0x008, 1)
     builder.run(100, lambda link, n: frame(n, []), mark_every=75)
-    with tempfile.TemporaryDirectory() as folder:
-        path = os.path.join(folder, "stim.log")
-        builder.save(path)
-        stim = read_log(path, progress=QUIET)
+    stim = stim_of(builder)
     spans, _ = resync_spans(stim)
     assert [(span["write"], span["restart"]) for span in spans] == \
         [(START + 30 * PERIOD + 5, START + 74 * PERIOD), (START + 74 * PERIOD + 1, None)], spans
 
 
 def test_resync_restart_behind_old_crossing_zero():
-    builder = Builder(PERIOD, START)
-    builder.link(0)
-    builder.write(100, 0x010, 1)
-    builder.write(START + 4060 * PERIOD + 5, 0x008, 1)
-    builder.at(START + 4090 * PERIOD + 3, f"M {START + 4090 * PERIOD + 3}")
+    builder = resync_builder(4060, 4090)
     builder.run(4110, lambda link, n: frame(n, []), mark_every=4097)
-    with tempfile.TemporaryDirectory() as folder:
-        path = os.path.join(folder, "stim.log")
-        builder.save(path)
-        stim = read_log(path, progress=QUIET)
+    stim = stim_of(builder)
     spans, _ = resync_spans(stim)
     result = Model(stim, Options(), progress=QUIET).run().expectation()
     resync_markers(result, spans)
