@@ -1200,9 +1200,8 @@ Writer lag
 
 The writer lag is the current crossing minus the crossing of the newest tick
 that the writer has taken. It grows by one at a strobe and shrinks by one at
-every tick that the writer takes, and it is counted without wrapping up to
-65,535 crossings. A resync starts the count again from the two crossing
-numbers. While the stream flows the lag stays at 0 or 1. It grows while
+every tick that the writer takes, and it is counted in 48 bits. A resync
+starts the count again from the two crossing numbers. While the stream flows the lag stays at 0 or 1. It grows while
 the writer holds the stream, for example when a stalled zone output keeps it
 from passing descriptors to the zone reader, and nothing in the block limits
 how far it can grow. The trigger unit acts at two levels of it:
@@ -1226,15 +1225,16 @@ engine is behind by at most the lag plus ``W + 2`` plus the 1,024 entries of
 the descriptor table.
 Entries already queued when the lag reaches the limit are still answered
 correctly however far the writer falls behind afterwards. The expiry engine
-counts its own age past 4,096 crossings, up to 131,071, so however far it
-falls behind, it passes every crossing older than ``L`` as soon as the zone
-reader has finished it, and none is freed early.
+counts its own age past 4,096 crossings in 49 bits, so however far it falls
+behind, it passes every crossing older than ``L`` as soon as the zone reader
+has finished it, and none is freed early.
 
 When the zone outputs are ready again, the writer closes the crossings that it
-lags behind in order. It does so after a lag of up to 65,535 crossings. Past
-that the merger drops the ticks of further strobes, the writer no longer
-closes every crossing in order and can stop, and a reset brings the block
-back. It closes crossing ``n`` only after the expiry engine has
+lags behind in order. The merger counts the ticks that wait for the writer in
+48 bits as well, so every strobe gets its own tick, in order, up to a lag of
+``2**48 - 1`` crossings. That is more than 57 days of stalled zone outputs at
+a strobe period of 8 cycles and 450 MHz, and a longer stall is outside the
+block's range. The writer closes crossing ``n`` only after the expiry engine has
 passed crossing ``n - 1024`` (see `Expiry`_), and after a stall of more than
 about ``1024 - L`` crossings the engine, which passes due crossings one at a
 time, sets the pace. While the lag is above 1 and every zone output is ready,
