@@ -418,6 +418,18 @@ count the list from the cycle after the return, and the peak sees them there.
 A chain spliced onto that list in the cycle of the return is held with the
 list's pages.
 
+The trigger unit reads the writer lag from ``ak_cn`` and ``ak_wr_cn``, which
+arrive late in the cycle, and the expiry engine reads its age from ``ak_cn``.
+Both are taken from the 12-bit difference of the crossing numbers, and a step
+between all ones and zero counts a wrap, so the lag is counted in 48 bits and
+the engine's age in 49 bits without saturating. The late wrap step only loads
+two step registers and a flag that the wrap count is not zero. The wide count
+follows the step registers one cycle later, and the flag is updated from
+compares of the registered count, so no wide count or compare lies on a path
+from the crossing inputs. At the first cycle of a resync and in the cycle
+after a restart the unit drops the wrap count, and the lag starts again from
+the two crossing numbers.
+
 Events to the control unit
 ==========================
 

@@ -562,7 +562,30 @@ the busy level in every cycle and that no accept at or above the limit takes an
 entry. The unit reads the lag's step from the low bits of the crossing
 difference, and ``a_lag_move`` and ``a_lag_restart`` check what that relies on:
 the lag moves by at most one per cycle outside a restart, and is below the busy
-level in the cycle after one.
+level in the cycle after one. ``a_lag_levels`` compares the unit's busy and
+limit levels in every cycle with those of a lag that the checker follows as a
+64-bit integer from the steps of both crossing numbers, and from the two
+numbers themselves in a resync and in the cycle after a restart.
+
+Three unit tests step the crossing counter in every cycle to reach long
+stalls. ``l1_lag_long`` holds the writer until the lag is 69,932 crossings,
+past 17 counter ranges, then stops the counter and releases the writer, so the
+lag falls by one per cycle. Busy is checked in every cycle against the lag two
+cycles before. Accepts on the way up and at lags from 69,000 down to 500 must
+overflow at and above the limit and take an entry below it. A copy of the unit
+with a wrap count that saturates at 15 takes an entry for the accept at a lag
+of 10,000.
+``l1_age_long`` stalls the zone reader until the expiry engine is 143,860
+crossings behind, then stops the counter and releases the zone reader. The
+engine must pass every crossing older than ``L`` with no pause of 20,000
+cycles, and a live accept after the catch-up must get its full event. A copy
+whose engine counts at most 31 wraps stops 16,424 crossings behind.
+``l1_lag_resync`` starts a resync with the writer 4,596 crossings behind and an
+accept in every cycle around its start. The accepts judged before the resync
+overflow, and those judged from its first cycle on are resync accepts, because
+the lag then counts again from the two crossing numbers (500 crossings). The
+testbench judges each accept with the resync level that the unit samples at
+the edge that moves the accept into its second stage.
 
 ``l1_restart`` is the same check with a restart allowed at any point of a
 resync after the unit's idle, as the sequencer allows it. The numbers start

@@ -309,6 +309,10 @@ module tb_l1;
   logic [11:0] wr_cn = '0;
   int wr_total = 0;
   bit close_gate = 0;
+  bit fast_count = 0;
+  bit count_stop = 0;
+  bit lag_follow = 0;
+  bit lag_watch = 0;
   localparam int LAG_MAX = 2048 - 64;
   localparam int LAG_BUSY = LAG_MAX / 2;
   localparam int OVF_ANSWERED = 1023;
@@ -322,6 +326,11 @@ module tb_l1;
   int sweep_left = 0;
   bit in_resync = 0;
   bit pending_acc = 0;
+  bit judge_acc = 0;
+  logic [9:0] judge_id;
+  int judge_total;
+  int judge_wr;
+  bit judge_ready;
   logic [9:0] pending_id;
   int accept_number = 0;
   int close_next = 0;
@@ -650,10 +659,11 @@ module tb_l1;
   endtask
 
   // Decide what an accept should get, seen in the cycle after the port
-  task automatic judge_accept(input logic [9:0] id, input int total, input bit ready_now,
+  task automatic judge_accept(input logic [9:0] id, input int total, input int wr_now, input bit ready_now,
                               input bit resync_now);
     expect_t e;
     int age = (total - id) % 1024;
+    int lag_seen = resync_now ? (total - wr_now) % 4096 : total - wr_now;
     if (age < 0) age += 1024;
     e.cid = id;
     e.num = 8'(accept_number);
@@ -662,7 +672,7 @@ module tb_l1;
     if (!ready_now || resync_now) e.kind = EV_RESYNC;
     else if (age <= cfg_latency && age <= total) e.kind = EV_LIVE;
     else e.kind = EV_EXPIRED;
-    if (wr_hold_en && total - wr_hold >= LAG_MAX) begin
+    if (lag_follow ? lag_seen >= LAG_MAX : wr_hold_en && total - wr_hold >= LAG_MAX) begin
       e.kind = EV_OVERFLOW;
       e.cid = 10'h3FF;
     end else if (expect_overflow_model) begin
@@ -788,13 +798,17 @@ module tb_l1;
       wr_total++;
     end
 
-    // Crossing counter: the count changes in the cycle after the strobe
+    // Crossing counter: the count changes in the cycle after the strobe, or in every cycle
+    // for a fast count, and not at all while it is stopped
     restart <= 1'b0;
     strobe <= 1'b0;
-    if (strobe) begin
+    if (ak_rst_n && fast_count) begin
       cn <= cn + 1'b1;
       cn_total++;
-    end else if (ak_rst_n) begin
+    end else if (strobe) begin
+      cn <= cn + 1'b1;
+      cn_total++;
+    end else if (ak_rst_n && !count_stop) begin
       strobe_count++;
       if (strobe_count >= period) begin
         strobe_count = 0;
@@ -806,10 +820,18 @@ module tb_l1;
       if (sweep_left == 0) ready <= 1'b1;
     end
 
-    // Accept seen by the unit in this cycle
+    // Accept seen by the unit in this cycle, judged at the next edge with the resync level
+    // that the unit samples there, since a test changes the level between edges
+    if (judge_acc) begin
+      judge_accept(judge_id, judge_total, judge_wr, judge_ready, hold || in_resync);
+      judge_acc = 0;
+    end
     if (pending_acc) begin
-      automatic int total_next = cn_total;
-      judge_accept(pending_id, total_next, ready_next(), hold || in_resync);
+      judge_acc = 1;
+      judge_id = pending_id;
+      judge_total = cn_total;
+      judge_wr = wr_total;
+      judge_ready = ready_next();
       pending_acc = 0;
     end
     if (hold) in_resync = 1;
@@ -895,6 +917,7 @@ module tb_l1;
     l1a_valid <= 1'b0;
     repeat (cycles_low) @(posedge ak_clk);
     pending_acc = 0;
+    judge_acc = 0;
     epoch++;
     rebuild();
     expq = {};
@@ -952,7 +975,7 @@ module tb_l1;
 
   task automatic drain(input int max_cycles);
     int waited = 0;
-    while ((expq.size() > 0 || cmd_q.size() > 0 || pending_acc) && waited < max_cycles) begin
+    while ((expq.size() > 0 || cmd_q.size() > 0 || pending_acc || judge_acc) && waited < max_cycles) begin
       @(negedge ak_clk);
       waited++;
     end
@@ -1262,7 +1285,7 @@ module tb_l1;
     ovf_run = 0;
     cmd_q.push_back(id_of(cn_total - 1));
     for (int i = 1; i < DEPTH + OVF_ANSWERED + extra; i++) cmd_q.push_back(id_of(cn_total - 2 - i % 50));
-    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    while (cmd_q.size() > 0 || pending_acc || judge_acc) @(negedge ak_clk);
     repeat (40) @(negedge ak_clk);
     expect_overflow_model = 0;
 
@@ -1552,6 +1575,173 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // Check busy against the writer lag of two cycles before, in every cycle while watched
+  task automatic watch_busy();
+    while (lag_watch) begin
+      automatic int lag = cn_total - wr_total;
+      if (lag >= LAG_BUSY + 2 && !l1_busy)
+        fail($sformatf("busy low with the writer %0d crossings behind", lag));
+      if (lag <= LAG_BUSY - 3 && u_dut.held_q + 2 <= cfg_busy && l1_busy)
+        fail($sformatf("busy with the writer %0d crossings behind and %0d entries held", lag, u_dut.held_q));
+      @(negedge ak_clk);
+    end
+  endtask
+
+  // Send one accept once the writer lag has fallen to a level
+  task automatic accept_at_lag(input int level, input int age);
+    while (cn_total - wr_total > level) @(negedge ak_clk);
+    cmd_q.push_back(id_of(cn_total - age));
+  endtask
+
+  // Hold the writer while the counter steps in every cycle, until the lag is past 17 counter
+  // ranges, then release it with the counter stopped so that the lag falls by one per cycle.
+  // Busy is checked in every cycle, and accepts on both sides of the limit on the way up and
+  // down must take an entry exactly below it.
+  task automatic test_lag_long();
+    int peak = 17 * 4096 + 300;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    close_gate = 1;
+    max_records = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    lag_follow = 1;
+    close_hold = wr_hold;
+    zdone_hold = wr_hold;
+    lag_watch = 1;
+    fork
+      watch_busy();
+    join_none
+    $display("[tb] writer held at crossing %0d, the counter steps in every cycle", wr_hold);
+    fast_count = 1;
+    wait_crossing(wr_hold + 16 * 4096 + 64);
+    $display("[tb] lag %0d, past 16 counter ranges", cn_total - wr_total);
+    cmd_q.push_back(id_of(cn_total - 3));
+    wait_crossing(wr_hold + peak);
+    fast_count = 0;
+    count_stop = 1;
+    repeat (4) @(negedge ak_clk);
+    $display("[tb] lag %0d, counter stopped and writer released", cn_total - wr_total);
+    cmd_q.push_back(id_of(cn_total - 3));
+    repeat (4) @(negedge ak_clk);
+    wr_hold_en = 0;
+
+    // Send accepts on both sides of the limit, expired ones below it so that none waits
+    accept_at_lag(69000, 3);
+    accept_at_lag(40000, 3);
+    accept_at_lag(12000, 3);
+    accept_at_lag(10000, 3);
+    accept_at_lag(9000, 3);
+    accept_at_lag(6000, 3);
+    accept_at_lag(2500, 3);
+    accept_at_lag(LAG_MAX + 10, 3);
+    accept_at_lag(LAG_MAX - 10, cfg_latency + 5);
+    accept_at_lag(1500, cfg_latency + 5);
+    accept_at_lag(500, cfg_latency + 5);
+    while (wr_total != cn_total) @(negedge ak_clk);
+    $display("[tb] writer caught up at cycle %0d", cycle);
+    drain(20000);
+    repeat (4) @(negedge ak_clk);
+    if (l1_busy) fail("busy after the writer caught up");
+    lag_watch = 0;
+    count_stop = 0;
+    close_hold = 1 << 30;
+    zdone_hold = 1 << 30;
+    cmd_q.push_back(id_of(cn_total - cfg_latency - 5));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  // Stall the zone reader while the counter steps in every cycle, until the expiry engine is
+  // past 35 counter ranges behind, then release it with the counter stopped. The engine must
+  // pass every crossing older than L, and live accepts are answered after it has.
+  task automatic test_age_long();
+    int z;
+    int behind;
+    int engine;
+    int still = 0;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    close_gate = 1;
+    max_records = 2;
+    z = zdone_next;
+    zdone_hold = z;
+    $display("[tb] zone reader stalled at crossing %0d, the counter steps in every cycle", z);
+    fast_count = 1;
+    wait_crossing(z + 35 * 4096 + 500);
+    fast_count = 0;
+    count_stop = 1;
+    repeat (4) @(negedge ak_clk);
+    behind = cn_total - engine_total();
+    $display("[tb] crossing %0d: expiry engine %0d crossings behind, counter stopped, zone reader released",
+             cn_total, behind);
+    if (behind != cn_total - z) fail($sformatf("expiry engine moved during the stall, %0d crossings behind", behind));
+    zdone_hold = 1 << 30;
+
+    // Catch up with no pause of 20,000 cycles
+    engine = engine_total();
+    while (cn_total - engine_total() > cfg_latency + 8) begin
+      @(negedge ak_clk);
+      if (engine_total() != engine) begin
+        engine = engine_total();
+        still = 0;
+        if ((cn_total - engine) % 16384 == 0)
+          $display("[tb] cycle %0d: expiry engine %0d crossings behind", cycle, cn_total - engine);
+      end else if (++still > 20000) begin
+        fail($sformatf("expiry engine stopped %0d crossings behind a stopped counter with L = %0d",
+                       cn_total - engine, cfg_latency));
+      end
+    end
+    $display("[tb] cycle %0d: the expiry engine has caught up, %0d crossings behind", cycle,
+             cn_total - engine_total());
+    count_stop = 0;
+    wait_crossing(cn_total + 4);
+    $display("[tb] live and expired accepts after the catch-up");
+    cmd_q.push_back(id_of(cn_total - 3));
+    cmd_q.push_back(id_of(cn_total - cfg_latency - 5));
+    drain(40000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
+  // Start a resync with the writer more than a counter range behind. The count starts again
+  // from the two crossing numbers in the first cycle of the resync, so accepts around its
+  // start overflow before it and are answered as resync accepts from that cycle on.
+  task automatic test_lag_resync();
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    max_records = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    lag_follow = 1;
+    close_hold = wr_hold;
+    fast_count = 1;
+    wait_crossing(wr_hold + 4096 + 500);
+    fast_count = 0;
+    repeat (4) @(negedge ak_clk);
+    $display("[tb] lag %0d, accepts in every cycle around the start of a resync", cn_total - wr_total);
+    for (int i = 0; i < 10; i++) cmd_q.push_back(id_of(cn_total - 3));
+    repeat (5) @(negedge ak_clk);
+    hold <= 1'b1;
+    repeat (50) @(negedge ak_clk);
+    $display("[tb] writer released in the resync");
+    wr_hold_en = 0;
+    while (!l1_idle || wr_total != cn_total) @(negedge ak_clk);
+    drain(20000);
+    $display("[tb] rebuild, then restart at a strobe");
+    rebuild();
+    close_hold = 1 << 30;
+    hold <= 1'b0;
+    repeat (20) @(negedge ak_clk);
+    restart_counters();
+    wait_crossing(cfg_latency + 20);
+    $display("[tb] accepts after the restart");
+    for (int i = 0; i < 5; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
+    drain(20000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1632,7 +1822,7 @@ module tb_l1;
     // the walk reports a corrected error in each record
     $display("[tb] lag limit: %0d accepts answered without an entry, then 300 lost ones", OVF_ANSWERED);
     for (int i = 0; i < OVF_ANSWERED; i++) cmd_q.push_back(id_of(cn_total - 3 - i % 20));
-    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    while (cmd_q.size() > 0 || pending_acc || judge_acc) @(negedge ak_clk);
     repeat (4) @(negedge ak_clk);
     close_hold = 1 << 30;
     for (int i = 0; i < 300; i++) cmd_q.push_back(id_of(cn_total - 3 - i % 20));
@@ -1668,7 +1858,7 @@ module tb_l1;
     expect_overflow_model = 1;
     model_fill = 0;
     for (int i = 0; i < DEPTH + ahead; i++) cmd_q.push_back(id_of(cn_total - 1 - i % 5));
-    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    while (cmd_q.size() > 0 || pending_acc || judge_acc) @(negedge ak_clk);
     repeat (20) @(negedge ak_clk);
   endtask
 
@@ -1715,7 +1905,7 @@ module tb_l1;
     stall_seen = events_seen;
     model_fill = 0;
     for (int i = 0; i < DEPTH + ahead; i++) cmd_q.push_back(id_of(cn_total - 1 - i % 5));
-    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    while (cmd_q.size() > 0 || pending_acc || judge_acc) @(negedge ak_clk);
     repeat (20) @(negedge ak_clk);
     close_hold = 1 << 30;
     hold <= 1'b0;
@@ -1724,7 +1914,7 @@ module tb_l1;
     wait_crossing(40);
     $display("[tb] restart, %0d accepts counted on the newest entry", behind);
     for (int i = 0; i < behind; i++) cmd_q.push_back(id_of(cn_total - 2 - i));
-    while (cmd_q.size() > 0 || pending_acc) @(negedge ak_clk);
+    while (cmd_q.size() > 0 || pending_acc || judge_acc) @(negedge ak_clk);
     repeat (20) @(negedge ak_clk);
   endtask
 
@@ -1769,6 +1959,7 @@ module tb_l1;
     endcase
     if (test_name == "boundary") max_records = 30;
     if (test_name == "reuse" || test_name == "reset") max_records = 40;
+    if (test_name == "age_long") watchdog = 4_000_000;
     epoch = 0;
     rebuild();
     do_reset(4, 1'b0);
@@ -1794,6 +1985,9 @@ module tb_l1;
       "lag": test_lag();
       "lag_range": test_lag_range();
       "wrap": test_wrap();
+      "lag_long": test_lag_long();
+      "age_long": test_age_long();
+      "lag_resync": test_lag_resync();
       "lost": test_lost();
       "lost_drop": test_lost_drop();
       "restart_count": test_restart_count();

@@ -200,8 +200,10 @@ module ak_l1_miter (
     a_run: assert (gold.run_q == gate.run_q);
     a_held: assert (gold.held_q == gate.held_q);
     a_owed: assert ({gold.owed_q, gold.owed_old_q} == {gate.owed_q, gate.owed_old_q});
-    a_lag: assert ({gold.restart_q, gold.lag_q, gold.lag_wraps_q, gold.lag_block_q, gold.lag_busy_q}
-                   == {gate.restart_q, gate.lag_q, gate.lag_wraps_q, gate.lag_block_q, gate.lag_busy_q});
+    a_lag: assert ({gold.restart_q, gold.lag_q, gold.lag_up_q, gold.lag_down_q, gold.lag_wrapped_q,
+                    gold.lag_wraps_q, gold.lag_block_q, gold.lag_busy_q}
+                   == {gate.restart_q, gate.lag_q, gate.lag_up_q, gate.lag_down_q, gate.lag_wrapped_q,
+                       gate.lag_wraps_q, gate.lag_block_q, gate.lag_busy_q});
   end
 
   // Queue registers equal
@@ -237,10 +239,12 @@ module ak_l1_miter (
   always @(*) begin
     a_expiry: assert ({gold.u_expiry.state_q, gold.u_expiry.expiry_q, gold.u_expiry.done_q,
                        gold.u_expiry.desc_q, gold.u_expiry.corr_q, gold.u_expiry.unc_q,
-                       gold.u_expiry.bad_q, gold.u_expiry.age_q, gold.u_expiry.wraps_q}
+                       gold.u_expiry.bad_q, gold.u_expiry.age_q, gold.u_expiry.up_q,
+                       gold.u_expiry.down_q, gold.u_expiry.wrapped_q, gold.u_expiry.wraps_q}
                       == {gate.u_expiry.state_q, gate.u_expiry.expiry_q, gate.u_expiry.done_q,
                           gate.u_expiry.desc_q, gate.u_expiry.corr_q, gate.u_expiry.unc_q,
-                          gate.u_expiry.bad_q, gate.u_expiry.age_q, gate.u_expiry.wraps_q});
+                          gate.u_expiry.bad_q, gate.u_expiry.age_q, gate.u_expiry.up_q,
+                          gate.u_expiry.down_q, gate.u_expiry.wrapped_q, gate.u_expiry.wraps_q});
   end
 
   // Reader registers equal, ev_cn_q and the ECC report aside

@@ -59,7 +59,9 @@ module ak_l1_sva #(
     input logic [4:0] reader_fifo_count,
     input logic [3:0] reader_reads,
     input logic reader_pos_valid,
-    input logic reader_ev_trig
+    input logic reader_ev_trig,
+    input logic lag_block,
+    input logic lag_busy
 );
 
   localparam logic [1:0] KIND_LIVE = 2'd0;
@@ -140,19 +142,23 @@ module ak_l1_sva #(
 
   // An accept at the port in cycle e overflows exactly when the 32 entries are still held
   // after edge e + 1, or when the writer's lag in cycle e + 1 is at its limit. The lag is
-  // followed as a plain integer from the steps of both counters.
+  // followed as a 64-bit integer from the steps of both counters, past the 48 bits that the
+  // unit counts.
   logic lag_limit_q;
+  logic lag_busy_ref_q;
   logic restart_prev;
   logic [CN_W-1:0] cn_prev;
   logic [CN_W-1:0] wr_prev;
-  int lag_true;
+  longint lag_true;
+  longint lag_now;
   wire lag_fresh = resync || resync_restart || restart_prev;
   wire [CN_W-1:0] cn_step = ak_cn - cn_prev;
   wire [CN_W-1:0] wr_step = ak_wr_cn - wr_prev;
-  wire integer lag_now = lag_fresh ? int'(CN_W'(ak_cn - ak_wr_cn)) : lag_true + int'(cn_step) - int'(wr_step);
+  assign lag_now = lag_fresh ? longint'(CN_W'(ak_cn - ak_wr_cn)) : lag_true + longint'(cn_step) - longint'(wr_step);
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       lag_limit_q <= 1'b0;
+      lag_busy_ref_q <= 1'b0;
       restart_prev <= 1'b0;
       cn_prev <= '0;
       wr_prev <= '0;
@@ -163,8 +169,16 @@ module ak_l1_sva #(
       wr_prev <= ak_wr_cn;
       lag_true <= lag_now;
       lag_limit_q <= lag_now >= LAG_MAX;
+      lag_busy_ref_q <= lag_now >= LAG_MAX / 2;
     end
   end
+
+  // Check both levels of the unit against the lag followed here, in every cycle
+  a_lag_levels :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      lag_block == lag_limit_q && lag_busy == lag_busy_ref_q)
+  else $error("ak_l1: lag levels limit %0d busy %0d, lag %0d crossings gives limit %0d busy %0d", lag_block,
+              lag_busy, lag_true, lag_limit_q, lag_busy_ref_q);
 
   a_lag_step :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
@@ -435,5 +449,7 @@ bind ak_l1 ak_l1_sva #(
     .reader_fifo_count(u_reader.unused_fifo_count),
     .reader_reads({u_reader.issue_valid_q, u_reader.tag_s1_valid_q, u_reader.tag_s2_valid_q, u_reader.tag_s3_valid_q}),
     .reader_pos_valid(u_reader.pos_valid_q),
-    .reader_ev_trig(u_reader.ev_flags_q[AK_FLAG_TRIG_OVERFLOW])
+    .reader_ev_trig(u_reader.ev_flags_q[AK_FLAG_TRIG_OVERFLOW]),
+    .lag_block(lag_block_q),
+    .lag_busy(lag_busy_q)
 );

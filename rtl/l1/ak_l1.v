@@ -72,6 +72,7 @@ module ak_l1 (
   parameter integer OUT_DEPTH = 16;
   parameter integer OVF_W = 10;
   parameter integer LAG_MAX = CN_W > 7 ? (1 << (CN_W - 1)) - 64 : 1 << (CN_W - 2);
+  parameter integer LAG_W = 48;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer ADDR_W = PAGE_W;
@@ -79,6 +80,7 @@ module ak_l1 (
   localparam integer AGE_W = CID_W > LATENCY_W ? CID_W : LATENCY_W;
   localparam [CN_W-1:0] LAG_LIMIT = LAG_MAX[CN_W-1:0];
   localparam [CN_W-1:0] LAG_BUSY = LAG_LIMIT >> 1;
+  localparam integer WRAPS_W = LAG_W - CN_W;
   localparam integer FILL_W = $clog2(QUEUE_DEPTH + 1);
   localparam [FILL_W-1:0] HELD_FULL = QUEUE_DEPTH[FILL_W-1:0];
   localparam integer NUM_W = AK_EVT_NUM_W;
@@ -171,12 +173,11 @@ module ak_l1 (
 
   // Compare the writer's lag behind the crossing counter with its limits. The lag moves by
   // at most one per cycle, so a step between all ones and zero is a wrap, and the wraps are
-  // counted to keep a lag of a whole counter range or more at the limit. Both counters are
-  // set anew around a resync restart, so the count starts again after it.
+  // counted to LAG_W bits of lag. Both counters are set anew around a resync restart, so the
+  // count starts again after it.
   wire [CN_W-1:0] lag = ak_cn - ak_wr_cn;
   reg restart_q;
   reg [CN_W-1:0] lag_q;
-  reg [3:0] lag_wraps_q;
   reg lag_block_q;
   reg lag_busy_q;
   wire lag_clear = resync || restart_q;
@@ -192,6 +193,19 @@ module ak_l1 (
   wire lag_wrap_up = lag_q_ones && lag_up;
   wire lag_wrap_down = lag_q_zero && lag_down;
 
+  // Count the wraps a cycle after they happen
+  // The late wrap steps load only the step registers and the flag that lag_q stands for a lag
+  // of a counter range or more, so the wide count stays off the path from the crossing inputs.
+  // lag_wraps_q plus the step registers is the wrap count of lag_q.
+  reg lag_up_q;
+  reg lag_down_q;
+  reg lag_wrapped_q;
+  reg [WRAPS_W-1:0] lag_wraps_q;
+  wire lag_wraps_any = lag_wraps_q != {WRAPS_W{1'b0}};
+  wire lag_wraps_high = lag_wraps_q[WRAPS_W-1:2] != {(WRAPS_W - 2) {1'b0}};
+  wire lag_wraps_many = lag_up_q ? lag_wraps_any :
+      (lag_down_q ? lag_wraps_high || &lag_wraps_q[1:0] : lag_wraps_high || lag_wraps_q[1]);
+
   // Compare this cycle's lag with the levels from the registered lag and the step
   // Both counters restart at the same crossing, so the lag in the cycle after a restart is
   // taken as below the busy level, whatever step its low bits show.
@@ -204,22 +218,31 @@ module ak_l1 (
   wire lag_over_limit = !restart_q && (lag_up ? block_up : (lag_down ? block_down : block_hold));
   wire lag_over_busy = !restart_q && (lag_up ? busy_up : (lag_down ? busy_down : busy_hold));
 
-  // Hold the levels in the cycle that wraps the lag, before the count has moved
-  wire lag_wrapped = lag_wraps_q != 4'd0 || (lag_wrap_up && !lag_clear);
+  // Hold the levels in the cycle that wraps the lag, and drop the wraps from the first cycle
+  // of a resync, where the count starts again from the two crossing numbers
+  wire lag_wrapped = (lag_wrapped_q || lag_wrap_up) && !lag_clear;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       lag_q <= {CN_W{1'b0}};
       restart_q <= 1'b0;
-      lag_wraps_q <= 4'd0;
+      lag_up_q <= 1'b0;
+      lag_down_q <= 1'b0;
+      lag_wrapped_q <= 1'b0;
+      lag_wraps_q <= {WRAPS_W{1'b0}};
       lag_block_q <= 1'b0;
       lag_busy_q <= 1'b0;
     end else begin
       lag_q <= lag;
       restart_q <= ak_resync_restart;
-      if (lag_clear) lag_wraps_q <= 4'd0;
-      else if (lag_wrap_up && lag_wraps_q != 4'hF) lag_wraps_q <= lag_wraps_q + 1'b1;
-      else if (lag_wrap_down && lag_wraps_q != 4'd0) lag_wraps_q <= lag_wraps_q - 1'b1;
+      lag_up_q <= lag_wrap_up && !lag_clear;
+      lag_down_q <= lag_wrap_down && lag_wrapped_q && !lag_clear;
+      if (lag_clear) lag_wrapped_q <= 1'b0;
+      else if (lag_wrap_up) lag_wrapped_q <= 1'b1;
+      else if (lag_wrap_down) lag_wrapped_q <= lag_wraps_many;
+      if (lag_clear) lag_wraps_q <= {WRAPS_W{1'b0}};
+      else if (lag_up_q) lag_wraps_q <= lag_wraps_q + 1'b1;
+      else if (lag_down_q) lag_wraps_q <= lag_wraps_q - 1'b1;
       lag_block_q <= lag_over_limit || lag_wrapped;
       lag_busy_q  <= lag_over_busy || lag_wrapped;
     end
@@ -437,7 +460,8 @@ module ak_l1 (
       .PAGES(PAGES),
       .CN_W(CN_W),
       .CID_W(CID_W),
-      .LATENCY_W(LATENCY_W)
+      .LATENCY_W(LATENCY_W),
+      .AGE_COUNT_W(LAG_W + 1)
   ) u_expiry (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),

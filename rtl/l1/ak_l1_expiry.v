@@ -44,13 +44,13 @@ module ak_l1_expiry (
   parameter integer CN_W = AK_CN_W;
   parameter integer CID_W = AK_CID_W;
   parameter integer LATENCY_W = AK_LATENCY_W;
+  parameter integer AGE_COUNT_W = 49;
 
   localparam integer PAGE_W = $clog2(PAGES);
   localparam integer IDS = 1 << CID_W;
   localparam integer CNHI_W = CN_W - CID_W;
   localparam integer AGE_W = CN_W > LATENCY_W ? CN_W : LATENCY_W;
-  localparam integer WRAPS_W = 5;
-  localparam [WRAPS_W-1:0] WRAPS_MAX = {WRAPS_W{1'b1}};
+  localparam integer WRAPS_W = AGE_COUNT_W - CN_W;
   localparam integer FLAGS_W = AK_DESC_FLAGS_W;
   localparam integer CORR_BIT = AK_FLAG_ECC_CORR;
 
@@ -106,26 +106,44 @@ module ak_l1_expiry (
 
   // Count the wraps of the age, since a stalled zone output can hold the engine a counter range
   // or more behind. The age moves by at most one per cycle, so a step between all ones and zero
-  // is a wrap. A wrap is counted a cycle late, which can only delay a pass. WRAPS_W covers ages
-  // to 131,071 crossings, past the 65,535 crossings of writer lag that the unit counts.
+  // is a wrap. The wraps are counted to AGE_COUNT_W bits of age, a cycle after they happen, so
+  // the wide count stays off the path from the crossing input. wraps_q plus the step registers
+  // is the wrap count of age_q, and wrapped_q flags it non-zero. A wrap is therefore seen a cycle
+  // late, which can only delay a pass.
   reg [CN_W-1:0] age_q;
+  reg up_q;
+  reg down_q;
+  reg wrapped_q;
   reg [WRAPS_W-1:0] wraps_q;
   wire [CN_W-1:0] age_low = ak_cn - expiry_q;
   wire wrap_up = &age_q && age_low == {CN_W{1'b0}};
   wire wrap_down = age_q == {CN_W{1'b0}} && &age_low;
-  wire wrapped = wraps_q != {WRAPS_W{1'b0}};
+  wire wrapped = wrapped_q;
+  wire wraps_any = wraps_q != {WRAPS_W{1'b0}};
+  wire wraps_high = wraps_q[WRAPS_W-1:2] != {(WRAPS_W - 2) {1'b0}};
+  wire wraps_many = up_q ? wraps_any : (down_q ? wraps_high || &wraps_q[1:0] : wraps_high || wraps_q[1]);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
-      age_q   <= {CN_W{1'b0}};
+      age_q <= {CN_W{1'b0}};
+      up_q <= 1'b0;
+      down_q <= 1'b0;
+      wrapped_q <= 1'b0;
       wraps_q <= {WRAPS_W{1'b0}};
     end else if (ak_restart) begin
-      age_q   <= {CN_W{1'b0}};
+      age_q <= {CN_W{1'b0}};
+      up_q <= 1'b0;
+      down_q <= 1'b0;
+      wrapped_q <= 1'b0;
       wraps_q <= {WRAPS_W{1'b0}};
     end else begin
       age_q <= age_low;
-      if (wrap_up && wraps_q != WRAPS_MAX) wraps_q <= wraps_q + 1'b1;
-      else if (wrap_down && wrapped) wraps_q <= wraps_q - 1'b1;
+      up_q <= wrap_up;
+      down_q <= wrap_down && wrapped_q;
+      if (wrap_up) wrapped_q <= 1'b1;
+      else if (wrap_down) wrapped_q <= wraps_many;
+      if (up_q) wraps_q <= wraps_q + 1'b1;
+      else if (down_q) wraps_q <= wraps_q - 1'b1;
     end
   end
 
