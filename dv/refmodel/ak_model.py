@@ -296,6 +296,8 @@ class Model:
         self.timeline = Timeline(stim, resyncs, progress)
         self.notes += self.timeline.notes
         self.hunt_back = hunt_back
+        self.strobe_cycles = [when for when, _ in stim.strobes]
+        self.stalls = None
         self.counters = {}
         self.crossings = {}
         self.events = []
@@ -360,6 +362,7 @@ class Model:
                 pointer[link] = target
         self.complete = complete
 
+        stalls = self.stall_windows()
         for absolute, cn in timeline.cn.items():
             era = timeline.era_of[absolute]
             tick = timeline.tick[absolute]
@@ -430,7 +433,7 @@ class Model:
             # A stalled zone output holds the writer, which then closes late, and a link held back by it
             # loses frames to overflow, so crossings open in a stall or ticked before the writer caught up
             # are not predicted
-            for begin, caught_up in self.stall_windows():
+            for begin, caught_up in stalls:
                 if crossing.latest >= begin and crossing.tick <= caught_up:
                     crossing.wild = True
                     crossing.hi = max(crossing.hi, caught_up)
@@ -554,7 +557,9 @@ class Model:
 
     # Stalls of the zone outputs, each as its start and the cycle by which the writer has caught up
     def stall_windows(self):
-        strobes = [when for when, _ in self.stim.strobes]
+        if self.stalls is not None:
+            return self.stalls
+        strobes = self.strobe_cycles
         windows, begin = [], None
         for when, mask in sorted(self.stim.zone_ready) + [(NEVER, 0xFF)]:
             if mask != 0xFF and begin is None:
@@ -572,11 +577,12 @@ class Model:
                         caught_up += EXPIRY_PASS_MAX * (held + 2)
                 windows.append((begin, caught_up))
                 begin = None
+        self.stalls = windows
         return windows
 
     # Bounds of the writer lag from the stalls of the zone outputs that the testbench logged
     def writer_lag(self, cycle):
-        strobes = [when for when, _ in self.stim.strobes]
+        strobes = self.strobe_cycles
         stall = None
         for when, mask in sorted(self.stim.zone_ready):
             if when > cycle:
