@@ -894,8 +894,9 @@ Writer lag past the crossing range, WINDOW changes and rejected markers
 These cases live in ``dv/e2e/ak_e2e_window_cases.svh`` and are checked by
 ``dv/e2e/ak_e2e_window_check.py``. The file claims its test names when the
 testbench starts and runs each case beside the main traffic loop, so the
-testbench needs only its include line. The case process runs the model itself
-once the logs are closed and then its checker.
+testbench needs only its include line. Once the logs are closed, the case
+process runs its checker, and for the ``WINDOW`` and adopt-mode cases the model
+before it.
 
 The checker names crossings by counting end markers, because every crossing
 ends with exactly one end marker on each zone in order, and a lag past 4,096
@@ -921,6 +922,19 @@ latency then falls by a few cycles per crossing, so the lag counts as back at 0
 or 1 from the first crossing whose latency is within one strobe period of the
 lowest latency of the crossings after it, and the gap bound of the catch-up
 applies up to there.
+
+``top_lag_stall_long`` runs the same catch-up after a stall of 65,664
+crossings, which leaves a lag of at least 65,600 crossings, past any 16-bit
+count of the lag or of the waiting ticks. It sends no accepts. The strobe runs
+at period 64 from the release to shorten the catch-up and at period 8 again
+from the return. Each crossing is then held to ``(W + 1) P + 64`` with the
+period over its own window, from its strobe to the tick that closes it at the
+latest, and the few crossings whose window holds a change of the period are
+left out of that bound. Both running cases end the catch-up early when no end
+marker has come for 416 cycles (four gaps of the catch-up and the transport)
+while crossings wait, because the writer has then stopped. The run goes on for
+100 crossings more, and the checker names the zone, the cycle of its last end
+marker and the crossings left open.
 
 Both checkers bound the writer lag at an accept or a status read from the end
 markers. The writer has taken the tick of every crossing that has ended, and
@@ -955,6 +969,14 @@ Test                     Stimulus                                       Cover po
                          are open, then 1,100 crossings with accepts of                                                marker per crossing and zone in order, overflow
                          ages 2 to 12                                                                                  events at the limit, full events below it, each
                                                                                                                        within the readout bound
+``top_lag_stall_long``   One link of empty frames at period 8, zone     writer lag and waiting ticks past a 16-bit     the lag at least 65,600 at the release, end
+                         outputs stalled for 65,664 crossings,          count, catch-up against a running strobe at    markers of the catch-up within the gap of
+                         released for good with the strobe at period    period 64, expiry engine pacing the writer     ``top_lag_wrap``, the return within the wait,
+                         64, period 8 again from the return for 1,100                                                  then every crossing within ``(W + 1) P + 64``
+                         crossings, no accepts                                                                         and unflagged for 1,100 crossings, exactly one
+                                                                                                                       end marker per crossing and zone in order,
+                                                                                                                       ``ak_busy_o`` and ``STATUS.L1_BUSY`` set in
+                                                                                                                       the stall and clear after the return
 ``top_window_lower``     Sixteen links at 0.6 cluster per crossing,     WINDOW write while crossings are open, incom-  no record that a link did not send, every
                          period 16, eight times: links stopped after a  plete flag from a shorter window               crossing open at a write that closes without the
                          strobe, ``WINDOW`` lowered to 1, 3 or 2 30 to                                                 incomplete flag holds every record sent to it

@@ -18,10 +18,15 @@
   int     window_tail = 200;
   int     window_drops = 8;
   int     window_return = 0;
+  int     window_catch_up_period = 0;
+  int     window_tail_period = 0;
+  int     window_stopped_wait = 100;
+  bit     window_accepts = 1'b1;
+  longint window_released = 0;
 
   function automatic bit window_case(string name);
-    return name == "top_lag_wrap" || name == "top_lag_wrap_running" || name == "top_window_lower"
-           || name == "top_adopt_reject";
+    return name == "top_lag_wrap" || name == "top_lag_wrap_running" || name == "top_lag_stall_long"
+           || name == "top_window_lower" || name == "top_adopt_reject";
   endfunction
 
   // Claim the case before any process starts. The main process takes an unknown name as a front-end
@@ -63,8 +68,10 @@
     if (window_fd == 0) fail($sformatf("cannot write %s/window.log", folder));
     window_note($sformatf("CASE %s", test));
     case (test)
-      "top_lag_wrap", "top_lag_wrap_running": begin
+      "top_lag_wrap", "top_lag_wrap_running", "top_lag_stall_long": begin
         void'($value$plusargs("stall=%d", window_stall));
+        void'($value$plusargs("catch_up_period=%d", window_catch_up_period));
+        void'($value$plusargs("tail_period=%d", window_tail_period));
         link_drive[0] = 1'b1;
         link_mean[0] = 0.0;
         timing.accept_per_million = 0;
@@ -73,12 +80,14 @@
 
         // Wait for the return as long as the reference allows for the catch-up with the strobe stopped. With it
         // running the reference gives no bound, because a gap between end markers may be longer than the period.
-        if (test == "top_lag_wrap_running") begin
+        if (test != "top_lag_wrap") begin
           window_tail = 1100;
-          window_return = (window_stall + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) / period;
+          window_return = int'(longint'(window_stall + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
+                               / (window_catch_up_period != 0 ? window_catch_up_period : period));
           void'($value$plusargs("tail=%d", window_tail));
           void'($value$plusargs("return=%d", window_return));
         end
+        window_accepts = test != "top_lag_stall_long";
       end
       "top_window_lower": begin
         void'($value$plusargs("drops=%d", window_drops));
@@ -121,9 +130,23 @@
     $display("[tb] %s: crossing %0d closed at cycle %0d, %s", test, window_ends - 1, now(), how);
   endfunction
 
-  // Stall every zone output past a lag of 4,096 crossings, then release them for good with the strobe running
+  // Cycles without an end marker after which the writer counts as stopped, four gaps of the catch-up and the
+  // transport
+  function automatic longint window_quiet_limit();
+    return 4 * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) + WINDOW_TRANSPORT;
+  endfunction
+
+  function automatic void window_period(int value, string phase);
+    if (value == 0) return;
+    timing.period = value;
+    window_note($sformatf("P %0d period %0d", now(), value));
+    $display("[tb] %s: strobe period %0d from cycle %0d (%s)", test, value, now(), phase);
+  endfunction
+
+  // Stall every zone output for the crossings of the stall, then release them for good with the strobe running
   task automatic window_stall_release();
     int step;
+    int every = window_stall > 20000 ? 10000 : 1000;
     repeat (40) wait_strobe();
 
     // Stall every zone output
@@ -132,14 +155,16 @@
     $display("[tb] %s: zone outputs stalled at cycle %0d for %0d crossings", test, now(), window_stall);
     for (step = 0; step < window_stall; step++) begin
       wait_strobe();
-      if (step % 1000 == 999) $display("[tb] %s: %0d crossings of stall, %0d end markers on zone 0", test,
-                                       step + 1, window_ends);
+      if ((step + 1) % every == 0)
+        $display("[tb] %s: %0d crossings of stall, %0d end markers on zone 0", test, step + 1, window_ends);
     end
     window_busy("stalled");
 
     // Release for good, with the strobe running
     window_zones(8'hFF);
+    window_released = now();
     window_note($sformatf("P %0d release", now()));
+    window_period(window_catch_up_period, "catch-up");
     $display("[tb] %s: zone outputs released at cycle %0d, crossing %0d, %0d end markers", test, now(),
              window_strobes, window_ends);
   endtask
@@ -147,9 +172,10 @@
   // Send accepts of young crossings with the strobe running, then note the counts for the checker
   task automatic window_accept_tail();
     window_note($sformatf("P %0d resume", now()));
+    window_period(window_tail_period, "tail");
     for (int step = 0; step < window_tail; step++) begin
       wait_strobe();
-      if (step % 20 == 5) begin
+      if (window_accepts && step % 20 == 5) begin
         accept_age(2 + step % 7);
         accept_age(window + 4);
       end
@@ -177,7 +203,7 @@
     window_note($sformatf("V behind %0d", current - window_ends));
     $display("[tb] %s: strobe stopped at crossing %0d, %0d crossings not closed", test, current,
              current - window_ends);
-    quiet_limit = 4 * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) + WINDOW_TRANSPORT;
+    quiet_limit = window_quiet_limit();
     while (window_ends < current && now() - window_last_end <= quiet_limit) @(posedge clk);
     if (window_ends >= current) window_caught("strobe stopped");
     else $display("[tb] %s: no end marker for %0d cycles with %0d crossings not closed", test, quiet_limit,
@@ -191,41 +217,62 @@
 
   // Keep the strobe running until the crossings not closed fit the window again. Send accepts while the writer
   // is far past its lag limit, and one below the limit that waits for its open crossing.
-  task automatic window_catch_up_running();
-    longint behind;
+  task automatic window_catch_up_running(output bit stopped);
+    longint behind, quiet;
     bit below = 1'b0;
     int step = 0;
     do begin
       wait_strobe();
       step++;
       behind = window_strobes - window_ends;
+      quiet = now() - (window_last_end > window_released ? window_last_end : window_released);
       if (step == 100 || step == 600) begin
-        accept_age(5);
-        accept_age(window + 4);
+        if (window_accepts) begin
+          accept_age(5);
+          accept_age(window + 4);
+        end
         window_busy("lagging");
       end
       if (!below && behind < 1500) begin
         below = 1'b1;
-        accept_age(3);
+        if (window_accepts) accept_age(3);
         window_busy("lagging");
       end
       if (step % 2000 == 0) $display("[tb] %s: %0d crossings after the release, %0d crossings not closed", test,
                                      step, behind);
-    end while (behind > window + 2 && step < window_return);
+    end while (behind > window + 2 && step < window_return && quiet <= window_quiet_limit());
     window_note($sformatf("V return_budget %0d", window_return));
+    stopped = behind > window + 2 && quiet > window_quiet_limit();
     if (behind <= window + 2) begin
       window_caught($sformatf("%0d crossings after the release", step));
       window_busy("back");
+    end else if (stopped) begin
+      window_note($sformatf("P %0d stopped", now()));
+      window_note($sformatf("V stopped_behind %0d", behind));
+      $display("[tb] %s: no end marker since cycle %0d, %0d crossings not closed, %0d crossings after the release",
+               test, window_last_end, behind, step);
     end else begin
       $display("[tb] %s: %0d crossings not closed after %0d crossings with the strobe running", test, behind, step);
     end
   endtask
 
+  // Keep the strobe running for a while after the writer stopped, and count the end markers that still come
+  task automatic window_stopped_tail();
+    longint ends = window_ends;
+    repeat (window_stopped_wait) wait_strobe();
+    window_note($sformatf("V stopped_ends %0d", window_ends - ends));
+    $display("[tb] %s: %0d end markers on zone 0 in the %0d crossings after the stop", test, window_ends - ends,
+             window_stopped_wait);
+    window_busy("lagging");
+  endtask
+
   task automatic window_lag_wrap();
+    bit stopped = 1'b0;
     window_stall_release();
     if (test == "top_lag_wrap") window_catch_up_stopped();
-    else window_catch_up_running();
-    window_accept_tail();
+    else window_catch_up_running(stopped);
+    if (stopped) window_stopped_tail();
+    else window_accept_tail();
 
     // End the run with the tail, because its length is only a budget for the catch-up
     if (test != "top_lag_wrap") crossings = int'(window_strobes) + 2;
@@ -313,7 +360,7 @@
       wait (timing.running);
       limit += window_cycles;
       case (test)
-        "top_lag_wrap", "top_lag_wrap_running": window_lag_wrap();
+        "top_lag_wrap", "top_lag_wrap_running", "top_lag_stall_long": window_lag_wrap();
         "top_window_lower": window_lower();
         default: window_adopt_reject();
       endcase
@@ -323,8 +370,9 @@
     end
   end
 
-  // Run the model and the checks of the case once the logs are closed. The main process runs the model
-  // again later in the same time step, with the same result.
+  // Run the checks of the case once the logs are closed. The WINDOW and adopt-mode checks read the model's
+  // expectation, so the model runs first for them. The main process runs it later in the same time step, with
+  // the same result.
   initial begin
     if (window_claimed) begin
       @(collect_links);
@@ -332,9 +380,10 @@
       window_note($sformatf("V starve %0d", WINDOW_STARVE));
       $fclose(window_fd);
       window_fd = 0;
-      run_python("model for the case", $sformatf(
-                 "python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1", folder,
-                 folder, folder), {folder, "/model.log"}, "^\\[model\\] (read|timeline|close|writer)");
+      if (test == "top_window_lower" || test == "top_adopt_reject")
+        run_python("model for the case", $sformatf(
+                   "python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1", folder,
+                   folder, folder), {folder, "/model.log"}, "^\\[model\\] (read|timeline|close|writer)");
       run_python("checks of the case", $sformatf(
                  "python3 dv/e2e/ak_e2e_window_check.py %s --case %s --window %0d --period %0d --latency %0d > %s/window_check.log 2>&1",
                  folder, test, window, period, latency, folder), {folder, "/window_check.log"}, "^\\[window\\]");

@@ -27,6 +27,7 @@ LAG_LIMIT = 1984
 OVERFLOW_CID = 0x3FF
 CLOSE_TO_END = 64
 STATUS_FOLLOW = 2
+LONG_STALL_LAG = 65600
 
 
 def report(text):
@@ -45,8 +46,8 @@ class Run(Checks):
     def __init__(self, args):
         super().__init__(report)
         folder = args.folder
-        with open(os.path.join(folder, "expected.json")) as source:
-            self.expected = json.load(source)
+        self.folder = folder
+        self.model = None
         zones, readout = read_streams(os.path.join(folder, "streams.log"))
         self.events = split_events(readout)
         self.strobes, self.accepts, self.writes = [], [], []
@@ -95,8 +96,21 @@ class Run(Checks):
                     if len(fields) == 3 and fields[0] == "COUNTER":
                         self.counters[fields[1]] = int(fields[2])
 
+    @property
+    def expected(self):
+        """The model's expectation, which only the WINDOW and adopt-mode cases read."""
+        if self.model is None:
+            with open(os.path.join(self.folder, "expected.json")) as source:
+                self.model = json.load(source)
+        return self.model
+
     def tick(self, crossing):
         return self.strobes[crossing - 1] if 0 < crossing <= len(self.strobes) else None
+
+    def periods(self, crossing, window):
+        """Strobe periods from the tick of a crossing to the tick that closes it at the latest."""
+        return {self.strobes[index] - self.strobes[index - 1]
+                for index in range(max(1, crossing), min(crossing + window, len(self.strobes) - 1) + 1)}
 
     def crossing_at(self, cycle):
         """Crossing current at a cycle, a strobe counting from the cycle after it."""
@@ -112,8 +126,8 @@ class Run(Checks):
         return cycle, end, records
 
 
-def stall_release(run):
-    """Release cycle, failing a stall that does not take the lag past the counter range."""
+def stall_release(run, least=CROSSING_RANGE + 1):
+    """Release cycle, failing a stall that does not take the lag to least crossings."""
     stall, release = run.marker("stall"), run.marker("release")
     if not (stall and release):
         run.fail("the case log lacks its stall or release record")
@@ -121,8 +135,8 @@ def stall_release(run):
     held = sum(1 for strobe in run.strobes if stall[0] < strobe <= release[0])
     report(f"zone outputs stalled for {held} strobes, so the writer lagged at least {held - LAG_SLACK} crossings "
            f"at the release at cycle {release[0]}")
-    if held - LAG_SLACK <= CROSSING_RANGE:
-        run.fail(f"the stall of {held} strobes does not take the lag past {CROSSING_RANGE}")
+    if held - LAG_SLACK < least:
+        run.fail(f"the stall of {held} strobes does not take the lag to {least}")
     return release[0]
 
 
@@ -173,7 +187,9 @@ def end_sequence(run):
         ids = [(end >> 52) & 0x3FF for _, end, _ in run.groups[zone]]
         wrong = [crossing for crossing, cid in enumerate(ids) if cid != crossing % DESC_ENTRIES]
         if wrong:
-            run.fail(f"zone {zone}: end marker {wrong[0]} names crossing id {ids[wrong[0]]}, "
+            first = wrong[0]
+            run.fail(f"zone {zone}: end marker {first} at cycle {run.groups[zone][first][0]} names crossing id "
+                     f"{ids[first]}, expected {first % DESC_ENTRIES} (tick at cycle {run.tick(first)}), "
                      f"{len(wrong)} out of order")
         if len(ids) != wanted:
             run.fail(f"zone {zone}: {len(ids)} end markers, crossings 0 to {wanted - 1} ended before the last "
@@ -274,42 +290,73 @@ def check_lag_wrap(run, args):
     check_accepts(run, args)
 
 
-def end_bound(run, args, first, last):
+def end_bound(run, args, first, last, steady=False):
     """End markers of crossings first to last on every zone within (W + 1) P + 64 cycles of their strobes and
-    without flags, since the only link is healthy."""
+    without flags, since the only link is healthy. With steady set, P is the strobe period over each crossing's
+    window, and a crossing whose window holds a change of the period is left out of the bound."""
     bound = (args.window + 1) * args.period + TRANSPORT_MAX
+    bounds = set()
     checked, worst, late, flagged = 0, 0, [], []
     for crossing in range(first, last + 1):
         tick = run.tick(crossing)
+        if steady:
+            periods = run.periods(crossing, args.window)
+            if len(periods) != 1:
+                continue
+            bound = (args.window + 1) * periods.pop() + TRANSPORT_MAX
+        bounds.add(bound)
         for zone in range(8):
             group = run.group(zone, crossing)
             if group is None:
-                late.append((zone, crossing, None))
+                late.append((zone, crossing, None, bound))
                 continue
             checked += 1
             worst = max(worst, group[0] - tick)
             if group[0] - tick > bound:
-                late.append((zone, crossing, group[0] - tick))
+                late.append((zone, crossing, group[0] - tick, bound))
             if (group[1] >> 22) & 0xFFFF:
                 flagged.append((zone, crossing, (group[1] >> 22) & 0xFFFF))
-    for zone, crossing, latency in late[:3]:
+    for zone, crossing, latency, allowed in late[:3]:
         run.fail(f"zone {zone}: end marker of crossing {crossing} "
-                 + ("missing" if latency is None else f"{latency} cycles after its strobe, bound {bound}"))
+                 + ("missing" if latency is None else f"{latency} cycles after its strobe, bound {allowed}"))
     if len(late) > 3:
         run.fail(f"{len(late)} end markers late or missing in all")
     for zone, crossing, flags in flagged[:3]:
         run.fail(f"zone {zone}: crossing {crossing} of the healthy link flagged 0x{flags:04x}")
-    return checked, worst, bound
+    return checked, worst, " and ".join(str(value) for value in sorted(bounds)) or str(bound)
 
 
-def check_lag_wrap_running(run, args):
-    release = stall_release(run)
+def writer_silence(run, release):
+    """Fail every zone whose end markers stopped after the release with crossings ticked and not closed."""
+    gap_fixed = CATCH_UP_FIXED + 2 * starve_limit(run.writes, release)
+    last_strobe = run.strobes[-1]
+    for zone in range(8):
+        closed = len(run.groups[zone])
+        owed = len(run.strobes) - closed
+        quiet_from = max(run.groups[zone][-1][0] if closed else release, release)
+        if owed > 0 and last_strobe - quiet_from > gap_fixed:
+            run.fail(f"zone {zone}: no end marker from cycle {quiet_from} (crossing {closed - 1}) to the last "
+                     f"strobe at cycle {last_strobe}, {last_strobe - quiet_from} cycles with every zone output ready "
+                     f"and {owed} crossings ticked and not closed, gap bound {gap_fixed}")
+
+
+def check_running(run, args, least=CROSSING_RANGE + 1, steady=False, accepts=True):
+    """Catch-up with the strobe running: the gaps up to the return, the return within the wait, then the normal
+    bound. With steady set, each crossing takes the strobe period over its own window (see end_bound)."""
+    release = stall_release(run, least)
     if release is None:
         return
     budget = run.values.get("return_budget", 0)
-    bound = (args.window + 1) * args.period + TRANSPORT_MAX
     last = len(run.strobes) - 1
     released = sum(1 for strobe in run.strobes if strobe > release)
+
+    def period(crossing):
+        return max(run.periods(crossing, args.window), default=args.period) if steady else args.period
+
+    def bound(crossing):
+        if steady and len(run.periods(crossing, args.window)) != 1:
+            return None
+        return (args.window + 1) * period(crossing) + TRANSPORT_MAX
 
     # End-marker latency over the zones of every crossing that ended after the release
     latency = {}
@@ -325,18 +372,27 @@ def check_lag_wrap_running(run, args):
     for crossing in reversed(ended):
         floor = latency[crossing] if floor is None else min(floor, latency[crossing])
         lowest[crossing] = floor
-    within = next((crossing for crossing in ended if latency[crossing] <= bound), None)
+    within = next((crossing for crossing in ended
+                   if bound(crossing) is not None and latency[crossing] <= bound(crossing)), None)
     back = None
     if within is not None:
         back = next((crossing for crossing in ended
-                     if crossing >= within and latency[crossing] <= lowest[crossing] + args.period), None)
+                     if crossing >= within and latency[crossing] <= lowest[crossing] + period(crossing)), None)
     if back is None:
         newest = min(len(run.groups[zone]) for zone in range(8)) - 1
         run.fail(f"the lag never came back: {last - newest} crossings not closed at the end of the run, "
                  f"{released} strobes after the release against a wait of {budget}")
+        stopped = run.marker("stopped")
+        if stopped:
+            report(f"the testbench saw the writer stopped at cycle {stopped[0]} with "
+                   f"{run.values.get('stopped_behind')} crossings not closed, and "
+                   f"{run.values.get('stopped_ends')} end markers came on zone 0 in the strobes after that")
         catch_up_gaps(run, release, len(run.strobes), lambda crossing: 0)
+        writer_silence(run, release)
+        check_busy(run, args)
         end_sequence(run)
-        check_accepts(run, args)
+        if accepts:
+            check_accepts(run, args)
         return
     returned = max(run.group(zone, back)[0] for zone in range(8))
     after = sum(1 for strobe in run.strobes if release < strobe <= returned)
@@ -346,9 +402,9 @@ def check_lag_wrap_running(run, args):
 
     # Gaps of the catch-up, then the normal bound on every crossing from the first that met it to the last
     catch_up_gaps(run, release, back, lambda crossing: 0)
-    checked, worst, _ = end_bound(run, args, within, last)
+    checked, worst, bounds = end_bound(run, args, within, last, steady)
     report(f"{checked} end markers of crossings {within} to {last} checked against the normal bound, worst {worst} "
-           f"cycles, bound {bound}")
+           f"cycles, bound {bounds}")
     report(f"after the return: worst end-marker latency {max(latency[c] for c in ended if c > back)} cycles over "
            f"crossings {back + 1} to {last}")
     if last - back < DESC_ENTRIES:
@@ -356,7 +412,22 @@ def check_lag_wrap_running(run, args):
                  f"{DESC_ENTRIES} descriptors")
     check_busy(run, args)
     end_sequence(run)
-    check_accepts(run, args)
+    if accepts:
+        check_accepts(run, args)
+
+
+def check_lag_wrap_running(run, args):
+    check_running(run, args)
+
+
+def check_lag_stall_long(run, args):
+    """As the running case, past a 16-bit count of the lag, with the strobe period changed at the release and
+    after the return, and without accepts."""
+    for cycle, value in ((int(fields[0]), fields[2]) for fields in run.notes["P"] if fields[1] == "period"):
+        report(f"strobe period {value} from cycle {cycle}")
+    if run.accepts:
+        run.fail(f"{len(run.accepts)} accepts sent, the case sends none")
+    check_running(run, args, least=LONG_STALL_LAG, steady=True, accepts=False)
 
 
 def crossing_records(run, crossing):
@@ -460,7 +531,8 @@ def check_adopt_reject(run, args):
 
 
 CASES = {"top_lag_wrap": check_lag_wrap, "top_lag_wrap_running": check_lag_wrap_running,
-         "top_window_lower": check_window_lower, "top_adopt_reject": check_adopt_reject}
+         "top_lag_stall_long": check_lag_stall_long, "top_window_lower": check_window_lower,
+         "top_adopt_reject": check_adopt_reject}
 
 
 def main():

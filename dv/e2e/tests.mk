@@ -138,7 +138,7 @@ top_slipped_link_ARGS := $(call E2E_ARGS,top_slipped_link) +seed=62 +crossings=4
 top_slipped_pair_ARGS := $(call E2E_ARGS,top_slipped_pair) +seed=63 +crossings=400 +period=64
 
 # Writer-lag wrap, WINDOW change and adopt-mode frame-end cases (dv/e2e/ak_e2e_window_cases.svh)
-WINDOW_TESTS := top_lag_wrap top_lag_wrap_running top_window_lower top_adopt_reject
+WINDOW_TESTS := top_lag_wrap top_lag_wrap_running top_lag_stall_long top_window_lower top_adopt_reject
 TESTS += $(WINDOW_TESTS)
 $(foreach test,$(WINDOW_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(WINDOW_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
@@ -146,6 +146,11 @@ top_lag_wrap_ARGS := $(call E2E_ARGS,top_lag_wrap) +seed=71 +crossings=4860 +per
 # The case ends the run 1,100 crossings after the return, and the crossings cover the stall, the longest wait
 # for the return and that tail
 top_lag_wrap_running_ARGS := $(call E2E_ARGS,top_lag_wrap_running) +seed=74 +crossings=51700 +period=8 +stall=4200
+# A stall of 65,664 strobes leaves a lag of at least 65,600 crossings, since up to 64 closed crossings wait in the
+# zone FIFOs. The strobe runs at period 64 from the release and at period 8 again in the tail, and the crossings
+# cover the longest wait for the return at period 64.
+top_lag_stall_long_ARGS := $(call E2E_ARGS,top_lag_stall_long) +seed=80 +crossings=157200 +period=8 +stall=65664 \
+                           +catch_up_period=64 +tail_period=8
 top_window_lower_ARGS := $(call E2E_ARGS,top_window_lower) +seed=72 +crossings=560 +period=16 +drops=8
 top_window_lower_sva_ARGS := +test=top_window_lower +dir=$(BUILD)/tests/top_window_lower_sva +seed=72 \
                              +crossings=560 +period=16 +drops=8
