@@ -136,6 +136,7 @@
     return 4 * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE) + WINDOW_TRANSPORT;
   endfunction
 
+  // Change the strobe period. The interval up to the next strobe keeps the old one.
   function automatic void window_period(int value, string phase);
     if (value == 0) return;
     timing.period = value;
@@ -215,8 +216,9 @@
     timing.running = 1'b1;
   endtask
 
-  // Keep the strobe running until the crossings not closed fit the window again. Send accepts while the writer
-  // is far past its lag limit, and one below the limit that waits for its open crossing.
+  // Keep the strobe running until the crossings not closed fit the window again, or until the writer has stopped.
+  // Where the case has accepts, send them while the writer is far past its lag limit, and one below the limit
+  // that waits for its open crossing.
   task automatic window_catch_up_running(output bit stopped);
     longint behind, quiet;
     bit below = 1'b0;
