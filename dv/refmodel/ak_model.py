@@ -335,24 +335,24 @@ class Model:
         timeline = self.timeline
         options = self.options
         complete = [dict() for _ in range(LINKS)]
+
+        # A release or a restart sets every pointer to the crossing before the era's crossing 0, which the
+        # timeline does not yet count as current at the restart strobe itself
         restarts = []
         for era in timeline.eras:
-            restarts += [(era.start, link) for link in range(LINKS)]
+            restarts += [(era.start, link, era.base - 1) for link in range(LINKS)]
         enable = self.config["enable"]
         previous = 0xFFFF
         for when, value in zip(enable.cycles, enable.values):
-            restarts += [(when, link) for link in range(LINKS) if value >> link & 1 and not previous >> link & 1]
+            restarts += [(when, link, timeline.current(when) - 1) for link in range(LINKS)
+                         if value >> link & 1 and not previous >> link & 1]
             previous = value
-        events = [(cycle, 0, link, None) for cycle, link in restarts]
-        events += [(item.cycle, 1, item.link, item) for item in self.items
+        events = [(cycle, 0, link, target) for cycle, link, target in restarts]
+        events += [(item.cycle, 1, item.link, item.last) for item in self.items
                    if not isinstance(item, Cluster) and item.kind in ("end", "range")]
         events.sort(key=lambda entry: (entry[0], entry[1]))
         pointer = [None] * LINKS
-        for cycle, kind, link, item in events:
-            if kind == 0:
-                target = timeline.current(cycle) - 1
-            else:
-                target = item.last
+        for cycle, kind, link, target in events:
             if pointer[link] is None or target > pointer[link]:
                 start = target if pointer[link] is None else pointer[link] + 1
                 for crossing in range(start, target + 1):

@@ -9,10 +9,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import Compare                                     # noqa: E402
 from ak_crc import crc16_bytes, crc32_bytes, event_crc32            # noqa: E402
-from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP  # noqa: E402
+from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP, Token  # noqa: E402
 from ak_model import Model, Options, centroid, zone_code            # noqa: E402
 from ak_resync import check_resync_markers, owed, resync_markers, resync_spans  # noqa: E402
-from ak_stim import read_log                                        # noqa: E402
+from ak_stim import NEVER, read_log                                 # noqa: E402
 from ak_stimgen import Builder, body_words, frame                    # noqa: E402
 
 QUIET = lambda text: None  # noqa: E731
@@ -461,6 +461,69 @@ def test_resync_restart_behind_old_crossing_zero():
     bad = Compare(result, limit=0)
     bad.zones(cut)
     assert any("zone 2 crossing 0" in error for error in bad.errors), bad.errors
+
+
+def behind_zero_builder(old_zero, silent=None):
+    """Two links. A resync is written 13 cycles after the strobe that sends the frames of the crossing at
+    strobe old_zero, a crossing 0 of the reset run or of a first restart at strobe 75, so the old run's
+    completion pointers stand at that crossing 0. The next marked strobe restarts the count, the frames of
+    the new crossing 0 arrive 10 cycles late, and a silent link sends nothing for 12 crossings after it."""
+    restart = 150 if old_zero == 75 else old_zero + 45
+    builder = Builder(PERIOD, START)
+    builder.link(0)
+    builder.link(1, 9)
+    builder.write(100, 0x010, 3)
+    if old_zero == 75:
+        builder.write(START + 30 * PERIOD + 5, 0x008, 1)
+        builder.at(START + 60 * PERIOD + 3, f"M {START + 60 * PERIOD + 3}")
+    builder.write(START + old_zero * PERIOD + 13, 0x008, 1)
+    builder.at(START + (restart - 10) * PERIOD + 3, f"M {START + (restart - 10) * PERIOD + 3}")
+    bases = [0, 75, restart] if old_zero == 75 else [0, restart]
+
+    def frames(link, n):
+        local = n - max(base for base in bases if base <= n)
+        if n >= restart and link == silent and local < 12:
+            return []
+        words = frame(local, body_words([(local, 2, 3, 40 + link, 7)], False, False))
+        return [0] * 10 + words if n == restart else words
+    builder.run(restart + 40, frames, mark_every=75 if old_zero == 75 else restart)
+    return builder, restart
+
+
+def test_resync_restart_behind_new_crossing_zero():
+    for old_zero in (75, 4096):
+        builder, restart = behind_zero_builder(old_zero)
+        stim = stim_of(builder)
+        spans, timeline = resync_spans(stim)
+        assert [span["restart"] for span in spans][-1] == START + (restart - 1) * PERIOD, spans
+        model = Model(stim, Options(), progress=QUIET).run()
+        result = model.expectation()
+        new_zero = timeline.eras[-1].base
+        assert timeline.cn[new_zero] == 0 and timeline.cn[old_zero] == 0, (old_zero, new_zero)
+
+        # The old run's pointers stand at its crossing 0 at the write, and the restart sets them to 4,095
+        write = spans[-1]["write"]
+        for link in (0, 1):
+            assert model.complete[link][old_zero] < write <= model.complete[link].get(old_zero + 1, NEVER), \
+                (old_zero, link, model.complete[link].get(old_zero), model.complete[link].get(old_zero + 1))
+            assert model.complete[link][new_zero - 1] == timeline.eras[-1].start, \
+                (old_zero, link, model.complete[link][new_zero - 1], timeline.eras[-1].start)
+
+        # The new crossing 0 closes early once both frame ends of it are in, and keeps both hits
+        ends = [item.cycle for item in model.items if isinstance(item, Token) and item.kind == "end"
+                and item.last == new_zero]
+        entry = by_cn(result)[new_zero]
+        assert len(ends) == 2 and min(ends) > timeline.tick[new_zero] + PERIOD + 10, (old_zero, ends)
+        assert entry["closing"] == "early" and entry["lo"] == max(ends), (old_zero, entry["closing"], entry["lo"])
+        assert len(entry["records"]) == 2 and not entry["maybe"] and entry["must"] == entry["may"] == 0, entry
+
+        # With link 1 silent it closes at tick W + 1, flagged incomplete, with the hit of link 0
+        builder, _ = behind_zero_builder(old_zero, silent=1)
+        stim = stim_of(builder)
+        timeline = Model(stim, Options(), progress=QUIET).timeline
+        entry = by_cn(model_of(builder))[new_zero]
+        assert entry["closing"] == "latest" and entry["lo"] == timeline.tick[new_zero + 9], entry
+        assert entry["must"] == F_INCOMPLETE and len(entry["records"]) == 1, entry
 
 
 # Comparator
