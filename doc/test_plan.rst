@@ -988,11 +988,26 @@ it does not bound. A second end marker of an old crossing 0 that comes right
 before the new crossing 0 has the same crossing id and is taken for the new
 one, so the comparison and not this check rejects it.
 
-The case checker adds two checks of its own. ``RESYNC_WAIT_MARK`` must read 1
+The case checker adds checks of its own. ``RESYNC_WAIT_MARK`` must read 1
 within ``AK_RESYNC_MAX`` of the write. Every accept must get exactly one
 event, in accept order, numbered from 0 after the reset and after each
 restart, and an accept sampled from the edge of the write to the marked
-strobe must get an empty event flagged resync.
+strobe must get an empty event flagged resync. After every restart whose new
+crossing 0 the model predicts, that crossing must have one end marker on every
+zone output, none of them before the model's earliest close (the frame ends
+of every enabled link, or the tick ``W + 1``), with the model's records and
+flags, and ``LATE_HITS`` must lie within the model's sure and timing-dependent
+late hits. The checker names each restart whose new crossing 0 it leaves out,
+and it fails when it can check none.
+
+The cases behind a crossing 0 write ``CTRL.RESYNC`` once every link's frame
+of crossing 0 is in and before any frame of crossing 1 can arrive, so the
+restart reloads completion pointers that all stand at crossing 0. The
+testbench waits until every driven link model has sent its frame of crossing
+0, and the write completes 12 edges after the last marker reaches the port.
+A write later than the strobe of crossing 2 fails the test. These
+cases draw their strobe period and window from the seed, so each seed runs
+different timing.
 
 The period case runs once per strobe period, because a block that never
 reaches step 8 stays in the resync until a reset. At a period where
@@ -1035,6 +1050,17 @@ Test                        Stimulus                                  Cover poin
                             crossing 3,850 held until the counter     0 on its way to the writer                   ending with the resync flag ahead of the new
                             wraps to 0, the next strobe marked with                                                crossing 0, two restarts
                             an accept, a second resync 2 edges later
+``top_resync_zero_again``   Sixteen links at 0.3 cluster per          restart early in a run with every            as ``top_resync_again``, the new crossing 0
+                            crossing, period 34 to 50 and W 4 to 10   completion pointer at crossing 0             of the second restart ending no earlier than
+                            from the seed, L 40, an accept about                                                   the frame ends of every link, with every
+                            every 6 crossings, resync at crossing                                                  record and no late hit, two restarts
+                            20, the next ``CTRL.RESYNC`` written
+                            after the frames of the new crossing 0
+``top_resync_zero_wrap``    Sixteen links at 0.4 cluster per          restart after the counter's wrap with every  as ``top_resync_zero_again``, one restart
+                            crossing, period 8 up to crossing 4,093   completion pointer at crossing 0
+                            and 64 after it, W 2 to 10 from the
+                            seed, L 100, resync written after the
+                            frames of crossing 0 past the wrap
 =========================== ========================================= ============================================ =============================================
 
 Component self-tests
@@ -1055,7 +1081,9 @@ Test              What it checks
 ``tb_refmodel``   Check values of both CRCs, the centroid against the exact center, the zone code
                   table, the marker table cases, clustering, the mask, late hits, expiry, the queue,
                   the end markers of the crossings ticked in a resync (a restart behind an old
-                  crossing 0 among them) and the comparator
+                  crossing 0 among them), the completion pointers and the close of the new crossing
+                  0 after a restart behind a crossing 0 early in a run and past the wrap, and the
+                  comparator
 ================= ===================================================================================
 
 You run them with ``make BUILD=build-tb test-tb_link`` and the like, or all

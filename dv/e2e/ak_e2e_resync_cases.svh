@@ -5,15 +5,21 @@
   int     resync_fd = 0;
   longint resync_cycles = 0;
   int     resync_runs = 0;
+  int     resync_links = 8;
   real    resync_mean = 0.25;
+  int     resync_accept_rate = 20000;
 
   // Distances from the marked strobe to the next CTRL.RESYNC write, in edges
   int     resync_distances[$] = '{0, 1, 2, 3, 4, 30, 13, 40, 6};
   longint resync_written = -1;
 
+  // Distance that writes CTRL.RESYNC once every frame of crossing 0 is in, and none of crossing 1
+  localparam int RESYNC_AFTER_ZERO = -2;
+
   function automatic bit resync_case(string name);
     case (name)
-      "top_resync_markers", "top_resync_periods", "top_resync_again", "top_resync_old_zero": return 1'b1;
+      "top_resync_markers", "top_resync_periods", "top_resync_again", "top_resync_old_zero",
+      "top_resync_zero_again", "top_resync_zero_wrap": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -25,7 +31,32 @@
   task automatic resync_setup();
     resync_fd = $fopen({folder, "/resync.log"}, "w");
     if (resync_fd == 0) fail($sformatf("cannot write %s/resync.log", folder));
-    for (int link = 0; link < 8; link++) begin
+
+    // Draw the strobe period and the window of the restarts behind a crossing 0
+    timing.accept_age_max = 100;
+    case (test)
+      "top_resync_zero_again": begin
+        resync_links = 16;
+        resync_mean = 0.3;
+        resync_accept_rate = 166667;
+        period = 34 + test_random.draw(17);
+        window = 4 + test_random.draw(7);
+        latency = 40;
+        timing.accept_age_max = latency - 2;
+      end
+      "top_resync_zero_wrap": begin
+        resync_links = 16;
+        resync_mean = 0.4;
+        period = 8;
+        window = 2 + test_random.draw(9);
+        latency = 100;
+        timing.accept_age_max = latency - 2;
+      end
+      default: ;
+    endcase
+    timing.period = period;
+
+    for (int link = 0; link < resync_links; link++) begin
       link_drive[link] = 1'b1;
       link_context[link] = link[0];
       link_group[link] = link[1];
@@ -33,13 +64,12 @@
       link_mean[link] = resync_mean;
     end
     translator = 1'b0;
-    timing.accept_per_million = 20000;
-    timing.accept_age_max = 100;
+    timing.accept_per_million = resync_accept_rate;
     check_args = "--resync";
     case (test)
       "top_resync_markers": resync_cycles = 2 * (AK_RESYNC_MAX_TB + 30000);
       "top_resync_again": resync_cycles = resync_distances.size() * (AK_RESYNC_MAX_TB + 10000);
-      "top_resync_old_zero": resync_cycles = 2 * (AK_RESYNC_MAX_TB + 10000);
+      "top_resync_old_zero", "top_resync_zero_again": resync_cycles = 2 * (AK_RESYNC_MAX_TB + 10000);
       default: resync_cycles = AK_RESYNC_MAX_TB + 30000;
     endcase
     resync_note($sformatf("CASE %s %0d %0d", test, period, window));
@@ -64,7 +94,7 @@
   task automatic resync_traffic(bit on);
     for (int link = 0; link < 16; link++) link_mean[link] = on && link_drive[link] ? resync_mean : 0.0;
     ->configure_links;
-    timing.accept_per_million = on ? 20000 : 0;
+    timing.accept_per_million = on ? resync_accept_rate : 0;
   endtask
 
   // Write CTRL.RESYNC, arm the restarts of the links and the timing, and send one accept during the resync
@@ -168,9 +198,49 @@
     resync_traffic(1'b1);
   endtask
 
+  // Frame queues of the link models, sampled between edges
+  bit resync_queue_empty[16];
+
+  for (genvar link = 0; link < 16; link++) begin : g_resync_queue
+    always @(negedge clk) resync_queue_empty[link] = g_link[link].model.words.size() == 0;
+  end
+
+  // Called at the edge that samples the strobe of a crossing 0. The links queue their frames of crossing 0
+  // at the next strobe, and the CTRL.RESYNC write completes 12 edges after the last of their markers has
+  // reached the port, before any marker of crossing 1 can, so step 1 commits every frame of crossing 0 and
+  // none of crossing 1.
+  task automatic resync_after_zero(output longint written);
+    longint strobe_one, arrived;
+    bit sending;
+
+    // Wait for every driven link to send its frame of crossing 0
+    wait_strobe();
+    strobe_one = now();
+    do begin
+      @(posedge clk);
+      sending = 1'b0;
+      for (int link = 0; link < 16; link++) sending |= link_drive[link] && !resync_queue_empty[link];
+    end while (sending);
+
+    // A word popped at an edge is at the port one edge later, and its last bits one more at a bit offset
+    arrived = now() + 1;
+    repeat (10) @(posedge clk);
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
+    written = apb.done_at;
+    resync_note($sformatf("ZERO %0d %0d %0d", strobe_one, arrived, written));
+    $display("[tb] resync %0d: frames of crossing 0 at the port by cycle %0d, CTRL.RESYNC written at cycle %0d",
+             resync_runs, arrived, written);
+    if (written - arrived < 12)
+      problem($sformatf("CTRL.RESYNC written at cycle %0d, %0d edges after the frames of crossing 0, where 12 %s",
+                        written, written - arrived, "were meant"));
+    if (written > strobe_one + timing.period)
+      problem($sformatf("CTRL.RESYNC written at cycle %0d, after the frames of crossing 1 began at cycle %0d",
+                        written, strobe_one + timing.period));
+  endtask
+
   // Called at the edge that samples a strobe: mark the next strobe, send an accept with it when asked, and
-  // complete a CTRL.RESYNC write a number of edges after it. A write at the marked edge itself falls in
-  // the resync that the strobe ends, so it is ignored.
+  // complete a CTRL.RESYNC write a number of edges after it, or after the frames of crossing 0. A write at the
+  // marked edge itself falls in the resync that the strobe ends, so it is ignored.
   task automatic resync_mark_again(int distance, bit accept_with_mark, output longint restart);
     logic [31:0] value;
     longint written = -1;
@@ -195,17 +265,21 @@
         write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_RESYNC);
         written = apb.done_at;
       end
+      if (distance == RESYNC_AFTER_ZERO) begin
+        repeat (timing.period) @(posedge clk);
+        resync_after_zero(written);
+      end
     join
     resync_note($sformatf("MARK %0d 0", restart));
     $display("[tb] resync %0d: marked strobe at cycle %0d%s", resync_runs, restart,
              accept_with_mark ? $sformatf(", with an accept for crossing id %0d", cid) : "");
-    if (distance < 0) begin
+    if (distance == -1) begin
       resync_restarted(restart, 1'b0);
       return;
     end
     $display("[tb] resync %0d: CTRL.RESYNC written at cycle %0d, %0d edges after the marked strobe", resync_runs,
              written, written - restart);
-    if (written - restart != distance)
+    if (distance >= 0 && written - restart != distance)
       problem($sformatf("CTRL.RESYNC written %0d edges after the marked strobe, where %0d were meant",
                         written - restart, distance));
 
@@ -287,6 +361,35 @@
     resync_accepts();
   endtask
 
+  // A first resync, and a second written once the frames of the new crossing 0 are in, so the old run's
+  // completion pointers all stand at crossing 0 when the second restart reloads them
+  task automatic resync_zero_again();
+    longint restart;
+    resync_accepts();
+    resync_write();
+    resync_wait_mark();
+    wait_strobe();
+    resync_mark_again(RESYNC_AFTER_ZERO, 1'b0, restart);
+    resync_wait_mark();
+    wait_strobe();
+    resync_mark_again(-1, 1'b1, restart);
+    crossing_wait(2);
+    resync_accepts();
+  endtask
+
+  // One resync written once the frames of crossing 0 after the counter's wrap are in
+  task automatic resync_zero_wrap();
+    longint written, restart;
+    $display("[tb] crossing counter wrapped to 0 at cycle %0d", now());
+    resync_after_zero(written);
+    resync_begun();
+    resync_wait_mark();
+    wait_strobe();
+    resync_mark_again(-1, 1'b1, restart);
+    crossing_wait(2);
+    resync_accepts();
+  endtask
+
   task automatic resync_crossing(int crossing);
     if (crossing == 0) limit += resync_cycles;
     if (test == "top_resync_markers") begin
@@ -296,13 +399,22 @@
     if (test == "top_resync_periods" && crossing == 100) resync_run(0);
     if (test == "top_resync_again" && crossing == 60) resync_again();
     if (test == "top_resync_old_zero" && timing.crossing == 3850) resync_old_zero();
+    if (test == "top_resync_zero_again" && crossing == 20) resync_zero_again();
+    if (test == "top_resync_zero_wrap") begin
+      // Lengthen the period before the wrap, so that a write fits between the frames of crossings 0 and 1
+      if (timing.crossing == 4093) begin
+        period = 64;
+        timing.period = 64;
+      end
+      if (timing.crossing == 0 && resync_runs == 0) resync_zero_wrap();
+    end
   endtask
 
   task automatic resync_finish();
     int runs;
     resync_note($sformatf("RUNS %0d", resync_runs));
     case (test)
-      "top_resync_markers", "top_resync_old_zero": runs = 2;
+      "top_resync_markers", "top_resync_old_zero", "top_resync_zero_again": runs = 2;
       "top_resync_again": runs = resync_distances.size() + 1;
       default: runs = 1;
     endcase
@@ -313,6 +425,7 @@
 
   task automatic resync_check();
     run_python("end markers of the resync", $sformatf(
-               "python3 dv/e2e/ak_e2e_resync_check.py %s --window %0d --period %0d > %s/resync_check.log 2>&1",
-               folder, window, period, folder), {folder, "/resync_check.log"}, "^\\[resync\\]");
+               "python3 dv/e2e/ak_e2e_resync_check.py %s --window %0d --period %0d --late-hits %0d > %s/%s",
+               folder, window, period, late_hits, folder, "resync_check.log 2>&1"), {folder, "/resync_check.log"},
+               "^\\[resync\\]");
   endtask

@@ -3,14 +3,15 @@
 
 import argparse
 import bisect
+import json
 import os
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "refmodel"))
 
-from ak_compare import read_streams      # noqa: E402
-from ak_e2e_verdict import verdict       # noqa: E402
-from ak_resync import resync_spans       # noqa: E402
+from ak_compare import read_streams, zone_members  # noqa: E402
+from ak_e2e_verdict import verdict                  # noqa: E402
+from ak_resync import resync_spans, walk, zone_ends  # noqa: E402
 from ak_stim import RESYNC_MAX, read_log  # noqa: E402
 
 REG_CTRL = 0x008
@@ -77,15 +78,86 @@ def event_checks(stim, spans, timeline, readout):
     return errors
 
 
+def zero_checks(expected, zones, timeline, late_hits):
+    """After every restart the new crossing 0 closes early only once every enabled link is complete through
+    it, and otherwise at its latest tick, so none of its end markers comes before the earliest close of the
+    model. Its records and flags are those of the model, and LATE_HITS stays within the model's late hits."""
+    errors = []
+    crossings = expected["crossings"]
+    by_number = {entry["crossing"]: entry for entry in crossings}
+    seen = {zone: walk(zone_ends(zones[zone]), crossings)[0] for zone in range(8)}
+    restarts = [era for era in timeline.eras if era.kind == "resync"]
+    checked = 0
+    for number, era in enumerate(restarts):
+        entry = by_number.get(era.base)
+        if entry is None or entry["optional"] or entry["wild"]:
+            report(f"restart {number} at cycle {era.start}: the model leaves the new crossing 0 open, not checked")
+            continue
+        checked += 1
+        tick, lo = entry["tick"], entry["lo"]
+        ends, early, counts, flagged = [], [], [], []
+        for zone in range(8):
+            found = seen[zone].get(era.base, [])
+            if len(found) != 1:
+                errors.append(f"restart {number}, zone {zone}: {len(found)} end markers for the new crossing 0")
+                continue
+            cycle, _, flags, count, _ = found[0]
+            ends.append((cycle, zone, flags, count))
+            definite = sum(1 for record in entry["records"] if zone_members(record, zone))
+            maybe = sum(1 for record in entry["maybe"] if zone_members(record, zone))
+            if cycle < lo:
+                early.append((cycle, zone, flags, count))
+            if not definite <= count <= definite + maybe:
+                counts.append((zone, cycle, count, definite, maybe))
+            if flags & entry["must"] != entry["must"] or flags & ~entry["may"]:
+                flagged.append((zone, cycle, flags))
+        if ends:
+            first, last = min(ends), max(ends)
+            report(f"restart {number}: new crossing 0 ticked at cycle {tick}, closing {entry['closing']} at cycle "
+                   f"{lo} or later ({lo - tick} cycles after its strobe), end markers at cycles {first[0]} to "
+                   f"{last[0]} ({first[0] - tick} to {last[0] - tick} after), flags 0x{first[2]:04x}, "
+                   f"{len(entry['records'])} records expected")
+        if early:
+            cycle, zone, flags, count = min(early)
+            reason = "by which every enabled link had sent its frame end of it" if entry["closing"] == "early" \
+                else "its earliest close, at its latest tick or once every enabled link had sent its frame end of it"
+            errors.append(f"restart {number}: the new crossing 0 ended on {len(early)} zones before cycle {lo} "
+                          f"({lo - tick} cycles after its strobe at cycle {tick}), {reason}, first on zone {zone} "
+                          f"at cycle {cycle} ({cycle - tick} after) with flags 0x{flags:04x} and {count} records")
+        if counts:
+            zone, cycle, count, definite, maybe = counts[0]
+            errors.append(f"restart {number}: the new crossing 0 sent records other than the model's on {len(counts)} "
+                          f"zones, first zone {zone}: {count} records at cycle {cycle}, the model expects {definite}"
+                          + (f" to {definite + maybe}" if maybe else ""))
+        if flagged:
+            zone, cycle, flags = flagged[0]
+            errors.append(f"restart {number}: the new crossing 0 ended with flags other than the model's on "
+                          f"{len(flagged)} zones, first zone {zone}: 0x{flags:04x} at cycle {cycle}, the model "
+                          f"expects 0x{entry['must']:04x} to 0x{entry['may']:04x}")
+    if restarts and not checked:
+        errors.append(f"{len(restarts)} restarts, and the model predicts the new crossing 0 of none of them")
+
+    # Hits dropped as late, against the model's sure and timing-dependent late hits
+    low = expected["counters"].get("late_hits", 0)
+    high = low + sum(len(entry["maybe"]) for entry in crossings)
+    report(f"LATE_HITS {late_hits}, the model allows {low} to {high}")
+    if late_hits < 0:
+        errors.append("LATE_HITS not passed to the check")
+    elif not low <= late_hits <= high:
+        errors.append(f"LATE_HITS {late_hits}, the model allows {low} to {high}")
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
     parser.add_argument("--window", type=int, default=8)
     parser.add_argument("--period", type=int, default=12)
+    parser.add_argument("--late-hits", type=int, default=-1)
     args = parser.parse_args()
 
     stim = read_log(os.path.join(args.folder, "stim.log"), progress=lambda text: None, links=False)
-    _, readout = read_streams(os.path.join(args.folder, "streams.log"))
+    zones, readout = read_streams(os.path.join(args.folder, "streams.log"))
     with open(os.path.join(args.folder, "resync.log")) as source:
         notes = [line.split() for line in source if line.strip()]
     errors = []
@@ -131,6 +203,11 @@ def main():
 
     # Events of the accepts around each restart
     errors += event_checks(stim, spans, timeline, readout)
+
+    # The new crossing 0 of every restart
+    with open(os.path.join(args.folder, "expected.json")) as source:
+        expected = json.load(source)
+    errors += zero_checks(expected, zones, timeline, args.late_hits)
 
     return verdict(errors, report, 20)
 

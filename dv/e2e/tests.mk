@@ -155,13 +155,16 @@ top_adopt_reject_ARGS := $(call E2E_ARGS,top_adopt_reject) +seed=73 +crossings=1
 # (dv/e2e/ak_e2e_resync_cases.svh), one run of the period case per period
 RESYNC_PERIODS := 8 9 10 11 12 64
 RESYNC_TESTS := top_resync_markers $(foreach period,$(RESYNC_PERIODS),top_resync_periods_p$(period)) \
-                top_resync_again top_resync_old_zero
+                top_resync_again top_resync_old_zero top_resync_zero_again top_resync_zero_wrap
 TESTS += $(RESYNC_TESTS)
 $(foreach test,$(RESYNC_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(RESYNC_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_resync_markers_ARGS := $(call E2E_ARGS,top_resync_markers) +seed=71 +crossings=650
 top_resync_again_ARGS := $(call E2E_ARGS,top_resync_again) +seed=78 +crossings=300
 top_resync_old_zero_ARGS := $(call E2E_ARGS,top_resync_old_zero) +seed=79 +crossings=4000 +period=8
+# The restart cases behind a crossing 0 draw their strobe period and window from the seed
+top_resync_zero_again_ARGS := $(call E2E_ARGS,top_resync_zero_again) +seed=80 +crossings=60
+top_resync_zero_wrap_ARGS := $(call E2E_ARGS,top_resync_zero_wrap) +seed=81 +crossings=4130
 RESYNC_PERIOD_ARGS = +test=top_resync_periods +dir=$(BUILD)/tests/top_resync_periods_p$(1) +crossings=220 +period=$(1)
 top_resync_periods_p8_ARGS := $(call RESYNC_PERIOD_ARGS,8) +seed=72
 top_resync_periods_p9_ARGS := $(call RESYNC_PERIOD_ARGS,9) +seed=73
