@@ -167,10 +167,6 @@ module ak_wr_desc (
   wire pipe_busy;
 
   // RAM port
-  reg ram_en;
-  reg ram_we;
-  reg [CID_W-1:0] ram_addr;
-  reg [AK_REC_W-1:0] ram_data;
   reg [KIND_W-1:0] issue_kind;
   reg [CN_W-1:0] issue_cn;
   wire [AK_ECC_W-1:0] ram_code;
@@ -190,18 +186,20 @@ module ak_wr_desc (
   wire [CID_W-1:0] apb_idx = ak_tbl_idx[CID_W-1:0];
   wire close_wr = ak_close_valid && ak_close_write;
   wire [PICKS-1:0] turn_req = {exp_q, late_q, apb_req, l1_req};
+  wire turn_wait = |turn_req;
   wire scrub_due = ak_cfg_scrub_enable && !sweep_q && scrub_count_q >= ak_cfg_scrub_interval;
   wire scrub_urgent = scrub_due && scrub_wait_q >= SCRUB_URGENT;
-  wire read_wait = (|turn_req) || scrub_due;
+  wire read_wait = turn_wait || scrub_due;
 
   // Grant the port: write-back, close, sweep, then reads
   // A rebuild cycle grants no read, so no modification issued before the sweep outlives it.
   wire port_wb = wb_valid;
   wire port_close = close_wr && !port_wb;
   wire port_sweep = sweep_q && !port_wb && !close_wr;
-  wire read_free = !port_wb && !close_wr && !sweep_q && !ak_rebuild;
-  wire grant_scrub = read_free && scrub_due && (scrub_urgent || !(|turn_req));
-  wire turn_go = read_free && !scrub_urgent && (|turn_req);
+  wire port_direct = port_wb || close_wr || sweep_q;
+  wire read_free = !port_direct && !ak_rebuild;
+  wire grant_scrub = read_free && scrub_due && (scrub_urgent || !turn_wait);
+  wire turn_go = read_free && !scrub_urgent && turn_wait;
   wire [PICKS-1:0] turn;
   wire grant_l1 = turn_go && turn[PICK_L1];
   wire grant_apb = turn_go && turn[PICK_APB];
@@ -240,45 +238,36 @@ module ak_wr_desc (
   assign ak_late_ready = !late_q || late_cn_q == ak_late_cn;
   assign ak_exp_ready = !exp_q;
 
-  // Select the RAM access
+  // Drive the RAM from registered choices, with the scrub compare in the last gates only
+  // The write word is chosen without the grant, because only write-backs, closes, sweeps and
+  // trigger-unit writes write, and the first three are known from registers. The trigger unit's
+  // word is the default, so neither the arbiter nor the scrub interval reaches the encoder.
+  wire [AK_REC_W-1:0] ram_data = port_wb ? wb_data :
+      (close_wr ? ak_close_desc : (sweep_q ? {AK_REC_W{1'b0}} : ak_l1_dt_wdata));
+  wire [CID_W-1:0] direct_addr = port_wb ? wb_addr : write_addr;
+  wire [CID_W-1:0] turn_addr = ({CID_W{turn[PICK_L1]}} & ak_l1_dt_idx)
+      | ({CID_W{turn[PICK_APB]}} & apb_idx)
+      | ({CID_W{turn[PICK_LATE]}} & late_cn_q[CID_W-1:0])
+      | ({CID_W{turn[PICK_EXPIRE]}} & exp_cn_q[CID_W-1:0]);
+  wire scrub_pick = !port_direct && (scrub_urgent || !turn_wait);
+  wire [CID_W-1:0] ram_addr = scrub_pick ? scrub_addr_q : (port_direct ? direct_addr : turn_addr);
+  wire ram_en = port_direct || (!ak_rebuild && (turn_wait || scrub_due));
+  wire ram_we = port_direct || (grant_l1 && ak_l1_dt_we);
+
+  // Tag the read for the pipeline
   always @(*) begin
-    ram_en = 1'b1;
-    ram_we = 1'b0;
-    ram_addr = {CID_W{1'b0}};
-    ram_data = {AK_REC_W{1'b0}};
     issue_kind = AK_DT_KIND_SCRUB;
     issue_cn = ak_cn;
-    if (port_wb) begin
-      ram_we   = 1'b1;
-      ram_addr = wb_addr;
-      ram_data = wb_data;
-    end else if (close_wr) begin
-      ram_we   = 1'b1;
-      ram_addr = ak_close_cn[CID_W-1:0];
-      ram_data = ak_close_desc;
-    end else if (sweep_q) begin
-      ram_we   = 1'b1;
-      ram_addr = sweep_idx_q;
-    end else if (grant_l1) begin
-      ram_we = ak_l1_dt_we;
-      ram_addr = ak_l1_dt_idx;
-      ram_data = ak_l1_dt_wdata;
+    if (grant_l1) begin
       issue_kind = ak_l1_dt_we ? AK_DT_KIND_L1_WRITE : AK_DT_KIND_L1;
     end else if (grant_apb) begin
-      ram_addr   = apb_idx;
       issue_kind = AK_DT_KIND_APB;
     end else if (grant_late) begin
-      ram_addr   = late_cn_q[CID_W-1:0];
       issue_kind = AK_DT_KIND_LATE;
       issue_cn   = late_cn_q;
     end else if (grant_exp) begin
-      ram_addr   = exp_cn_q[CID_W-1:0];
       issue_kind = AK_DT_KIND_EXPIRE;
       issue_cn   = exp_cn_q;
-    end else if (grant_scrub) begin
-      ram_addr = scrub_addr_q;
-    end else begin
-      ram_en = 1'b0;
     end
   end
 
