@@ -418,6 +418,17 @@ count the list from the cycle after the return, and the peak sees them there.
 A chain spliced onto that list in the cycle of the return is held with the
 list's pages.
 
+The descriptor table applies every access to its RAM in the cycle of its
+grant, with no register in front of the macro, so a read returns 3 cycles
+after its grant and its write-back takes the port 3 cycles after it, as the
+interface reference (Descriptors) states. The write word is selected by
+registers alone. It is the word of a write-back, a close or a sweep when one
+of them holds the port, and the trigger unit's word otherwise, which is
+written only when its write is granted. Neither the arbiter nor the scrub compare therefore
+reaches the encoder or the macro's write data. The compare of
+``SCRUB.INTERVAL`` drives only the last gates of the address, the enable and
+the write enable, where it picks the scrubber's address over a turn.
+
 Events to the control unit
 ==========================
 
