@@ -69,14 +69,14 @@ progress has reached it. The writer closes a crossing by age against the window
 it held at the last tick it took, so a write closes nothing before the next
 tick, and a write that is undone before that tick closes nothing at all.
 
-The merger counts the ticks that wait for a beat in 16 bits, as far as the
-writer lag is counted, so every strobe up to a lag of 65,535 crossings gets its
-own tick in order. While 2,048 ticks or more wait, the oldest is at least half
-the crossing range old and its crossing number no longer compares correctly.
-Such a tick carries no mask, because a completion pointer never falls that far
-behind, and no cluster rides ahead of it. Past 65,535 waiting ticks the merger
-drops the ticks of further strobes, the writer no longer closes every crossing
-in order and can stop, and only a resync brings the block back.
+The merger counts the ticks that wait for a beat in 48 bits, as far as the
+writer lag is counted, so every strobe within the range of the writer lag gets
+its own tick in order. Whether the count is zero, one, or 2,048 or more is held
+in registers beside it, loaded from its next value, so no compare of the count
+lies in the beat selection. While 2,048 ticks or more wait, the oldest is at
+least half the crossing range old and its crossing number no longer compares
+correctly. Such a tick carries no mask, because a completion pointer never
+falls that far behind, and no cluster rides ahead of it.
 
 Link front end
 --------------

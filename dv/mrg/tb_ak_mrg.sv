@@ -53,6 +53,7 @@ module tb_ak_mrg;
   int hold_every;
   int long_hold_from;
   int long_hold_len;
+  int hold_cluster_ticks;
   int stall_from;
   int stall_len;
   bit toggle_enable;
@@ -302,7 +303,9 @@ module tb_ak_mrg;
 
   // Frames around a long output hold carry no cluster, since a cluster held for more than the
   // crossing range would name a newer crossing of the same number. Until the ticks have drained,
-  // only link 0 sends clusters, which must wait behind the ticks older than themselves.
+  // only link 0 sends clusters, which must wait behind the ticks older than themselves, and only
+  // while at most hold_cluster_ticks wait. Behind more than about 2,048 ticks its frame ends would
+  // wait so long that the merger drags its pointer, which the model does not follow.
   localparam int HOLD_MARGIN = 20;
 
   function automatic bit in_long_hold(input int margin);
@@ -322,7 +325,8 @@ module tb_ak_mrg;
     if (throughput) clusters = upstream[link].size() + sched[link].size() > 24 ? 0 : 5;
     else if (fe_strobe && link == 5) clusters = 1;
     else clusters = poisson_count(mean);
-    if (in_long_hold(HOLD_MARGIN) || (link != 0 && long_hold_len != 0 && ticks.size() > 8))
+    if (in_long_hold(HOLD_MARGIN) || (link != 0 && long_hold_len != 0 && ticks.size() > 8) ||
+        (long_hold_len != 0 && ticks.size() > hold_cluster_ticks))
       clusters = 0;
 
     // Lose frames: an error token on the expected crossing, a range token at the next good marker
@@ -707,6 +711,7 @@ module tb_ak_mrg;
     hold_every = 1;
     long_hold_from = 0;
     long_hold_len = 0;
+    hold_cluster_ticks = 1 << 30;
     case (case_name)
       "hot": ;
       "lag": begin
@@ -762,6 +767,17 @@ module tb_ak_mrg;
       "resync": begin
         restarts = 3;
         run_crossings = 400;
+      end
+      "long_stall": begin
+        // Hold the output for more than 65,535 strobes, then drain every tick
+        period = 8;
+        long_hold_from = 60;
+        long_hold_len = 65600;
+        hold_cluster_ticks = 1500;
+        bp_pct = 5;
+        link_rate = 0.25;
+        hot_link = -1;
+        run_crossings = long_hold_from + long_hold_len + 10000;
       end
       "restart_stall": begin
         // Hold the output from four strobes before each mark to the frames of crossing 0, so old
@@ -1200,6 +1216,8 @@ module tb_ak_mrg;
                max_ticks_waiting, n_far_ticks);
       if (max_ticks_waiting <= 1 << AK_CN_W || n_far_ticks == 0)
         fail("the hold never held more ticks than the crossing range");
+      if (case_name == "long_stall" && max_ticks_waiting <= 65535)
+        fail("the hold never held more than 65,535 ticks");
     end
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
     if (restart_stall && n_restart_meets == 0)

@@ -83,16 +83,26 @@ module ak_mrg_sva (
   logic [AK_CN_W-1:0] claim[AK_LINKS];
   logic declared[AK_LINKS];
   logic [AK_CN_W-1:0] declared_cn[AK_LINKS];
-  longint enable_change[AK_LINKS];
-  longint strobe_cycle[$];
-  logic [AK_CN_W-1:0] tick_pending[$];
+
+  // Strobes without a tick, counted as runs of consecutive crossings, since any number of them
+  // may wait. Strobes are numbered from reset, and each link keeps the first strobe whose tick
+  // may declare it complete after its last enable change.
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  typedef struct {
+    logic [AK_CN_W-1:0] first;
+    longint count;
+  } run_t;
+  run_t tick_runs[$];
+  longint strobes_seen;
+  longint head_strobe;
+  longint declare_from[AK_LINKS];
+  logic [AK_LINKS-1:0] enable_moved;
   typedef struct packed {
     logic repeated;
     logic old;
     logic [AK_WINDOW_W-1:0] window;
   } formed_t;
   formed_t tick_formed[$];
-  longint cycle;
   logic strobe_seen;
   logic restart_seen;
   logic [AK_LINKS-1:0] enable_prev;
@@ -118,8 +128,10 @@ module ak_mrg_sva (
       clu_declared = clu_tag.conforming && clu_tag.epoch == epoch[clu_link] &&
           declared[clu_link] && age(clu_cn) >= age(declared_cn[clu_link]);
     end
-    foreach (tick_pending[i])
-    if (ak_mrg_clu_valid && tick_pending[i] == clu_cn) clu_ahead_of_tick = 1'b1;
+    foreach (tick_runs[i])
+    if (ak_mrg_clu_valid && (tick_runs[i].count >= longint'(1 << AK_CN_W) ||
+        longint'(AK_CN_W'(clu_cn - tick_runs[i].first)) < tick_runs[i].count))
+      clu_ahead_of_tick = 1'b1;
   end
 
   // Look up the crossing of the oldest strobe whose tick has not left
@@ -128,9 +140,9 @@ module ak_mrg_sva (
   always_comb begin
     tick_expected = 1'b0;
     tick_expected_cn = '0;
-    if (tick_formed.size() != 0 && !tick_formed[0].repeated && tick_pending.size() != 0) begin
+    if (tick_formed.size() != 0 && !tick_formed[0].repeated && tick_runs.size() != 0) begin
       tick_expected = 1'b1;
-      tick_expected_cn = tick_pending[0];
+      tick_expected_cn = tick_runs[0].first;
     end
   end
 
@@ -142,25 +154,30 @@ module ak_mrg_sva (
         epoch[l] <= 0;
         declared[l] <= 1'b0;
         claim[l] <= ak_cn - 1;
-        enable_change[l] <= 0;
+        declare_from[l] <= 0;
       end
-      strobe_cycle.delete();
-      tick_pending.delete();
+      tick_runs.delete();
+      strobes_seen <= 0;
+      head_strobe <= 0;
+      enable_moved <= '0;
       tick_formed.delete();
-      cycle <= 0;
       strobe_seen <= 1'b0;
       restart_seen <= 1'b0;
       enable_prev <= '0;
     end else begin
-      cycle <= cycle + 1;
       strobe_seen <= ak_strobe;
       restart_seen <= ak_resync_restart;
       enable_prev <= ak_cfg_link_enable;
+      enable_moved <= ak_cfg_link_enable ^ enable_prev;
 
       // The old crossing range keeps its waiting ticks ahead of tick 0 at a restart
       if (strobe_seen) begin
-        tick_pending.push_back(ak_cn);
-        strobe_cycle.push_back(cycle);
+        int last;
+        last = tick_runs.size() - 1;
+        if (last >= 0 && AK_CN_W'(tick_runs[last].first + AK_CN_W'(tick_runs[last].count)) == ak_cn)
+          tick_runs[last].count++;
+        else tick_runs.push_back('{ak_cn, 1});
+        strobes_seen <= strobes_seen + 1;
       end
 
       // Note the window each tick is formed with, and whether it repeats the last one
@@ -175,7 +192,9 @@ module ak_mrg_sva (
         beat  = ak_lb_data[l*AK_LBEAT_W+:AK_LBEAT_W];
         first = beat[AK_TOK_FIRST_LSB+:AK_CN_W];
         last  = beat[AK_TOK_LAST_LSB+:AK_CN_W];
-        if (ak_cfg_link_enable[l] != enable_prev[l]) enable_change[l] <= cycle;
+        // A tick declares the link only if its strobe came two cycles after the change or later
+        if (enable_moved[l]) declare_from[l] <= strobes_seen + longint'(strobe_seen);
+        if (ak_cfg_link_enable[l] != enable_prev[l]) declare_from[l] <= NEVER;
         if (ak_lb_valid[l] && ak_lb_ready[l]) begin
           case (beat[AK_LBEAT_TYPE_LSB+:2])
             AK_LBEAT_CLUSTER: tags[l].push_back('{epoch[l], age(first) < age(claim[l])});
@@ -199,14 +218,16 @@ module ak_mrg_sva (
         formed_t formed;
         formed = tick_formed.size() != 0 ? tick_formed[0] : '{1'b0, 1'b0, ak_cfg_window};
         if (tick_formed.size() != 0) void'(tick_formed.pop_front());
-        strobed = strobe_cycle.size() != 0 ? strobe_cycle[0] : cycle;
-        if (!formed.repeated) begin
-          if (tick_pending.size() != 0) void'(tick_pending.pop_front());
-          if (strobe_cycle.size() != 0) void'(strobe_cycle.pop_front());
+        strobed = tick_runs.size() != 0 ? head_strobe : strobes_seen;
+        if (!formed.repeated && tick_runs.size() != 0) begin
+          tick_runs[0].first++;
+          tick_runs[0].count--;
+          if (tick_runs[0].count == 0) void'(tick_runs.pop_front());
+          head_strobe <= head_strobe + 1;
         end
         for (int l = 0; l < AK_LINKS; l++) begin
           if (!formed.old && !ak_mrg_tick_mask[l] && ak_cfg_link_enable[l]
-              && enable_change[l] < strobed - 1) begin
+              && strobed >= declare_from[l]) begin
             declared[l] <= 1'b1;
             declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, formed.window} - 1;
           end

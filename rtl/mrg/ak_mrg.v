@@ -39,10 +39,9 @@ module ak_mrg (
   localparam integer TYPE_W = 2;
   localparam [AK_CN_W-1:0] CN_ONE = 1;
   localparam [AK_CN_W-1:0] PTR_AGE_MAX = 12'h800;
-  // Count waiting ticks as far as the writer lag is counted, so no tick is dropped below it
-  localparam integer COUNT_W = 16;
+  // Count waiting ticks in 48 bits, as far as the writer lag is counted
+  localparam integer COUNT_W = 48;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [COUNT_W-1:0] TICK_COUNT_MAX = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] TICK_FAR = 1 << (AK_CN_W - 1);
   localparam integer OWED_W = 6;
   localparam [OWED_W-1:0] OWED_ONE = 1;
@@ -153,8 +152,15 @@ module ak_mrg (
 
   // Ticks
   reg [COUNT_W-1:0] tick_count_q;
+  reg tick_pending_q;
+  reg tick_last_q;
+  reg tick_far_q;
   reg [AK_CN_W-1:0] tick_cn_q;
   reg [COUNT_W-1:0] old_count_q;
+  reg old_pending_q;
+  reg old_last_q;
+  wire [COUNT_W-1:0] tick_count_next;
+  wire [COUNT_W-1:0] old_count_next;
   reg [AK_CN_W-1:0] last_tick_q;
   reg started_q;
   reg restart_tick_q;
@@ -167,8 +173,6 @@ module ak_mrg (
   wire tick_take;
   wire repeat_take;
   wire [AK_CN_W-1:0] tick_out_cn;
-  wire tick_add;
-  wire tick_last;
   wire [AK_CN_W-1:0] close_age;
   wire [AK_LINKS-1:0] tick_mask;
   wire [AK_LINKS-1:0] busy_terms;
@@ -326,8 +330,7 @@ module ak_mrg (
   end
 
   // Send error and range tokens one per beat, and only when every strobe is ticked
-  assign token_window = beat_ready && tick_count_q == {COUNT_W{1'b0}} && !strobe_q
-      && owed_q == {OWED_W{1'b0}};
+  assign token_window = beat_ready && !tick_pending && !strobe_q && owed_q == {OWED_W{1'b0}};
   assign token_req = (head_error | head_range) & ~token_blocked & {AK_LINKS{token_window}};
 
   ak_rr_arb #(
@@ -409,38 +412,57 @@ module ak_mrg (
   // Ticks of the old crossing range still waiting at a restart go out ahead of tick 0, so the
   // writer closes every crossing ticked before the restart. They carry no mask, since the
   // completion pointers have been reloaded.
-  assign tick_pending = tick_count_q != {COUNT_W{1'b0}};
+  assign tick_pending = tick_pending_q;
   assign tick_take = tick_pending && beat_ready;
-
-  assign tick_add = strobe_q && (tick_take || tick_count_q != TICK_COUNT_MAX);
-  assign tick_last = tick_count_q == COUNT_ONE;
-  assign tick_old = old_count_q != {COUNT_W{1'b0}};
-  wire [COUNT_W-1:0] old_left = tick_count_q - {{(COUNT_W - 1) {1'b0}}, tick_take};
-  wire old_full = old_left == TICK_COUNT_MAX;
+  assign tick_old = old_pending_q;
 
   // Flag a head tick half the crossing range old or more
   // Crossing numbers of such a tick compare wrongly. The waiting ticks run up to the current
   // crossing, so the head is at least the count less one crossings old, and every completion
   // pointer, dragged at PTR_AGE_MAX, is newer than the crossing that the tick closes.
-  assign tick_far = tick_count_q >= TICK_FAR;
+  assign tick_far = tick_far_q;
 
+  // Step both counts, adding the strobe and taking the head tick
+  // The old ticks are those waiting at the marked strobe, and tick 0 comes after them.
+  wire restart_strobe = restart_q && strobe_q;
+  wire [COUNT_W-1:0] tick_count_up = tick_count_q + COUNT_ONE;
+  wire [COUNT_W-1:0] tick_count_left = tick_take ? tick_count_q - COUNT_ONE : tick_count_q;
+  assign tick_count_next = strobe_q ? (tick_take ? tick_count_q : tick_count_up) : tick_count_left;
+  assign old_count_next = restart_strobe ? tick_count_left :
+      tick_take && tick_old ? old_count_q - COUNT_ONE : old_count_q;
+
+  // Keep the compares of the counts in registers, out of the beat selection
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       tick_count_q <= {COUNT_W{1'b0}};
-      tick_cn_q <= {AK_CN_W{1'b0}};
+      tick_pending_q <= 1'b0;
+      tick_last_q <= 1'b0;
+      tick_far_q <= 1'b0;
       old_count_q <= {COUNT_W{1'b0}};
-    end else if (restart_q && strobe_q) begin
-      // Drop the newest old tick rather than tick 0 when the count is full
-      tick_count_q <= old_full ? TICK_COUNT_MAX : old_left + COUNT_ONE;
-      old_count_q  <= old_left - {{(COUNT_W - 1) {1'b0}}, old_full};
-      if (old_left == {COUNT_W{1'b0}}) tick_cn_q <= ak_cn;
+      old_pending_q <= 1'b0;
+      old_last_q <= 1'b0;
+    end else begin
+      tick_count_q <= tick_count_next;
+      tick_pending_q <= tick_count_next != {COUNT_W{1'b0}};
+      tick_last_q <= tick_count_next == COUNT_ONE;
+      tick_far_q <= tick_count_next >= TICK_FAR;
+      old_count_q <= old_count_next;
+      old_pending_q <= old_count_next != {COUNT_W{1'b0}};
+      old_last_q <= old_count_next == COUNT_ONE;
+    end
+  end
+
+  // Follow the crossing of the head tick, the new tick once none is left
+  wire none_left = !tick_pending || (tick_take && tick_last_q);
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) tick_cn_q <= {AK_CN_W{1'b0}};
+    else if (restart_strobe) begin
+      if (none_left) tick_cn_q <= ak_cn;
       else tick_cn_q <= tick_cn_q + {{(AK_CN_W - 1) {1'b0}}, tick_take};
     end else begin
-      if (tick_take && !tick_add) tick_count_q <= tick_count_q - COUNT_ONE;
-      else if (tick_add && !tick_take) tick_count_q <= tick_count_q + COUNT_ONE;
-      if (tick_take && tick_old) old_count_q <= old_count_q - COUNT_ONE;
-      if (tick_add && (!tick_pending || (tick_take && tick_last))) tick_cn_q <= ak_cn;
-      else if (tick_take && old_count_q == COUNT_ONE) tick_cn_q <= {AK_CN_W{1'b0}};
+      if (strobe_q && none_left) tick_cn_q <= ak_cn;
+      else if (tick_take && old_last_q) tick_cn_q <= {AK_CN_W{1'b0}};
       else if (tick_take) tick_cn_q <= tick_cn_q + CN_ONE;
     end
   end
