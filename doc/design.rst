@@ -268,6 +268,13 @@ crossings again at the flagged tick. These late closes, and a close registered
 in the cycle of the restart pulse, are not reported on ``ak_wr_closed_valid``,
 because the trigger unit's closed pointer has already restarted.
 
+The merger forms its progress in a tree of the completion pointers with two
+register stages, so the tree shows a reloaded pointer two cycles after the
+reload. In those two cycles after the restart, a link enable or a reset the
+merger sends no progress. Otherwise an old pointer of crossing 0 would pass
+for an advance on the progress of 4,095 that the restart sets, and the writer
+would close the new crossing 0 before any link had sent its frame.
+
 Memories and their ports
 ========================
 

@@ -59,6 +59,7 @@ module tb_ak_mrg;
   bit toggle_enable;
   int restarts;
   bit restart_stall;
+  bit zero_stops;
   int resets;
   int drain_reset_delay;
   bit throughput;
@@ -183,6 +184,7 @@ module tb_ak_mrg;
   int period_count;
   int stall_count;
   int restart_pending;
+  int stop_strobe;
   longint restart_release;
   bit generate_on;
   bit in_reset;
@@ -212,6 +214,7 @@ module tb_ak_mrg;
   int n_restarts;
   int n_restart_ticks;
   int n_restart_meets;
+  int n_zero_restarts;
   int n_resets;
   int n_drain_resets;
   bit drain_release_strobe;
@@ -674,6 +677,13 @@ module tb_ak_mrg;
     ticks.push_back(entry);
   endtask
 
+  // Stop the front end for a resync at evenly spaced strobes, or just after the frames of crossing
+  // 0 have been generated
+  function automatic bit stop_due(input logic [AK_CN_W-1:0] next_cn);
+    if (!zero_stops) return strobe_count == (n_restarts + 1) * (run_crossings / (restarts + 1));
+    return strobe && !restart && next_cn == 1 && (n_restarts != 0 || strobe_count > 1 << AK_CN_W);
+  endfunction
+
   // Read the configuration of the case
   task automatic configure();
     if (!$value$plusargs("case=%s", case_name)) case_name = "hot";
@@ -693,6 +703,7 @@ module tb_ak_mrg;
     toggle_enable = 0;
     restarts = 0;
     restart_stall = 0;
+    zero_stops = 0;
     resets = 0;
     drain_reset_delay = -1;
     throughput = 0;
@@ -767,6 +778,18 @@ module tb_ak_mrg;
       "resync": begin
         restarts = 3;
         run_crossings = 400;
+      end
+      "restart_zero": begin
+        // Stop the front end right after the frames of crossing 0, once after the counter has
+        // wrapped and once after the first restart, so every pointer of the old run stands at the
+        // number of the new crossing 0 at each restart
+        restarts = 2;
+        zero_stops = 1;
+        period = 8;
+        link_rate = 0.4;
+        hot_link = -1;
+        bp_pct = 5;
+        run_crossings = (1 << AK_CN_W) + 200;
       end
       "long_stall": begin
         // Hold the output for more than 65,535 strobes, then drain every tick
@@ -976,6 +999,10 @@ module tb_ak_mrg;
     if (strobe && !in_reset && rst_n) begin
       next_cn = restart ? '0 : cn + 1'b1;
       if (restart) begin
+        bit at_zero;
+        at_zero = 1;
+        for (int l = 0; l < LINKS; l++) if (cfg_enable[l] && upper[l] != next_cn) at_zero = 0;
+        if (at_zero) n_zero_restarts++;
         for (int l = 0; l < LINKS; l++) reload(l, next_cn);
         prog_seen = 0;
       end
@@ -1030,11 +1057,12 @@ module tb_ak_mrg;
 
     // Resync: stop the front end, drain, then restart at a marked strobe
     if (restarts != 0 && n_restarts < restarts && !draining && !in_reset) begin
-      if (restart_pending == 0 && strobe_count == (n_restarts + 1) * (run_crossings / (restarts + 1))) begin
+      if (restart_pending == 0 && stop_due(next_cn)) begin
         restart_pending = 2;
+        stop_strobe = strobe_count;
         generate_on = 0;
-        $display("[tb] resync: front end stopped at strobe %0d", strobe_count);
-      end else if (restart_pending == 2 && strobe_count >= (n_restarts + 1) * (run_crossings / (restarts + 1)) + 15) begin
+        $display("[tb] resync: front end stopped at strobe %0d, crossing %0d", strobe_count, next_cn);
+      end else if (restart_pending == 2 && strobe_count >= stop_strobe + 15) begin
         restart_pending = 1;
       end
     end
@@ -1101,7 +1129,7 @@ module tb_ak_mrg;
     if (hold_cycles > 0 && (cycle % hold_every) < hold_cycles && !draining) mrg_ready <= 1'b0;
     else if (in_long_hold(0)) mrg_ready <= 1'b0;
     else if (restart_stall && (cycle < restart_release || (restart_pending != 0 &&
-        strobe_count >= (n_restarts + 1) * (run_crossings / (restarts + 1)) + 11)))
+        strobe_count >= stop_strobe + 11)))
       mrg_ready <= 1'b0;
     else mrg_ready <= draining || (hold && idle_case) || ready_random.draw(100) >= bp_pct;
     // Write a new window now and then, which owes one repeated tick
@@ -1150,6 +1178,7 @@ module tb_ak_mrg;
     restart_release = 0;
     n_restart_ticks = 0;
     n_restart_meets = 0;
+    n_zero_restarts = 0;
     next_event = 1000 + test_random.draw(501);
     for (int l = 0; l < LINKS; l++) begin
       enable_change[l] = 0;
@@ -1220,6 +1249,9 @@ module tb_ak_mrg;
         fail("the hold never held more than 65,535 ticks");
     end
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
+    if (zero_stops && n_zero_restarts != restarts)
+      fail($sformatf("%0d of %0d restarts found every pointer at the new crossing 0", n_zero_restarts,
+                     restarts));
     if (restart_stall && n_restart_meets == 0)
       fail("no restart released an old tick and a new-run cluster together");
     if (restarts != 0 && (n_restarts != restarts || n_restart_ticks != restarts))

@@ -147,7 +147,10 @@ module ak_mrg (
   wire [AK_CN_W-1:0] tree_cn;
   wire [AK_CN_W-1:0] prog_cand;
   reg [AK_CN_W-1:0] prog_q;
+  reg [1:0] prog_wait_q;
+  wire [AK_LINKS-1:0] ptr_reload;
   wire prog_advance;
+  wire prog_window;
   wire prog_take;
 
   // Ticks
@@ -353,7 +356,7 @@ module ak_mrg (
       wire [AK_CN_W-1:0] token_cn = head_cn[g*AK_CN_W+:AK_CN_W];
       wire [AK_CN_W-1:0] token_age = cn_q - token_cn;
       wire [AK_CN_W-1:0] step_age = ptr_age[g*AK_CN_W+:AK_CN_W] + CN_ONE;
-      wire reload = restart_q || (ak_cfg_link_enable[g] && !enable_q[g]);
+      wire reload = ptr_reload[g];
       wire take = (frame_end_take[g] || (token_take[g] && head_range[g])) &&
           token_age < ptr_age[g*AK_CN_W+:AK_CN_W];
 
@@ -366,6 +369,7 @@ module ak_mrg (
 
       // Age the pointer against the registered crossing
       assign ptr_age[g*AK_CN_W+:AK_CN_W] = cn_q - ptr;
+      assign ptr_reload[g] = restart_q || (ak_cfg_link_enable[g] && !enable_q[g]);
 
       // Hold a token while a cluster of its link is still ahead of the insertion point
       assign token_blocked[g] = clu_valid_s2 && clu_link_s2 == g[AK_LINK_W-1:0];
@@ -400,7 +404,18 @@ module ak_mrg (
 
   assign prog_cand = tree_valid ? tree_cn : cn_q - CN_ONE;
   assign prog_advance = (cn_q - prog_cand) < (cn_q - prog_q);
-  assign prog_take = prog_advance && token_window;
+  assign prog_take = prog_advance && prog_window;
+
+  // Send no progress for two cycles after a pointer reload
+  // The tree's two stages still hold the pointers of before the reload. After a restart an old
+  // pointer of crossing 0 would pass for an advance on the reloaded progress, and after an
+  // enable the new link is missing from the tree. A reset counts as a reload.
+  assign prog_window = token_window && prog_wait_q == 2'b00;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) prog_wait_q <= 2'b11;
+    else prog_wait_q <= {prog_wait_q[0], |ptr_reload};
+  end
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) prog_q <= {AK_CN_W{1'b0}};
