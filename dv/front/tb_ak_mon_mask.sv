@@ -103,18 +103,29 @@ module tb_ak_mon_mask;
     return {index[8:7], index[12:9], index[6:0]};
   endfunction
 
-  // Lookup ports with random addresses, one read at a time, checked against the reference
+  // Lookup ports, checked against the reference. Random traffic keeps one read in flight per port,
+  // and a burst sends a read in every cycle in which the port holds a credit. A read sent after the
+  // write of its word has completed must return the new word, and an earlier one may return either
+  // word while the write is recent.
+  int strict_recent = 0;
+  int burst_reads = 0;
+  int burst_port_bank = -1;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic req_q;
     logic [12:0] addr_q;
-    bit sent;
-    bit pending;
-    int due;
-    logic [63:0] expect_data;
-    logic [63:0] alt_data;
-    bit racy;
-    int sent_at;
+    logic [12:0] sent_addr[$];
+    int sent_cycle[$];
+    logic [12:0] wait_addr[$];
+    int wait_due[$];
+    logic [63:0] wait_expect[$];
+    logic [63:0] wait_alt[$];
+    bit wait_racy[$];
     int credit_after;
+    int credit_worst;
+    int burst_left = 0;
+    int burst_last_answer;
+    int burst_stalls;
     ak_tb_pkg::ak_tb_random port_random;
 
     initial port_random = new($sformatf("port%0d", p));
@@ -122,44 +133,91 @@ module tb_ak_mon_mask;
     assign mask_req[p] = req_q;
     assign mask_addr[p*13+:13] = addr_q;
 
+    function automatic bit idle();
+      return sent_addr.size() == 0 && wait_addr.size() == 0;
+    endfunction
+
     always @(posedge clk) begin
       if (!rst_n) begin
         req_q <= 1'b0;
-        sent = 0;
-        pending = 0;
+        sent_addr.delete();
+        sent_cycle.delete();
+        wait_addr.delete();
+        wait_due.delete();
+        wait_expect.delete();
+        wait_alt.delete();
+        wait_racy.delete();
+        burst_left = 0;
       end else begin
         req_q <= 1'b0;
+
+        // Check each answer in order, AK_MASK_ANSWER_DELAY cycles after its credit
         if (mask_rvalid[p]) begin
           logic [63:0] got;
+          logic [12:0] a;
           got = mask_rdata[p*64+:64];
-          if (!pending || cycle != due) fail($sformatf("port %0d: data at cycle %0d, due %0d", p, cycle, due));
-          if (got !== expect_data && !(racy && got === alt_data))
-            fail($sformatf("port %0d: word %h read %h, expected %h", p, addr_q, got, expect_data));
+          if (wait_addr.size() == 0 || cycle != wait_due[0])
+            fail($sformatf("port %0d: data at cycle %0d, due %0d", p, cycle, wait_addr.size() ? wait_due[0] : -1));
+          a = wait_addr.pop_front();
+          void'(wait_due.pop_front());
+          if (got !== wait_expect[0] && !(wait_racy[0] && got === wait_alt[0]))
+            fail($sformatf("port %0d: word %h read %h, expected %h", p, a, got, wait_expect[0]));
+          void'(wait_expect.pop_front());
+          void'(wait_alt.pop_front());
+          void'(wait_racy.pop_front());
           if (mask_unc[p] || (mask_corr[p] && !allow_corr)) fail($sformatf("port %0d: ECC flag on a clean word", p));
           if (mask_corr[p]) corr_lookups++;
-          pending = 0;
           lookups++;
+          burst_last_answer = cycle;
         end
+
+        // Take the credit back for the oldest read and note the word it must return
         if (mask_gnt[p]) begin
-          if (!sent) fail($sformatf("port %0d: credit returned with no request queued", p));
-          credit_after = cycle - sent_at;
-          sent = 0;
-          pending = 1;
-          due = cycle + AK_MASK_ANSWER_DELAY;
-          expect_data = ref_mem[addr_q];
-          alt_data = old_mem[addr_q];
-          racy = (cycle - written_at[addr_q]) < RACE;
-        end else if (!sent && !pending && p == 9 && direct_go) begin
+          logic [12:0] a;
+          int at;
+          bit recent;
+          if (sent_addr.size() == 0) fail($sformatf("port %0d: credit returned with no request queued", p));
+          a = sent_addr.pop_front();
+          at = sent_cycle.pop_front();
+          credit_after = cycle - at;
+          if (credit_after > credit_worst) credit_worst = credit_after;
+          recent = (cycle - written_at[a]) < RACE;
+          if (recent && at >= written_at[a]) strict_recent++;
+          wait_addr.push_back(a);
+          wait_due.push_back(cycle + AK_MASK_ANSWER_DELAY);
+          wait_expect.push_back(ref_mem[a]);
+          wait_alt.push_back(old_mem[a]);
+          wait_racy.push_back(recent && at < written_at[a]);
+        end
+
+        // Send a burst read while a credit is left, else one read at a time
+        if (burst_left > 0) begin
+          if (sent_addr.size() < AK_MASK_CREDITS) begin
+            logic [12:0] a;
+            a[12:11] = (burst_port_bank >= 0) ? 2'(burst_port_bank) : 2'(port_random.next());
+            a[10:0] = 11'(port_random.next());
+            req_q <= 1'b1;
+            addr_q <= a;
+            sent_addr.push_back(a);
+            sent_cycle.push_back(cycle);
+            burst_left--;
+            burst_reads++;
+          end else begin
+            burst_stalls++;
+          end
+        end else if (idle() && p == 9 && direct_go) begin
           req_q <= 1'b1;
-          sent = 1;
-          sent_at = cycle;
           addr_q <= direct_addr;
+          sent_addr.push_back(direct_addr);
+          sent_cycle.push_back(cycle);
           direct_go = 0;
-        end else if (!sent && !pending && port_random.draw(100) < ports_pct) begin
+        end else if (idle() && port_random.draw(100) < ports_pct) begin
+          logic [12:0] a;
+          a = (port_random.draw(4) == 0) ? 13'(port_random.next()) : 13'(port_random.draw(64));
           req_q <= 1'b1;
-          sent = 1;
-          sent_at = cycle;
-          addr_q <= (port_random.draw(4) == 0) ? 13'(port_random.next()) : 13'(port_random.draw(64));
+          addr_q <= a;
+          sent_addr.push_back(a);
+          sent_cycle.push_back(cycle);
         end
       end
     end
@@ -418,22 +476,95 @@ module tb_ak_mon_mask;
     end
   endtask
 
-  // Send one read to each idle bank from port 9. The bank takes a read that finds its port queue
-  // empty in the cycle it arrives, so the credit is back in the next cycle and the answer
-  // AK_MASK_ANSWER_DELAY cycles after that.
+  // Send one read to each idle bank from port 9. The port register holds a request for one cycle,
+  // and the bank takes it from there when its port queue is empty, so the credit is back two
+  // cycles after the request and the answer AK_MASK_ANSWER_DELAY cycles after that.
   task automatic idle_bank_reads();
     quiesce();
     for (int b = 0; b < 4; b++) begin
       direct_addr = {2'(b), 11'(table_random.next())};
       direct_go = 1;
       repeat (10) @(negedge clk);
-      if (direct_go || g_port[9].sent || g_port[9].pending) fail($sformatf("read of bank %0d not answered", b));
-      if (g_port[9].credit_after != 2)
-        fail($sformatf("read of idle bank %0d: credit back %0d cycles after the request, expected 1",
+      if (direct_go || !g_port[9].idle()) fail($sformatf("read of bank %0d not answered", b));
+      if (g_port[9].credit_after != 3)
+        fail($sformatf("read of idle bank %0d: credit back %0d cycles after the request, expected 2",
                        b, g_port[9].credit_after - 1));
     end
-    $display("[mask] idle banks: every read taken in the cycle of its request, answered %0d cycles later",
-             AK_MASK_ANSWER_DELAY + 1);
+    $display("[mask] idle banks: every read taken in the cycle after its request, answered %0d cycles after it",
+             AK_MASK_ANSWER_DELAY + 2);
+  endtask
+
+  // Bursts: port 9 alone sends a read in every cycle while a credit is left, first to banks at
+  // random, then with port 10 on one bank
+  task automatic burst_cases();
+    localparam int BURST = 64;
+    int start;
+    quiesce();
+    burst_port_bank = -1;
+    g_port[9].burst_stalls = 0;
+    g_port[9].credit_worst = 0;
+    start = cycle;
+    g_port[9].burst_left = BURST;
+    repeat (BURST + 20) @(negedge clk);
+    if (g_port[9].burst_left != 0 || !g_port[9].idle()) fail("burst of port 9 not answered");
+    if (g_port[9].burst_stalls != 0)
+      fail($sformatf("burst of port 9 waited %0d cycles for a credit", g_port[9].burst_stalls));
+    if (g_port[9].credit_worst != 3)
+      fail($sformatf("burst of port 9: a credit came back %0d cycles after its request, expected 2",
+                     g_port[9].credit_worst - 1));
+    if (g_port[9].burst_last_answer - start != BURST + AK_MASK_ANSWER_DELAY + 2)
+      fail($sformatf("burst of %0d reads took %0d cycles from the first request to the last answer", BURST,
+                     g_port[9].burst_last_answer - start - 1));
+    $display("[mask] burst: %0d reads from one port in %0d cycles, the last answered %0d cycles after the first request",
+             BURST, BURST, BURST + AK_MASK_ANSWER_DELAY + 1);
+
+    // Two ports share bank 2, so each waits for credits and the bank takes a read in every cycle
+    burst_port_bank = 2;
+    g_port[9].burst_stalls = 0;
+    g_port[10].burst_stalls = 0;
+    g_port[9].credit_worst = 0;
+    g_port[10].credit_worst = 0;
+    start = cycle;
+    g_port[9].burst_left = BURST;
+    g_port[10].burst_left = BURST;
+    repeat (2 * BURST + 20) @(negedge clk);
+    if (g_port[9].burst_left != 0 || g_port[10].burst_left != 0 || !g_port[9].idle() || !g_port[10].idle())
+      fail("bursts of ports 9 and 10 on bank 2 not answered");
+    if (g_port[9].burst_stalls == 0 || g_port[10].burst_stalls == 0) fail("shared bank left a port without a wait");
+    if (g_port[9].burst_last_answer - start > 2 * BURST + 8 || g_port[10].burst_last_answer - start > 2 * BURST + 8)
+      fail($sformatf("bursts on one bank ended %0d and %0d cycles after they began, beyond one read per cycle",
+                     g_port[9].burst_last_answer - start, g_port[10].burst_last_answer - start));
+    $display("[mask] shared bank: %0d reads of two ports answered within %0d cycles, credits back within %0d cycles",
+             2 * BURST, 2 * BURST + 8,
+             (g_port[9].credit_worst > g_port[10].credit_worst ? g_port[9].credit_worst : g_port[10].credit_worst) - 1);
+    burst_port_bank = -1;
+  endtask
+
+  // A read of a word sent from each cycle of its table write on: once the write has completed, the
+  // read returns the new word
+  task automatic write_race();
+    int strict_before = strict_recent;
+    quiesce();
+    for (int k = 0; k < 6; k++) begin
+      logic [12:0] index = {4'(table_random.draw(16)), 2'(k), 7'(table_random.next())};
+      tbl_write(index, table_random.next64());
+      repeat (10) @(negedge clk);
+      direct_addr = port_addr(index);
+      fork
+        tbl_write(index, table_random.next64());
+        begin
+          @(negedge clk);
+          repeat (k) @(negedge clk);
+          direct_go = 1;
+        end
+      join
+      repeat (10) @(negedge clk);
+      if (direct_go || !g_port[9].idle()) fail("read beside a table write not answered");
+    end
+    if (strict_recent - strict_before < 3)
+      fail($sformatf("only %0d reads sent after a write checked for the new word", strict_recent - strict_before));
+    $display("[mask] reads beside table writes: %0d sent after the write returned the new word",
+             strict_recent - strict_before);
   endtask
 
   initial begin
@@ -447,6 +578,8 @@ module tb_ak_mon_mask;
     $display("[mask] %0d lookups, %0d table writes, %0d reads, %0d flushes", lookups, table_writes, table_reads, flushes);
     if (flushes < table_writes) fail("a table write sent no flush");
     idle_bank_reads();
+    burst_cases();
+    write_race();
     ecc_cases();
     scrub_meets_write();
     $display("[mask] reset in the middle of traffic");
@@ -456,7 +589,8 @@ module tb_ak_mon_mask;
     random_traffic(300);
     quiesce();
     if (lookups < 20000) fail($sformatf("only %0d lookups", lookups));
-    $display("[mask] %0d lookups, %0d table writes, %0d reads", lookups, table_writes, table_reads);
+    $display("[mask] %0d lookups, %0d table writes, %0d reads, %0d reads sent just after a write of their word",
+             lookups, table_writes, table_reads, strict_recent);
     foreach (ak_tb_pkg::sources[i])
       $display("[mask] source %s: %0d draws", ak_tb_pkg::sources[i].name, ak_tb_pkg::sources[i].draws);
     $display("TEST PASSED");

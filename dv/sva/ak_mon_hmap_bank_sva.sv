@@ -3,7 +3,7 @@ module ak_mon_hmap_bank_sva (
     input logic ak_clk,
     input logic ak_rst_n,
     input logic ak_idle,
-    input logic ak_swap,
+    input logic ak_clear,
     input logic ak_tbl_read,
     input logic ak_idle_pending,
     input logic [2:0] count_q,
@@ -34,10 +34,10 @@ module ak_mon_hmap_bank_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     ak_tbl_read && eng_en |-> eng_buf != ak_idle);
 
-  // The new active buffer reads as empty after a swap
+  // The new active buffer reads as empty once it is cleared
   a_new_active_empty :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ak_swap |=> (ak_idle ? valid0_q : valid1_q) == '0);
+    ak_clear |=> (ak_idle ? valid0_q : valid1_q) == '0);
 
 endmodule
 
@@ -45,7 +45,7 @@ bind ak_mon_hmap_bank ak_mon_hmap_bank_sva u_sva (
     .ak_clk(ak_clk),
     .ak_rst_n(ak_rst_n),
     .ak_idle(ak_idle),
-    .ak_swap(ak_swap),
+    .ak_clear(ak_clear),
     .ak_tbl_read(ak_tbl_read),
     .ak_idle_pending(ak_idle_pending),
     .count_q(count_q),

@@ -6,6 +6,7 @@ module ak_mon_mask_sva (
     input logic [16*13-1:0] ak_mask_addr,
     input logic [15:0] ak_mask_gnt,
     input logic [15:0] ak_mask_rvalid,
+    input logic [15:0] in_req_q,
     input logic [15:0] queue_valid,
     input logic [15:0] queue_take,
     input logic [4*16-1:0] bank_gnt,
@@ -40,7 +41,7 @@ module ak_mon_mask_sva (
     a_within_credits: assert property (owed <= AK_MASK_CREDITS);
     a_gnt_owed: assert property (ak_mask_gnt[p] |-> owed > 0);
     a_gnt_registered: assert property (ak_mask_gnt[p] == $past(queue_take[p]));
-    a_take_offered: assert property (queue_take[p] |-> queue_valid[p] || ak_mask_req[p]);
+    a_take_offered: assert property (queue_take[p] |-> queue_valid[p] || in_req_q[p]);
     a_answer_delay: assert property (ak_mask_gnt[p] |-> ##AK_MASK_ANSWER_DELAY ak_mask_rvalid[p]);
     a_rvalid_granted: assert property (ak_mask_rvalid[p] |-> $past(ak_mask_gnt[p], AK_MASK_ANSWER_DELAY));
 
@@ -119,6 +120,7 @@ bind ak_mon_mask ak_mon_mask_sva u_ak_mon_mask_sva (
     .ak_mask_addr(ak_mask_addr),
     .ak_mask_gnt(ak_mask_gnt),
     .ak_mask_rvalid(ak_mask_rvalid),
+    .in_req_q(in_req_q),
     .queue_valid(queue_valid),
     .queue_take(queue_take),
     .bank_gnt(bank_gnt),

@@ -100,8 +100,12 @@ module ak_mon_hmap (
   reg [QUARTER_W-1:0] upd_quarter_s1;
   reg [SPAN_W-1:0] upd_bits_s1;
 
+  reg clear_q;
+
   reg [1:0] tbl_state_q;
   reg [BANK_W-1:0] tbl_bank_q;
+  reg [BANK_ADDR_W-1:0] tbl_addr_q;
+  reg [CHUNK_W-1:0] tbl_chunk_q;
   reg tbl_valid_q;
 
   wire [BANKS-1:0] bank_drop;
@@ -118,12 +122,17 @@ module ak_mon_hmap (
   wire period_on = (ak_cfg_mon_period != 16'd0);
   wire swap = ak_strobe && period_on && (tick_q >= ak_cfg_mon_period);
 
+  // Clear the new active buffer in the cycle after the swap, so that the strobe and MON_PERIOD
+  // reach only the swap registers. No update of the new period reaches a bank before then,
+  // because every update is registered first.
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       idle_q <= 1'b0;
       tick_q <= PERIOD_ONE;
+      clear_q <= 1'b0;
       ak_hmap_swap_evt <= 1'b0;
     end else begin
+      clear_q <= swap;
       ak_hmap_swap_evt <= swap;
       if (swap) begin
         idle_q <= !idle_q;
@@ -191,7 +200,8 @@ module ak_mon_hmap (
     end
   end
 
-  // Hold a table read while its bank has updates of the idle buffer outstanding
+  // Take the table index into registers, then hold the read while its bank has updates of the
+  // idle buffer outstanding
   wire [AK_DEV_W-1:0] tbl_dev = ak_tbl_idx[CHUNK_W+AK_COL_W+:AK_DEV_W];
   wire [AK_COL_W-1:0] tbl_col = ak_tbl_idx[CHUNK_W+:AK_COL_W];
   wire tbl_in_range = (ak_tbl_sel == AK_TBL_HMAP) && !ak_tbl_we &&
@@ -199,12 +209,14 @@ module ak_mon_hmap (
       ({1'b0, tbl_dev} < CHIP_COUNT);
   wire [BANK_W-1:0] tbl_bank = (tbl_col[BANK_W-1:0] ^ tbl_dev[BANK_W-1:0]) & BANK_MASK;
   wire [BANK_ADDR_W-1:0] tbl_addr = {tbl_dev[CHIP_W-1:0], tbl_col[AK_COL_W-1:BANK_SHIFT]};
-  wire tbl_issue = (tbl_state_q == TBL_WAIT) && !bank_pending[tbl_bank];
+  wire tbl_issue = (tbl_state_q == TBL_WAIT) && !bank_pending[tbl_bank_q];
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       tbl_state_q  <= TBL_IDLE;
       tbl_bank_q   <= {BANK_W{1'b0}};
+      tbl_addr_q   <= {BANK_ADDR_W{1'b0}};
+      tbl_chunk_q  <= {CHUNK_W{1'b0}};
       tbl_valid_q  <= 1'b0;
       ak_tbl_ack   <= 1'b0;
       ak_tbl_rdata <= {TBL_DATA_W{1'b0}};
@@ -214,6 +226,9 @@ module ak_mon_hmap (
         TBL_IDLE: begin
           if (ak_tbl_req && tbl_in_range) begin
             tbl_state_q <= TBL_WAIT;
+            tbl_bank_q  <= tbl_bank;
+            tbl_addr_q  <= tbl_addr;
+            tbl_chunk_q <= ak_tbl_idx[CHUNK_W-1:0];
           end else if (ak_tbl_req) begin
             // Answer writes and indexes beyond the map with zero
             tbl_state_q  <= TBL_ACK;
@@ -224,8 +239,7 @@ module ak_mon_hmap (
         TBL_WAIT: begin
           if (tbl_issue) begin
             tbl_state_q <= TBL_DATA;
-            tbl_bank_q  <= tbl_bank;
-            tbl_valid_q <= bank_tbl_valid[tbl_bank];
+            tbl_valid_q <= bank_tbl_valid[tbl_bank_q];
           end
         end
         TBL_DATA: begin
@@ -254,15 +268,15 @@ module ak_mon_hmap (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
           .ak_idle(idle_buf),
-          .ak_swap(swap),
+          .ak_clear(clear_q),
           .ak_upd_valid(upd_valid_s1 && (upd_bank_s1 == k)),
           .ak_upd_buf(upd_buf_s1),
           .ak_upd_addr(upd_addr_s1),
           .ak_upd_quarter(upd_quarter_s1),
           .ak_upd_bits(upd_bits_s1),
-          .ak_tbl_read(tbl_issue && (tbl_bank == k)),
-          .ak_tbl_addr(tbl_addr),
-          .ak_tbl_chunk(ak_tbl_idx[CHUNK_W-1:0]),
+          .ak_tbl_read(tbl_issue && (tbl_bank_q == k)),
+          .ak_tbl_addr(tbl_addr_q),
+          .ak_tbl_chunk(tbl_chunk_q),
           .ak_tbl_valid(bank_tbl_valid[k]),
           .ak_tbl_rdata(bank_tbl_rdata[k*TBL_DATA_W+:TBL_DATA_W]),
           .ak_drop(bank_drop[k]),

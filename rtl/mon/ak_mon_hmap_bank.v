@@ -3,7 +3,7 @@ module ak_mon_hmap_bank (
     ak_clk,
     ak_rst_n,
     ak_idle,
-    ak_swap,
+    ak_clear,
     ak_upd_valid,
     ak_upd_buf,
     ak_upd_addr,
@@ -42,7 +42,7 @@ module ak_mon_hmap_bank (
   input wire ak_clk;
   input wire ak_rst_n;
   input wire ak_idle;
-  input wire ak_swap;
+  input wire ak_clear;
   input wire ak_upd_valid;
   input wire ak_upd_buf;
   input wire [ADDR_W-1:0] ak_upd_addr;
@@ -84,10 +84,10 @@ module ak_mon_hmap_bank (
   wire [ADDR_W-1:0] head_addr = q_addr[head_q];
   wire head_word_valid = head_buf ? valid1_q[head_addr] : valid0_q[head_addr];
   wire pop = !eng_write_q && (count_q != {QUEUE_CNT_W{1'b0}});
-  wire head_live = q_valid[head_q] && !(ak_swap && (head_buf == ak_idle));
+  wire head_live = q_valid[head_q] && !(ak_clear && (head_buf != ak_idle));
   wire head_read = pop && head_live && head_word_valid;
   wire head_direct = pop && head_live && !head_word_valid;
-  wire rmw_write = eng_write_q && !(ak_swap && (eng_buf_q == ak_idle));
+  wire rmw_write = eng_write_q && !(ak_clear && (eng_buf_q != ak_idle));
 
   wire eng_en = rmw_write || head_read || head_direct;
   wire eng_we = rmw_write || head_direct;
@@ -118,7 +118,7 @@ module ak_mon_hmap_bank (
     end
   end
 
-  // Mark written words valid, clear the new active buffer at a swap
+  // Mark written words valid, clear the new active buffer after a swap
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       valid0_q <= {WORDS{1'b0}};
@@ -126,13 +126,13 @@ module ak_mon_hmap_bank (
     end else begin
       if (eng_we && !eng_buf) valid0_q[eng_addr] <= 1'b1;
       if (eng_we && eng_buf) valid1_q[eng_addr] <= 1'b1;
-      if (ak_swap && !ak_idle) valid0_q <= {WORDS{1'b0}};
-      if (ak_swap && ak_idle) valid1_q <= {WORDS{1'b0}};
+      if (ak_clear && ak_idle) valid0_q <= {WORDS{1'b0}};
+      if (ak_clear && !ak_idle) valid1_q <= {WORDS{1'b0}};
     end
   end
 
   // Merge the update into a queued quarter, else queue it, else drop it
-  wire upd_live = ak_upd_valid && !(ak_swap && (ak_upd_buf == ak_idle));
+  wire upd_live = ak_upd_valid && !(ak_clear && (ak_upd_buf != ak_idle));
   reg [QUEUE_DEPTH-1:0] match;
   integer e;
   always @(*) begin
@@ -158,8 +158,8 @@ module ak_mon_hmap_bank (
         q_valid[head_q] <= 1'b0;
         head_q <= (head_q == QUEUE_LAST) ? {QUEUE_PTR_W{1'b0}} : head_q + 1'b1;
       end
-      if (ak_swap) begin
-        q_valid <= q_valid & ~(ak_idle ? q_buf : ~q_buf) &
+      if (ak_clear) begin
+        q_valid <= q_valid & ~(ak_idle ? ~q_buf : q_buf) &
             ~({{(QUEUE_DEPTH - 1) {1'b0}}, pop} << head_q);
       end
       if (alloc) begin

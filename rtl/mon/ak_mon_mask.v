@@ -114,7 +114,9 @@ module ak_mon_mask (
   wire [AK_BANKS*AK_MASK_ADDR_W-1:0] bank_addr;
   wire [AK_BANKS-1:0] bank_read_valid;
 
-  // Port queues and the request each port offers the banks
+  // Port registers, port queues and the request each port offers the banks
+  reg [PORTS-1:0] in_req_q;
+  reg [PORTS*ADDR_W-1:0] in_addr_q;
   wire [PORTS-1:0] queue_valid;
   wire [PORTS*ADDR_W-1:0] queue_addr;
   wire [PORTS-1:0] queue_take;
@@ -185,10 +187,22 @@ module ak_mon_mask (
     end
   end
 
+  // Register every request before any decode. The port leaves half the period, too little
+  // for the bank arbiters and the queue writes behind them.
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      in_req_q  <= {PORTS{1'b0}};
+      in_addr_q <= {(PORTS * ADDR_W) {1'b0}};
+    end else begin
+      in_req_q  <= ak_mask_req;
+      in_addr_q <= ak_mask_addr;
+    end
+  end
+
   // Queue the requests of each port. The clusterizer sends no more than its credits, so a
-  // queue never refuses a request. A request that arrives at an empty queue is offered to its
-  // bank at once and is queued only when the bank does not take it, so the queue costs a read on
-  // a free bank no cycle.
+  // queue never refuses a request. A registered request that finds its queue empty is offered
+  // to its bank at once and is queued only when the bank does not take it, so the queue costs a
+  // read on a free bank no cycle.
   genvar b;
   genvar p;
   generate
@@ -198,7 +212,7 @@ module ak_mon_mask (
       wire [QUEUE_COUNT_W-1:0] count;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      wire pass = ak_mask_req[p] && !queue_valid[p] && queue_take[p];
+      wire pass = in_req_q[p] && !queue_valid[p] && queue_take[p];
 
       ak_fifo #(
           .WIDTH(ADDR_W),
@@ -206,18 +220,18 @@ module ak_mon_mask (
       ) u_fifo (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
-          .ak_in_valid(ak_mask_req[p] && !pass),
+          .ak_in_valid(in_req_q[p] && !pass),
           .ak_in_ready(room),
-          .ak_in_data(ak_mask_addr[p*ADDR_W+:ADDR_W]),
+          .ak_in_data(in_addr_q[p*ADDR_W+:ADDR_W]),
           .ak_out_valid(queue_valid[p]),
           .ak_out_ready(queue_take[p] && queue_valid[p]),
           .ak_out_data(queue_addr[p*ADDR_W+:ADDR_W]),
           .ak_count(count)
       );
 
-      assign head_valid[p] = queue_valid[p] || ak_mask_req[p];
+      assign head_valid[p] = queue_valid[p] || in_req_q[p];
       assign head_addr[p*ADDR_W+:ADDR_W] = queue_valid[p] ? queue_addr[p*ADDR_W+:ADDR_W] :
-          ak_mask_addr[p*ADDR_W+:ADDR_W];
+          in_addr_q[p*ADDR_W+:ADDR_W];
     end
   endgenerate
 
