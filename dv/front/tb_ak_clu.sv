@@ -117,7 +117,7 @@ module tb_ak_clu;
   end
 
   // Model mask port: queue each request, take it after a random delay, return the credit in the next
-  // cycle and the data three cycles after the take
+  // cycle and the data AK_MASK_ANSWER_DELAY cycles after the credit
   logic [2:0] rv_pipe;
   logic [63:0] rd_pipe[3];
   logic [1:0] fl_pipe[3];
@@ -165,10 +165,10 @@ module tb_ak_clu;
     end
   end
 
-  assign mask_rvalid = rv_pipe[2];
-  assign mask_rdata = rv_pipe[2] ? rd_pipe[2] : idle_rdata;
-  assign mask_corr = rv_pipe[2] && fl_pipe[2] == 2'd1;
-  assign mask_unc = rv_pipe[2] && fl_pipe[2] == 2'd2;
+  assign mask_rvalid = rv_pipe[AK_MASK_ANSWER_DELAY];
+  assign mask_rdata = rv_pipe[AK_MASK_ANSWER_DELAY] ? rd_pipe[AK_MASK_ANSWER_DELAY] : idle_rdata;
+  assign mask_corr = rv_pipe[AK_MASK_ANSWER_DELAY] && fl_pipe[AK_MASK_ANSWER_DELAY] == 2'd1;
+  assign mask_unc = rv_pipe[AK_MASK_ANSWER_DELAY] && fl_pipe[AK_MASK_ANSWER_DELAY] == 2'd2;
 
   // Check every link beat against the model
   always @(posedge clk) begin

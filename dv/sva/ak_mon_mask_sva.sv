@@ -55,7 +55,7 @@ module ak_mon_mask_sva (
     a_granted_in_time: assert property (waited < 32);
   end
 
-  // Flush in the cycle of every bank write
+  // Flush in the cycle after every bank write
   a_flush_with_write: assert property ((bank_write != '0) |-> ak_mask_flush);
 
   // Each bank serves one lookup per cycle

@@ -22,7 +22,7 @@ localparam integer AK_PITEM_QUIET_BIT = 46;
 localparam integer AK_MASK_PORT_ADDR_W = 13;
 localparam integer AK_MASK_WORD_W = 64;
 localparam integer AK_MASK_CREDITS = 4;
-localparam integer AK_MASK_ANSWER_DELAY = 2;
+localparam integer AK_MASK_ANSWER_DELAY = 1;
 
 // Clusterizer lookup queues: items taken, requests not sent and answers not
 // used, each deep enough for a round trip with three cycles of grant wait

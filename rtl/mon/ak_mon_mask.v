@@ -296,13 +296,32 @@ module ak_mon_mask (
           .ak_code(write_code)
       );
 
-      // Register the granted access
+      // Drive the RAM with the granted access. Every input of the grant comes from a register of
+      // this unit, so the RAM is reached within the cycle and a read costs no stage before it.
+      wire access = !ready_q || table_go || lookup_go || scrub_go;
+      wire write = !ready_q || (table_go && tbl_we_q) || (!table_go && !lookup_go && scrub_we);
+      wire [AK_MASK_ADDR_W-1:0] access_addr = !ready_q ? sweep_addr_q : table_go ? tbl_word_q :
+          lookup_go ? lookup_word : scrub_addr;
+      wire [AK_ECC_W-1:0] ram_rdata;
+
+      ak_ram_sp #(
+          .DEPTH(AK_MASK_BANK_DEPTH),
+          .WIDTH(AK_ECC_W)
+      ) u_ram (
+          .ak_clk(ak_clk),
+          .ak_en(access),
+          .ak_we(write),
+          .ak_addr(access_addr),
+          .ak_wdata(write_code),
+          .ak_rdata(ram_rdata)
+      );
+
+      // Follow the access to the RAM output
       reg access_s1;
       reg write_s1;
       reg [1:0] src_s1;
       reg [PORTS-1:0] port_s1;
       reg [AK_MASK_ADDR_W-1:0] addr_s1;
-      reg [AK_ECC_W-1:0] code_s1;
 
       always @(posedge ak_clk or negedge ak_rst_n) begin
         if (!ak_rst_n) begin
@@ -311,14 +330,12 @@ module ak_mon_mask (
           src_s1 <= SRC_LOOKUP;
           port_s1 <= {PORTS{1'b0}};
           addr_s1 <= {AK_MASK_ADDR_W{1'b0}};
-          code_s1 <= {AK_ECC_W{1'b0}};
         end else begin
-          access_s1 <= !ready_q || table_go || lookup_go || scrub_go;
-          write_s1 <= !ready_q || (table_go && tbl_we_q) || (!table_go && !lookup_go && scrub_we);
+          access_s1 <= access;
+          write_s1 <= write;
           src_s1 <= table_go ? SRC_TABLE : lookup_go ? SRC_LOOKUP : SRC_SCRUB;
           port_s1 <= lookup_gnt;
-          addr_s1 <= !ready_q ? sweep_addr_q : table_go ? tbl_word_q : lookup_go ? lookup_word : scrub_addr;
-          code_s1 <= write_code;
+          addr_s1 <= access_addr;
         end
       end
 
@@ -328,40 +345,6 @@ module ak_mon_mask (
       assign bank_scrub_go[b] = scrub_go;
       assign bank_scrub_write[b] = scrub_we;
       assign bank_scrub_addr[b*AK_MASK_ADDR_W+:AK_MASK_ADDR_W] = scrub_addr;
-
-      wire [AK_ECC_W-1:0] ram_rdata;
-
-      ak_ram_sp #(
-          .DEPTH(AK_MASK_BANK_DEPTH),
-          .WIDTH(AK_ECC_W)
-      ) u_ram (
-          .ak_clk(ak_clk),
-          .ak_en(access_s1),
-          .ak_we(write_s1),
-          .ak_addr(addr_s1),
-          .ak_wdata(code_s1),
-          .ak_rdata(ram_rdata)
-      );
-
-      // Follow the read to the RAM output
-      reg read_s2;
-      reg [1:0] src_s2;
-      reg [PORTS-1:0] port_s2;
-      reg [AK_MASK_ADDR_W-1:0] addr_s2;
-
-      always @(posedge ak_clk or negedge ak_rst_n) begin
-        if (!ak_rst_n) begin
-          read_s2 <= 1'b0;
-          src_s2  <= SRC_LOOKUP;
-          port_s2 <= {PORTS{1'b0}};
-          addr_s2 <= {AK_MASK_ADDR_W{1'b0}};
-        end else begin
-          read_s2 <= access_s1 && !write_s1;
-          src_s2  <= src_s1;
-          port_s2 <= port_s1;
-          addr_s2 <= addr_s1;
-        end
-      end
 
       // Correct the word
       wire [DATA_W-1:0] fixed_data;
@@ -375,45 +358,45 @@ module ak_mon_mask (
           .ak_uncorrectable(fixed_unc)
       );
 
-      reg read_s3;
-      reg [1:0] src_s3;
-      reg [PORTS-1:0] port_s3;
-      reg [AK_MASK_ADDR_W-1:0] addr_s3;
-      reg [DATA_W-1:0] data_s3;
-      reg corr_s3;
-      reg unc_s3;
+      reg read_s2;
+      reg [1:0] src_s2;
+      reg [PORTS-1:0] port_s2;
+      reg [AK_MASK_ADDR_W-1:0] addr_s2;
+      reg [DATA_W-1:0] data_s2;
+      reg corr_s2;
+      reg unc_s2;
 
       always @(posedge ak_clk or negedge ak_rst_n) begin
         if (!ak_rst_n) begin
-          read_s3 <= 1'b0;
-          src_s3  <= SRC_LOOKUP;
-          port_s3 <= {PORTS{1'b0}};
-          addr_s3 <= {AK_MASK_ADDR_W{1'b0}};
-          data_s3 <= {DATA_W{1'b0}};
-          corr_s3 <= 1'b0;
-          unc_s3  <= 1'b0;
+          read_s2 <= 1'b0;
+          src_s2  <= SRC_LOOKUP;
+          port_s2 <= {PORTS{1'b0}};
+          addr_s2 <= {AK_MASK_ADDR_W{1'b0}};
+          data_s2 <= {DATA_W{1'b0}};
+          corr_s2 <= 1'b0;
+          unc_s2  <= 1'b0;
         end else begin
-          read_s3 <= read_s2;
-          src_s3  <= src_s2;
-          port_s3 <= port_s2;
-          addr_s3 <= addr_s2;
-          if (read_s2) begin
-            data_s3 <= fixed_data;
-            corr_s3 <= fixed_corr;
-            unc_s3  <= fixed_unc;
+          read_s2 <= access_s1 && !write_s1;
+          src_s2  <= src_s1;
+          port_s2 <= port_s1;
+          addr_s2 <= addr_s1;
+          if (access_s1 && !write_s1) begin
+            data_s2 <= fixed_data;
+            corr_s2 <= fixed_corr;
+            unc_s2  <= fixed_unc;
           end
         end
       end
 
-      assign bank_read_valid[b] = read_s3;
-      assign bank_rvalid[b*PORTS+:PORTS] = (read_s3 && (src_s3 == SRC_LOOKUP)) ? port_s3 : {PORTS{1'b0}};
-      assign bank_table_read[b] = read_s3 && (src_s3 == SRC_TABLE);
-      assign bank_rdata[b*DATA_W+:DATA_W] = data_s3;
-      assign bank_corr[b] = corr_s3;
-      assign bank_unc[b] = unc_s3;
-      assign bank_addr[b*AK_MASK_ADDR_W+:AK_MASK_ADDR_W] = addr_s3;
-      assign ak_mask_corr_evt[b] = read_s3 && corr_s3;
-      assign ak_mask_unc_evt[b] = read_s3 && unc_s3;
+      assign bank_read_valid[b] = read_s2;
+      assign bank_rvalid[b*PORTS+:PORTS] = (read_s2 && (src_s2 == SRC_LOOKUP)) ? port_s2 : {PORTS{1'b0}};
+      assign bank_table_read[b] = read_s2 && (src_s2 == SRC_TABLE);
+      assign bank_rdata[b*DATA_W+:DATA_W] = data_s2;
+      assign bank_corr[b] = corr_s2;
+      assign bank_unc[b] = unc_s2;
+      assign bank_addr[b*AK_MASK_ADDR_W+:AK_MASK_ADDR_W] = addr_s2;
+      assign ak_mask_corr_evt[b] = read_s2 && corr_s2;
+      assign ak_mask_unc_evt[b] = read_s2 && unc_s2;
 
       // Scrub the bank on idle cycles
       ak_scrub #(
@@ -430,10 +413,10 @@ module ak_mon_mask (
           .ak_scrub_addr(scrub_addr),
           .ak_scrub_wdata(scrub_wdata),
           .ak_scrub_gnt(scrub_go),
-          .ak_scrub_rvalid(read_s3 && (src_s3 == SRC_SCRUB)),
-          .ak_scrub_rdata(data_s3),
-          .ak_scrub_corr(corr_s3),
-          .ak_scrub_unc(unc_s3),
+          .ak_scrub_rvalid(read_s2 && (src_s2 == SRC_SCRUB)),
+          .ak_scrub_rdata(data_s2),
+          .ak_scrub_corr(corr_s2),
+          .ak_scrub_unc(unc_s2),
           .ak_mem_wr(table_go && tbl_we_q),
           .ak_mem_wr_addr(tbl_word_q),
           .ak_scrub_corr_evt(scrub_corr_evt_unused),
@@ -485,8 +468,8 @@ module ak_mon_mask (
     end
   end
 
-  // Flush the clusterizer tags in the cycle of the RAM write, so that an item
-  // taken from then on issues a read granted after the write
+  // Flush the clusterizer tags in the cycle after the RAM write, which is the cycle of the
+  // table ack, so that an item taken from then on issues a read granted after the write
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
       ak_mask_flush <= 1'b0;
