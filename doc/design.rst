@@ -120,8 +120,10 @@ Each clusterizer reads the noisy-pixel mask through its own lookup port of
 ``ak_mon``. A request is a one-cycle pulse that uses up one of the
 clusterizer's ``AK_MASK_CREDITS`` (4) credits, and ``ak_mon_mask`` queues it
 in a port queue of the same depth, so a queue never refuses a request. Every
-signal of the port is driven from registers, and no path passes through either
-unit in one cycle.
+signal of the port is driven from registers, and ``ak_mon_mask`` takes
+``ak_mask_req`` and ``ak_mask_addr`` into a register of each port before any
+decode, so no path passes through either unit in one cycle and the bank
+arbiters see no port delay.
 
 ========================= ====== =============================================
 Signal                    Width  Meaning
@@ -131,8 +133,8 @@ Signal                    Width  Meaning
                                  row[7:6]}``, bank first, with the request
 ``ak_mask_gnt``           1      one credit back, in the cycle after the bank
                                  took the read
-``ak_mask_rvalid``        1      the answer, ``AK_MASK_ANSWER_DELAY`` (2)
-                                 cycles after its credit
+``ak_mask_rvalid``        1      the answer, ``AK_MASK_ANSWER_DELAY`` (1)
+                                 cycle after its credit
 ``ak_mask_rdata``         64     corrected mask word
 ``ak_mask_corr``          1      corrected error in the word
 ``ak_mask_unc``           1      uncorrectable error in the word
@@ -142,13 +144,24 @@ Signal                    Width  Meaning
 ========================= ====== =============================================
 
 Each bank takes one read per cycle from the heads of the port queues, round
-robin, after the table port. A request that arrives at an empty port queue is
-offered to its bank in the same cycle and is queued only when the bank does not
-take it. A read on a free bank is therefore answered three cycles after its
-request, and its credit is back in use two cycles after it was spent, so four
-credits keep one read per cycle going on one port. ``make front-port-paths``
-lists every path from an input to an output port of ``ak_prs``, ``ak_clu``,
-``ak_link`` and ``ak_mon`` and fails on one through the mask port.
+robin, after the table port. A registered request that finds its port queue
+empty is offered to its bank in the cycle after it was sent, and is queued only
+when the bank does not take it. The bank drives its RAM in the cycle of the
+grant, straight from the port registers, the port queues and its own table and
+scrub registers, and registers the access only beside the RAM output, so the
+port register costs a read no cycle. A read on a free bank is therefore
+answered three cycles after its request, and its credit is back in use three
+cycles after it was spent, so four credits keep one read per cycle going on
+one port (``front_mon_mask`` sends 64 reads from one port in 64 cycles). A
+clusterizer then takes one item per cycle while its reads wait at most two
+cycles for their banks.
+
+A table write flushes the clusterizer tags in the cycle after its RAM write,
+which is the cycle of its ack. A read sent after that cycle reaches its bank
+later still, so it returns the new word, as ``front_mon_mask`` checks for every
+lookup. ``make front-port-paths`` lists every path from an input to an output
+port of ``ak_prs``, ``ak_clu``, ``ak_link`` and ``ak_mon`` and fails on one
+through the mask port.
 
 Shared inputs
 =============
@@ -317,6 +330,13 @@ instead of the whole 256-bit word. At the target load a queue held at most
 four of its six entries in ``csr_hmap_rate``, and that run merged only 15 of
 its 162,804 updates with whole-word entries and 2 with quarter entries. The
 depth of six is kept, and the run still drops no update.
+
+No input of the hit map reaches a RAM or an update queue in one cycle. The
+buffers swap at the strobe, but a bank clears the new active buffer, and drops
+what it still holds for it, in the cycle after the swap. No update of the new
+period can reach a bank before then, because every cluster is registered on its
+way in. A table 3 read takes its bank, word and chunk into registers when it is
+accepted, so the read costs no extra cycle.
 
 Unit synthesis (``make synth SYNTH_TOP=<unit>``) gave these cell counts:
 
@@ -635,7 +655,7 @@ Unit        Parameters                                      Full size Reduced Co
 =========== =============================================== ========= ======= =========
 ``ak_csr``  ``LINK_COUNT_W 12 LOG_PORTS 4 LOG_WR_PORT 3``   59,274    32,292  d60afc1
 ``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    31,967  d60afc1
-``ak_mon``  ``HMAP_CHIPS 8``                                112,649   33,640  57443af
+``ak_mon``  ``HMAP_CHIPS 8``                                112,649   33,374  3405620
 ``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    30,274  c688ffe
 ``ak_wr``   ``ENTRY_W 3``                                   53,675    34,034  d248f93
 ``ak_zrd``  ``FIFO_DEPTH 8``                                67,490    21,071  c0fbaa4
@@ -643,7 +663,7 @@ Unit        Parameters                                      Full size Reduced Co
 
 The hit map of ``ak_mon`` takes one pair of RAMs, with its queue and engine,
 for every eight chips that it holds (``HMAP_CHIPS``, 64 by default). The
-reduced ``ak_mon`` holds eight chips in one pair (12,854 cells and 2 macros)
-and keeps the full noisy-pixel mask (14,711 cells and 8 macros). Clusters of
+reduced ``ak_mon`` holds eight chips in one pair (13,044 cells and 2 macros)
+and keeps the full noisy-pixel mask (20,164 cells and 8 macros). Clusters of
 the other chips leave no update, and table reads of them return zero. The hit
 map's unit tests run at this size too (``csr_hmap_chips8_*``).

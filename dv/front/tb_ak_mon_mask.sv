@@ -233,7 +233,7 @@ module tb_ak_mon_mask;
     tbl_idx = {11'd0, index};
     tbl_wdata = wdata;
     do @(negedge clk); while (!tbl_ack);
-    // A write flushes the clusterizer tags in the cycle of its ack, which is the cycle of the RAM write
+    // A write flushes the clusterizer tags in the cycle of its ack, the cycle after the RAM write
     if (we && mask_ready && !mask_flush) fail($sformatf("table write of %h acknowledged without a flush", index));
     rdata = tbl_rdata;
     corr = tbl_corr;
