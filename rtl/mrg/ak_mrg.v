@@ -176,7 +176,9 @@ module ak_mrg (
   wire tick_take;
   wire repeat_take;
   wire [AK_CN_W-1:0] tick_out_cn;
-  wire [AK_CN_W-1:0] close_age;
+  wire [AK_CN_W-1:0] close_base;
+  wire [AK_CN_W-1:0] close_room;
+  wire window_wraps;
   wire [AK_LINKS-1:0] tick_mask;
   wire [AK_LINKS-1:0] busy_terms;
 
@@ -383,8 +385,15 @@ module ak_mrg (
       end
 
       // Mark the link incomplete when its pointer has not reached the crossing the tick closes
-      assign tick_mask[g] = enable_q[g] && ptr_age[g*AK_CN_W+:AK_CN_W] > close_age &&
-          !(tick_pending && (tick_old || tick_far));
+      // The pointer age exceeds close_base plus the window exactly when its distance past
+      // close_base exceeds the window, except where one of the two sums wraps the crossing range
+      // and the other does not. Only 5-bit compares of the late window input reach the beat.
+      wire [AK_CN_W-1:0] past_base = tick_out_cn - ptr - CN_ONE;
+      wire past_wraps = close_base != {AK_CN_W{1'b0}} && past_base >= close_room;
+      wire past_window = past_base[AK_CN_W-1:AK_WINDOW_W] != {(AK_CN_W - AK_WINDOW_W) {1'b0}} ||
+          past_base[AK_WINDOW_W-1:0] > ak_cfg_window;
+      wire age_over = past_wraps == window_wraps ? past_window : !past_wraps;
+      assign tick_mask[g] = enable_q[g] && age_over && !(tick_pending && (tick_old || tick_far));
 
       assign busy_terms[g] = ak_cfg_link_enable[g] &&
           ak_rx_fill[g*FILL_W+:FILL_W] > ak_cfg_mrg_busy;
@@ -515,8 +524,14 @@ module ak_mrg (
     else if (tick_restart) restart_tick_q <= 1'b0;
   end
 
-  // Age the crossing that a waiting tick closes
-  assign close_age = cn_q - tick_out_cn + {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, ak_cfg_window} + CN_ONE;
+  // Age the crossing that a waiting tick closes, close_base plus the window
+  // The window input arrives late in the cycle, so the masks compare it only with values formed
+  // from registers. close_room is how far close_base is from wrapping the crossing range.
+  assign close_base = cn_q - tick_out_cn + CN_ONE;
+  assign close_room = {AK_CN_W{1'b0}} - close_base;
+  assign window_wraps = close_base != {AK_CN_W{1'b0}} &&
+      close_room[AK_CN_W-1:AK_WINDOW_W] == {(AK_CN_W - AK_WINDOW_W) {1'b0}} &&
+      ak_cfg_window >= close_room[AK_WINDOW_W-1:0];
 
   // Let a cluster ride ahead of a waiting tick only when it is older than the tick
   // Every cluster after a restart belongs to the new run, so it waits behind the old ticks too.
