@@ -586,6 +586,15 @@ overflow, and those judged from its first cycle on are resync accepts, because
 the lag then counts again from the two crossing numbers (500 crossings). The
 testbench judges each accept with the resync level that the unit samples at
 the edge that moves the accept into its second stage.
+``l1_lag_jitter`` holds the writer and then steps the counter, the writer,
+both or neither at random in every cycle, 2,000 cycles each around lags of
+4,096, 8,192 and 12,288, so the lag crosses each edge up and down in
+consecutive cycles (63 to 85 times in each direction). Each round ends with a
+step up across the edge and straight down again, and the writer alone then
+brings the lag 2,200 crossings below the edge. ``a_lag_levels`` and the busy
+watch check both levels in every cycle. A copy of the unit that clears its wrap
+flag when the lag wraps down in the cycle after a wrap up gives a limit level
+of 0 at a lag of 6,079.
 
 ``l1_restart`` is the same check with a restart allowed at any point of a
 resync after the unit's idle, as the sequencer allows it. The numbers start

@@ -1742,6 +1742,89 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // Step the counter (1), the writer (2), both (3) or neither (0) at the next edge
+  task automatic step_lag(input int pick);
+    fast_count = pick == 1 || pick == 3;
+    wr_hold_en = !(pick == 2 || pick == 3);
+    @(negedge ak_clk);
+    fast_count = 0;
+    wr_hold_en = 1;
+  endtask
+
+  // Step the counter and the writer around an edge of a counter range, in any order from cycle
+  // to cycle, so that the lag wraps up and down in consecutive cycles. The last two steps cross
+  // the edge up and straight down again, then the writer alone brings the lag down by 2,200, so
+  // the levels are also checked well below the edge after a wrap that was undone at once. Both
+  // levels are checked in every cycle by the checker and by the busy watch.
+  task automatic jitter_around(input int edge_lag, input int cycles);
+    int ups = 0;
+    int downs = 0;
+    fast_count = 1;
+    while (cn_total - wr_total < edge_lag - 3) @(negedge ak_clk);
+    fast_count = 0;
+    count_stop = 1;
+    @(negedge ak_clk);
+    for (int i = 0; i < cycles; i++) begin
+      automatic int lag = cn_total - wr_total;
+      automatic int pick = sequence_random.draw(4);
+      if (lag <= edge_lag - 4) pick = 1;
+      if (lag >= edge_lag + 3) pick = 2;
+      step_lag(pick);
+      if (lag == edge_lag - 1 && cn_total - wr_total == edge_lag) ups++;
+      if (lag == edge_lag && cn_total - wr_total == edge_lag - 1) downs++;
+    end
+    while (cn_total - wr_total != edge_lag - 1) step_lag(cn_total - wr_total < edge_lag ? 1 : 2);
+    step_lag(1);
+    step_lag(2);
+    fast_count = 0;
+    wr_hold_en = 1;
+    @(negedge ak_clk);
+    $display("[tb] lag around %0d for %0d cycles: %0d steps up and %0d down across it, the last two in a row",
+             edge_lag, cycles, ups, downs);
+    if (ups < 20 || downs < 20) fail($sformatf("only %0d steps up and %0d down across a lag of %0d", ups, downs,
+                                               edge_lag));
+    wr_hold_en = 0;
+    while (cn_total - wr_total > edge_lag - 2200) @(negedge ak_clk);
+    wr_hold_en = 1;
+    repeat (4) @(negedge ak_clk);
+    $display("[tb] writer brought the lag down to %0d", cn_total - wr_total);
+  endtask
+
+  task automatic test_lag_jitter();
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    close_gate = 1;
+    max_records = 0;
+    while (wr_cn != cn) @(negedge ak_clk);
+    wr_hold = cn_total;
+    wr_hold_en = 1;
+    lag_follow = 1;
+    close_hold = wr_hold;
+    zdone_hold = wr_hold;
+    lag_watch = 1;
+    fork
+      watch_busy();
+    join_none
+    $display("[tb] writer held at crossing %0d", wr_hold);
+    jitter_around(4096, 2000);
+    jitter_around(2 * 4096, 2000);
+    jitter_around(3 * 4096, 2000);
+
+    // Let the writer down through the same edges one step at a time, the counter stopped
+    $display("[tb] lag %0d, writer released with the counter stopped", cn_total - wr_total);
+    wr_hold_en = 0;
+    while (wr_total != cn_total) @(negedge ak_clk);
+    repeat (4) @(negedge ak_clk);
+    if (l1_busy) fail("busy after the writer caught up");
+    lag_watch = 0;
+    count_stop = 0;
+    close_hold = 1 << 30;
+    zdone_hold = 1 << 30;
+    cmd_q.push_back(id_of(cn_total - cfg_latency - 5));
+    drain(40000);
+    wait_crossing(cn_total + cfg_latency + 10);
+  endtask
+
   task automatic test_reset();
     wait_crossing(cn_total + 10);
     $display("[tb] reset in the middle of an event");
@@ -1988,6 +2071,7 @@ module tb_l1;
       "lag_long": test_lag_long();
       "age_long": test_age_long();
       "lag_resync": test_lag_resync();
+      "lag_jitter": test_lag_jitter();
       "lost": test_lost();
       "lost_drop": test_lost_drop();
       "restart_count": test_restart_count();
