@@ -153,8 +153,8 @@ port register costs a read no cycle. A read on a free bank is therefore
 answered three cycles after its request, and its credit is back in use three
 cycles after it was spent, so four credits keep one read per cycle going on
 one port (``front_mon_mask`` sends 64 reads from one port in 64 cycles). A
-clusterizer then takes one item per cycle while its reads wait at most two
-cycles for their banks.
+clusterizer then takes one item per cycle while its reads wait at most one
+cycle for their banks.
 
 A table write flushes the clusterizer tags in the cycle after its RAM write,
 which is the cycle of its ack. A read sent after that cycle reaches its bank

@@ -240,8 +240,8 @@ that cover the case, and says where a covering test still fails.
    * - R41
      - A restart with the merger's count of waiting ticks full wraps the count to zero, so tick 0 is never sent and the writer closes the new run's crossings as resync crossings.
      - medium
-     - The count is 16 bits, as wide as the lag count, and a full count at a restart drops the newest old tick rather than tick 0.
-     - By reading only. ``mrg_long_hold`` holds 4,200 ticks, and no test restarts at a full count.
+     - The count is 48 bits, as wide as the lag count, and does not fill within the block's range (interface reference, Writer lag), so tick 0 follows every old tick.
+     - ``mrg_long_stall`` holds 65,600 ticks and ``top_lag_stall_long`` a lag of 65,600 crossings. No test restarts behind a full count, which lies outside the range.
    * - R42
      - A list retires at an uncorrectable pop return and its pages are held one cycle before the free and retired counts, so a splice or a rebuild in the next cycle hides them from ``STORE_USED``, and ``STORE_PEAK`` reads up to a chain's pages low.
      - medium

@@ -1201,10 +1201,10 @@ Writer lag
 The writer lag is the current crossing minus the crossing of the newest tick
 that the writer has taken. It grows by one at a strobe and shrinks by one at
 every tick that the writer takes, and it is counted in 48 bits. A resync
-starts the count again from the two crossing numbers. While the stream flows the lag stays at 0 or 1. It grows while
-the writer holds the stream, for example when a stalled zone output keeps it
-from passing descriptors to the zone reader, and nothing in the block limits
-how far it can grow. The trigger unit acts at two levels of it:
+starts the count again from the two crossing numbers. While the stream flows
+the lag stays at 0 or 1. It grows while the writer holds the stream, for
+example when a stalled zone output keeps it from passing descriptors to the
+zone reader, and nothing in the block limits how far it can grow. The trigger unit acts at two levels of it:
 
 ============ ========= =================================================
 Level        Lag       Effect
