@@ -359,7 +359,7 @@ module ak_wr_free_formal #(
     // Sweep: no list, buffer or pop, and the words passed hold the initial links
     if (sweep) begin
       if (u_free.sweep_q && u_free.live_q != '0) err_inv_sweep = 1'b1;
-      if (u_free.free_total_q != USED_W'(PAGES) || ak_retired != '0) err_inv_sweep = 1'b1;
+      if (ak_used != '0 || ak_retired != '0) err_inv_sweep = 1'b1;
       if (u_free.popping_q != '0 || u_free.buf_valid_q != '0) err_inv_sweep = 1'b1;
       if ((u_free.req_q & ~u_free.we_q) != '0 || u_free.pick_valid_q) err_inv_sweep = 1'b1;
       for (int b = 0; b < BANKS; b++) begin

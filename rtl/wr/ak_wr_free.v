@@ -73,7 +73,6 @@ module ak_wr_free (
   localparam integer IDX_LAST_I = PAGES_PER_BANK - 1;
   localparam [IDX_W-1:0] IDX_LAST = IDX_LAST_I[IDX_W-1:0];
   localparam [IDX_W-1:0] IDX_STEP = LISTS_USED[IDX_W-1:0];
-  localparam [USED_W-1:0] ALL_PAGES = PAGES[USED_W-1:0];
   localparam [USED_W-1:0] PAGES_OF_LIST = LIST_PAGES[USED_W-1:0];
   localparam integer BANK_LAST_I = AK_BANKS - 1;
   localparam [AK_BANK_W-1:0] BANK_LAST = BANK_LAST_I[AK_BANK_W-1:0];
@@ -160,7 +159,7 @@ module ak_wr_free (
   reg [PAGE_W-1:0] pick_page_q;
 
   // Counts
-  reg [USED_W-1:0] free_total_q;
+  reg [USED_W-1:0] used_q;
   reg [USED_W-1:0] peak_q;
   reg [USED_W-1:0] retired_q;
 
@@ -194,8 +193,9 @@ module ak_wr_free (
   assign ak_ready = !sweep_q && !rebuild_pend_q;
   assign ak_idle = !(|popping_q) && !(|req_q) && !sweep_q && !rebuild_pend_q;
 
-  // Report the peak with the current count included, so it never reads below the count
-  assign ak_peak = (ak_used > peak_q) ? ak_used : peak_q;
+  assign ak_used = used_q;
+  assign ak_peak = peak_q;
+  assign ak_retired = retired_q;
 
   // Pops that go ahead of the record writes of their bank
   assign ak_pop_first = req_q & ~we_q & {AK_BANKS{buf_low_q}};
@@ -392,48 +392,77 @@ module ak_wr_free (
 
   // Count each list's pages, merging a splice and a pop return of one cycle
   // Every sum comes from the registered count and the chain, and the return, which arrives late
-  // from the store, only selects among them.
+  // from the store, only selects among them. The return must stay the outer select, because
+  // synthesis moves a select of two sums that share an operand ahead of their adder.
   reg [LISTS-1:0] list_splice;
   reg [USED_W-1:0] list_count_less[0:LISTS-1];
   reg [USED_W-1:0] list_grown_kept[0:LISTS-1];
   reg [USED_W-1:0] list_grown_less[0:LISTS-1];
   reg [USED_W-1:0] list_count_next[0:LISTS-1];
-  reg [USED_W-1:0] list_retire_pages[0:LISTS-1];
   always @(*) begin
     for (j = 0; j < LISTS; j = j + 1) begin
       list_splice[j] = splice_fire && splice_list == j[LIST_W-1:0];
       list_count_less[j] = count_q[j] - 1'b1;
       list_grown_kept[j] = count_q[j] + chain_pages;
       list_grown_less[j] = list_count_less[j] + chain_pages;
-      if (list_splice[j])
-        list_count_next[j] = list_ret[j] ? list_grown_less[j] : list_grown_kept[j];
-      else list_count_next[j] = list_ret[j] ? list_count_less[j] : count_q[j];
-
-      // Pages that a retiring list keeps, less the page that its return moves into the buffer
-      // A chain spliced onto a list that retires in the same cycle is retired with the list.
-      if (!list_retire[j]) list_retire_pages[j] = {USED_W{1'b0}};
-      else if (list_splice[j]) list_retire_pages[j] = list_grown_less[j];
-      else list_retire_pages[j] = list_count_less[j];
+      if (list_ret[j])
+        list_count_next[j] = list_splice[j] ? list_grown_less[j] : list_count_less[j];
+      else list_count_next[j] = list_splice[j] ? list_grown_kept[j] : count_q[j];
     end
   end
 
-  // Count free and retired pages
-  // The pages of a retiring list are held one cycle before they enter the counts, so that the late
-  // return meets no adder, and the outputs add the held pages back from registers. A chain spliced
-  // onto a list that retires in the same cycle is free in the counts for that cycle and held with
-  // the list's pages.
-  reg [USED_W-1:0] retire_pages_q[0:LISTS-1];
-  wire [USED_W-1:0] retire_sum = (retire_pages_q[0] + retire_pages_q[1]) +
-      (retire_pages_q[2] + retire_pages_q[3]);
+  // Count pages in use and retired pages for each set of lists that may retire in this cycle
+  // The pop returns arrive late from the store, so both counts and the peak are formed for all
+  // sixteen sets from registers and the chain, and the returns only select one set. A retiring
+  // list keeps its count less the page that its return moves into the buffer, and a chain spliced
+  // onto it in the same cycle is retired with it.
+  localparam integer SETS = 1 << LISTS;
   wire rebuild_start = rebuild_pend_q && !(|popping_q) && !(|req_q) && !sweep_q;
-  wire [USED_W-1:0] free_base = free_total_q - {{(USED_W - 1) {1'b0}}, take_fire} - retire_sum;
-  wire [USED_W-1:0] retired_base = retired_q + retire_sum;
-  assign ak_used = ALL_PAGES - free_total_q + retire_sum;
-  assign ak_retired = retired_base;
-  wire [USED_W-1:0] free_next = rebuild_start ? ALL_PAGES :
-      free_base + (splice_fire ? chain_pages : {USED_W{1'b0}});
-  wire [USED_W-1:0] retired_next = rebuild_start ? {USED_W{1'b0}} :
-      retired_base + (retire_fire ? chain_pages : {USED_W{1'b0}});
+  wire [USED_W-1:0] used_base = rebuild_start ? {USED_W{1'b0}} :
+      used_q + {{(USED_W - 1) {1'b0}}, take_fire};
+  wire [USED_W-1:0] retired_base = rebuild_start ? {USED_W{1'b0}} : retired_q;
+
+  // Add the pages kept by lists 0 and 1 to the bases, and those kept by lists 2 and 3 apart
+  wire [USED_W-1:0] used_low[0:3];
+  wire [USED_W-1:0] retired_low[0:3];
+  wire [USED_W-1:0] kept_high[0:3];
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_pair
+      localparam [1:0] PAIR = g;
+      wire [USED_W-1:0] kept_low = (PAIR[0] ? list_count_less[0] : {USED_W{1'b0}}) +
+          (PAIR[1] ? list_count_less[1] : {USED_W{1'b0}});
+      assign used_low[g] = used_base + kept_low;
+      assign retired_low[g] = retired_base + kept_low;
+      assign kept_high[g] = (PAIR[0] ? list_count_less[2] : {USED_W{1'b0}}) +
+          (PAIR[1] ? list_count_less[3] : {USED_W{1'b0}});
+    end
+  endgenerate
+
+  // Form the counts of each set and compare the new count with the peak
+  // The count is compared both with and without the spliced chain taken off, so that the splice
+  // only selects the result.
+  wire [SETS*USED_W-1:0] set_used;
+  wire [SETS*USED_W-1:0] set_retired;
+  wire [SETS-1:0] set_peak;
+  generate
+    for (g = 0; g < SETS; g = g + 1) begin : g_set
+      localparam [LISTS-1:0] SET = g;
+      wire [USED_W-1:0] used_kept = used_low[SET[1:0]] + kept_high[SET[3:2]];
+      wire [USED_W-1:0] retired_kept = retired_low[SET[1:0]] + kept_high[SET[3:2]];
+      wire chain_kept = SET[splice_list];
+      wire [USED_W-1:0] used_less = used_kept - chain_pages;
+      wire chain_free = splice_fire && !chain_kept;
+      assign set_used[g*USED_W+:USED_W] = chain_free ? used_less : used_kept;
+      assign set_retired[g*USED_W+:USED_W] = (retire_fire || (splice_fire && chain_kept)) ?
+          retired_kept + chain_pages : retired_kept;
+      assign set_peak[g] = ak_peak_reset || (chain_free ? used_less > peak_q : used_kept > peak_q);
+    end
+  endgenerate
+
+  // Select the set that retires
+  wire [USED_W-1:0] used_next = set_used[list_retire*USED_W+:USED_W];
+  wire [USED_W-1:0] retired_next = set_retired[list_retire*USED_W+:USED_W];
+  wire [USED_W-1:0] peak_next = set_peak[list_retire] ? used_next : peak_q;
 
   // Offer one pending entry, retired chains after the lists
   reg log_sel_chain;
@@ -552,8 +581,7 @@ module ak_wr_free (
       rebuild_pend_q <= 1'b0;
       rebuild_seen_q <= 1'b0;
       sweep_done_q <= {AK_BANKS{1'b0}};
-      free_total_q <= ALL_PAGES;
-      for (j = 0; j < LISTS; j = j + 1) retire_pages_q[j] <= {USED_W{1'b0}};
+      used_q <= {USED_W{1'b0}};
       peak_q <= {USED_W{1'b0}};
       retired_q <= {USED_W{1'b0}};
       ak_rebuild_done <= 1'b0;
@@ -704,16 +732,12 @@ module ak_wr_free (
       end
 
       buf_low_q <= buf_count < FREE_LOW;
-      free_total_q <= free_next;
+      used_q <= used_next;
+      peak_q <= peak_next;
       retired_q <= retired_next;
-      for (j = 0; j < LISTS; j = j + 1) retire_pages_q[j] <= list_retire_pages[j];
       ak_ecc_corr <= list_ret & list_ret_corr;
       ak_ecc_unc <= list_ret & list_ret_unc;
       ak_irq_retired <= retire_fire || (|list_retire);
-
-      // Track the peak of pages in use from the registered count
-      if (ak_peak_reset) peak_q <= {USED_W{1'b0}};
-      else if (ak_used > peak_q) peak_q <= ak_used;
     end
   end
 
