@@ -405,18 +405,18 @@ choice reads registered state only: the page buffer, a flag per record queue
 that at least two entries are free (``ak_room`` of ``ak_wr_queue``) and the
 banks that the readers held in the previous cycle (``busy_q``). Two choices
 are made in every cycle, one as if the current pick were taken and one as if
-it were not, and the take selects between them. The writer's peak of pages in
-use is a register that follows the registered count, and the port reports the
-larger of the two, so it never reads below the count.
+it were not, and the take selects between them.
 
-A pop that returns an uncorrectable link retires its list. The pages that the
-list keeps are held per list for one cycle before they enter the free and
-retired counts, because the return comes from the store late in the cycle and
-must not meet the adders of the counts. ``ak_store_used`` and
-``ak_store_retired`` add the held pages back from those registers, so they
-count the list from the cycle after the return, and the peak sees them there.
-A chain spliced onto that list in the cycle of the return is held with the
-list's pages.
+A pop that returns an uncorrectable link retires its list. The list keeps its
+count less the page that the return moves into the buffer, and a chain spliced
+onto that list in the cycle of the return is retired with it.
+``ak_store_used``, ``ak_store_retired`` and ``ak_store_peak`` are registers,
+and they count the list from the cycle after the return. Because the return
+comes from the store late in the cycle, the next values of both counts and of
+the peak are formed for each of the sixteen sets of lists that may retire, from
+registers and the chain, and the return only selects one set. The peak register
+takes the new count whenever the count rises above it, so it never reads below
+the count.
 
 The trigger unit reads the writer lag from ``ak_cn`` and ``ak_wr_cn``, which
 arrive late in the cycle, and the expiry engine reads its age from ``ak_cn``.
