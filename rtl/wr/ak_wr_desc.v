@@ -145,6 +145,8 @@ module ak_wr_desc (
   reg rebuild_seen_q;
 
   // Scrubber
+  reg scrub_enable_q;
+  reg [15:0] scrub_interval_q;
   reg [15:0] scrub_count_q;
   reg [SCRUB_WAIT_W-1:0] scrub_wait_q;
   reg [CID_W-1:0] scrub_addr_q;
@@ -187,7 +189,10 @@ module ak_wr_desc (
   wire close_wr = ak_close_valid && ak_close_write;
   wire [PICKS-1:0] turn_req = {exp_q, late_q, apb_req, l1_req};
   wire turn_wait = |turn_req;
-  wire scrub_due = ak_cfg_scrub_enable && !sweep_q && scrub_count_q >= ak_cfg_scrub_interval;
+  // Compare the count with registered copies of the scrub settings
+  // The settings arrive late from the control unit and the compare feeds the close room, so a
+  // SCRUB write applies here one cycle after it reaches the port.
+  wire scrub_due = scrub_enable_q && !sweep_q && scrub_count_q >= scrub_interval_q;
   wire scrub_urgent = scrub_due && scrub_wait_q >= SCRUB_URGENT;
   wire read_wait = turn_wait || scrub_due;
 
@@ -353,6 +358,8 @@ module ak_wr_desc (
       sweep_q <= 1'b1;
       sweep_idx_q <= {CID_W{1'b0}};
       rebuild_seen_q <= 1'b0;
+      scrub_enable_q <= 1'b0;
+      scrub_interval_q <= AK_DEFAULT_SCRUB_INTERVAL;
       scrub_count_q <= 16'd0;
       scrub_wait_q <= {SCRUB_WAIT_W{1'b0}};
       scrub_addr_q <= {CID_W{1'b0}};
@@ -396,6 +403,8 @@ module ak_wr_desc (
       end
 
       // Count the scrub interval and the wait of a due scrub read
+      scrub_enable_q <= ak_cfg_scrub_enable;
+      scrub_interval_q <= ak_cfg_scrub_interval;
       if (grant_scrub) begin
         scrub_count_q <= 16'd1;
         scrub_addr_q  <= scrub_addr_q + 1'b1;
