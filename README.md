@@ -109,7 +109,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Clusterizers and mask at the target load, 20,000 crossings | no frame FIFO overflow, frame end out at most 28 cycles after its frame is committed (period 12 and 8) | no cluster dropped | `make test-front_clu_load`, `make test-front_clu_load_p8` |
 | Target load, 20,000 crossings | 203,175 records on the zones, no mismatch, no healthy crossing flagged, no hit-map drop, idle hit-map buffer within the model's bits | no cluster dropped | `make test-e2e_load` |
 | End-marker latency at the target load | worst 145 cycles | 172 cycles ((W+1)P+64, W=8, P=12) | `make test-e2e_load` |
-| Descriptor table scrub pass at period 8 | 11 passes, longest 17,035 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
+| Descriptor table scrub pass at period 8 | 10 passes, longest 17,033 cycles, longest table wait 4 cycles | 35,840 cycles (1024 (16 + 19)), wait at most 12 | `make test-e2e_p8` |
 | Descriptor table close hold | worst 7 cycles in a row with late flags of two crossings in every cycle (28 before the bound); exhaustive search: close hold 7, read wait 12, scrub grant 19 | `AK_DT_CLOSE_HOLD_MAX` 7, `AK_DT_WAIT_MAX` 12, `AK_DT_SCRUB_GRANT_MAX` 19 | `make test-wr_desc_close_starve`, `make wr-desc-port-bound` |
 | Accepts without an entry | 1,155 accepts into a stalled readout: 32 take an entry, 1,023 are answered by overflow events, 100 get no event, and `ACCEPTS_LOST` reads 100; `ACCEPTS` equals `EVENTS` plus `ACCEPTS_LOST` after the drain | each accept without an event counted and logged | `make test-top_accepts_lost` |
 | Several starved store requests in one bank | `top_starve_banks` (`STARVE_LIMIT` 1, 830 crossings at period 64): two starved requests in one bank reached 711 times and three 66 times, 276 events (207 while several were starved) each within its readout bound (smallest margin 95 cycles for an event with records), 521 expired chains in a free list at most 12 cycles after the due edge against 56, 27 handed-over chains at most 2 cycles after the trailer against 9, no mismatch with the model. `top_starve_default` (`STARVE_LIMIT` 16): two starved requests 7 times, 470 events, expired chains at most 22 cycles against 116 | the bounds of the interface reference (Expiry), `98 + (STARVE_LIMIT + 3) * N` for the readout | `make test-top_starve_banks`, `make test-top_starve_default` |
@@ -117,7 +117,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Stimulus across builds | `top_mixed` at seed 44: stimulus logs of the shared coverage build and of the build with every checker bound identical, line by line. Every unit testbench but the store harness's draws from per-source generators, and their tests gave equal run logs in the plain and the coverage build (every test of ten testbenches, at least one test of each other) | identical | `make test-top_stim_match`, `make COVERAGE=0 test-<name>` against `make test-<name>` |
 | Resync at every strobe period | `RESYNC_WAIT_MARK` 1,056 to 1,064 cycles after the `CTRL.RESYNC` write at periods 8, 9, 10, 11, 12 and 64 with light traffic, every crossing ticked before the restart with its end marker on all eight zone outputs, at most 28 cycles after its tick, no mismatch with the model | 40,000 cycles (`AK_RESYNC_MAX`), an end marker for every crossing | `make test-top_resync_periods_p8` (and `_p9` to `_p64`), `make test-top_resync_markers` |
 | Writer catch-up past a counter range | `top_lag_wrap` (period 8, zone outputs stalled for 4,200 strobes): worst gap between end markers 7 cycles less records against 88, lag back at 0 or 1 21,807 cycles after the strobe stopped, every accept after the resume answered by a full event | the lag back at 0 or 1, gaps within `56 + 2 * STARVE_LIMIT` | `make test-top_lag_wrap` |
-| Writer catch-up with the strobe running | `top_lag_wrap_running` (period 8, zone outputs stalled for 4,200 strobes, strobe never stopped): lag back at 0 or 1 22,175 strobes (177,403 cycles) after the release, worst gap between end markers 10 cycles against 88, worst end marker after the return 61 cycles against 136, one end marker per crossing on every zone, 115 accepts answered in order, 129 s of processor time | the lag back at 0 or 1 | `make test-top_lag_wrap_running` |
+| Writer catch-up with the strobe running | `top_lag_wrap_running` (period 8, zone outputs stalled for 4,200 strobes, strobe never stopped): lag back at 0 or 1 22,175 strobes (177,403 cycles) after the release, worst gap between end markers 10 cycles against 88, worst end marker after the return 61 cycles against 136, one end marker per crossing on every zone, 115 accepts answered in order, 55 s of processor time in the run of commit c69424a | the lag back at 0 or 1 | `make test-top_lag_wrap_running` |
 | Writer catch-up past a 16-bit lag | `top_lag_stall_long` (one link, empty frames, zone outputs stalled for 65,664 strobes at period 8, then period 64): 74,744 crossings with their end markers on all eight zones in order, worst gap 7 cycles against 88, lag back at 0 or 1 7,938 strobes after the release, worst end marker after the return 110 cycles against 136, 235 s of processor time | the lag back at 0 or 1, gaps within `56 + 2 * STARVE_LIMIT` | `make test-top_lag_stall_long` |
 | `WINDOW` lowered in traffic | eight writes lowering W from 8 to 1, 2 or 3 with 93 crossings open: 38 flagged incomplete, no record missing from a crossing closed without the flag, no mismatch with the model | no crossing unflagged with records missing | `make test-top_window_lower`, `make test-top_window_lower_sva` |
 | Peak store occupancy at the target load | STORE_PEAK 2,981 pages (testbench count 2,991, model 2,988 to 3,004) | printed | `make test-e2e_load` |
@@ -134,12 +134,12 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 1,764 s wall for `make check` in a local `.ci/run` of commit a5a63a2 (this tree's RTL and tests) with `JOBS=3` on 8 cores beside one layout, with a cold compiler cache, ending 376 passed, 0 failed, and 6,928 s of processor time added up over every step (static checks 69 s, tests 4,272 s, coverage 5 s, proofs 1,010 s, mutants 1,569 s). An earlier run at commit a1cf74c was stopped in its builds when the retired-count repair went in | 7,200 s of processor time | `.ci/run` |
+| CI time | 1,360 s wall for `make check` in a local `.ci/run` of commit c69424a (this tree's RTL and tests) with `JOBS=3` on 8 cores beside one layout, with a cold compiler cache, ending 385 passed, 0 failed, and 5,195 s of processor time added up over every step (static checks 48 s, tests 3,331 s, coverage 3 s, proofs 620 s, mutants 1,189 s) | 7,200 s of processor time | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
-`top_xlt_readback` come from the local `.ci/run` of commit a5a63a2, which has
-this tree's RTL, and equal those of the earlier trees' runs of commits a27e28b
-and fcb27e8.
+`top_xlt_readback` come from the local `.ci/run` of commit c69424a, which has
+this tree's RTL, and equal those of the earlier trees' runs of commits a5a63a2,
+a27e28b and fcb27e8, except the scrub passes of `e2e_p8`.
 The unit figures come from the branch that changed the unit, and the layout and
 synthesis figures name their stamp.
 
@@ -150,13 +150,13 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | Unit | Size | Stamp | Commit | Cells | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | Latency WC / BC | Nets routed | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `ak_com` | full | 80ad48437d3d1e4a | d60afc1 | 7,054 | +415.3 / +759.4 | +95.4 / +16.3 | +1,747.5 / +1,853.1 | +98.1 / +20.9 | 133.2 / 64.1 | 7,081 of 7,081 | 0 | pass |
-| `ak_link` | full | 81c80a01a257c99a | 43584ca | 13,422 | +35.4 / +258.5 | +60.0 / +15.1 | +1,350.1 / +1,658.9 | +97.1 / +17.4 | 191.7 / 102.5 | 13,340 of 13,340 | 0 | pass |
+| `ak_link` | full | d6f47ad89b1ea19a | f952b7b | 13,422 | +35.4 / +258.5 | +60.0 / +15.1 | +1,350.1 / +1,658.9 | +97.1 / +17.4 | 191.7 / 102.5 | 13,340 of 13,340 | 0 | pass |
 | `ak_zrd` | `FIFO_DEPTH` 8 | e42bae45f6e2295b | 43584ca | 21,270 | +47.8 / +292.2 | +56.8 / +11.7 | +1,343.3 / +1,643.3 | +93.9 / +22.0 | 191.0 / 100.6 | 21,124 of 21,124 | 0 | pass |
 | `ak_xlt` | full | 6e961b5e591658be | caa6fa8 | 12,692 | +15.5 / +543.3 | +52.3 / +7.5 | +1,420.2 / +1,686.0 | +190.9 / +55.3 | 273.8 / 151.9 | 12,917 of 12,917 | 0 | pass |
-| `ak_l1` | `QUEUE_DEPTH` 16 | 0c0b601a4a578ceb | 102301e | 34,628 | +24.3 / +398.4 | +43.0 / +17.1 | +1,104.3 / +1,550.0 | +119.4 / +26.0 | 221.4 / 125.2 | 34,529 of 34,529 | 0 | pass on the stamp before the lag-level change; this tree's stamp de6c86541820aac2 is not laid out |
+| `ak_l1` | `QUEUE_DEPTH` 16 | 684630321e47b800 | ab25b63 | 35,441 | +42.7 / +390.7 | +41.6 / +15.0 | +1,138.5 / +1,558.2 | +111.7 / +32.6 | 205.6 / 115.8 | 35,347 of 35,347 | 0 | pass |
 | `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | 121ed693ebae2828 | fb86f3a | 36,359 | +76.1 / +280.2 | +48.7 / +9.2 | +1,082.0 / +1,511.4 | +99.1 / +22.5 | 223.0 / 125.6 | 36,577 of 36,577 | 0 | pass |
-| `ak_sto` | full | 3cb9b93af19d2c51 | 85a764a | | +17.5 WC after global routing | +20.1 after global routing | | | | not routed | | not routed |
-| `ak_mrg` | `QUEUE_DEPTH` 1 | ec6256338faa2a7a | 2fdc230 | | +0.18 WC after global routing (`ak_cfg_window[2]` to `u_out.skid_data_q[4]`) | +20.1 after global routing | | | | not routed | | not routed |
+| `ak_sto` | full | 3cb9b93af19d2c51 | 41088c8 | 18,696 | +24.4 / +359.5 | +57.0 / +4.7 | +1,209.6 / +1,576.5 | +96.1 / +12.2 | 392.6 / 238.7 | 20,323 of 20,323 | 0 | pass |
+| `ak_mrg` | `QUEUE_DEPTH` 1 | 61425cd5eab1ae1e | 8c662a7 | 31,977 | +141.1 / +632.6 | +72.4 / +13.4 | +1,245.0 / +1,624.1 | +79.2 / +13.4 | 203.8 / 113.2 | 32,660 of 32,660 | 0 | pass |
 | `ak_mon` | `HMAP_CHIPS` 8 | af449974e520f22c | 102301e | | -10.2 WC after global routing (137 endpoints, `ak_mask_addr[89]` to a mask queue of `u_mask`) | +20.3 after global routing | | | | not routed | | miss |
 | `ak_wr` | `ENTRY_W` 3 | ebc21efabe1d390b | 102301e | | -54.4 WC after global routing (21 endpoints, `ak_cfg_scrub_interval[0]` through the scrub compare, the grant select and the SECDED encoder to the descriptor table macro's `wd_in[32]`) | +20.0 after global routing | | | | not routed | | miss; this tree's stamp differs (the retired-count change after it) |
 
@@ -178,7 +178,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. Every unit testbench but the store harness's now draws from per-source generators (test plan, Random stimulus). The harness testbench was converted too, but its new stimulus no longer filled the writer's late set, so the harness build's `c_late_full` went unhit and the local CI run failed its coverage check. The conversion was taken back, and the seven harness tests, run again on the shared `$urandom` stream, pass, with `harness_stall` filling the late set 37 times. `wr_late_full` fills the late set of the writer's own testbench on purpose. and the two checkers that make a free choice (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) draw from a checker LFSR seeded from the test seed and restarted at reset. The top-level limit cases still drew from `$urandom` through the package's free `draw` and now use the test's generator. The package keeps its free `draw`, `chance`, `uniform` and `poisson`, which no file calls. The new stimulus changed `harness_full`'s figures (store harness guide) and made `lrx_overflow` reach its merged token only by chance, so that test now fills the FIFO until a token is pending. The mutants were run again on the new stimulus (Mutants, below). |
-| CI time | This tree's cold-cache run took 6,928 s of processor time (results table), 4 % under the 7,200 s target, so on 2 cores it needs at least 3,464 s of wall time. The tests added since commit 36da226 (`top_lag_wrap_running` 129 s alone, the resync end-marker checks in every resync test) took most of the rise from 6,237 s, and one more long test would pass the target. On a loaded machine the proofs may still reach their time-out. |
+| CI time | This tree's cold-cache run took 5,195 s of processor time (results table), 28 % under the 7,200 s target, so on 2 cores it needs at least 2,597 s of wall time. The earlier tree's run took 6,928 s. The reference model now finds the zone stalls once per run instead of once per crossing, which took the model run of `top_lag_wrap_running` from 33.8 s to 3.6 s; how much of the rest of the fall comes from that and how much from a less loaded machine was not measured. `top_lag_stall_long` takes about 235 s alone. On a loaded machine the proofs may still reach their time-out. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings), `e2e_recovery_sva` (8,000 crossings), `top_starve_banks_sva` and `top_lag_records_sva`. Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. In `top_starve_default` a handed-over chain was back in a free list 3 to 6 cycles before the trailer of its event was transferred (crossings 61, 82 and 142), which the interface reference (Expiry) allows once the event's last record has been read. The handed-over check enforces the upper bound after the trailer. `top_starve_banks` counts starved requests from the testbench's probes of the store requesters, because the ports do not show the banks, and it does not check the order among starved requests refused in the same cycle. `top_lag_records` compares loosely: the model leaves the crossings around the zone stall undecided, so the test checks that the records seen are a subset of the model's and that every missing one is flagged, and only the first crossings of the catch-up carry records, because a link FIFO cannot hold frames for 1,000 crossings. Its checks add allowances that the reference does not give (2 cycles from strobe to due edge, 2 cycles for the `STORE_USED` read, 4 crossings of descriptors between writer and zone reader). `ak_l1_sva` now numbers accepts from the accept port alone, where it took the expected number from the trigger unit's own stage-2 register, and on a copy of the RTL whose numbering ignored the restart it fired in three tests where the earlier checker stayed silent. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). The wrap flag is dropped from the first cycle of a resync, as the checker's count is (`l1_lag_resync`), and `l1_lag_jitter` wraps the lag up and down in consecutive cycles around three multiples of 4,096. No test wraps the expiry engine's age up and down in consecutive cycles; `l1_age_long` moves it one way only. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
