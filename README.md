@@ -158,7 +158,7 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_sto` | full | 3cb9b93af19d2c51 | 41088c8 | 18,696 | +24.4 / +359.5 | +57.0 / +4.7 | +1,209.6 / +1,576.5 | +96.1 / +12.2 | 392.6 / 238.7 | 20,323 of 20,323 | 0 | pass |
 | `ak_mrg` | `QUEUE_DEPTH` 1 | 61425cd5eab1ae1e | 8c662a7 | 31,977 | +141.1 / +632.6 | +72.4 / +13.4 | +1,245.0 / +1,624.1 | +79.2 / +13.4 | 203.8 / 113.2 | 32,660 of 32,660 | 0 | pass |
 | `ak_mon` | `HMAP_CHIPS` 8 | af449974e520f22c | 102301e | | -10.2 WC after global routing (137 endpoints, `ak_mask_addr[89]` to a mask queue of `u_mask`) | +20.3 after global routing | | | | not routed | | miss |
-| `ak_wr` | `ENTRY_W` 3 | ebc21efabe1d390b | 102301e | | -54.4 WC after global routing (21 endpoints, `ak_cfg_scrub_interval[0]` through the scrub compare, the grant select and the SECDED encoder to the descriptor table macro's `wd_in[32]`) | +20.0 after global routing | | | | not routed | | miss; this tree's stamp differs (the retired-count change after it) |
+| `ak_wr` | `ENTRY_W` 3 | 565d2a9a74b94494 | c69424a | 40,925 | +16.3 / +365.7 | +60.3 / +8.8 | +1,169.6 / +1,541.2 | +133.0 / +33.8 | 345.5 / 192.7 | 40,770 of 40,770 | 0 | pass |
 
 ## Known issues
 
