@@ -128,8 +128,8 @@ Each figure comes from the make target named beside it, run on this tree.
 | Translator table readback at the target load, 2,201 crossings | 1,784 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 128 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
 | Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), the same with resync restarts, numbered from 0 after each (`l1_restart`, 190 s run alone), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved | every property proved | `make formal` |
 | Unit synthesis under the unit budgets, slow corner, before placement, at the layout sizes | worst setup `ak_wr` +174.7 ps (`ak_fl_gnt[0]` to the sweep index, commit 0019ca3, before the registered scrub settings; outputs `ak_store_peak`, `ak_store_used` and `ak_store_retired` +811.9, +864.4 and +913.9 ps, every path into the descriptor table macros +478.4 ps or more at 52847f2), `ak_mon` +451.6 ps (`ak_cfg_scrub_interval[3]` to a mask scrubber's state, 3405620), `ak_l1` +276.3 ps (af330a5), `ak_xlt` +390.4 ps (b49cb75), `ak_mrg` +98.2 ps (`ak_cfg_window` to the output slice, c688ffe), `ak_sto` +319.2 ps (fb1833d); no failing path in any of them. These are hierarchical syntheses whose port paths are optimistic (Known issues, Layout) | every path passes under the unit budgets (unit plan, Layout) | `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...` |
-| Setup slack at 450 MHz, slow corner, before placement (earlier tree, stamp 94c7c868803b85fc) | worst +739.9 ps (`ak_csr`, an APB address bit to the read-data register, 21 levels), under the earlier budgets, not run on this tree | 333 ps (15 % of the period) | `make synth` |
-| Size (earlier tree, stamp 94c7c868803b85fc) | 600,873 cells and 62 macros (30 `fakeram7_2048x39`, 16 `fakeram7_256x256`, 16 `fakeregfile_64x64`), not run on this tree | printed | `make synth` |
+| Setup slack at 450 MHz, slow corner, before placement (stamp 604682c85a567175, commit 38c907c) | worst +556.0 ps (`u_wr`, the writer's count register to the free-list manager's peak register, 35 levels, full size), worst input port path +750.8 ps (`ak_paddr_i[14]` to the APB read data, 24 levels), no failing path in any unit. Recovery is negative in most units (down to -34,367 ps in `u_mon`), because the reset trees are not buffered before placement, and is judged only in the unit layouts | 333 ps (15 % of the period) | `make synth` |
+| Size (stamp 604682c85a567175) | 610,858 cells and 62 macros; largest units `u_clu` 120,159 (sixteen clusterizers), `u_mon.u_hmap` 93,703, `u_csr` 59,655, `u_zrd` 59,526, `u_wr` 58,639 | printed | `make synth` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
