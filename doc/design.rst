@@ -624,9 +624,11 @@ it.
 Hold is repaired to 70 ps above zero by default (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``), because routing moved the hold slack of the macro
 write-data pins of ``ak_xlt`` by more than 60 ps after the repair.
-``syn/pnr_units.sh`` lowers the margin to 20 ps for every unit: ``ak_com``,
-``ak_csr``, ``ak_l1``, ``ak_link``, ``ak_mon``, ``ak_mrg``, ``ak_sto``,
-``ak_wr``, ``ak_xlt`` and ``ak_zrd``. In ``ak_link``, ``ak_mon``, ``ak_wr``,
+``syn/pnr_units.sh`` lowers the margin to 20 ps for ``ak_com``, ``ak_csr``,
+``ak_l1``, ``ak_link``, ``ak_mrg``, ``ak_sto``, ``ak_wr``, ``ak_xlt`` and
+``ak_zrd``, and to 30 ps for ``ak_mon``, whose routed layout at 20 ps left
+-0.8 ps of hold at the fast corner on a mask address input into the mask port
+register. In ``ak_link``, ``ak_mon``, ``ak_wr``,
 ``ak_xlt`` and ``ak_zrd`` the 70 ps margin put between 1,925 and 6,875
 endpoints below it, and in ``ak_sto``, whose bank access registers drive the
 macro pins, the repair left -50.8 ps on a macro address pin after 4,137
@@ -687,7 +689,7 @@ Unit        Parameters                                      Full size Reduced Co
 ``ak_l1``   ``QUEUE_DEPTH 16``                              43,568    31,967  d60afc1
 ``ak_mon``  ``HMAP_CHIPS 8``                                112,649   33,374  3405620
 ``ak_mrg``  ``QUEUE_DEPTH 1``                               45,947    30,274  c688ffe
-``ak_wr``   ``ENTRY_W 3``                                   53,675    34,034  d248f93
+``ak_wr``   ``ENTRY_W 3``                                   53,675    39,556  0019ca3
 ``ak_zrd``  ``FIFO_DEPTH 8``                                67,490    21,071  c0fbaa4
 =========== =============================================== ========= ======= =========
 

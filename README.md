@@ -157,7 +157,7 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | 121ed693ebae2828 | fb86f3a | 36,359 | +76.1 / +280.2 | +48.7 / +9.2 | +1,082.0 / +1,511.4 | +99.1 / +22.5 | 223.0 / 125.6 | 36,577 of 36,577 | 0 | pass |
 | `ak_sto` | full | 3cb9b93af19d2c51 | 41088c8 | 18,696 | +24.4 / +359.5 | +57.0 / +4.7 | +1,209.6 / +1,576.5 | +96.1 / +12.2 | 392.6 / 238.7 | 20,323 of 20,323 | 0 | pass |
 | `ak_mrg` | `QUEUE_DEPTH` 1 | 61425cd5eab1ae1e | 8c662a7 | 31,977 | +141.1 / +632.6 | +72.4 / +13.4 | +1,245.0 / +1,624.1 | +79.2 / +13.4 | 203.8 / 113.2 | 32,660 of 32,660 | 0 | pass |
-| `ak_mon` | `HMAP_CHIPS` 8 | af449974e520f22c | 102301e | | -10.2 WC after global routing (137 endpoints, `ak_mask_addr[89]` to a mask queue of `u_mask`) | +20.3 after global routing | | | | not routed | | miss |
+| `ak_mon` | `HMAP_CHIPS` 8 | 3e88c98d5844e47d | 38c907c | 39,615 | +18.9 / +318.2 | +14.5 / +6.3 | +1,063.0 / +1,508.1 | +149.4 / +41.7 | 438.8 / 250.8 | 40,224 of 40,224 | 0 | pass (hold repaired to 30 ps) |
 | `ak_wr` | `ENTRY_W` 3 | 565d2a9a74b94494 | c69424a | 40,925 | +16.3 / +365.7 | +60.3 / +8.8 | +1,169.6 / +1,541.2 | +133.0 / +33.8 | 345.5 / 192.7 | 40,770 of 40,770 | 0 | pass |
 
 ## Known issues
@@ -172,7 +172,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles, and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), `ak_com`, `ak_link`, `ak_zrd`, `ak_xlt` and `ak_csr` pass on this tree's stamps, and `ak_l1` passes on the stamp before its last change, the lag levels judged from the lag's low bits, which has not been laid out (Unit layouts). `ak_wr` misses by -54.4 ps and `ak_mon` by -10.2 ps at the slow corner after global routing, in their first layouts under these budgets, and were not routed: in `ak_wr` the scrub interval input reaches the descriptor table macro's write data through the scrub compare, the grant select and the SECDED encoder in one cycle, and in `ak_mon` a mask address input reaches the FIFO of a mask queue. `ak_sto` and `ak_mrg` reached global routing with +17.5 ps and +0.18 ps and were not routed, because the machine held one detailed routing of this size (10 to 13 GB) at a time beside the test runs. The misses of the first layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (-30.7 ps on the reader's remaining count from the store grant, then +1.0 ps on the lag wraps from the writer's crossing number after global routing, mended after the passing layout), `ak_xlt` (+0.25 ps after global routing on a macro write-data pin from the table ports), `ak_sto` (-20.8 ps after global routing on macro write data, now registered one cycle after the grant, which first left -50.8 ps of hold on a macro address pin at the 70 ps repair margin and the buffer limit, so the store repairs hold to 20 ps like every other unit) and `ak_mrg` (-12.1 ps after global routing on the head levels from the crossing number). Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (-78 to -93 ps, unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: `ak_wr` and `ak_mon` miss, `ak_sto`, `ak_mrg` and `ak_l1` have no routed layout of this tree, the block has not been synthesized on this tree, and the mask's ECC counts differ from the interface reference (Mask). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the mask's ECC counts differ from the interface reference (Mask), and the netlist has not passed a top-level test (Netlist checks). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block was not synthesized on this tree, because the unit layouts took the machine's memory, so no netlist check ran on it. An earlier tree's block netlist (600,873 cells, stamp 94c7c868803b85fc) passed `netlist_xreset` and `netlist_tmr` in Icarus, and `netlist_model` (Verilator, about 16 GB to verilate) has never passed on a block netlist, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on a full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis figures in the results table come from an earlier tree (stamp 94c7c868803b85fc) and the earlier budgets, so whether every path of this tree keeps 15 % of the period before placement is not known. `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
@@ -186,6 +186,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
 | Untested paths | `top_scrub_drop` now places a single upset on each unwritten slot of a page popped for the writer in the last W + 4 crossings (slot 0 from 8 cycles after the pop), as the store scrubber is about to read it, so that record writes land between scrub reads and their write-backs. At seed 44 it placed 189 upsets, 153 were written back and 21 dropped, and every dropped word holds a record that the model expects. The test fails when no write-back is dropped, and a run of fewer than about 2,500 crossings places none. It tells a dropped write-back from the scrubber's state and port signals, so its detection rests on internal names. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Store access | Each bank applies its granted access to the RAM one cycle after the grant, and reads still return 3 cycles after it. `ak_sto_sva` is bound to the grant-cycle access signals, so no checker watches the registered access, and a write granted just before reset is dropped, which the initialization sweep covers by rewriting every word. A backdoor upset of a word whose write still sits in the access register is overwritten by that write, so the top-level upset log can record an upset that never reached the array (rare, not counted). The writer's free-list manager holds a retiring list's pages for one cycle before its counts and adds them back at `STORE_USED` and `RETIRED`, so both count the list from the cycle after the return (`wr_upset`, `wr_upset_traffic`); a design review found that the first version of this hold let `STORE_PEAK` miss up to a chain's pages, and that was mended. |
+| Writer counts | The free-list manager drives `ak_used`, `ak_retired` and `ak_store_peak` from registers, with both counts and the peak compare formed ahead for all 16 sets of lists that may retire in a cycle, so the late pop return only selects. A side-by-side random bench of the old and the new manager (57 runs, 12.6 M cycles, not committed) found no difference in any output, and a SymbiYosys comparison at 8 pages ran to step 19 only. This cost about 5,400 cells of the writer, and `ak_store_peak` is read by nothing in `ak_pdc`, whose control unit keeps its own peak. The structure relies on synthesis not moving the select back behind a shared adder, which only the timing report would show, and it assumes exactly four free lists. |
 | Uncorrectable descriptor | A quarantine whose descriptor is uncorrectable now adds nothing to `RETIRED` and is logged with the crossing id, as the interface reference (ECC) states (`l1_ecc`, `wr_quarantine_unknown`, `top_upsets`). Every quarantine also leaves an entry of the trigger unit (cause 16, source 21) beside the writer's, which the reference does not name. The reference does not say which record of a page gives a walk its link: an uncorrectable record in slot 1 did not cut the walk in `top_upsets`, so a chain quarantined with a correctable descriptor is not reached at the top level. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker recovers too, because the parser keeps `e` stale for the rest of the pending state; `front_prs_long_loss` runs it for a link 21 crossings behind that loses 4,090 frames, and no top-level test does. The receiver's frame-too-long log entry is checked in `top_counters`. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
