@@ -516,6 +516,31 @@ Token
    An error or range token (first, last, cause flags, link), sent to the
    writer so that it flags the crossings named.
 
+Long stalls
+-----------
+
+While the writer holds the stream, ticks wait in the merger and the heads of
+the link queues wait with them. The merger compares every completion pointer
+with the crossing of the waiting tick in a count as wide as the tick count, so
+the incomplete mask is exact however long the ticks wait, and a pointer moves
+only at a frame end or range token of its link.
+
+A link head is dropped when its age reaches 1,984 crossings
+(``AK_HEAD_AGE_MAX``), whatever it holds. A dropped cluster is counted in
+``LATE_HITS`` like a late hit, and a dropped frame end, error token or range
+token moves no pointer and sets no cause flag. The link is then incomplete
+for every crossing up to the newest one that it has dropped: a tick that
+closes such a crossing has the link in its mask, and the progress does not
+reach it. A frame end or range token that would move the pointer past that
+crossing waits at the head until the tick that closes the crossing has gone
+out. Because every word behind a head is younger than the head, to within the
+32 crossings that a frame's hits can precede its marker, nothing in a link's
+receiver, parser, clusterizer or queue is ever half the crossing range old,
+and every crossing number after the merger names exactly one crossing.
+
+An error or range token goes out once the tick of its last crossing has gone
+out, so a token does not hold its link while older ticks wait.
+
 ``STATUS.MRG_BUSY`` is set while any enabled link's frame FIFO holds more than
 ``MRG_BUSY_THRESH`` words (default 48).
 
@@ -681,7 +706,9 @@ never closes before tick ``n + 1``, so on-time hits are accepted at ``W = 1``.
 
 A hit for an open crossing is stored. A hit for a crossing that has closed is
 late: it is dropped, counted (``LATE_HITS``), and sets the late flag in the
-crossing's descriptor if the descriptor still names it. A hit for a crossing
+crossing's descriptor if the descriptor still names it. ``LATE_HITS`` also
+counts the clusters that the merger drops at the age limit (see `Long
+stalls`_). A hit for a crossing
 that has not been ticked does not occur, because a cluster never passes the
 tick of its own crossing.
 
