@@ -4,6 +4,7 @@
   localparam int WINDOW_CATCH_UP_FIXED = 56;
   localparam int WINDOW_TRANSPORT = 64;
   localparam int WINDOW_STARVE = 16;
+  localparam int WINDOW_ZONE_SLACK = 64;
 
   int     window_fd = 0;
   longint window_cycles = 0;
@@ -14,6 +15,9 @@
   longint window_last_end = 0;
   longint window_strobes = 0;
   int     window_stall = 4200;
+  int     window_stall_from = 40;
+  int     window_lag = 0;
+  int     window_back = 0;
   int     window_after = 400;
   int     window_tail = 200;
   int     window_drops = 8;
@@ -24,9 +28,13 @@
   bit     window_accepts = 1'b1;
   longint window_released = 0;
 
-  function automatic bit window_case(string name);
+  function automatic bit window_lag_case(string name);
     return name == "top_lag_wrap" || name == "top_lag_wrap_running" || name == "top_lag_stall_long"
-           || name == "top_window_lower" || name == "top_adopt_reject";
+           || name == "top_stall_traffic" || name == "top_stall_traffic_wrap";
+  endfunction
+
+  function automatic bit window_case(string name);
+    return window_lag_case(name) || name == "top_window_lower" || name == "top_adopt_reject";
   endfunction
 
   // Claim the case before any process starts. The main process takes an unknown name as a front-end
@@ -74,20 +82,28 @@
         void'($value$plusargs("tail_period=%d", window_tail_period));
         link_drive[0] = 1'b1;
         link_mean[0] = 0.0;
-        timing.accept_per_million = 0;
-        window_cycles = longint'(window_stall + window_after + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
-                        + longint'(1024 - latency) * (WINDOW_ENGINE_FIXED + 2 * WINDOW_STARVE) + 10000;
-
-        // Wait for the return as long as the reference allows for the catch-up with the strobe stopped. With it
-        // running the reference gives no bound, because a gap between end markers may be longer than the period.
-        if (test != "top_lag_wrap") begin
-          window_tail = 1100;
-          window_return = int'(longint'(window_stall + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
-                               / (window_catch_up_period != 0 ? window_catch_up_period : period));
-          void'($value$plusargs("tail=%d", window_tail));
-          void'($value$plusargs("return=%d", window_return));
-        end
+        if (test != "top_lag_wrap") window_tail = 1100;
         window_accepts = test != "top_lag_stall_long";
+      end
+
+      // Every link sends clusters through the stall. The stall lasts until the lag surely reaches its target,
+      // since up to WINDOW_ZONE_SLACK closed crossings can wait in the zone FIFOs.
+      "top_stall_traffic", "top_stall_traffic_wrap": begin
+        void'($value$plusargs("lag=%d", window_lag));
+        window_stall = window_lag + WINDOW_ZONE_SLACK;
+        window_stall_from = 4;
+        window_catch_up_period = 64;
+        window_tail_period = 12;
+        window_back = 49;
+        window_tail = 300;
+        window_accepts = 1'b0;
+        for (int link = 0; link < 16; link++) begin
+          link_drive[link] = 1'b1;
+          link_context[link] = link[0];
+          link_group[link] = link[1];
+          link_mean[link] = 0.3;
+        end
+        window_note($sformatf("V lag %0d", window_lag));
       end
       "top_window_lower": begin
         void'($value$plusargs("drops=%d", window_drops));
@@ -107,6 +123,23 @@
         timing.accept_per_million = 0;
       end
     endcase
+
+    // Budgets of the lag cases
+    if (window_lag_case(test)) begin
+      timing.accept_per_million = 0;
+      if (window_back == 0) window_back = window + 2;
+      window_cycles = longint'(window_stall + window_after + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
+                      + longint'(1024 - latency) * (WINDOW_ENGINE_FIXED + 2 * WINDOW_STARVE) + 10000;
+
+      // Wait for the return as long as the reference allows for the catch-up with the strobe stopped. With it
+      // running the reference gives no bound, because a gap between end markers may be longer than the period.
+      if (test != "top_lag_wrap") begin
+        window_return = int'(longint'(window_stall + 2) * (WINDOW_CATCH_UP_FIXED + 2 * WINDOW_STARVE)
+                             / (window_catch_up_period != 0 ? window_catch_up_period : period));
+        void'($value$plusargs("tail=%d", window_tail));
+        void'($value$plusargs("return=%d", window_return));
+      end
+    end
     ->configure_links;
     $display("[tb] %s: links set up at cycle %0d", test, now());
   endtask
@@ -120,7 +153,8 @@
   task automatic window_busy(string tag);
     logic [31:0] status;
     read_register(AK_REG_STATUS, status);
-    window_note($sformatf("B %0d %0d %0d %s", now(), busy, status[AK_STATUS_L1_BUSY], tag));
+    window_note($sformatf("B %0d %0d %0d %s %0d %0d", now(), busy, status[AK_STATUS_L1_BUSY], tag,
+                          status[AK_STATUS_MRG_BUSY], status[AK_STATUS_BUSY]));
     $display("[tb] %s: ak_busy_o %0d, STATUS.L1_BUSY %0d (%s)", test, busy, status[AK_STATUS_L1_BUSY], tag);
   endtask
 
@@ -148,7 +182,7 @@
   task automatic window_stall_release();
     int step;
     int every = window_stall > 20000 ? 10000 : 1000;
-    repeat (40) wait_strobe();
+    repeat (window_stall_from) wait_strobe();
 
     // Stall every zone output
     window_zones(8'h00);
@@ -242,10 +276,10 @@
       end
       if (step % 2000 == 0) $display("[tb] %s: %0d crossings after the release, %0d crossings not closed", test,
                                      step, behind);
-    end while (behind > window + 2 && step < window_return && quiet <= window_quiet_limit());
+    end while (behind > window_back && step < window_return && quiet <= window_quiet_limit());
     window_note($sformatf("V return_budget %0d", window_return));
-    stopped = behind > window + 2 && quiet > window_quiet_limit();
-    if (behind <= window + 2) begin
+    stopped = behind > window_back && quiet > window_quiet_limit();
+    if (behind <= window_back) begin
       window_caught($sformatf("%0d crossings after the release", step));
       window_busy("back");
     end else if (stopped) begin
@@ -362,9 +396,9 @@
       wait (timing.running);
       limit += window_cycles;
       case (test)
-        "top_lag_wrap", "top_lag_wrap_running", "top_lag_stall_long": window_lag_wrap();
         "top_window_lower": window_lower();
-        default: window_adopt_reject();
+        "top_adopt_reject": window_adopt_reject();
+        default: window_lag_wrap();
       endcase
       window_done = 1'b1;
       window_note($sformatf("P %0d done", now()));
@@ -372,9 +406,8 @@
     end
   end
 
-  // Run the checks of the case once the logs are closed. The WINDOW and adopt-mode checks read the model's
-  // expectation, so the model runs first for them. The main process runs it later in the same time step, with
-  // the same result.
+  // Run the checks of the case once the logs are closed. The WINDOW, adopt-mode and traffic-stall checks read
+  // the model's expectation, so the model runs first for them, and the main process then takes its output.
   initial begin
     if (window_claimed) begin
       @(collect_links);
@@ -382,10 +415,14 @@
       window_note($sformatf("V starve %0d", WINDOW_STARVE));
       $fclose(window_fd);
       window_fd = 0;
-      if (test == "top_window_lower" || test == "top_adopt_reject")
-        run_python("model for the case", $sformatf(
+      if (test == "top_window_lower" || test == "top_adopt_reject" || test == "top_stall_traffic"
+          || test == "top_stall_traffic_wrap") begin
+        run_python("model", $sformatf(
                    "python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1", folder,
-                   folder, folder), {folder, "/model.log"}, "^\\[model\\] (read|timeline|close|writer)");
+                   folder, folder), {folder, "/model.log"},
+                   "^\\[model\\] (read|timeline|close|writer|trigger|store|events|variant|APB)");
+        model_done = 1'b1;
+      end
       run_python("checks of the case", $sformatf(
                  "python3 dv/e2e/ak_e2e_window_check.py %s --case %s --window %0d --period %0d --latency %0d > %s/window_check.log 2>&1",
                  folder, test, window, period, latency, folder), {folder, "/window_check.log"}, "^\\[window\\]");

@@ -16,6 +16,9 @@ from ak_e2e_trig_check import kind, split_events, starve_limit   # noqa: E402
 from ak_e2e_verdict import Checks, verdict                       # noqa: E402
 
 F_INCOMPLETE = 1 << 5
+F_LINK_LOSS = 0x7
+FLAG_COUNTED = 10
+LINK_CRC, LINK_OVERFLOW, LINK_TOO_LONG = 2, 4, 5
 CATCH_UP_FIXED = 56
 TRANSPORT_MAX = 64
 READOUT_BASE = 96
@@ -199,17 +202,22 @@ def end_sequence(run):
 
 def check_busy(run, args):
     """STATUS.L1_BUSY and ak_busy_o set at the samples where the lag is surely at the busy level, and clear
-    once the catch-up is over."""
-    for cycle, busy, l1_busy, tag in run.notes["B"]:
+    once the catch-up is over. A link FIFO still above its threshold after the catch-up keeps STATUS.BUSY set
+    through STATUS.MRG_BUSY, which the same read shows."""
+    for cycle, busy, l1_busy, tag, *merger in run.notes["B"]:
         cycle = int(cycle)
         lag_lo, lag_hi = lag_bounds(run, cycle - STATUS_FOLLOW, args.window)
-        report(f"ak_busy_o {busy}, STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), lag {lag_lo} to {lag_hi}")
+        report(f"ak_busy_o {busy}, STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), lag {lag_lo} to {lag_hi}"
+               + (f", STATUS.MRG_BUSY {merger[0]}, STATUS.BUSY {merger[1]}" if merger else ""))
         if tag in ("stalled", "lagging"):
             if lag_lo >= LAG_BUSY and (busy != "1" or l1_busy != "1"):
                 run.fail(f"ak_busy_o {busy} and STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}) with a lag of "
                          f"at least {lag_lo}")
-        elif busy != "0" or l1_busy != "0":
-            run.fail(f"ak_busy_o {busy} and STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), after the catch-up")
+            continue
+        held = (merger[1] != "0" and merger[0] != "1") if merger else busy != "0"
+        if l1_busy != "0" or held:
+            run.fail(f"ak_busy_o {busy} and STATUS.L1_BUSY {l1_busy} at cycle {cycle} ({tag}), after the catch-up"
+                     + (f", with STATUS.MRG_BUSY {merger[0]} and STATUS.BUSY {merger[1]}" if merger else ""))
 
 
 def check_accepts(run, args):
@@ -290,10 +298,11 @@ def check_lag_wrap(run, args):
     check_accepts(run, args)
 
 
-def end_bound(run, args, first, last, steady=False):
-    """End markers of crossings first to last on every zone within (W + 1) P + 64 cycles of their strobes and
-    without flags, since the only link is healthy. With steady set, P is the strobe period over each crossing's
-    window, and a crossing whose window holds a change of the period is left out of the bound."""
+def end_bound(run, args, first, last, steady=False, flags=False):
+    """End markers of crossings first to last on every zone within (W + 1) P + 64 cycles of their strobes and,
+    unless flags is set, without flags, since the only link is healthy. With steady set, P is the strobe period
+    over each crossing's window, and a crossing whose window holds a change of the period is left out of the
+    bound."""
     bound = (args.window + 1) * args.period + TRANSPORT_MAX
     bounds = set()
     checked, worst, late, flagged = 0, 0, [], []
@@ -314,7 +323,7 @@ def end_bound(run, args, first, last, steady=False):
             worst = max(worst, group[0] - tick)
             if group[0] - tick > bound:
                 late.append((zone, crossing, group[0] - tick, bound))
-            if (group[1] >> 22) & 0xFFFF:
+            if (group[1] >> 22) & 0xFFFF and not flags:
                 flagged.append((zone, crossing, (group[1] >> 22) & 0xFFFF))
     for zone, crossing, latency, allowed in late[:3]:
         run.fail(f"zone {zone}: end marker of crossing {crossing} "
@@ -340,9 +349,11 @@ def writer_silence(run, release):
                      f"and {owed} crossings ticked and not closed, gap bound {gap_fixed}")
 
 
-def check_running(run, args, least=CROSSING_RANGE + 1, steady=False, accepts=True):
+def check_running(run, args, least=CROSSING_RANGE + 1, steady=False, accepts=True, tail_least=DESC_ENTRIES,
+                  flags=False):
     """Catch-up with the strobe running: the gaps up to the return, the return within the wait, then the normal
-    bound. With steady set, each crossing takes the strobe period over its own window (see end_bound)."""
+    bound over at least tail_least crossings. With steady set, each crossing takes the strobe period over its own
+    window, and with flags set a crossing after the return may carry flags (see end_bound)."""
     release = stall_release(run, least)
     if release is None:
         return
@@ -362,7 +373,7 @@ def check_running(run, args, least=CROSSING_RANGE + 1, steady=False, accepts=Tru
     latency = {}
     for crossing in range(len(run.groups[0])):
         groups = [run.group(zone, crossing) for zone in range(8)]
-        if all(groups) and groups[0][0] > release:
+        if all(groups) and groups[0][0] > release and run.tick(crossing) is not None:
             latency[crossing] = max(group[0] for group in groups) - run.tick(crossing)
 
     # The lag is back at 0 or 1 from the first crossing whose latency is within a strobe period of the lowest
@@ -402,14 +413,13 @@ def check_running(run, args, least=CROSSING_RANGE + 1, steady=False, accepts=Tru
 
     # Gaps of the catch-up, then the normal bound on every crossing from the first that met it to the last
     catch_up_gaps(run, release, back, lambda crossing: 0)
-    checked, worst, bounds = end_bound(run, args, within, last, steady)
+    checked, worst, bounds = end_bound(run, args, within, last, steady, flags)
     report(f"{checked} end markers of crossings {within} to {last} checked against the normal bound, worst {worst} "
            f"cycles, bound {bounds}")
     report(f"after the return: worst end-marker latency {max(latency[c] for c in ended if c > back)} cycles over "
            f"crossings {back + 1} to {last}")
-    if last - back < DESC_ENTRIES:
-        run.fail(f"the run ended {last - back} crossings after the return, fewer than a turn of the "
-                 f"{DESC_ENTRIES} descriptors")
+    if last - back < tail_least:
+        run.fail(f"the run ended {last - back} crossings after the return, fewer than {tail_least}")
     check_busy(run, args)
     end_sequence(run)
     if accepts:
@@ -530,9 +540,156 @@ def check_adopt_reject(run, args):
         run.fail(f"LATE_HITS {late}, the model counts {expected_late} late hits")
 
 
+def link_counters(run):
+    """Per-link counters read at the end of the run, by link and offset."""
+    counts = defaultdict(dict)
+    with open(os.path.join(run.folder, "front.log")) as log:
+        for line in log:
+            fields = line.split()
+            if len(fields) == 5 and fields[0] == "LINK":
+                counts[int(fields[1])][int(fields[2])] = int(fields[3])
+    return counts
+
+
+def stall_contents(run, args):
+    """Records of every crossing against the clusters that the links sent for it, through the model's
+    translation. A record must match a cluster sent for its own crossing. A crossing closed without the
+    incomplete flag must hold every record of every link, except a link whose frame was lost, which takes all
+    of the link's records with it and flags the crossing with the link's error. Every cluster that never
+    appeared must be dropped and counted, or lost with its frame."""
+    sent, origin = defaultdict(list), defaultdict(set)
+    for _, link, crossing, x, y, z, zone, _, cut in run.expected["sent"]:
+        key = (x, y, z, zone, cut)
+        sent[crossing].append((link, key))
+        origin[key].add(crossing)
+    ended = min(len(run.groups[zone]) for zone in range(8))
+    unended = sum(len(records) for crossing, records in sent.items() if crossing >= ended)
+    report(f"{sum(map(len, sent.values()))} clusters sent, {unended} of them for crossings without an end marker")
+
+    # Each crossing on every zone
+    groups, stored, extra_total = {}, 0, 0
+    unflagged_missing, lost_frames, foreign, wrong_id, overlap = [], [], [], [], []
+    flag_counts = Counter()
+    for crossing in range(ended):
+        ends = [run.group(zone, crossing) for zone in range(8)]
+        flags = 0
+        for _, end, _ in ends:
+            flags |= (end >> 22) & 0xFFFF
+        flag_counts.update(bit for bit in range(16) if (ends[0][1] >> 22) >> bit & 1)
+        own, got = Counter(), {}
+        for zone, (_, _, records) in enumerate(ends):
+            got[zone] = Counter(record_key(beat) for beat in records)
+            wanted = Counter(key for _, key in sent[crossing] if zone_members(key, zone))
+            wrong_id += [(zone, crossing, (beat >> 52) & 0x3FF) for beat in records
+                         if (beat >> 52) & 0x3FF != crossing % DESC_ENTRIES]
+            for key, count in (got[zone] - wanted).items():
+                extra_total += count
+                foreign.append((zone, crossing, key, sorted(origin.get(key, ()))))
+            own.update({key: count for key, count in got[zone].items() if key[3] & 7 == zone})
+        for key, count in own.items():
+            if key[3] & 8 and got[(key[3] + 1) & 7][key] < count:
+                overlap.append(((key[3] + 1) & 7, crossing, key))
+        stored += sum(own.values())
+
+        # Each link's records, found on their own zones
+        by_link = defaultdict(Counter)
+        for link, key in sent[crossing]:
+            by_link[link][key] += 1
+        for link in sorted(by_link):
+            present = by_link[link] & own
+            own -= present
+            count, seen = sum(by_link[link].values()), sum(present.values())
+            groups[link, crossing] = (count, seen)
+            if seen == count or flags & F_INCOMPLETE:
+                continue
+            if seen == 0 and flags & F_LINK_LOSS:
+                lost_frames.append((link, crossing))
+            else:
+                unflagged_missing.append((crossing, link, count - seen, count, flags))
+
+    # Records of the crossing, nothing of another crossing
+    for zone, crossing, cid in wrong_id[:3]:
+        run.fail(f"zone {zone}: a record in the group of crossing {crossing} names crossing id {cid}")
+    for zone, crossing, key, others in foreign[:3]:
+        whose = f"a cluster sent for crossing {', '.join(map(str, others[:3]))}" if others else "no cluster sent"
+        run.fail(f"zone {zone} crossing {crossing}: record {key} matches no cluster sent for the crossing, but "
+                 f"{whose}")
+    if len(foreign) > 3:
+        run.fail(f"{len(foreign)} records on the zones in all that match no cluster sent for their crossing, "
+                 f"{sum(1 for *_, others in foreign if others)} of them one sent for another crossing")
+    for zone, crossing, key in overlap[:3]:
+        run.fail(f"zone {zone} crossing {crossing}: overlap copy of record {key} missing")
+
+    # Every record of a link, or the incomplete flag
+    affected = sorted({entry[0] for entry in unflagged_missing})
+    for crossing, link, missing, count, flags in unflagged_missing[:4]:
+        run.fail(f"crossing {crossing} (tick at cycle {run.tick(crossing)}) closed with flags 0x{flags:04x}, "
+                 f"without the incomplete flag, and {missing} of the {count} records of link {link} missing")
+    if affected:
+        run.fail(f"{len(affected)} crossings closed without the incomplete flag with records missing, crossings "
+                 f"{affected[0]} to {affected[-1]}")
+    report(f"{ended} crossings checked on every zone: {stored} records on their own zones, {extra_total} records "
+           f"not sent for their crossing, {len(lost_frames)} link frames missing whole from crossings flagged "
+           f"with a link error")
+
+    # Counters against the clusters that never appeared
+    counters = run.counters
+    late, full = counters.get("0x140"), counters.get("0x144")
+    clusters, closed = counters.get("0x164"), counters.get("0x168")
+    if None in (late, full, clusters, closed):
+        run.fail("the counters of the run are missing from front.log")
+        return
+    total = sum(count for count, _ in groups.values())
+    missing = total - sum(seen for _, seen in groups.values())
+    committed = sum(count - seen for count, seen in groups.values() if seen)
+    links = link_counters(run)
+    could_lose = 0
+    for link in range(16):
+        frames = sum(links.get(link, {}).get(offset, 0) for offset in (LINK_CRC, LINK_OVERFLOW, LINK_TOO_LONG))
+        whole = sorted((count for (owner, _), (count, seen) in groups.items() if owner == link and not seen),
+                       reverse=True)
+        could_lose += sum(whole[:frames])
+    counted = late + full
+    report(f"{total} clusters sent for crossings that ended, {missing} never appeared: LATE_HITS {late}, "
+           f"FULL_DROPS {full}; {committed} missing from frames that reached the block, at most {could_lose} "
+           f"in frames lost to link errors, so the counters must give {max(committed, missing - could_lose)} to "
+           f"{missing}" + (" (exact, no frame can be lost)" if not could_lose else ""))
+    if counted > missing:
+        run.fail(f"LATE_HITS {late} and FULL_DROPS {full} count {counted} dropped clusters, but only {missing} "
+                 f"clusters sent never appeared")
+    if counted < max(committed, missing - could_lose):
+        run.fail(f"LATE_HITS {late} and FULL_DROPS {full} count {counted} dropped clusters, but at least "
+                 f"{max(committed, missing - could_lose)} of the {missing} that never appeared were not lost "
+                 f"with a frame")
+    report(f"CLUSTERS {clusters}, CLOSED {closed}; " + ", ".join(
+        f"FLAG_COUNT[{bit}] {counters.get(f'flag{bit}')}" for bit in range(FLAG_COUNTED)
+        if counters.get(f"flag{bit}") or flag_counts[bit]))
+    if clusters != stored:
+        run.fail(f"CLUSTERS {clusters}, {stored} records on the zones")
+    if closed != ended:
+        run.fail(f"CLOSED {closed}, {ended} crossings ended on every zone")
+    for bit in range(FLAG_COUNTED):
+        if counters.get(f"flag{bit}") != flag_counts[bit]:
+            run.fail(f"FLAG_COUNT[{bit}] {counters.get(f'flag{bit}')}, {flag_counts[bit]} end markers carry "
+                     f"flag {bit}")
+
+
+def check_stall_traffic(run, args):
+    """Zone stall with every link sending clusters: the catch-up and return as in the long stall, with the
+    strobe period changed at the release and at a lag under 50, then the contents of every crossing."""
+    for cycle, value in ((int(fields[0]), fields[2]) for fields in run.notes["P"] if fields[1] == "period"):
+        report(f"strobe period {value} from cycle {cycle}")
+    if run.accepts:
+        run.fail(f"{len(run.accepts)} accepts sent, the case sends none")
+    check_running(run, args, least=run.values.get("lag", CROSSING_RANGE + 1), steady=True, accepts=False,
+                  tail_least=100, flags=True)
+    stall_contents(run, args)
+
+
 CASES = {"top_lag_wrap": check_lag_wrap, "top_lag_wrap_running": check_lag_wrap_running,
          "top_lag_stall_long": check_lag_stall_long, "top_window_lower": check_window_lower,
-         "top_adopt_reject": check_adopt_reject}
+         "top_adopt_reject": check_adopt_reject, "top_stall_traffic": check_stall_traffic,
+         "top_stall_traffic_wrap": check_stall_traffic}
 
 
 def main():

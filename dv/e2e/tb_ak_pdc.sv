@@ -66,6 +66,7 @@ module tb_ak_pdc;
   longint limit = 100000;
   longint release_cycle = 0;
   string check_args = "";
+  bit    model_done = 1'b0;
 
   // Random sources of the test sequence, the APB data, and the memory upsets, and one for the upsets placed
   // from the falling-edge process
@@ -851,9 +852,10 @@ module tb_ak_pdc;
     end
 
     // Model, comparison and the checks of the test
-    run_python("model", $sformatf("python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1",
-                                  folder, folder, folder), {folder, "/model.log"},
-               "^\\[model\\] (read|timeline|close|writer|trigger|store|events|variant|APB)");
+    if (!model_done)
+      run_python("model", $sformatf("python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1",
+                                    folder, folder, folder), {folder, "/model.log"},
+                 "^\\[model\\] (read|timeline|close|writer|trigger|store|events|variant|APB)");
     command = $sformatf("python3 dv/e2e/ak_e2e_check.py %s %s --window %0d --period %0d --latency %0d", folder,
                         check_args, window, period, latency);
     if (latency_bound) command = {command, " --latency-bound"};

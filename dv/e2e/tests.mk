@@ -156,6 +156,19 @@ top_window_lower_sva_ARGS := +test=top_window_lower +dir=$(BUILD)/tests/top_wind
                              +crossings=560 +period=16 +drops=8
 top_adopt_reject_ARGS := $(call E2E_ARGS,top_adopt_reject) +seed=73 +crossings=140 +period=24 +window=4
 
+# Zone stalls with every link sending clusters, with every unit checker bound. The stall starts at crossing 4 and
+# lasts until the lag is surely past 2,600 or 4,300 crossings, past half and all of the crossing range. The
+# crossings cover the longest wait for the return at period 64 and the tail at period 12.
+STALL_TESTS := top_stall_traffic_sva top_stall_traffic_wrap_sva
+TESTS += $(STALL_TESTS)
+$(foreach test,$(STALL_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(STALL_TESTS),$(eval $(test)_FILES := $(E2E_SVA_FILES)))
+STALL_ARGS = +test=$(2) +dir=$(BUILD)/tests/$(1) +period=8 +window=4 +latency=1000
+top_stall_traffic_sva_ARGS := $(call STALL_ARGS,top_stall_traffic_sva,top_stall_traffic) +seed=82 +crossings=6700 \
+                              +lag=2600
+top_stall_traffic_wrap_sva_ARGS := $(call STALL_ARGS,top_stall_traffic_wrap_sva,top_stall_traffic_wrap) +seed=83 \
+                                   +crossings=10700 +lag=4300
+
 # Resync end markers, strobe periods, chained resyncs and a restart behind an old tick of crossing 0
 # (dv/e2e/ak_e2e_resync_cases.svh), one run of the period case per period
 RESYNC_PERIODS := 8 9 10 11 12 64

@@ -924,7 +924,17 @@ class Model:
                 "window_sent": {absolute: sorted(records) for absolute, records in self.window_sent.items()},
                 "quarantines": self.quarantine.chains, "ecc_reads": self.ecc_reads,
                 "links": self.link_counters, "crossings": crossings, "events": self.events,
-                "clusters": clusters}
+                "clusters": clusters, "sent": self.sent_records()}
+
+    # Record of every cluster that the links sent, as the translator gives it, with its cycle, link and
+    # crossing. A check of a crossing that the model leaves open compares its records with these.
+    def sent_records(self):
+        sent = []
+        for item in self.items:
+            if isinstance(item, Cluster):
+                entry, _, _, _ = self.tables.xlt_lookup(item.crossing, item.device, item.column, item.cycle)
+                sent.append([item.cycle, item.link, item.crossing, *translate(entry, item)])
+        return sent
 
 
 def translate_record(word):
