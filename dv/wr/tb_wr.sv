@@ -628,6 +628,7 @@ module tb_wr;
   bit window_loose = 1'b0;
   bit restart_quiet = 1'b0;
   int n_guessed = 0;
+  int n_early = 0;
   bit spread_on = 1'b0;
   int spread_takes[$];
   int spread_records[$];
@@ -833,6 +834,7 @@ module tb_wr;
   real corr_p = 0.02;
   bit gen_on = 1'b0;
   bit gen_ticks = 1'b1;
+  bit gen_prog_on = 1'b1;
   int gen_k = 0;
   int gen_prog = -1;
   int last_tick = 0;
@@ -956,7 +958,7 @@ module tb_wr;
     end
 
     // Progress once a crossing has sent every hit and is not held
-    if (gen_prog + 1 < gen_k) begin
+    if (gen_prog_on && gen_prog + 1 < gen_k) begin
       int c;
       c = gen_prog + 1;
       if (pending_for(c) == 0 && !(b.hit_valid && b.hit_k > c && 0)
@@ -1528,6 +1530,7 @@ module tb_wr;
       if (!x[close_k].ticked) tb_fail($sformatf("crossing %0d closed ahead of its tick", close_k));
       if (x[close_k].accepting && !x[close_k].prog_reached)
         tb_fail($sformatf("crossing %0d closed early without progress", close_k));
+      if (x[close_k].accepting) n_early++;
       x[close_k].accepting = 1'b0;
       x[close_k].closed_seen = 1'b1;
       x[close_k].close_cycle = cycle;
@@ -2003,6 +2006,58 @@ module tb_wr;
     free_delay_max = 100;
     run_crossings(CNS + 200);
     finish_checks("wrap");
+  endtask
+
+  // An enabled link sends nothing, so no progress comes from reset on and every crossing closes
+  // at its latest tick with a mask, through two wraps of the crossing number
+  task automatic test_prog_silent();
+    period = 8;
+    hits_min = 0;
+    hits_max = 4;
+    own_every = 8;
+    free_delay_min = 10;
+    free_delay_max = 100;
+    gen_prog_on = 1'b0;
+    run_crossings(2 * CNS + 110);
+    if (prog_k != -1) tb_fail("progress was sent");
+    if (n_early != 0) tb_fail($sformatf("%0d crossings closed early", n_early));
+    if (exp_incomplete_logs < 2 * CNS)
+      tb_fail($sformatf("only %0d crossings closed with a mask", exp_incomplete_logs));
+    finish_checks("prog silent");
+  endtask
+
+  // Progress stops for more than a crossing range, then jumps to a recent crossing as it does
+  // when the silent link returns
+  task automatic test_prog_hold();
+    int hold_k;
+    period = 8;
+    hits_min = 0;
+    hits_max = 4;
+    own_every = 8;
+    free_delay_min = 10;
+    free_delay_max = 100;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 100) step();
+
+    gen_prog_on = 1'b0;
+    hold_k = gen_prog;
+    $display("[tb_wr] prog hold: progress held at crossing %0d from cycle %0d", hold_k, cycle);
+    while (gen_k < hold_k + CNS + 120) begin
+      step();
+      if (cycle % 20000 == 0)
+        $display("[tb_wr] cycle %0d: crossing %0d, no progress since %0d", cycle, gen_k, hold_k);
+    end
+
+    if (n_early > hold_k + 1) tb_fail($sformatf("%0d crossings closed early before the resume", n_early));
+    gen_prog = gen_k - int'(cfg_window) - 3;
+    gen_prog_on = 1'b1;
+    $display("[tb_wr] prog hold: progress resumes at crossing %0d, crossing %0d ticked", gen_prog + 1, gen_k);
+    n_early = 0;
+    run_crossings(gen_k + 200);
+    if (n_early < 150) tb_fail($sformatf("only %0d crossings closed early after the resume", n_early));
+    finish_checks("prog hold");
+    $display("[tb_wr] prog hold: %0d crossings closed early after the resume", n_early);
   endtask
 
   // Error and range tokens on open crossings, and on closed ones
@@ -2793,6 +2848,8 @@ module tb_wr;
       "window1": test_window(1);
       "window30": test_window(30);
       "wrap": test_wrap();
+      "prog_silent": test_prog_silent();
+      "prog_hold": test_prog_hold();
       "tokens": test_tokens();
       "tok_burst": test_tok_burst();
       "tok_causes": test_tok_causes();

@@ -68,6 +68,7 @@ module ak_wr_cache (
   localparam integer OWED_W = 6;
   localparam [OWED_W-1:0] OWED_ONE = 1;
   localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
+  localparam [CN_W-1:0] PROG_FAR = ENTRIES[CN_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -124,6 +125,7 @@ module ak_wr_cache (
   // Crossing state and pointer cache
   reg [CN_W-1:0] cur_q;
   reg [CN_W-1:0] prog_q;
+  reg prog_stale_q;
   reg [CN_W-1:0] close_cn_q;
   reg resync_q;
   reg [ENTRIES-1:0] open_q;
@@ -182,6 +184,14 @@ module ak_wr_cache (
   wire [ENTRY_W-1:0] latest_entry = latest_cn[ENTRY_W-1:0];
   wire latest_open = open_q[latest_entry] && entry_cn_q[latest_entry] == latest_cn;
 
+  // Mark the progress stale once it reaches no open crossing
+  // The progress can stay unchanged for any number of crossings, so its age wraps. The age steps
+  // by one per tick and passes from ENTRIES to half the range before it can wrap, and the mark is
+  // kept until the next progress or reload. An age in the upper half is a progress ahead of the
+  // current crossing.
+  wire [CN_W-1:0] prog_age = cur_q - prog_q;
+  wire prog_far = prog_age >= PROG_FAR && !prog_age[CN_W-1];
+
   // Count the window writes whose repeated tick has not arrived yet
   // Ticks formed before a write carry masks of the old window. Until the repeated tick of the
   // last write arrives, a crossing cut at its tick is also flagged incomplete while the
@@ -194,7 +204,7 @@ module ak_wr_cache (
   wire repeat_last = repeat_take && owed_q == OWED_ONE;
   wire window_unsure = window_write || (owed_q != {OWED_W{1'b0}} && !repeat_last);
   wire [CN_W-1:0] latest_gap = latest_cn - prog_q;
-  wire latest_behind = latest_gap != {CN_W{1'b0}} && !latest_gap[CN_W-1];
+  wire latest_behind = prog_stale_q || (latest_gap != {CN_W{1'b0}} && !latest_gap[CN_W-1]);
   wire latest_guess = tick_take && latest_open && window_unsure && latest_behind && !resync_q;
 
   // Judge a token against the crossings that take hits when it is taken
@@ -240,9 +250,8 @@ module ak_wr_cache (
   // flagged incomplete unless the progress has reached it, since no tick mask names it.
   wire [ENTRY_W-1:0] close_entry = close_cn_q[ENTRY_W-1:0];
   wire [CN_W-1:0] close_age = cur_q - close_cn_q;
-  wire [CN_W-1:0] prog_age = cur_q - prog_q;
   wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
-  wire close_reached = prog_age <= close_age;
+  wire close_reached = !prog_stale_q && prog_age <= close_age;
   wire close_due = close_reached || close_age > age_window || resync_q;
   wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
@@ -304,6 +313,7 @@ module ak_wr_cache (
     if (!ak_rst_n) begin
       cur_q <= {CN_W{1'b0}};
       prog_q <= {CN_W{1'b1}};
+      prog_stale_q <= 1'b0;
       close_cn_q <= {CN_W{1'b0}};
       resync_q <= 1'b0;
       restart_wait_q <= 1'b0;
@@ -321,7 +331,12 @@ module ak_wr_cache (
       end
     end else begin
       // Record the progress and the window writes
-      if (ak_beat_take && prog_valid) prog_q <= ak_prog_cn;
+      if (ak_beat_take && prog_valid) begin
+        prog_q <= ak_prog_cn;
+        prog_stale_q <= 1'b0;
+      end else if (prog_far) begin
+        prog_stale_q <= 1'b1;
+      end
       started_q <= 1'b1;
       window_seen_q <= ak_cfg_window;
       if (window_write && !repeat_take)
@@ -368,6 +383,7 @@ module ak_wr_cache (
         resync_q <= ak_resync_close;
         restart_wait_q <= 1'b0;
         prog_q <= {CN_W{1'b1}};
+        prog_stale_q <= 1'b0;
         close_cn_q <= {CN_W{1'b0}};
       end
     end
