@@ -445,6 +445,20 @@ registers and the chain, and the return only selects one set. The peak register
 takes the new count whenever the count rises above it, so it never reads below
 the count.
 
+The writer keeps the last progress it has taken and closes an open crossing
+early once that progress has reached it, comparing the two in 12 bits. The
+merger sends progress only when it advances, so the writer's copy can stay
+unchanged for any number of crossings while its 12-bit age wraps. Once the copy
+is 32 or more crossings behind the writer's current crossing it reaches no open
+crossing, because the pointer cache holds none that old, and the writer marks
+it stale (``prog_stale_q``) until the next progress, a reset or the resync
+restart. A stale copy closes nothing early, and it counts as behind every
+crossing cut at its tick while a ``WINDOW`` write waits for its repeated tick.
+The age steps by one per tick and reaches 32 long before it can wrap. A copy
+whose 12-bit age is 2,048 or more counts as ahead of the current crossing. The
+compare is therefore exact for every progress that arrives fewer than 2,048
+crossings behind or ahead of the writer's current crossing.
+
 The trigger unit reads the writer lag from ``ak_cn`` and ``ak_wr_cn``, which
 arrive late in the cycle, and the expiry engine reads its age from ``ak_cn``.
 Both are taken from the 12-bit difference of the crossing numbers, and a step
