@@ -5,8 +5,11 @@
 set -u -o pipefail
 top=$1 netlist=$2
 build=$(realpath -m "${BUILD:-build}")/netlist/$top
-cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+cells=$platform/verilog/stdcell libs=$platform/lib/NLDM
 cell_files=("$cells"/asap7sc7p5t_{SIMPLE,INVBUF,AO,OA}_RVT_TT_201020.v "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v)
+cell_libs=("$libs"/asap7sc7p5t_{SIMPLE,AO,OA}_RVT_TT_nldm_211120.lib.gz "$libs"/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz
+           "$libs"/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib)
 macro_files=(dv/models/fakeram7_2048x39.v dv/models/fakeram7_256x256.v dv/models/fakeregfile_64x64.v)
 mkdir -p "$build"
 passed=0 failed=0
@@ -35,11 +38,15 @@ elif [ "$netlist_stamp" != "$stamp" ]; then
   missing="${missing:+$missing, }netlist stamp $netlist_stamp is not the tree's $stamp"
 fi
 tools=(iverilog vvp python3)
-[[ " ${checks[*]} " == *" netlist_model "* && $selected == *" netlist_model "* ]] && tools+=(verilator)
+model_files=()
+if [[ " ${checks[*]} " == *" netlist_model "* && $selected == *" netlist_model "* ]]; then
+  tools+=(yosys verilator /usr/bin/time)
+  model_files=("${cell_libs[@]}")
+fi
 for tool in "${tools[@]}"; do
   command -v $tool >/dev/null 2>&1 || missing="${missing:+$missing, }$tool not installed"
 done
-for file in "${cell_files[@]}" "${macro_files[@]}"; do
+for file in "${cell_files[@]}" "${macro_files[@]}" "${model_files[@]}"; do
   [ -f "$file" ] || missing="${missing:+$missing, }model $file not found"
 done
 if [ -n "$missing" ]; then
@@ -109,50 +116,63 @@ else
   rm -f "$build/icarus.vvp"
 fi
 
-# Build the Verilator model of the netlist, or reuse one built from the same files and options. Verilation
-# and the C++ build run one after the other, so the memory of the one is free before the other starts.
-verilator_args=(--cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique
-                --x-initial unique --top-module tb_ak_netlist)
+# Build the Verilator model of the netlist, or reuse one built from the same files and options. The cells are
+# replaced by the gates of their liberty functions first, because Verilator did not finish the block with the
+# cell models. Each step runs alone, so the memory of one is free before the next starts.
+verilator_args=(--cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+                --output-split 20000 --output-split-cfuncs 2000 -DAK_NETLIST_GATES --top-module tb_ak_netlist)
 verilator_make=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+usage_of() {
+  [ -s "$1" ] && awk '{ printf ", CPU %d s, peak %d MB", $2 + $3, $1 / 1024 }' "$1"
+}
 verilator_build() {
-  local obj=$build/verilator key start step
-  key=$({ verilator --version; printf '%s\n' "${verilator_args[@]}" "${verilator_make[@]}" "${defines[@]}"
-          sha256sum dv/netlist/tb_ak_netlist.sv rtl/include/*.vh "$build/ak_netlist_upset.svh" "$netlist" \
-            "${cell_files[@]}" "${macro_files[@]}" | cut -d' ' -f1; } | sha256sum | cut -c1-16)
+  local obj=$build/verilator gates=$build/gates/ak_pdc_gates.v key start step
+  key=$({ verilator --version; yosys -V; printf '%s\n' "${verilator_args[@]}" "${verilator_make[@]}"
+          sha256sum dv/netlist/tb_ak_netlist.sv dv/netlist/ak_netlist_gates.tcl rtl/include/*.vh "$netlist" \
+            "${cell_libs[@]}" "${macro_files[@]}" | cut -d' ' -f1; } | sha256sum | cut -c1-16)
   if [ -x "$obj/Vtb_ak_netlist" ] && [ "$(cat "$obj/key" 2>/dev/null)" = "$key" ]; then
     echo "[netlist] Verilator model $key reused from $obj"
     return 0
   fi
-  rm -rf "$obj" "$build"/verilator.{log,usage}
-  mkdir -p "$obj"
-  local measure=()
-  [ -x /usr/bin/time ] && measure=(/usr/bin/time -a -f '%M %U %S' -o "$build/verilator.usage")
+  rm -rf "$obj" "$build/gates" "$build"/{gates,verilator,compile}.{log,usage}
+  mkdir -p "$obj" "$build/gates"
+  local measure=(/usr/bin/time -f '%M %U %S')
+
+  # Map the cells to gates
+  echo "[netlist] gate-level netlist $gates, log $build/gates.log"
+  start=$(date +%s)
+  if ! AK_NETLIST=$netlist AK_GATES=$gates AK_TOP=ak_pdc AK_CELL_LIBS="${cell_libs[*]}" \
+      AK_MACRO_MODELS="${macro_files[*]}" "${measure[@]}" -o "$build/gates.usage" \
+      yosys -q -l "$build/gates.log" -c dv/netlist/ak_netlist_gates.tcl >/dev/null 2>&1; then
+    grep -E 'ERROR|Assertion' "$build/gates.log" | head -20 | sed 's/^/[netlist] /'
+    echo "[netlist] gate mapping failed after $(($(date +%s) - start)) s"
+    return 1
+  fi
+  echo "[netlist] gates written in $(($(date +%s) - start)) s$(usage_of "$build/gates.usage"):" \
+       "$(awk '/design hierarchy/ { total = 1 } total && $2 ~ /^\$_/ { gates += $1 }
+               total && $2 ~ /^\$_(DFF|SDFF|DLATCH)/ { flops += $1 }
+               END { printf "%d gates, %d flip-flops", gates, flops }' "$gates.stat")"
 
   # Verilate
   echo "[netlist] Verilator build $key, log $build/verilator.log"
   start=$(date +%s)
-  if ! "${measure[@]}" verilator "${verilator_args[@]}" "${defines[@]}" -Irtl/include -I"$build" --Mdir "$obj" \
-      dv/netlist/tb_ak_netlist.sv "$netlist" "${cell_files[@]}" "${macro_files[@]}" >"$build/verilator.log" 2>&1; then
+  if ! "${measure[@]}" -o "$build/verilator.usage" verilator "${verilator_args[@]}" -Irtl/include --Mdir "$obj" \
+      dv/netlist/tb_ak_netlist.sv "$gates" "${macro_files[@]}" >"$build/verilator.log" 2>&1; then
     grep -E '^%Error' "$build/verilator.log" | head -20 | sed 's/^/[netlist] /'
     echo "[netlist] Verilator failed after $(($(date +%s) - start)) s"
     return 1
   fi
   step=$(date +%s)
-  echo "[netlist] verilated in $((step - start)) s"
+  echo "[netlist] verilated in $((step - start)) s$(usage_of "$build/verilator.usage")"
 
   # Compile the C++ at -O0, since the run is short and -O1 takes several times as long on this much code
-  if ! "${measure[@]}" make -C "$obj" -f Vtb_ak_netlist.mk -j "${JOBS:-2}" "${verilator_make[@]}" \
-      >>"$build/verilator.log" 2>&1 || [ ! -x "$obj/Vtb_ak_netlist" ]; then
+  if ! "${measure[@]}" -o "$build/compile.usage" make -C "$obj" -f Vtb_ak_netlist.mk -j "${JOBS:-2}" \
+      "${verilator_make[@]}" >>"$build/verilator.log" 2>&1 || [ ! -x "$obj/Vtb_ak_netlist" ]; then
     grep -E 'error|Error' "$build/verilator.log" | head -20 | sed 's/^/[netlist] /'
     echo "[netlist] C++ build failed after $(($(date +%s) - step)) s"
     return 1
   fi
-  local usage=""
-  if [ -s "$build/verilator.usage" ]; then
-    usage=$(awk '{ peak = $1 > peak ? $1 : peak; cpu += $2 + $3 }
-                 END { printf ", CPU %d s, peak %d MB", cpu, peak / 1024 }' "$build/verilator.usage")
-  fi
-  echo "[netlist] C++ built in $(($(date +%s) - step)) s, Verilator build done in $(($(date +%s) - start)) s$usage"
+  echo "[netlist] C++ built in $(($(date +%s) - step)) s with ${JOBS:-2} jobs$(usage_of "$build/compile.usage")"
   echo "$key" >"$obj/key"
 }
 
@@ -172,9 +192,10 @@ model_check() {
   local cycles=$(wc -l <"$dir/vectors.hex")
   echo "[netlist] netlist_model: Verilator +test=model, $model_crossings crossings in $cycles cycles, log $dir/run.log"
   local start=$(date +%s)
-  "$build/verilator/Vtb_ak_netlist" +test=model +vectors="$dir/vectors.hex" +vector_cycles="$cycles" +dir="$dir" \
-    +verilator+rand+reset+2 +verilator+seed+1 >"$dir/run.log" 2>&1
-  local rc=$? took=$(($(date +%s) - start))
+  /usr/bin/time -f '%M %U %S' -o "$dir/run.usage" "$build/verilator/Vtb_ak_netlist" +test=model \
+    +vectors="$dir/vectors.hex" +vector_cycles="$cycles" +dir="$dir" +verilator+rand+reset+2 +verilator+seed+1 \
+    >"$dir/run.log" 2>&1
+  local rc=$? took="$(($(date +%s) - start)) s$(usage_of "$dir/run.usage")"
   touch "$dir/intent.log"
   python3 dv/refmodel/ak_model.py "$dir/stim.log" -o "$dir/expected.json" >"$dir/model.log" 2>&1
   local model_rc=$?
@@ -182,16 +203,15 @@ model_check() {
   local check_rc=$?
   if [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log" && [ $model_rc -eq 0 ] && [ $check_rc -eq 0 ] \
       && grep -q 'comparison: 0 mismatches' "$dir/check.log"; then
-    echo "PASS in $took s" >"$dir/outcome"
+    echo "PASS in $took" >"$dir/outcome"
   else
-    echo "FAIL in $took s (simulation exit $rc, model exit $model_rc, comparison exit $check_rc, see $dir)" >"$dir/outcome"
+    echo "FAIL in $took (simulation exit $rc, model exit $model_rc, comparison exit $check_rc, see $dir)" >"$dir/outcome"
   fi
 }
 
 # Report the model check from its logs
 model_report() {
   local dir=$build/netlist_model
-  [ -f "$dir/build.log" ] && sed 's/^\[netlist\]/[netlist] netlist_model:/' "$dir/build.log"
   [ -f "$dir/stim.out" ] && sed 's/^/[netlist] netlist_model: /' "$dir/stim.out" | sed 's/: \[netlist\]/:/'
   [ -f "$dir/run.log" ] && grep -E '^\[netlist\] (model: ([0-9]+ falling|two-state)|check failed)' "$dir/run.log" \
     | sed 's/^\[netlist\]/[netlist] netlist_model:/'
@@ -205,14 +225,15 @@ model_report() {
 
 # Build the Verilator model alone, since it takes several times the memory of any simulation
 if [ "$top" = ak_pdc ]; then xreset_cycles=${NETLIST_CYCLES:-300}; else xreset_cycles=400; fi
-model_crossings=${NETLIST_CROSSINGS:-60}
+model_crossings=${NETLIST_CROSSINGS:-300}
 model_selected=0
 [ "$top" = ak_pdc ] && [[ $selected == *" netlist_model "* ]] && model_selected=1
 verilator_ok=0
 if [ $model_selected -eq 1 ]; then
   mkdir -p "$build/netlist_model"
   echo "[netlist] netlist_model: Verilator build, log $build/netlist_model/build.log"
-  verilator_build >"$build/netlist_model/build.log" 2>&1 && verilator_ok=1
+  verilator_build 2>&1 | sed 's/^\[netlist\]/[netlist] netlist_model:/' | tee "$build/netlist_model/build.log"
+  [ "${PIPESTATUS[0]}" -eq 0 ] && verilator_ok=1
 fi
 
 # Run the simulations two at a time
@@ -245,5 +266,6 @@ if [ "$top" = ak_pdc ]; then
   if [ $model_selected -eq 1 ]; then model_report; else record netlist_model FAIL " (not run, NETLIST_CHECKS)"; fi
 fi
 
+echo "[netlist] done in $SECONDS s"
 echo "netlist: $passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -4,7 +4,9 @@ module tb_ak_netlist;
 
 `include "ak_pdc_defs.vh"
 `include "ak_csr_regs.vh"
+`ifndef AK_NETLIST_GATES
 `include "ak_netlist_upset.svh"
+`endif
 
   localparam integer RESET_CYCLES = 8;
   localparam integer PERIOD = 12;
@@ -337,6 +339,8 @@ module tb_ak_netlist;
     end
   endtask
 
+  // Upsets need the cell instances, which the gate-level model of the reference-model run no longer has
+`ifndef AK_NETLIST_GATES
   // Flip one flip-flop of a copy, or the same bit of two copies
   reg upset_value_a, upset_value_b;
 
@@ -452,6 +456,7 @@ module tb_ak_netlist;
                upset_latency_read[9:0], TEST_WINDOW);
     end
   endtask
+`endif
 
 `ifndef AK_NETLIST_CSR
   // Replay the vectors from unknown state, checking the registers the testbench can predict
@@ -541,7 +546,9 @@ module tb_ak_netlist;
       expect_read(AK_REG_STATUS, 32'h1 << AK_STATUS_BUSY, 32'h1 << AK_STATUS_BUSY, "STATUS.BUSY in the sweep");
       expect_write(AK_REG_IRQ_ENABLE, 32'h0, 1'b0, "IRQ_ENABLE write");
       expect_write(16'h0FFC, 32'h0, 1'b1, "write to an unmapped address");
+`ifndef AK_NETLIST_GATES
       if (test == "tmr") tmr_upsets;
+`endif
       if (first_known < 0) first_known = release_cycle;
 
       // Run on, reading STATUS now and then
