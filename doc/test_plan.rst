@@ -1417,30 +1417,35 @@ in the report too and must be hit as well.
 Netlist checks
 ==============
 
-The netlist checks run the synthesized ``ak_pdc`` with the ASAP7 cell models of
-the flow and the macro models of ``dv/models``. The reset and upset checks run
-in Icarus, because only a four-state simulator shows an output left unknown.
-The reference-model run uses a Verilator build of the same netlist, because
-Icarus takes about three seconds a cycle on the block. The macro models of
-the platform cannot be used, because their write ORs the new word into the old
-one. The checks are not part of CI. You run them after ``make synth`` with
-``make netlist``, or on another netlist with ``make netlist NETLIST=<path>``.
-A missing netlist, simulator or model fails every check, and the run ends with
-``netlist: N passed, N failed``. ``NETLIST_CHECKS`` names the checks to run
-(for example ``NETLIST_CHECKS="netlist_xreset netlist_tmr"``), and every other
-check is counted as failed. The Verilator build runs alone first, because its
-verilation of the block takes about 16 GB (estimated from ``ak_csr`` and a
-merger and zone-reader netlist at about 27 KB per cell), and the three
-simulations then run two at a time. A build is reused while the netlist,
-testbench, models, options and Verilator version are the same. The check needs
-Verilator 5.052 or later, because earlier versions refuse the table-based
-flip-flop models of the cell library.
+The netlist checks run the synthesized ``ak_pdc`` with the macro models of
+``dv/models``. The reset and upset checks run in Icarus with the ASAP7 cell
+models of the flow, because only a four-state simulator shows an output left
+unknown. The reference-model run uses Verilator, because Icarus takes about
+three seconds a cycle on the block. Verilator did not finish the block with the
+cell models, so ``dv/netlist/ak_netlist_gates.tcl`` first writes a gate-level
+form of the netlist, in which yosys replaces every cell by the gates of its
+liberty function and keeps the units and the macros. That model trusts the
+liberty functions of the RVT cells, which the Icarus checks do not use. The
+macro models of the platform cannot be used, because their write ORs the new
+word into the old one. The checks are not part of CI. You run them after
+``make synth`` with ``make netlist``, or on another netlist with
+``make netlist NETLIST=<path>``. A missing netlist, simulator, liberty file or
+model fails every check, and the run ends with ``netlist: N passed, N failed``.
+``NETLIST_CHECKS`` names the checks to run (for example
+``NETLIST_CHECKS=netlist_model``), and every other check is counted as failed.
+The gate mapping, the verilation and the C++ build run alone and one after the
+other, each printing its time and peak memory, and the three simulations then
+run two at a time. On the block the gate mapping takes about 3 minutes with a
+peak of 6,289 MB, the verilation about 9 minutes with 8,352 MB and the C++
+build about 3 minutes with ``JOBS=4``, so you need about 10 GB free. A build is reused
+while the netlist, testbench, liberty files, models, options and tool versions
+are the same.
 
 ================== ========= =====================================================================
 Check              Simulator What it checks
 ================== ========= =====================================================================
 ``netlist_model``  Verilator ``dv/netlist/ak_netlist_stim.py`` writes input vectors: reset for 10
-                             cycles from unknown state, the sweep, and then 60 crossings at P = 12
+                             cycles from unknown state, the sweep, and then 300 crossings at P = 12
                              with one frame per link and crossing, each link at a random bit
                              offset. Links 0 to 3 carry up to two hits a frame and the others send
                              empty frames, and every fifth crossing is accepted. The testbench
@@ -1456,7 +1461,8 @@ Check              Simulator What it checks
                              Verilator is a two-state simulator, so the run starts from random
                              state (``+verilator+rand+reset+2``), and its unknown-value checks
                              cannot fail. ``netlist_xreset`` covers them.
-                             ``NETLIST_CROSSINGS`` sets the number of crossings.
+                             ``NETLIST_CROSSINGS`` sets another number of crossings. The run
+                             takes about 30 seconds on the block.
 ``netlist_xreset`` Icarus    Every flip-flop and macro word starts unknown. Reset is asserted for 8
                              cycles and released, and at every falling edge from the first one in
                              reset to the end of the run ``ak_pready_o``, ``ak_pslverr_o``,

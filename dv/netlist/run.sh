@@ -232,7 +232,7 @@ verilator_ok=0
 if [ $model_selected -eq 1 ]; then
   mkdir -p "$build/netlist_model"
   echo "[netlist] netlist_model: Verilator build, log $build/netlist_model/build.log"
-  verilator_build 2>&1 | sed 's/^\[netlist\]/[netlist] netlist_model:/' | tee "$build/netlist_model/build.log"
+  verilator_build 2>&1 | sed -u 's/^\[netlist\]/[netlist] netlist_model:/' | tee "$build/netlist_model/build.log"
   [ "${PIPESTATUS[0]}" -eq 0 ] && verilator_ok=1
 fi
 
