@@ -1433,6 +1433,8 @@ word into the old one. The checks are not part of CI. You run them after
 model fails every check, and the run ends with ``netlist: N passed, N failed``.
 ``NETLIST_CHECKS`` names the checks to run (for example
 ``NETLIST_CHECKS=netlist_model``), and every other check is counted as failed.
+The Icarus model, whose build peaks at about 6.8 GB, is built only when an
+Icarus check is named.
 The gate mapping, the verilation and the C++ build run alone and one after the
 other, each printing its time and peak memory, and the three simulations then
 run two at a time. On the block the gate mapping takes about 3 minutes with a

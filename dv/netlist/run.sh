@@ -98,10 +98,10 @@ icarus_report() {
   record "$name" "$outcome" " $detail"
 }
 
-# Build the Icarus model of the netlist
+# Build the Icarus model of the netlist when an Icarus check is selected
 defines=()
 [ "$top" = ak_csr ] && defines=(-DAK_NETLIST_CSR)
-if [ $upset_ok -eq 1 ]; then
+if [ $upset_ok -eq 1 ] && [[ $selected == *" netlist_xreset "* || $selected == *" netlist_tmr "* ]]; then
   echo "[netlist] Icarus build, log $build/icarus.log"
   start=$(date +%s)
   rm -f "$build/icarus.vvp"
