@@ -174,7 +174,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
 | Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked, because the mask's ECC counts differ from the interface reference (Mask). |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (610,796 cells, stamp 604682c85a567175) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description, inlines the cells and keeps the units and the macro models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the netlist with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,352 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (610,796 cells, stamp 604682c85a567175) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the netlist with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,352 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
