@@ -424,6 +424,7 @@ Signal                    Width  From, to             Meaning
 ``ak_l1_expiry_cn``       12     ak_l1, ak_wr         next crossing of the expiry engine, which gates
                                                       the close of that crossing plus 1,024
 ``ak_l1_expiry_frozen``   1      ak_l1, ak_wr         the expiry engine is frozen by a resync
+``ak_l1_lag_limit``       1      ak_l1, ak_xlt        the writer lag is at its limit or above
 ========================= ====== ==================== ===============================================
 
 Inside the writer, the free-list manager chooses the next page one cycle

@@ -589,8 +589,10 @@ There are two copies of the table, active and shadow, and copy 0 is active
 after reset. APB writes go to the shadow copy. Writing ``XLT_SWAP_CN`` with the first crossing ``S`` and then
 ``CTRL.SWAP`` starts a swap. From then on each cluster selects its copy by its
 own crossing: the current active copy below ``S`` (by age), the new copy from
-``S`` on. When crossing ``S - 1`` has closed at the writer, the swap is done,
-the old copy becomes the shadow and ``STATUS.SWAP_PENDING`` clears. ``S`` must
+``S`` on. The swap is done when crossing ``S - 1`` closes at the writer with
+the writer lag below its limit (see `Writer lag`_), or when the counter reaches
+``S + 1984``, whichever comes first. The old copy then becomes the shadow and
+``STATUS.SWAP_PENDING`` clears. ``S`` must
 be a crossing that has not yet been ticked, and a second swap request while one
 is pending is refused with PSLVERR. An ``XLT_SWAP_CN`` write while a swap is
 pending applies to the next swap, and the pending swap keeps its crossing.
@@ -599,7 +601,8 @@ Once the swap is done, every cluster uses the new active copy, whatever its
 crossing. A cluster of a crossing below ``S`` that leaves the merger after that
 belongs to a closed crossing, because the writer closes crossings in order, so
 the writer drops it as late. Its copy shows only in its ECC result, which is
-counted and logged with the new active copy in ``{copy, index}``.
+counted and logged with the new active copy in ``{copy, index}``. From
+``S + 1984`` on, the merger lets no such cluster out (see `Long stalls`_).
 
 A write of ``TBL_WDATA_HI`` with table 0 selected is refused with PSLVERR and
 no wait state when its setup phase falls in a cycle in which

@@ -13,6 +13,7 @@ module tb_ak_xlt;
   localparam int WRITE_LIMIT = 3;
   localparam int READ_LIMIT = 21;
   localparam int READ_GAP = 16;
+  localparam logic [AK_CN_W-1:0] HEAD_AGE = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
 
   typedef struct packed {
     logic clu_valid;
@@ -52,6 +53,7 @@ module tb_ak_xlt;
   logic swap_done;
   logic closed_valid = 1'b0;
   logic [AK_CN_W-1:0] closed_cn = '0;
+  logic lag_limit = 1'b0;
   logic tbl_req = 1'b0;
   logic tbl_we = 1'b0;
   logic [2:0] tbl_sel = '0;
@@ -108,6 +110,7 @@ module tb_ak_xlt;
       .ak_swap_done(swap_done),
       .ak_wr_closed_valid(closed_valid),
       .ak_wr_closed_cn(closed_cn),
+      .ak_lag_limit(lag_limit),
       .ak_tbl_req(tbl_req),
       .ak_tbl_we(tbl_we),
       .ak_tbl_sel(tbl_sel),
@@ -404,12 +407,22 @@ module tb_ak_xlt;
            ));
   endtask
 
+  // Make the new copy active in the reference
+  function automatic void finish_model();
+    logic [63:0] table_copy[AK_XLT_DEPTH];
+    table_copy = active_table;
+    active_table = shadow_table;
+    shadow_table = table_copy;
+    model_pending = 1'b0;
+  endfunction
+
   // Crossing strobe, swap request and close, with the reference kept in step
   task automatic strobe();
     @(posedge ak_clk);
     #1;
     cn = cn + 1'b1;
     if (model_pending && cn == model_swap_cn) model_reached = 1'b1;
+    else if (model_pending && model_reached && cn == model_swap_cn + HEAD_AGE) finish_model();
   endtask
 
   task automatic request_swap(input logic [AK_CN_W-1:0] first);
@@ -429,17 +442,12 @@ module tb_ak_xlt;
   endtask
 
   task automatic close(input logic [AK_CN_W-1:0] crossing);
-    logic [63:0] table_copy[AK_XLT_DEPTH];
     @(posedge ak_clk);
     #1;
     closed_valid = 1'b1;
     closed_cn = crossing;
-    if (model_pending && model_reached && crossing == model_swap_cn - 1'b1) begin
-      table_copy = active_table;
-      active_table = shadow_table;
-      shadow_table = table_copy;
-      model_pending = 1'b0;
-    end
+    if (model_pending && model_reached && !lag_limit && crossing == model_swap_cn - 1'b1)
+      finish_model();
     @(posedge ak_clk);
     #1;
     closed_valid = 1'b0;
@@ -874,6 +882,85 @@ module tb_ak_xlt;
     $display("[%0d] swap done with the copy written before the request", cycle);
   endtask
 
+  // Send clusters of the last 1,984 crossings and count the copies they should read
+  task automatic send_recent(input int count, inout int old_seen, inout int new_seen);
+    for (int i = 0; i < count; i++) begin
+      int age = test_random.draw(2) == 0 ? test_random.draw(32) : test_random.draw(AK_HEAD_AGE_MAX);
+      logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(age);
+      if (reads_new(crossing)) new_seen++;
+      else old_seen++;
+      send_cluster(crossing, test_random.draw(64), test_random.draw(256));
+    end
+    drain();
+  endtask
+
+  // Swaps while the writer lags at its limit or more
+  task automatic test_swap_lag();
+    logic [AK_CN_W-1:0] first;
+    int old_seen = 0;
+    int new_seen = 0;
+    wait_sweep();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
+    swap_now();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() & ~64'h1);
+    cn = 12'd4000;
+
+    // Request S two crossings ahead while the writer lags about 4,200 crossings
+    lag_limit = 1'b1;
+    first = cn + 2;
+    request_swap(first);
+    repeat (2) strobe();
+    $display("[%0d] swap requested at crossing %0d, counter at S, lag at the limit", cycle, first);
+
+    // The close of S - 1 - 4096 has the 12-bit number of S - 1 and leaves the swap pending
+    close(first - 1'b1);
+    repeat (4) @(posedge ak_clk);
+    if (!swap_pending || done_pulses != 1) fail("swap ended by the close of S - 1 - 4096");
+
+    // Clusters below S read the old copy while the writer catches up
+    for (int step = 0; step < 20; step++) begin
+      send_recent(40, old_seen, new_seen);
+      strobe();
+    end
+    $display("[%0d] %0d old and %0d new clusters after the close of S - 1 - 4096", cycle, old_seen,
+             new_seen);
+    if (old_seen == 0 || new_seen == 0) fail("clusters not on both sides of S");
+
+    // Below the limit the close of S - 1 ends the swap
+    lag_limit = 1'b0;
+    close(first - 2);
+    close(first - 1);
+    repeat (4) @(posedge ak_clk);
+    if (swap_pending || done_pulses != 2) fail("swap not done after the close of S - 1 below the limit");
+    send_recent(200, old_seen, new_seen);
+    $display("[%0d] swap done at the close of S - 1", cycle);
+
+    // The close of S - 1 at the limit leaves the swap pending until the counter is AK_HEAD_AGE_MAX
+    // past S
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
+    lag_limit = 1'b1;
+    first = cn + 2;
+    request_swap(first);
+    repeat (2) strobe();
+    close(first - 1);
+    repeat (4) @(posedge ak_clk);
+    if (!swap_pending || done_pulses != 2) fail("swap ended by a close at the lag limit");
+    while (cn != first + HEAD_AGE - 1'b1) begin
+      strobe();
+      if (cn % 128 == 0) send_recent(40, old_seen, new_seen);
+    end
+    repeat (4) @(posedge ak_clk);
+    if (!swap_pending) fail("swap ended before the counter was AK_HEAD_AGE_MAX past S");
+    send_recent(100, old_seen, new_seen);
+    strobe();
+    repeat (4) @(posedge ak_clk);
+    if (swap_pending || done_pulses != 3) fail("swap not done with the counter AK_HEAD_AGE_MAX past S");
+    send_recent(200, old_seen, new_seen);
+    lag_limit = 1'b0;
+    $display("[%0d] swap done AK_HEAD_AGE_MAX past S, %0d old and %0d new clusters in all", cycle,
+             old_seen, new_seen);
+  endtask
+
   // Single and double upsets through lookups and table reads
   task automatic test_ecc();
     int expected_corr = 0;
@@ -1081,6 +1168,7 @@ module tb_ak_xlt;
           "shadow": test_shadow();
           "swap":  test_swap();
           "pending": test_pending();
+          "swap_lag": test_swap_lag();
           "ecc":   test_ecc();
           "scrub": test_scrub();
           "reset": test_reset();

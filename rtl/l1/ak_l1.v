@@ -48,6 +48,7 @@ module ak_l1 (
     ak_ro_tdata,
     ak_ro_tlast,
     ak_l1_busy,
+    ak_l1_lag_limit,
     ak_l1_idle,
     ak_l1_cnt_accept,
     ak_l1_cnt_lost,
@@ -146,6 +147,7 @@ module ak_l1 (
   output wire [AK_AXIS_W-1:0] ak_ro_tdata;
   output wire ak_ro_tlast;
   output reg ak_l1_busy;
+  output wire ak_l1_lag_limit;
   output wire ak_l1_idle;
   output reg ak_l1_cnt_accept;
   output reg ak_l1_cnt_lost;
@@ -247,6 +249,9 @@ module ak_l1 (
       lag_busy_q  <= lag_over_busy || lag_wrapped;
     end
   end
+
+  // Lag limit for the translator's swap
+  assign ak_l1_lag_limit = lag_block_q;
 
   // Register the accept port
   reg acc_valid_s1;

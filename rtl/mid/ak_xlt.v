@@ -38,6 +38,7 @@ module ak_xlt (
     ak_swap_done,
     ak_wr_closed_valid,
     ak_wr_closed_cn,
+    ak_lag_limit,
     ak_tbl_req,
     ak_tbl_we,
     ak_tbl_sel,
@@ -90,6 +91,7 @@ module ak_xlt (
   localparam [AK_XLT_IDX_W-1:0] LAST_INDEX = {AK_XLT_IDX_W{1'b1}};
   localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
   localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
+  localparam [AK_CN_W-1:0] HEAD_AGE = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
 
   // Table reads take a cycle from the merger at most once in this many cycles
   localparam integer READ_GAP = 16;
@@ -135,6 +137,7 @@ module ak_xlt (
   output reg ak_swap_done;
   input wire ak_wr_closed_valid;
   input wire [AK_CN_W-1:0] ak_wr_closed_cn;
+  input wire ak_lag_limit;
   input wire ak_tbl_req;
   input wire ak_tbl_we;
   input wire [TBL_SEL_W-1:0] ak_tbl_sel;
@@ -160,6 +163,8 @@ module ak_xlt (
   reg active_copy;
   reg [AK_CN_W-1:0] swap_cn;
   reg swap_reached;
+  reg swap_far;
+  reg lag_limit_q;
   reg table_busy;
   reg scrub_turn;
   reg hold_seen;
@@ -378,8 +383,13 @@ module ak_xlt (
   assign ak_xlt_sweep_done = !sweeping;
 
   // Track the swap
-  wire swap_finish = ak_swap_pending && swap_reached_now && ak_wr_closed_valid &&
+  // Take the close of S - 1 only while the writer lag is below its limit. At the limit or above,
+  // a close that matches in 12 bits can be that of S - 1 - 4096. The swap also ends once the
+  // counter is AK_HEAD_AGE_MAX past S, since from then on the merger lets no cluster below S out.
+  wire [AK_CN_W-1:0] swap_far_cn = swap_cn + HEAD_AGE;
+  wire swap_closed = swap_reached_now && ak_wr_closed_valid && !lag_limit_q &&
       (ak_wr_closed_cn == swap_cn - 1'b1);
+  wire swap_finish = ak_swap_pending && (swap_closed || swap_far);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -388,8 +398,12 @@ module ak_xlt (
       active_copy <= 1'b0;
       swap_cn <= {AK_CN_W{1'b0}};
       swap_reached <= 1'b0;
+      swap_far <= 1'b0;
+      lag_limit_q <= 1'b0;
     end else begin
       ak_swap_done <= swap_finish;
+      swap_far <= ak_swap_pending && swap_reached && (ak_cn == swap_far_cn);
+      lag_limit_q <= ak_lag_limit;
       if (!ak_swap_pending) begin
         if (ak_swap_req) begin
           ak_swap_pending <= 1'b1;

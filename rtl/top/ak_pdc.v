@@ -155,6 +155,7 @@ module ak_pdc (
   wire ak_rebuild_done;
   wire ak_mrg_busy;
   wire ak_l1_busy;
+  wire ak_l1_lag_limit;
 
   wire ak_xlt_idle;
   wire ak_com_idle;
@@ -701,6 +702,7 @@ module ak_pdc (
       .ak_swap_done(ak_swap_done),
       .ak_wr_closed_valid(ak_wr_closed_valid),
       .ak_wr_closed_cn(ak_wr_closed_cn),
+      .ak_lag_limit(ak_l1_lag_limit),
       .ak_tbl_req(ak_tbl_req[OWNER_XLT]),
       .ak_tbl_we(ak_tbl_we),
       .ak_tbl_sel(ak_tbl_sel),
@@ -984,6 +986,7 @@ module ak_pdc (
       .ak_ro_tdata(ak_ro_tdata_o),
       .ak_ro_tlast(ak_ro_tlast_o),
       .ak_l1_busy(ak_l1_busy),
+      .ak_l1_lag_limit(ak_l1_lag_limit),
       .ak_l1_idle(ak_l1_idle),
       .ak_l1_cnt_accept(ak_l1_cnt_accept),
       .ak_l1_cnt_lost(ak_l1_cnt_lost),

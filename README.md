@@ -172,7 +172,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles as the load testbench printed it, which on that tree was one cycle short (by reading), and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the mask's ECC counts differ from the interface reference (Mask), and the netlist has not passed a top-level test (Netlist checks). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes at the stamps of Unit layouts. `ak_xlt` and `ak_l1` have changed since (the swap's end at the writer lag limit) and are not laid out again on this tree. The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the mask's ECC counts differ from the interface reference (Mask), and the netlist has not passed a top-level test (Netlist checks). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (610,796 cells, stamp 604682c85a567175) passed `netlist_xreset` (leaving reset from unknown values, 331 falling edges checked, 0 errors) and `netlist_tmr` (upsets of one and two TMR copies) in Icarus. `netlist_model` (Verilator) has never passed on a block netlist: on this tree's netlist its verilation ran for 63 minutes at 6.5 GB without ending and was stopped, and on earlier trees it took about 16 GB, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
@@ -183,7 +183,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). The wrap flag is dropped from the first cycle of a resync, as the checker's count is (`l1_lag_resync`), and `l1_lag_jitter` wraps the lag up and down in consecutive cycles around three multiples of 4,096. No test wraps the expiry engine's age up and down in consecutive cycles; `l1_age_long` moves it one way only. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log takes the writer's queue ahead of the other sources, so a writer entry that leaves `ak_wr_log` is lost only at a full log (`csr_errlog_sources`). While the writer sends an entry in every cycle the other sources wait, and a third entry of one of them in that time is lost. `wr_log_full` fills the writer's queue with tokens of closed crossings and corrected table and free-list results, and checks its drops against a model of the queue. |
-| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. |
+| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. A pending swap takes the close of `S - 1` only while the writer lag is below its limit, so a close of `S - 1 - 4096` no longer ends it (`mid_xlt_swap_lag`). During a resync the lag is counted again from the two 12-bit crossing numbers (interface reference, Writer lag), so there a close of `S - 1 - 4096` with the writer 4,096 or more crossings behind can still end the swap early. No test reaches that case. The swap's end at `S + 1984` relies on the merger dropping heads at that age, and it was run only at the translator's ports. |
 | Untested paths | `top_scrub_drop` now places a single upset on each unwritten slot of a page popped for the writer in the last W + 4 crossings (slot 0 from 8 cycles after the pop), as the store scrubber is about to read it, so that record writes land between scrub reads and their write-backs. At seed 44 it placed 189 upsets, 153 were written back and 21 dropped, and every dropped word holds a record that the model expects. The test fails when no write-back is dropped, and a run of fewer than about 2,500 crossings places none. It tells a dropped write-back from the scrubber's state and port signals, so its detection rests on internal names. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Store access | Each bank applies its granted access to the RAM one cycle after the grant, and reads still return 3 cycles after it. `ak_sto_sva` is bound to the grant-cycle access signals, so no checker watches the registered access, and a write granted just before reset is dropped, which the initialization sweep covers by rewriting every word. A backdoor upset of a word whose write still sits in the access register is overwritten by that write, so the top-level upset log can record an upset that never reached the array (rare, not counted). The writer's free-list manager holds a retiring list's pages for one cycle before its counts and adds them back at `STORE_USED` and `RETIRED`, so both count the list from the cycle after the return (`wr_upset`, `wr_upset_traffic`); a design review found that the first version of this hold let `STORE_PEAK` miss up to a chain's pages, and that was mended. |
 | Writer counts | The free-list manager drives `ak_used`, `ak_retired` and `ak_store_peak` from registers, with both counts and the peak compare formed ahead for all 16 sets of lists that may retire in a cycle, so the late pop return only selects. A side-by-side random bench of the old and the new manager (57 runs, 12.6 M cycles, not committed) found no difference in any output, and a SymbiYosys comparison at 8 pages ran to step 19 only. This cost about 5,400 cells of the writer, and `ak_store_peak` is read by nothing in `ak_pdc`, whose control unit keeps its own peak. The structure relies on synthesis not moving the select back behind a shared adder, which only the timing report would show, and it assumes exactly four free lists. |
