@@ -458,6 +458,14 @@ from the crossing inputs. At the first cycle of a resync and in the cycle
 after a restart the unit drops the wrap count, and the lag starts again from
 the two crossing numbers.
 
+An uncorrectable link found by the trigger unit's walk is always in the chain
+of the queue head, and the head holds a copy of the chain exactly when the
+expiry engine has passed its crossing. The report therefore goes to the engine
+only while the head holds no copy. Otherwise it goes to the entry whose copy has
+the head's tail page, which is the entry that frees the chain. Neither choice
+rests on the distance between crossing numbers, so a readout stall of any
+length cannot send the report to another crossing.
+
 The descriptor table applies every access to its RAM in the cycle of its
 grant, with no register in front of the macro, so a read returns 3 cycles
 after its grant and its write-back takes the port 3 cycles after it, as the

@@ -602,6 +602,14 @@ module tb_l1;
     end
     key = key_of_cn[free_cn];
     if (key < 0 || !chains.exists(key)) fail($sformatf("free of crossing %03h that has no chain", free_cn));
+
+    // Take an older chain of the same crossing number that names the head page, since an entry
+    // can hold its chain through a readout stall of 4,096 crossings or more
+    for (int older = key - 4096; older >= epoch * 65536; older -= 4096) begin
+      if (chains.exists(older) && !chains[older].freed && chains[older].count > 0
+          && chains[older].pages[0] == free_head)
+        key = older;
+    end
     c = chains[key];
     if (c.freed) fail($sformatf("chain of crossing %03h freed twice", free_cn));
     if (c.count == 0) fail($sformatf("free of the empty chain of crossing %03h", free_cn));
@@ -1412,6 +1420,50 @@ module tb_l1;
     wait_crossing(cn_total + cfg_latency + 10);
   endtask
 
+  // The readout stalls in the middle of a walk while the expiry engine passes the walked
+  // crossing and about `ahead` crossings more, then the walk meets a bad link. With `again`
+  // set, an accept of the crossing 4,096 later is queued and passed by the engine meanwhile.
+  task automatic test_bad_stall(input int ahead, input bit again);
+    int n;
+    int passed;
+    wait_crossing(cn_total + 20);
+    drain(20000);
+    n = close_next + 2;
+    fixed_count[n] = 40;
+    for (int i = 1; i <= 5; i++) fixed_count[n+i*1024] = 8;
+    ready_pct = 0;
+
+    // Upset the link of page 1 once the zone reader has finished the crossing
+    while (zdone_next <= n) @(negedge ak_clk);
+    upset_record(n, 4, 2);
+    cmd_q.push_back(id_of(n));
+    while (!(u_dut.u_reader.state_q == 3'd2 && u_dut.u_reader.ev_cn_q == 12'(n))) @(negedge ak_clk);
+    $display("[tb] readout stalled in the walk of crossing %0d, bad link on page 1", n);
+
+    // Queue an accept of the crossing 4,096 later, which the engine passes and copies
+    if (again) begin
+      wait_crossing(n + 4096 + 2);
+      cmd_q.push_back(id_of(n + 4096));
+      $display("[tb] accept of crossing %0d queued behind the stalled walk", n + 4096);
+    end
+
+    wait_crossing(n + ahead + cfg_latency + 2);
+    passed = int'(u_dut.u_expiry.expiry_q - 12'(n)) + (again ? 4096 : 0);
+    if (u_dut.u_reader.state_q != 3'd2 || !u_dut.head_copied)
+      fail("the walk did not wait through the stall with its copy");
+    if (again && !u_dut.u_queue.duty_q[1]) fail($sformatf("crossing %0d holds no copy", n + 4096));
+    $display("[tb] engine %0d crossings past crossing %0d, readout released", passed, n);
+    ready_pct = 90;
+    drain(200000);
+
+    // Only the walked chain is quarantined, also after the engine passes the next crossings
+    // with its id
+    wait_crossing(n + 4096 + cfg_latency + 10);
+    if (!chains[epoch*65536+n].freed) fail($sformatf("chain of crossing %0d never freed", n));
+    if (quarantines != 1) fail($sformatf("%0d quarantines, expected 1", quarantines));
+    $display("[tb] one quarantine, of crossing %0d", n);
+  endtask
+
   // The writer falls far behind the crossing counter with the zone reader stalled. Live
   // accepts wait for their crossings, and at the lag limit accepts take no entry.
   task automatic test_lag();
@@ -2065,6 +2117,8 @@ module tb_l1;
       "ecc": test_ecc();
       "mark": test_mark();
       "handover": test_handover();
+      "bad_stall": test_bad_stall(2500, 1'b0);
+      "bad_stall_long": test_bad_stall(4300, 1'b1);
       "lag": test_lag();
       "lag_range": test_lag_range();
       "wrap": test_wrap();

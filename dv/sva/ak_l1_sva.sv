@@ -42,6 +42,8 @@ module ak_l1_sva #(
     input logic [CN_W-1:0] q_cn[DEPTH],
     input logic [DEPTH-1:0] q_copied,
     input logic [1:0] q_stat[DEPTH],
+    input logic [PAGE_W-1:0] q_tail[DEPTH],
+    input logic [13:0] q_count[DEPTH],
     input logic ak_l1_dt_req,
     input logic ak_l1_dt_ack,
     input logic [CID_W-1:0] ak_l1_dt_idx,
@@ -347,11 +349,15 @@ module ak_l1_sva #(
   final $display("[ak_l1_sva] longest descriptor read %0d cycles", dt_wait_max);
 
   // No free while a queued entry still owns the crossing
+  // An entry without a copy needs the chain that the engine frees when it passes the crossing,
+  // and one with a copy needs the copied chain, known by its tail page. The crossing number alone
+  // cannot tell them apart from the entries of a crossing 4,096 later.
   logic [DEPTH-1:0] needs;
   always_comb begin
     for (int i = 0; i < DEPTH; i++)
       needs[i] = q_valid[i] && q_kind[i] == KIND_LIVE && q_cn[i] == ak_l1_free_cn
-          && (!q_copied[i] || q_stat[i] == STAT_OK);
+          && (q_copied[i] ? q_stat[i] == STAT_OK && q_count[i] != '0 && q_tail[i] == ak_l1_free_tail
+              : ak_l1_free_expire);
   end
 
   a_free_owner :
@@ -432,6 +438,8 @@ bind ak_l1 ak_l1_sva #(
     .q_cn(u_queue.cn_q),
     .q_copied(u_queue.copied_q),
     .q_stat(u_queue.stat_q),
+    .q_tail(u_queue.tail_q),
+    .q_count(u_queue.count_q),
     .ak_l1_dt_req(ak_l1_dt_req),
     .ak_l1_dt_ack(ak_l1_dt_ack),
     .ak_l1_dt_idx(ak_l1_dt_idx),

@@ -11,6 +11,7 @@ module ak_l1_expiry (
     ak_zrd_badlink_valid,
     ak_bad_valid,
     ak_bad_cn,
+    ak_bad_passed,
     ak_dt_req,
     ak_dt_idx,
     ak_dt_ack,
@@ -72,6 +73,7 @@ module ak_l1_expiry (
   input wire ak_zrd_badlink_valid;
   input wire ak_bad_valid;
   input wire [CN_W-1:0] ak_bad_cn;
+  input wire ak_bad_passed;
   output wire ak_dt_req;
   output wire [CID_W-1:0] ak_dt_idx;
   input wire ak_dt_ack;
@@ -166,6 +168,12 @@ module ak_l1_expiry (
   // whether an accept's crossing has been passed. Such an engine has passed none of them.
   assign ak_behind = wrapped || age_low[CN_W-1] || age_q[CN_W-1];
 
+  // Keep a bad link for the engine only while the walked entry holds no copy
+  // The engine has passed the walked crossing exactly when the entry holds its copy. A span from
+  // the engine to the crossing cannot tell, because a readout stall can hold the walk while the
+  // engine passes half the counter range or more.
+  wire bad_pending = ak_bad_valid && !ak_bad_passed;
+
   // Commit the read descriptor
   wire [CID_W-1:0] expiry_id = expiry_q[CID_W-1:0];
   wire names = desc_q[AK_DESC_VALID_BIT] && !desc_q[AK_DESC_EXPIRED_BIT]
@@ -173,7 +181,7 @@ module ak_l1_expiry (
   wire [1:0] stat = unc_q ? STAT_UNC : (names ? STAT_OK : STAT_FOREIGN);
   wire [FLAGS_W-1:0] corr_flag = {{(FLAGS_W - 1) {1'b0}}, corr_q} << CORR_BIT;
   wire [AK_COUNT_W-1:0] count = desc_q[AK_DESC_COUNT_LSB+:AK_COUNT_W];
-  wire report_here = ak_bad_valid && ak_bad_cn == expiry_q;
+  wire report_here = bad_pending && ak_bad_cn == expiry_q;
 
   // Pass no page or count of an uncorrectable word on, so a quarantine leaves every list alone
   wire [PAGE_W-1:0] known_head = unc_q ? {PAGE_W{1'b0}} : desc_q[AK_DESC_HEAD_LSB+:PAGE_W];
@@ -244,8 +252,6 @@ module ak_l1_expiry (
   end
 
   // Bad links per crossing id, set by readers and cleared at expiry
-  wire [CN_W-1:0] bad_span = ak_bad_cn - expiry_q;
-  wire bad_pending = ak_bad_valid && !bad_span[CN_W-1];
   integer k;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin

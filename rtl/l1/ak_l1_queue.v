@@ -22,7 +22,6 @@ module ak_l1_queue (
     ak_commit_quar,
     ak_commit_found,
     ak_bad_valid,
-    ak_bad_cn,
     ak_fill,
     ak_head_valid,
     ak_head_kind,
@@ -83,7 +82,6 @@ module ak_l1_queue (
   input wire ak_commit_quar;
   output wire ak_commit_found;
   input wire ak_bad_valid;
-  input wire [CN_W-1:0] ak_bad_cn;
   output wire [FILL_W-1:0] ak_fill;
   output wire ak_head_valid;
   output wire [1:0] ak_head_kind;
@@ -137,6 +135,8 @@ module ak_l1_queue (
   reg [FLAGS_W-1:0] flags_m[0:DEPTH-1];
 
   // Match the expiring crossing, the retiring head excluded
+  // A bad link found in the head's walk goes to the entry that owns the copied chain, found by its
+  // tail page, because an entry of a crossing 4,096 later has the same crossing number.
   reg [DEPTH-1:0] match;
   reg [DEPTH-1:0] newer;
   reg [DEPTH-1:0] bad_hit;
@@ -146,7 +146,7 @@ module ak_l1_queue (
     for (i = 0; i < DEPTH; i = i + 1) begin
       match[i] = ak_commit_valid && valid_q[i] && !(ak_pop && i == 0) && kind_q[i] == KIND_LIVE
           && !copied_q[i] && cn_q[i] == ak_commit_cn;
-      bad_hit[i] = ak_bad_valid && valid_q[i] && duty_q[i] && cn_q[i] == ak_bad_cn;
+      bad_hit[i] = ak_bad_valid && copied_q[0] && valid_q[i] && duty_q[i] && tail_q[i] == tail_q[0];
     end
     newer[DEPTH-1] = 1'b0;
     for (i = DEPTH - 2; i >= 0; i = i - 1) newer[i] = newer[i+1] || match[i+1];
