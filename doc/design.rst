@@ -424,6 +424,7 @@ Signal                    Width  From, to             Meaning
 ``ak_l1_expiry_cn``       12     ak_l1, ak_wr         next crossing of the expiry engine, which gates
                                                       the close of that crossing plus 1,024
 ``ak_l1_expiry_frozen``   1      ak_l1, ak_wr         the expiry engine is frozen by a resync
+``ak_l1_lag_limit``       1      ak_l1, ak_xlt        the writer lag is at its limit or above
 ========================= ====== ==================== ===============================================
 
 Inside the writer, the free-list manager chooses the next page one cycle
@@ -470,6 +471,14 @@ compares of the registered count, so no wide count or compare lies on a path
 from the crossing inputs. At the first cycle of a resync and in the cycle
 after a restart the unit drops the wrap count, and the lag starts again from
 the two crossing numbers.
+
+An uncorrectable link found by the trigger unit's walk is always in the chain
+of the queue head, and the head holds a copy of the chain exactly when the
+expiry engine has passed its crossing. The report therefore goes to the engine
+only while the head holds no copy. Otherwise it goes to the entry whose copy has
+the head's tail page, which is the entry that frees the chain. Neither choice
+rests on the distance between crossing numbers, so a readout stall of any
+length cannot send the report to another crossing.
 
 The descriptor table applies every access to its RAM in the cycle of its
 grant, with no register in front of the macro, so a read returns 3 cycles

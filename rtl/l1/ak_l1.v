@@ -48,6 +48,7 @@ module ak_l1 (
     ak_ro_tdata,
     ak_ro_tlast,
     ak_l1_busy,
+    ak_l1_lag_limit,
     ak_l1_idle,
     ak_l1_cnt_accept,
     ak_l1_cnt_lost,
@@ -146,6 +147,7 @@ module ak_l1 (
   output wire [AK_AXIS_W-1:0] ak_ro_tdata;
   output wire ak_ro_tlast;
   output reg ak_l1_busy;
+  output wire ak_l1_lag_limit;
   output wire ak_l1_idle;
   output reg ak_l1_cnt_accept;
   output reg ak_l1_cnt_lost;
@@ -247,6 +249,9 @@ module ak_l1 (
       lag_busy_q  <= lag_over_busy || lag_wrapped;
     end
   end
+
+  // Lag limit for the translator's swap
+  assign ak_l1_lag_limit = lag_block_q;
 
   // Register the accept port
   reg acc_valid_s1;
@@ -436,7 +441,6 @@ module ak_l1 (
       .ak_commit_quar(commit_quar),
       .ak_commit_found(commit_found),
       .ak_bad_valid(bad_valid),
-      .ak_bad_cn(bad_cn),
       .ak_fill(fill),
       .ak_head_valid(head_valid),
       .ak_head_kind(head_kind),
@@ -474,6 +478,7 @@ module ak_l1 (
       .ak_zrd_badlink_valid(ak_zrd_badlink_valid),
       .ak_bad_valid(bad_valid),
       .ak_bad_cn(bad_cn),
+      .ak_bad_passed(head_copied),
       .ak_dt_req(x_dt_req),
       .ak_dt_idx(x_dt_idx),
       .ak_dt_ack(x_dt_ack),
