@@ -442,15 +442,17 @@ of bank ``device[1:0]`` holds rows ``row[7:6] * 64`` to ``+63`` in bits
 error removes nothing and flags the hit's cluster uncorrectable, and a
 corrected one flags it corrected. Masked hits are counted (``MASKED_HITS``).
 
-The mask is read once per cluster, and each read counts its ECC result once.
-In single mode a pixel hit shares the read of the hit before it when it would
-join that hit's cluster and lies in the same mask word, and every other hit
-reads its word. For the sharing of reads, whether a hit joins is decided as if
-no pixel were masked, so
-a cluster whose rows cross a 64-row block reads two words, and a masked hit
-reads like any other. In group mode every group word with a nonzero pulse
-height reads its word once. Two clusters on one word therefore read it twice,
-even when they are consecutive on the link.
+Every pixel hit and every group word is a pixel item of its link, a hit that
+the mask removes and a group word with no nonzero pulse height included. A
+pixel item reuses the mask read of its link's previous pixel item when both lie
+in one mask word and no mask word has been written since that read. Every other
+one reads its word, and each read counts its ECC result once. A mask word is
+written by a table write (table 2, see `Tables`_) and by a scrub write-back, and
+a write of any word ends the reuse on every link. The reuse carries on across
+clusters, frames, tokens and crossings, and ends at a reset. Every cluster that
+uses a word carries the corrected or uncorrectable flag of the read it uses, so
+a word that turns erroneous after that read flags no cluster until it is read
+again.
 
 Single mode
    A pixel hit joins the open cluster when time stamp, device and column match,
@@ -1739,8 +1741,10 @@ splice and, on one crossing in 40, about 10 event reads are used. A crossing
 uses about 2.9 pages, so 1,001 crossings of latency hold about 2,900 of the
 4,096 pages on average.
 
-The noisy-pixel mask is read once per cluster, and once more for a cluster
-whose rows cross a 64-row block (see `Clusterizer and noisy-pixel mask`_). At
+The noisy-pixel mask is read at most once per cluster, and once more for a
+cluster whose rows cross a 64-row block, where a hit that the mask removes and a
+group word with no nonzero pulse height count as clusters (see `Clusterizer and
+noisy-pixel mask`_). At
 the target load that is at most 10.4 reads per
 crossing, or 0.86 per cycle over the four mask banks. With the devices of each
 link spread over the banks, every bank serves about 0.22 read per cycle of the
