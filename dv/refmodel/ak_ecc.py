@@ -75,8 +75,8 @@ def predict(model):
     the interface reference: the zone walk and every event of a crossing read each of its records once, a
     pop reads word 0 of a page, the trigger unit, a late flag and APB read a descriptor, the expiry engine
     reads it at its pass and marks it expired with a second, modifying read,
-    every lookup reads a translator entry, and every cluster reads its mask word once (twice when its rows cross
-    a 64-row block).
+    every lookup reads a translator entry, and a pixel item reads its mask word unless it reuses the read of its
+    link's previous pixel item on that word with no mask write between them.
     The zone walk is taken as done by the end-marker bound of the reference, which holds while every zone
     output is ready.
     """
@@ -376,11 +376,12 @@ def mask_reads(model, reads, cycle, index, count):
     slack = model.options.slack
     for link, frames in model.mask_words.items():
         for committed, words, sure in frames:
-            for word in words:
+            for word, read in words:
                 if word != index or committed + slack < cycle or committed >= until:
                     continue
-                if not sure or committed < cycle or committed + slack >= until:
-                    count.maybe(f"link {link} read of the word in the frame committed at cycle {committed}")
+                if not sure or not read or committed < cycle or committed + slack >= until:
+                    count.maybe(f"link {link} {'read' if read else 'possible read'} of the word in the frame "
+                                f"committed at cycle {committed}")
                 else:
                     count.sure()
     count.sure(apb_reads(reads, model.tables, "mask", index, cycle, until))

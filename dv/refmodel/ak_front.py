@@ -60,6 +60,15 @@ class Token:
     cycle: int
 
 
+@dataclass(frozen=True)
+class MaskTag:
+    word: int
+    cycle: int                  # commit cycle of the item that last used the word
+    first_read: int             # commit cycles between which the word was last read
+    last_read: int
+    doubt: frozenset = frozenset()  # other words the clusterizer may hold, or any word when set
+
+
 @dataclass
 class LinkCounters:
     frames: int = 0
@@ -233,8 +242,11 @@ class Parser:
         self.out = []
         self.wild = set()
         self.unsure = []
-        self.mask_words = []        # (commit cycle, mask reads of the frame in order, decoded surely)
+        self.mask_words = []        # (commit cycle, mask reads of the frame as (word, surely read), decoded surely)
         self.trace = []
+        self.used = []
+        self.tag = None             # MaskTag of the link's previous pixel item
+        self.drops = []             # cycles at which the clusterizer may drop its word
 
     def restart(self):
         self.adopt = True
@@ -253,18 +265,22 @@ class Parser:
     # Committed frame
     def frame(self, item):
         before = (self.adopt, self.expected, self.pending)
-        self.trace = []
+        tag_before = self.tag
+        self.trace, self.used = [], []
         now = self._parse(item, item.cycle)
-        trace, sure = self.trace, True
+        trace, sure, used = self.trace, True, self.used
         after = (self.adopt, self.expected, self.pending)
+        tag_after = self.tag
         later_cycle = item.cycle + self.slack
         if self.timeline.current(later_cycle) != self.timeline.current(item.cycle) \
                 or self._setting(later_cycle) != self._setting(item.cycle):
             counts = (self.counters.malformed, self.counters.timestamp, self.counters.masked)
             self.adopt, self.expected, self.pending = before
-            self.trace = []
+            self.tag = tag_before
+            self.trace, self.used = [], []
             later = self._parse(item, later_cycle)
             sure = self.trace == trace
+            used = used + self.used
             if _signature(later) != _signature(now) or after != (self.adopt, self.expected, self.pending):
                 crossings = {entry.crossing for entry in now + later if isinstance(entry, Cluster)}
                 for entry in now + later:
@@ -275,8 +291,14 @@ class Parser:
                                   "decodes differently depending on the parser delay; "
                                   f"crossings {sorted(crossings)} are tolerated")
             self.adopt, self.expected, self.pending = after
+            self.tag = tag_after
             self.counters.malformed, self.counters.timestamp, self.counters.masked = counts
-        self.mask_words.append((item.cycle, trace, sure and item.cycle not in self.unsure))
+        sure = sure and item.cycle not in self.unsure
+        self.mask_words.append((item.cycle, trace, sure))
+
+        # A frame whose items may differ or may never reach the clusterizer leaves its word in doubt
+        if not sure and used:
+            self.tag = _doubtful(tag_before, self.tag, used)
         if item.cycle in self.unsure:
             crossings = {entry.crossing for entry in now if isinstance(entry, Cluster)}
             for entry in now:
@@ -297,7 +319,6 @@ class Parser:
         out = []
         context_format, group_mode = self._setting(cycle)
         open_cluster = None
-        run = None
         expected = self.expected
 
         def close(cut=False):
@@ -307,20 +328,30 @@ class Parser:
                 out.append(open_cluster)
                 open_cluster = None
 
-        # Log a mask read unless the hit extends the run of the hit before it within one mask word. A run
-        # is a cluster as it would form with no pixel masked, so the mask answers never decide a read.
-        def mask_read(crossing, device, column, row):
-            nonlocal run
+        # A pixel item reuses the word of the link's previous pixel item when both lie in one mask word
+        # and no mask word has been written since that word was read, and reads it otherwise
+        def mask_read(device, column, row):
             word = (device << 7) | (column << 2) | (row >> 6)
-            joins = run is not None and run[:3] == (crossing, device, column) and row == run[3] + 1 and run[4] < 4
-            shares = joins and word == run[5]
-            run = (crossing, device, column, row, run[4] + 1 if joins else 1, word)
-            if not shares:
-                self.trace.append(word)
+            tag = self.tag
+            if tag is None:
+                kind = "read"
+            elif word == tag.word or word in tag.doubt:
+                flush = self.tables.mask_flush(tag.cycle, item.cycle, self.drops)
+                kind = "read" if flush == "sure" else "maybe" if flush or tag.doubt else "reuse"
+            else:
+                kind = "read"
+            if kind == "read":
+                self.tag = MaskTag(word, item.cycle, item.cycle, item.cycle)
+            elif kind == "maybe":
+                self.tag = MaskTag(word, item.cycle, tag.first_read, item.cycle)
+            else:
+                self.tag = MaskTag(word, item.cycle, tag.first_read, tag.last_read)
+            if kind != "reuse":
+                self.trace.append((word, kind == "read"))
+            self.used.append(word)
+            return self.tag.first_read, self.tag.last_read
 
         def error(flag):
-            nonlocal run
-            run = None
             close(cut=True)
             if not self.adopt:
                 out.append(Token("error", expected, expected, flag, self.link, item.cycle))
@@ -350,8 +381,8 @@ class Parser:
 
         def single_hit(crossing, device, column, row, pulse):
             nonlocal open_cluster
-            mask_read(crossing, device, column, row)
-            masked, must, may = self.tables.mask_lookup(device, column, row, item.cycle)
+            reads = mask_read(device, column, row)
+            masked, must, may = self.tables.mask_lookup(device, column, row, item.cycle, reads)
             if masked:
                 self.counters.masked += 1
                 return
@@ -374,17 +405,14 @@ class Parser:
                                    self.link, item.cycle, must, may)
 
         def group(crossing, device, column, number, word):
-            nonlocal run
             close()
             pulses = [(word >> (12 - 4 * slot)) & 0xF for slot in range(4)]
             must = may = 0
-            run = None
-            if any(pulses):
-                self.trace.append((device << 7) | (column << 2) | (number >> 4))
+            reads = mask_read(device, column, 4 * number)
             for slot in range(4):
                 if pulses[slot]:
                     masked, pixel_must, pixel_may = self.tables.mask_lookup(
-                        device, column, 4 * number + slot, item.cycle)
+                        device, column, 4 * number + slot, item.cycle, reads)
                     must |= pixel_must
                     may |= pixel_may
                     if masked:
@@ -510,6 +538,18 @@ class Parser:
         return out
 
 
+def _doubtful(before, after, used):
+    """Word of a frame that may or may not have reached the clusterizer, or may have reached it in either of two
+    decodings."""
+    words = set(used)
+    first = after.first_read
+    if before is not None:
+        words.add(before.word)
+        first = min(first, before.first_read)
+    words.discard(after.word)
+    return MaskTag(after.word, after.cycle, first, after.last_read, frozenset(words) or frozenset({-1}))
+
+
 def rx_flags(causes):
     flags = 0
     if causes & RX_CRC:
@@ -577,19 +617,25 @@ def run_link(link, stim, timeline, config, tables, hunt_back, parse_slack, notes
         if isinstance(item, Frame) and any(when - parse_slack <= item.cycle < when for when in disables):
             parser.unsure.append(item.cycle)
 
-    # Restarts of the parser: eras and link enables
+    # Restarts of the parser: eras and link enables. A reset clears the clusterizer's word, and whether a link
+    # enable or disable keeps it is left open.
     restarts = [era.start for era in timeline.eras]
+    resets = {era.start for era in timeline.eras if era.kind == "reset"}
     previous = 1
     for when, value in zip(enable.cycles, enable.values):
         bit = value >> link & 1
         if bit and not previous:
             restarts.append(when)
+        if bit != previous and when > -NEVER:
+            parser.drops.append(when)
         previous = bit
     restarts.sort()
     position = 0
     for item in items:
         while position < len(restarts) and restarts[position] <= item.cycle:
             parser.restart()
+            if restarts[position] in resets:
+                parser.tag = None
             position += 1
         if isinstance(item, Frame):
             parser.frame(item)

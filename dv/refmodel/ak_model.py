@@ -46,6 +46,9 @@ class Options:
     catch_up: int = 16          # cycles per crossing for the writer to catch up after a stall
 
 
+# Cycles between a logged mask table write and the flush of the clusterizers' words, either way
+FLUSH_MARGIN = 2
+
 # Centroid and translation
 
 def centroid(pulses, hitmask):
@@ -91,6 +94,8 @@ class Tables:
         self.xlt_upsets = {}
         self.releases = []
         self.scrub = History(1)
+        self.mask_writes = []       # cycles of mask table writes
+        self.scrub_writes = []      # (first, last) cycles between which the scrubber may write a mask word back
 
     def scrubbed(self, first, last):
         """True when the scrubber may have run between two cycles."""
@@ -128,12 +133,36 @@ class Tables:
                 may |= F_UNC
         return must, may, uncorrectable
 
-    def mask_lookup(self, device, column, row, cycle):
+    def mask_lookup(self, device, column, row, cycle, reads=None):
+        """Masked bit and flags of a hit committed at cycle, whose word was read by an item committed between
+        the two cycles of reads (at cycle when not given)."""
         index = (device << 7) | (column << 2) | (row >> 6)
-        must, may, uncorrectable = self._upset_effect(self.mask_upsets, self.mask, index, cycle)
+        first, last = reads if reads is not None else (cycle, cycle)
+        must, may, uncorrectable = self._upset_effect(self.mask_upsets, self.mask, index, first)
+        if last != first:
+            last_must, last_may, last_uncorrectable = self._upset_effect(self.mask_upsets, self.mask, index, last)
+            must, may, uncorrectable = must & last_must, may | last_may, \
+                uncorrectable and last_uncorrectable
         if uncorrectable:
             return False, must, may
         return bool(self._value(self.mask, index, cycle) >> (row & 0x3F) & 1), must, may
+
+    def mask_flush(self, first, last, drops=()):
+        """Whether a mask word is surely, maybe or not written between the clusterizer's take of an item committed
+        at first and one committed at last. An item is taken within the parser slack after its commit, and a
+        table write drops the clusterizers' words within FLUSH_MARGIN cycles of its logged completion."""
+        slack, margin = self.options.parse_slack, FLUSH_MARGIN
+        low, high = first - margin, last + slack + margin
+        writes = self.mask_writes
+        position = bisect.bisect_left(writes, low)
+        if position == len(writes) or writes[position] > high:
+            possible = any(start <= high and low <= end for start, end in self.scrub_writes) \
+                or any(low <= when <= high for when in drops)
+            return "maybe" if possible else None
+        after = bisect.bisect_right(writes, first + slack + margin)
+        if after < len(writes) and writes[after] < last - margin:
+            return "sure"
+        return "maybe"
 
     def _since_release(self, cycle):
         release = max((when for when in self.releases if when <= cycle), default=-NEVER)
@@ -238,6 +267,7 @@ def configure(stim, options, notes):
                 tables.write(tables.xlt[shadow], index, cycle, value)
             else:
                 tables.write(tables.mask, index, cycle, value)
+                tables.mask_writes.append(cycle)
             table_address = (table_address & ~0xFFFFFF) | ((index + 1) & 0xFFFFFF)
         else:
             registers[address] = data
@@ -253,11 +283,16 @@ def configure(stim, options, notes):
         tables.scrub.set(releases[release_index], 1)
         release_index += 1
 
-    # Backdoor upsets of tables
+    # Backdoor upsets of tables. The scrubber writes a corrected mask word back at a time the model does not
+    # know, so from the upset to the next write of the word every pixel item may read.
     for cycle, memory, index, flips, _ in stim.upsets:
         count = bin(flips).count("1")
         if memory == "mask":
             tables.mask_upsets.setdefault(index, []).append((cycle, count))
+            history = tables.mask.get(index)
+            rewrite = min([when for when in (history.cycles if history else []) if when > cycle] + [NEVER])
+            if count == 1 and tables.scrubbed(cycle, rewrite):
+                tables.scrub_writes.append((cycle, rewrite))
         elif memory in ("xlt0", "xlt1"):
             tables.xlt_upsets.setdefault(int(memory[-1]), {}).setdefault(index, []).append((cycle, count))
     return config, tables, apb, resyncs, swap_requests

@@ -9,7 +9,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ak_compare import Compare                                     # noqa: E402
 from ak_crc import crc16_bytes, crc32_bytes, event_crc32            # noqa: E402
-from ak_front import F_ALIGN, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP, Token  # noqa: E402
+from ak_front import F_ALIGN, F_CORR, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP, Token  # noqa: E402
 from ak_model import Model, Options, centroid, zone_code            # noqa: E402
 from ak_resync import check_resync_markers, owed, resync_markers, resync_spans  # noqa: E402
 from ak_stim import NEVER, read_log                                 # noqa: E402
@@ -289,15 +289,79 @@ def test_mask_removes_pixels():
     assert len(crossings[60 - 10]["records"]) == 2
 
 
-def test_mask_read_once_per_cluster():
+def mask_traces(builder):
+    model = Model(stim_of(builder), Options(), progress=QUIET).run()
+    return model, [words for _, words, _ in model.mask_words[0] if words]
+
+
+def test_mask_reads_reuse_word():
     rows = {20: (10, 11, 14, 62, 63, 64, 100, 101, 102, 103, 104)}
 
     def frames(link, n):
         return frame(n, body_words([(n, 1, 5, row, 3) for row in rows.get(n, (200,))], False, False))
-    model = Model(stim_of(one_link(frames)), Options(), progress=QUIET).run()
-    traces = [words for _, words, _ in model.mask_words[0] if len(words) > 1]
+    _, traces = mask_traces(one_link(frames))
     word = (1 << 7) | (5 << 2)
-    assert traces == [[word, word, word, word + 1, word + 1, word + 1]], traces
+    assert traces == [[(word + 3, True)], [(word, True), (word + 1, True)], [(word + 3, True)]], traces
+
+
+def test_mask_reads_group_words():
+    def frames(link, n):
+        groups = [(n, 1, 6, 50, 0x0000)] if n == 20 else []
+        return frame(n, body_words(groups + [(n, 1, 5, 50, 0x1111)], False, True))
+    _, traces = mask_traces(one_link(frames, group=True))
+    word = (1 << 7) | (5 << 2) | 3
+    assert traces == [[(word, True)], [(word + 4, True), (word, True)]], traces
+
+
+def sparse_frames(link, n):
+    """A hit on mask word {1, 5, 3} at every tenth crossing from 10 to 60, and frames without hits between."""
+    hits = [(n, 1, 5, 200, 3)] if n % 10 == 0 and 10 <= n <= 60 else []
+    return frame(n, body_words(hits, False, False))
+
+
+def mask_write(builder, cycle, index, value=0):
+    builder.write(cycle - 2, 0x800, 2 << 28 | index)
+    builder.write(cycle - 1, 0x804, value & 0xFFFFFFFF)
+    builder.write(cycle, 0x808, value >> 32)
+
+
+def test_mask_write_drops_word():
+    # A write of another word between the frames of 20 and 30, and one as the frame of 40 is committed
+    def setup(builder):
+        mask_write(builder, START + 335, 7)
+        mask_write(builder, START + 484, 7)
+    _, traces = mask_traces(one_link(sparse_frames, crossings=70, setup=setup))
+    word = (1 << 7) | (5 << 2) | 3
+    assert traces == [[(word, True)], [(word, True)], [(word, False)], [(word, False)]], traces
+
+
+def test_mask_upset_through_reused_word():
+    word = (1 << 7) | (5 << 2) | 3
+
+    def setup(write):
+        def apply(builder):
+            builder.write(103, 0x034, 0x00100000 | int(write is None))
+            builder.at(START + 300, f"U {START + 300} mask {word} 1 0")
+            if write:
+                mask_write(builder, START + 450, 7)
+        return apply
+
+    # Crossing 30 reuses the read of crossing 10, made before the upset
+    result = model_of(one_link(sparse_frames, crossings=70, setup=setup(False)))
+    crossings = by_cn(result)
+    assert result["counters"]["ecc_corrected"] == [0, 0], result["counters"]
+    assert not any(crossings[n]["may"] & F_CORR for n in (10, 20, 30, 40, 50, 60)), crossings
+
+    # A write of another word drops the clean word, so crossing 40 reads the upset one and 50 and 60 reuse it
+    result = model_of(one_link(sparse_frames, crossings=70, setup=setup(True)))
+    crossings = by_cn(result)
+    assert result["counters"]["ecc_corrected"] == [1, 1], result["counters"]
+    assert not crossings[30]["may"] & F_CORR
+    assert all(crossings[n]["must"] & F_CORR for n in (40, 50, 60)), crossings
+
+    # The scrubber may write the word back at any time after the upset, so every later item may read it
+    crossings = by_cn(model_of(one_link(sparse_frames, crossings=70, setup=setup(None))))
+    assert crossings[30]["may"] & F_CORR and not crossings[30]["must"] & F_CORR, crossings[30]
 
 
 def test_malformed_context_hit_before_context():
