@@ -240,36 +240,40 @@ module tb_ak_clu;
     return int'({dev[1:0], dev[5:2], col, row[7:6]});
   endfunction
 
-  // Run of the hit before, clustered as if no pixel were masked
-  bit r_valid;
-  logic [11:0] r_cn;
-  logic [5:0] r_dev;
-  logic [4:0] r_col;
-  logic [7:0] r_row;
-  int r_n;
+  // Word the clusterizer holds, as the model expects it: read by the last pixel item that found another word
+  // or came after a flush, and kept through mask changes that no flush announced
+  bit c_valid;
+  int c_idx;
+  logic [63:0] c_word;
+  int c_kind;
 
-  // Count the mask reads of one item: a single hit reads unless it extends the run of the hit before
-  // within one word, and a group reads once when a pulse height is set
-  function automatic void count_reads(input logic [AK_PITEM_W-1:0] it);
-    logic [11:0] c = it[AK_CLU_CN_LSB+:12];
-    logic [5:0] dev = it[AK_CLU_DEV_LSB+:6];
-    logic [4:0] col = it[AK_CLU_COL_LSB+:5];
-    logic [7:0] row = it[AK_CLU_ROW_LSB+:8];
-    bit joins;
-    if (it[AK_PITEM_TYPE_LSB+:2] != AK_LBEAT_CLUSTER || it[AK_PITEM_GROUP_BIT]) begin
-      if (it[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_CLUSTER && it[AK_CLU_PH_LSB+:16] != 0) exp_reads++;
-      r_valid = 0;
-      return;
+  function automatic void use_word(input int idx);
+    if (!c_valid || c_idx != idx) begin
+      c_valid = 1;
+      c_idx = idx;
+      c_word = mask_mem[idx];
+      c_kind = ecc_kind[idx];
     end
-    joins = r_valid && c == r_cn && dev == r_dev && col == r_col && int'(row) == int'(r_row) + 1 && r_n < 4;
-    if (!joins || row[7:6] != r_row[7:6]) exp_reads++;
-    r_n = joins ? r_n + 1 : 1;
-    r_valid = 1;
-    r_cn = c;
-    r_dev = dev;
-    r_col = col;
-    r_row = row;
   endfunction
+
+  // Count the mask reads at the clusterizer's input: a pixel item reads unless the pixel item before it lay
+  // in its word and no flush came between them. A flush in the cycle of the item still makes it read.
+  bit t_valid;
+  int t_idx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid = 0;
+    end else if (prs_valid && prs_ready && prs_data[AK_PITEM_TYPE_LSB+:2] == AK_LBEAT_CLUSTER) begin
+      automatic int idx = word_index(prs_data[AK_CLU_DEV_LSB+:6], prs_data[AK_CLU_COL_LSB+:5],
+                                     prs_data[AK_CLU_ROW_LSB+:8]);
+      if (!t_valid || t_idx != idx || mask_flush) exp_reads++;
+      t_valid = 1;
+      t_idx = idx;
+    end else if (mask_flush) begin
+      t_valid = 0;
+    end
+  end
 
   function automatic void model_item(input logic [AK_PITEM_W-1:0] it);
     logic [1:0] t = it[AK_PITEM_TYPE_LSB+:2];
@@ -278,7 +282,6 @@ module tb_ak_clu;
     logic [4:0] col = it[AK_CLU_COL_LSB+:5];
     logic [7:0] row = it[AK_CLU_ROW_LSB+:8];
     logic [15:0] ph = it[AK_CLU_PH_LSB+:16];
-    count_reads(it);
     if (t == AK_LBEAT_FRAME_END && it[AK_PITEM_QUIET_BIT]) begin
       close_open(0);
       return;
@@ -295,14 +298,17 @@ module tb_ak_clu;
     pixel_items++;
     begin
       int idx = word_index(dev, col, row);
-      bit corr = ecc_kind[idx] == 1;
-      bit unc = ecc_kind[idx] == 2;
+      bit corr;
+      bit unc;
+      use_word(idx);
+      corr = c_kind == 1;
+      unc = c_kind == 2;
       if (it[AK_PITEM_GROUP_BIT]) begin
         logic [15:0] kept = 0;
         logic [3:0] hm = 0;
         for (int i = 0; i < 4; i++) begin
           if (ph[4*i+:4] != 0) begin
-            if (!unc && mask_mem[idx][int'(row[5:0]) + i]) exp_masked++;
+            if (!unc && c_word[int'(row[5:0]) + i]) exp_masked++;
             else begin
               kept[4*i+:4] = ph[4*i+:4];
               hm[i] = 1;
@@ -312,7 +318,7 @@ module tb_ak_clu;
         close_open(0);
         if (hm != 0) expq.push_back(cluster(c, dev, col, row, kept, hm, 0, corr, unc));
       end else begin
-        if (!unc && mask_mem[idx][row[5:0]]) begin
+        if (!unc && c_word[row[5:0]]) begin
           exp_masked++;
           return;
         end
@@ -417,6 +423,14 @@ module tb_ak_clu;
     push(tok(AK_LBEAT_FRAME_END, c, c, 16'h0000));
   endtask
 
+  // Pulse the flush of a mask write, so the clusterizer drops its word
+  task automatic flush_word();
+    flush_now = 1'b1;
+    @(posedge clk);
+    flush_now = 1'b0;
+    c_valid = 0;
+  endtask
+
   task automatic drain();
     while (inq.size() != 0 || expq.size() != 0 || prs_valid) @(posedge clk);
     repeat (10) @(posedge clk);
@@ -427,7 +441,7 @@ module tb_ak_clu;
     inq.delete();
     expq.delete();
     o_valid = 0;
-    r_valid = 0;
+    c_valid = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -489,8 +503,9 @@ module tb_ak_clu;
     $display("[clu] throughput: 200 cached hit words in %0d cycles", span);
   endtask
 
-  // One hit word per cycle while every read is granted in the third cycle after it is queued: hits in
-  // runs of four that share one read each, then groups on one word that read it every time
+  // One hit word per cycle while every read is granted in the third cycle after it is queued: runs of four
+  // hits and single groups that alternate between two words, so that each reads, then groups on one word that
+  // share its read
   task automatic throughput_runs();
     int span, lookups_before;
     drain();
@@ -498,7 +513,8 @@ module tb_ak_clu;
     ready_pct = 100;
     gnt_wait = 2;
     lookups_before = lookups;
-    for (int k = 0; k < 100; k++) push(hit(12'd7, 6'd3, 5'd2, (k < 60) ? 8'(64 + k) : 8'(64 + k - 60), 16'd5, 0));
+    for (int k = 0; k < 100; k++)
+      push(hit(12'd7, 6'd3, 5'd2, 8'(((k / 4) % 2 == 0 ? 64 : 128) + 4 * ((k / 8) % 15) + k % 4), 16'd5, 0));
     push(tok(AK_LBEAT_FRAME_END, 12'd7, 12'd7, 16'h0));
     time_items(101, span);
     drain();
@@ -506,11 +522,20 @@ module tb_ak_clu;
     if (span > 101) fail($sformatf("100 hits in runs of four took %0d cycles", span));
     $display("[clu] throughput: 100 hits in runs of four, %0d reads, in %0d cycles", lookups - lookups_before, span);
     lookups_before = lookups;
-    for (int k = 0; k < 100; k++) push(hit(12'd8, 6'd3, 5'd2, 8'(64 + 4 * (k % 15)), 16'd5, 1));
+    for (int k = 0; k < 100; k++) push(hit(12'd8, 6'd3, 5'd2, 8'((k % 2 == 0 ? 128 : 64) + 4 * (k % 15)), 16'd5, 1));
     push(tok(AK_LBEAT_FRAME_END, 12'd8, 12'd8, 16'h0));
     time_items(101, span);
     drain();
-    expect_reads("throughput, 100 groups on one word", lookups - lookups_before, 100);
+    expect_reads("throughput, 100 groups on two words in turn", lookups - lookups_before, 100);
+    if (span > 101) fail($sformatf("100 groups on two words took %0d cycles", span));
+    $display("[clu] throughput: 100 groups on two words in turn, %0d reads, in %0d cycles", lookups - lookups_before,
+             span);
+    lookups_before = lookups;
+    for (int k = 0; k < 100; k++) push(hit(12'd9, 6'd3, 5'd2, 8'(128 + 4 * (k % 15)), 16'd5, 1));
+    push(tok(AK_LBEAT_FRAME_END, 12'd9, 12'd9, 16'h0));
+    time_items(101, span);
+    drain();
+    expect_reads("throughput, 100 groups on one word", lookups - lookups_before, 1);
     if (span > 101) fail($sformatf("100 groups on one word took %0d cycles", span));
     $display("[clu] throughput: 100 groups on one word, %0d reads, in %0d cycles", lookups - lookups_before, span);
     gnt_wait = -1;
@@ -550,7 +575,7 @@ module tb_ak_clu;
     $display("[clu] throughput: 200 hit words on distinct mask words in %0d cycles", span);
   endtask
 
-  // Several clusters on one erroneous word, each reading it, against counts made by hand from the
+  // Several clusters on one erroneous word sharing its read, against counts made by hand from the
   // interface reference
   task automatic read_cases();
     localparam logic [5:0] DEV = 6'd2;
@@ -596,19 +621,62 @@ module tb_ak_clu;
     push(hit(12'd41, DEV, COL, 8'd87, 16'd3, 0));
     push(tok(AK_LBEAT_FRAME_END, 12'd41, 12'd41, 16'h0));
 
-    // Groups: each with a pulse height reads, an empty one does not
+    // Groups on the word and on the word above, one without a pulse height
     push(hit(12'd42, DEV, COL, 8'd64, 16'h1234, 1));
     push(hit(12'd42, DEV, COL, 8'd68, 16'h0500, 1));
     push(hit(12'd42, DEV, COL, 8'd72, 16'h0000, 1));
     push(hit(12'd42, DEV, COL, 8'd160, 16'h0011, 1));
     push(hit(12'd42, DEV, COL, 8'd100, 16'h7000, 1));
     push(tok(AK_LBEAT_FRAME_END, 12'd42, 12'd42, 16'h0));
+
+    // A group without a pulse height reads its word like any other pixel item
+    push(hit(12'd43, DEV, COL, 8'd0, 16'h0000, 1));
+    push(hit(12'd43, DEV, COL, 8'd90, 16'd1, 0));
+    push(hit(12'd43, DEV, COL, 8'd92, 16'h0000, 1));
+    push(hit(12'd43, DEV, COL, 8'd96, 16'd2, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd43, 12'd43, 16'h0));
+
+    // A mask write between two items on the word
     drain();
-    expect_reads("reads, corrected word", reads_at[word], 11);
+    flush_word();
+    push(hit(12'd44, DEV, COL, 8'd97, 16'd3, 0));
+    push(hit(12'd44, DEV, COL, 8'd98, 16'd4, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd44, 12'd44, 16'h0));
+
+    // A resync hold between two items on the word
+    drain();
+    @(negedge clk);
+    resync_hold = 1'b1;
+    while (!clu_idle) @(posedge clk);
+    @(negedge clk);
+    resync_hold = 1'b0;
+    push(hit(12'd45, DEV, COL, 8'd99, 16'd5, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd45, 12'd45, 16'h0));
+
+    // The word turns uncorrectable with no write, as an upset does: the word held keeps masking row 74 and
+    // flags corrected, and after a flush the new read masks nothing and flags uncorrectable
+    drain();
+    ecc_kind[word] = 2;
+    push(hit(12'd46, DEV, COL, 8'd74, 16'd6, 0));
+    push(hit(12'd46, DEV, COL, 8'd75, 16'd7, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd46, 12'd46, 16'h0));
+    drain();
+    flush_word();
+    push(hit(12'd47, DEV, COL, 8'd74, 16'd8, 0));
+    push(hit(12'd47, DEV, COL, 8'd75, 16'd9, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd47, 12'd47, 16'h0));
+
+    // A reset drops the word
+    drain();
+    do_reset();
+    push(hit(12'd48, DEV, COL, 8'd80, 16'd10, 0));
+    push(tok(AK_LBEAT_FRAME_END, 12'd48, 12'd48, 16'h0));
+    drain();
+    expect_reads("reads, corrected word", reads_at[word], 8);
     expect_reads("reads, uncorrectable word above it", reads_at[upper], 2);
-    expect_reads("reads, word below it", reads_at[lower], 1);
+    expect_reads("reads, word below it", reads_at[lower], 2);
     expect_reads("reads, word of another device", reads_at[other], 1);
-    expect_reads("reads, all words", lookups - lookups_before, 15);
+    expect_reads("reads, all words", lookups - lookups_before, 13);
     $display("[clu] reads: corrected word read %0d times by its clusters, %0d reads in all", reads_at[word],
              lookups - lookups_before);
   endtask
@@ -710,9 +778,7 @@ module tb_ak_clu;
         drain();
         if (reads_mode) check_reads($sformatf("random frames to %0d", i));
         fill_mask(15, 10, 5);
-        flush_now = 1'b1;
-        @(posedge clk);
-        flush_now = 1'b0;
+        flush_word();
       end
       if (i % 500 == 250) begin
         int lead;

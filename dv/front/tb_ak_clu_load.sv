@@ -174,13 +174,9 @@ module tb_ak_clu_load;
     int got_reads;
     ak_tb_pkg::ak_tb_random link_random;
 
-    // Run of the hit before, as it would cluster with no pixel masked
-    bit r_valid;
-    logic [11:0] r_cn;
-    logic [5:0] r_dev;
-    logic [4:0] r_col;
-    logic [7:0] r_row;
-    int r_n;
+    // Mask word of the pixel item before
+    bit w_valid;
+    logic [12:0] w_index;
 
     bit o_valid;
     logic [11:0] o_cn;
@@ -229,7 +225,6 @@ module tb_ak_clu_load;
       logic [63:0] word = mask_mem[{dev, col, row[7:6]}];
       if (t != AK_LBEAT_CLUSTER) begin
         logic [AK_LBEAT_W-1:0] b = '0;
-        r_valid = 0;
         close_open();
         b[AK_LBEAT_TYPE_LSB+:2] = t;
         b[AK_TOK_W-1:0] = it[AK_TOK_W-1:0];
@@ -237,11 +232,16 @@ module tb_ak_clu_load;
         expq.push_back(b);
         return;
       end
+
+      // Count a read unless the pixel item before lay in the same word. No mask word is written while
+      // the links run, so no flush drops the word in between.
+      if (!w_valid || w_index != {dev, col, row[7:6]}) exp_reads++;
+      w_valid = 1;
+      w_index = {dev, col, row[7:6]};
+
       if (it[AK_PITEM_GROUP_BIT]) begin
         logic [15:0] kept = 0;
         logic [3:0] hm = 0;
-        r_valid = 0;
-        if (ph != 0) exp_reads++;
         for (int i = 0; i < 4; i++) begin
           if (ph[4*i+:4] != 0) begin
             if (word[int'(row[5:0])+i]) exp_masked++;
@@ -255,20 +255,6 @@ module tb_ak_clu_load;
         if (hm != 0) expq.push_back(beat(c, dev, col, row, kept, hm));
         return;
       end
-
-      // Count a read unless the hit extends the run of the hit before within its word
-      if (r_valid && c == r_cn && dev == r_dev && col == r_col && int'(row) == int'(r_row) + 1 && r_n < 4) begin
-        if (row[7:6] != r_row[7:6]) exp_reads++;
-        r_n++;
-      end else begin
-        exp_reads++;
-        r_n = 1;
-      end
-      r_valid = 1;
-      r_cn = c;
-      r_dev = dev;
-      r_col = col;
-      r_row = row;
 
       if (word[row[5:0]]) begin
         exp_masked++;
@@ -396,7 +382,9 @@ module tb_ak_clu_load;
   int bank_worst[4];
   longint bank_late[4];
   longint held[LINKS];
+  int flushes;
   bit measure = 1'b0;
+  bit traffic = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -418,6 +406,7 @@ module tb_ak_clu_load;
         end
         if (measure && prs_valid[l] && !prs_ready[l]) held[l]++;
       end
+      if (traffic && mask_flush) flushes++;
     end
   end
 
@@ -466,6 +455,7 @@ module tb_ak_clu_load;
     for (int n = 0; n < crossings; n++) begin
       // Frames commit a few cycles after the next strobe, every link at once
       repeat (period) @(posedge clk);
+      traffic = 1'b1;
       for (int l = 0; l < LINKS; l++) links[l].commit(n, cycle);
       if (n % 1000 == 999) $display("[load] crossing %0d, hot link backlog %0d words", n + 1, links[HOT_LINK].fifo_words);
     end
@@ -498,6 +488,7 @@ module tb_ak_clu_load;
 
     // Compare each link's reads with the count from its stimulus
     if (reads_mode) begin
+      if (flushes != 0) fail($sformatf("%0d mask flushes while the links ran, the count assumes none", flushes));
       for (int l = 0; l < LINKS; l++) begin
         if (links[l].got_reads != links[l].exp_reads) read_mismatches++;
         $display("[load] link %0d: %0d mask reads, %0d expected from the stimulus, held back %0d cycles", l,
