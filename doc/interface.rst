@@ -1711,7 +1711,7 @@ error-log push and pop in one cycle              both take place
 swap request and a cluster lookup                the cluster's own crossing selects the copy
 APB write of table 0 while a swap is pending     refused with PSLVERR and no wait state
 APB table access and the sweep                   the access waits until the sweep ends
-APB mask table write and lookups of the word      a hit committed by its receiver after the
+APB mask table write and lookups of the word     a hit committed by its receiver after the
                                                  write has completed sees the new word, and
                                                  an earlier hit may see either word
 accept and expiry of one crossing                decided in one stage: live at age ``L`` or

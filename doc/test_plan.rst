@@ -150,10 +150,9 @@ The store harness testbench is the exception and still draws from
 ``$urandom``: converted, its stimulus no longer filled the writer's late set,
 so the cover point ``c_late_full`` of the harness build went unhit, and the
 conversion was taken back.
-Every test of the converted unit testbenches passed in the coverage build,
-apart from the two listed read-count tests of the clusterizer. Every test of
-the centroid, translator, store, zone reader, descriptor table, merger,
-writer, trigger-unit and clusterizer testbenches, and at least one
+Every test of the converted unit testbenches passed in the coverage build.
+Every test of the centroid, translator, store, zone reader, descriptor table,
+merger, writer, trigger-unit and clusterizer testbenches, and at least one
 test of each of the others (the common units, control unit, hit map, mask,
 parser and link receiver), was run in both builds, with equal run logs. The
 checkers ``ak_lrx_fifo_sva`` and ``ak_mrg_flow_sva`` make their free choice
@@ -277,9 +276,9 @@ Test                   Stimulus                                       Cover poin
                        crossing 200, error log drained 60 crossings                                                  model counts as too long, on the crossing current
                        later                                                                                         within 24 cycles of the cut, nothing lost
 ``top_masked_links``   Sixteen links in fixed single mode at one      masked pixels of every link in one cycle       every counter within the model's bounds,
-                       offset and period 24, every fourth crossing    (``masked_every_link``), one mask read per     ``MASKED_HITS`` and the per-link counters equal
-                       the same frame on every link: ten four-row     four-row cluster in each of the four banks     to the model's, comparison passes
-                       clusters in a masked word of a device in bank
+                       offset and period 24, every fourth crossing    (``masked_every_link``), consecutive masked    ``MASKED_HITS`` and the per-link counters equal
+                       the same frame on every link: ten four-row     clusters of a link sharing one mask read, in   to the model's, comparison passes
+                       clusters in a masked word of a device in bank  each of the four banks
                        ``l mod 4``, then two stored clusters
 ``top_cut_frame_end``  A four-row run split over two frames of one    cluster cut by the frame end                   comparison passes, the model sends both halves
                        link every 20 crossings                                                                       uncut

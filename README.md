@@ -168,11 +168,11 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | Listed in `dv/known_failures.txt` with their reasons: `top_upsets`, `front_clu_reads` and `front_clu_load_reads` (Mask). The tests added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers pass, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends. |
-| Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles as the load testbench printed it, which on that tree was one cycle short (by reading), and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
-| Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
+| Failing tests | None: `dv/known_failures.txt` lists no test. The tests added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers pass, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends. |
+| Mask | The clusterizer reuses the newest mask read of a link for the later pixel items of that link on one word until a mask word is written, as the interface reference (Clusterizer and noisy-pixel mask) states, so an erroneous word that several clusters of a link use in a row is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 and `ECC_UNCORRECTABLE` 8, equal to the model's counts, `make test-top_upsets`). `front_clu_reads` counts the reads at the clusterizer's input, with the flushes of the port, and checks hand counts of directed cases: a group word with no pulse height, a flush and a resync hold between two items on one word, a word that turns uncorrectable with no write (the clusters that reuse the earlier read keep its mask and its corrected flag) and a reset (`make test-front_clu_reads`). `front_clu_load_reads` counts each link's reads from its stimulus and matches every link (link 0 11,431 reads, link 15 33,509, each bank 0.21 read per cycle with a mean queue wait of 0.97 to 0.98 cycles, `make test-front_clu_load_reads`). The resync hold has been checked on `ak_clu` alone, and whether a link enable or disable drops the word is not known, so the model counts a read that an enable change of the link may cause as possible only. The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
+| Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings (crossings 16,808 to 16,850) left the merger's progress 7 crossings behind with a window of 8. A clusterizer that read the mask once per cluster, about 0.3 % more reads and a few cycles later, lost clusters there (82 mismatches, crossings 606 to 616 of the 12-bit count closed incomplete with late hits), with the merger's progress 10 crossings behind and the writer refusing the centroid unit for 141 cycles against 73 in the same 2,400 cycles. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the mask's ECC counts differ from the interface reference (Mask), and the netlist has not passed a top-level test (Netlist checks). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the netlist has not passed a top-level test (Netlist checks). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (610,796 cells, stamp 604682c85a567175) passed `netlist_xreset` (leaving reset from unknown values, 331 falling edges checked, 0 errors) and `netlist_tmr` (upsets of one and two TMR copies) in Icarus. `netlist_model` (Verilator) has never passed on a block netlist: on this tree's netlist its verilation ran for 63 minutes at 6.5 GB without ending and was stopped, and on earlier trees it took about 16 GB, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
