@@ -298,7 +298,7 @@ class Parser:
 
         # A frame whose items may differ or may never reach the clusterizer leaves its word in doubt
         if not sure and used:
-            self.tag = _doubtful(tag_before, self.tag, used)
+            self.tag = _doubtful(tag_before, self.tag, used, item.cycle)
         if item.cycle in self.unsure:
             crossings = {entry.crossing for entry in now if isinstance(entry, Cluster)}
             for entry in now:
@@ -538,16 +538,18 @@ class Parser:
         return out
 
 
-def _doubtful(before, after, used):
-    """Word of a frame that may or may not have reached the clusterizer, or may have reached it in either of two
-    decodings."""
+def _doubtful(before, after, used, cycle):
+    """Word of a frame committed at cycle that may or may not have reached the clusterizer, or may have reached it
+    in either of two decodings."""
     words = set(used)
-    first = after.first_read
-    if before is not None:
-        words.add(before.word)
-        first = min(first, before.first_read)
-    words.discard(after.word)
-    return MaskTag(after.word, after.cycle, first, after.last_read, frozenset(words) or frozenset({-1}))
+    tags = [tag for tag in (before, after) if tag is not None]
+    words.update(tag.word for tag in tags)
+    if not tags:
+        return MaskTag(-1, cycle, cycle, cycle, frozenset(words))
+    held = tags[-1]
+    words.discard(held.word)
+    return MaskTag(held.word, held.cycle, min(tag.first_read for tag in tags), max(tag.last_read for tag in tags),
+                   frozenset(words) or frozenset({-1}))
 
 
 def rx_flags(causes):
