@@ -528,8 +528,8 @@ with the crossing of the waiting tick in a count as wide as the tick count, so
 the incomplete mask is exact however long the ticks wait, and a pointer moves
 only at a frame end or range token of its link.
 
-A link head is dropped when its age reaches 1,984 crossings
-(``AK_HEAD_AGE_MAX``), whatever it holds. A dropped cluster is counted in
+A link head is dropped when its age reaches 1,984 crossings, whatever it
+holds. A dropped cluster is counted in
 ``LATE_HITS`` like a late hit, and a dropped frame end, error token or range
 token moves no pointer and sets no cause flag. The link is then incomplete
 for every crossing up to the newest one that it has dropped: a tick that

@@ -13,7 +13,9 @@ module tb_ak_xlt;
   localparam int WRITE_LIMIT = 3;
   localparam int READ_LIMIT = 21;
   localparam int READ_GAP = 16;
-  localparam logic [AK_CN_W-1:0] HEAD_AGE = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
+  // Head age limit of the merger (interface reference, Long stalls)
+  localparam int HEAD_AGE_MAX = 1984;
+  localparam logic [AK_CN_W-1:0] HEAD_AGE = HEAD_AGE_MAX[AK_CN_W-1:0];
 
   typedef struct packed {
     logic clu_valid;
@@ -885,7 +887,7 @@ module tb_ak_xlt;
   // Send clusters of the last 1,984 crossings and count the copies they should read
   task automatic send_recent(input int count, inout int old_seen, inout int new_seen);
     for (int i = 0; i < count; i++) begin
-      int age = test_random.draw(2) == 0 ? test_random.draw(32) : test_random.draw(AK_HEAD_AGE_MAX);
+      int age = test_random.draw(2) == 0 ? test_random.draw(32) : test_random.draw(HEAD_AGE_MAX);
       logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(age);
       if (reads_new(crossing)) new_seen++;
       else old_seen++;
@@ -935,7 +937,7 @@ module tb_ak_xlt;
     send_recent(200, old_seen, new_seen);
     $display("[%0d] swap done at the close of S - 1", cycle);
 
-    // The close of S - 1 at the limit leaves the swap pending until the counter is AK_HEAD_AGE_MAX
+    // The close of S - 1 at the limit leaves the swap pending until the counter is HEAD_AGE_MAX
     // past S
     for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
     lag_limit = 1'b1;
@@ -950,14 +952,14 @@ module tb_ak_xlt;
       if (cn % 128 == 0) send_recent(40, old_seen, new_seen);
     end
     repeat (4) @(posedge ak_clk);
-    if (!swap_pending) fail("swap ended before the counter was AK_HEAD_AGE_MAX past S");
+    if (!swap_pending) fail("swap ended before the counter was HEAD_AGE_MAX past S");
     send_recent(100, old_seen, new_seen);
     strobe();
     repeat (4) @(posedge ak_clk);
-    if (swap_pending || done_pulses != 3) fail("swap not done with the counter AK_HEAD_AGE_MAX past S");
+    if (swap_pending || done_pulses != 3) fail("swap not done with the counter HEAD_AGE_MAX past S");
     send_recent(200, old_seen, new_seen);
     lag_limit = 1'b0;
-    $display("[%0d] swap done AK_HEAD_AGE_MAX past S, %0d old and %0d new clusters in all", cycle,
+    $display("[%0d] swap done HEAD_AGE_MAX past S, %0d old and %0d new clusters in all", cycle,
              old_seen, new_seen);
   endtask
 

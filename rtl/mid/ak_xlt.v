@@ -61,6 +61,9 @@ module ak_xlt (
   `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Head age limit of the merger, from which no older cluster leaves it
+  parameter integer HEAD_AGE_MAX = 1984;
+
   // Beat layout
   localparam integer ENTRY_W = 64;
   localparam integer TBL_SEL_W = 3;
@@ -91,7 +94,7 @@ module ak_xlt (
   localparam [AK_XLT_IDX_W-1:0] LAST_INDEX = {AK_XLT_IDX_W{1'b1}};
   localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
   localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
-  localparam [AK_CN_W-1:0] HEAD_AGE = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
+  localparam [AK_CN_W-1:0] HEAD_AGE = HEAD_AGE_MAX[AK_CN_W-1:0];
 
   // Table reads take a cycle from the merger at most once in this many cycles
   localparam integer READ_GAP = 16;
@@ -385,7 +388,7 @@ module ak_xlt (
   // Track the swap
   // Take the close of S - 1 only while the writer lag is below its limit. At the limit or above,
   // a close that matches in 12 bits can be that of S - 1 - 4096. The swap also ends once the
-  // counter is AK_HEAD_AGE_MAX past S, since from then on the merger lets no cluster below S out.
+  // counter is HEAD_AGE_MAX past S, since from then on the merger lets no cluster below S out.
   wire [AK_CN_W-1:0] swap_far_cn = swap_cn + HEAD_AGE;
   wire swap_closed = swap_reached_now && ak_wr_closed_valid && !lag_limit_q &&
       (ak_wr_closed_cn == swap_cn - 1'b1);

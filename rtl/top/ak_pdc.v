@@ -73,6 +73,9 @@ module ak_pdc (
   localparam integer RESET_LINK = 10;
   localparam integer RESET_COPIES = RESET_LINK + AK_LINKS;
 
+  // Head age limit of the merger (interface reference, Long stalls)
+  localparam integer HEAD_AGE_MAX = 1984;
+
   // Counter positions in the event vector of the control unit
   localparam integer CNT_FLAG = 0;
   localparam integer CNT_LATE = 13;
@@ -663,7 +666,9 @@ module ak_pdc (
   );
 
   // Translator
-  ak_xlt u_xlt (
+  ak_xlt #(
+      .HEAD_AGE_MAX(HEAD_AGE_MAX)
+  ) u_xlt (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_unit_rst_n[RESET_XLT]),
       .ak_cn(xlt_cn_q),
