@@ -2093,6 +2093,101 @@ module tb_wr;
     finish_checks("tok_causes");
   endtask
 
+  // Send one token of cause CRC and wait until it has been judged
+  task automatic send_token(int first, int last, int link);
+    beat_t b;
+    b = empty_beat();
+    b.tok_valid = 1'b1;
+    b.tok_first = first;
+    b.tok_last = last;
+    b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
+    b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(last));
+    b.tok[AK_TOK_CAUSE_LSB+:16] = 16'(1 << AK_FLAG_CRC);
+    b.tok[AK_TOK_LINK_LSB+:4] = 4'(link);
+    $display("[tb_wr] tok_long: token %0d to %0d at crossing %0d, next to close %0d", first, last,
+             gen_k, close_k);
+    beats.push_back(b);
+    while (beats.size() > 0) step();
+    repeat (20) step();
+  endtask
+
+  // Stop the ticks and let every hit and progress out
+  task automatic settle_stream();
+    gen_ticks = 1'b0;
+    while (pend_k.size() > 0 || beats.size() > 0) step();
+    repeat (50) step();
+  endtask
+
+  // Range tokens of the largest span that arrive long after their crossings closed, and tokens
+  // on the newest of 31 open crossings
+  task automatic test_tok_long();
+    int tok_before;
+    int sent_before;
+    period = 8;
+    hits_min = 0;
+    hits_max = 2;
+    own_every = 8;
+    free_delay_min = 10;
+    free_delay_max = 100;
+    cfg_window = 5'd30;
+    tok_cause_check = 1'b1;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 40) step();
+
+    // Hold the progress until 31 crossings are open, then name the newest ones
+    gen_prog_on = 1'b0;
+    while (gen_k < 80) step();
+    settle_stream();
+    if (close_k != gen_k - 30) tb_fail($sformatf("next to close %0d at crossing %0d", close_k, gen_k));
+    tok_before = exp_tok_logs;
+    sent_before = n_closed_tok_logs;
+    send_token(gen_k, gen_k, 1);
+    send_token(close_k + 1, gen_k, 2);
+    if (exp_tok_logs != tok_before || n_closed_tok_logs != sent_before)
+      tb_fail($sformatf("tokens on open crossings: %0d log entries expected, %0d sent",
+                        exp_tok_logs - tok_before, n_closed_tok_logs - sent_before));
+
+    // Run past a wrap of the crossing number with the progress on
+    gen_prog_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < CNS + 100) begin
+      step();
+      if (cycle % 20000 == 0) $display("[tb_wr] cycle %0d: crossing %0d", cycle, gen_k);
+    end
+    settle_stream();
+    if (close_k != gen_k) tb_fail($sformatf("next to close %0d at crossing %0d", close_k, gen_k));
+
+    // Send ranges that ended W + 2 and 1,983 crossings ago
+    tok_before = exp_tok_logs;
+    sent_before = n_closed_tok_logs;
+    send_token(gen_k - int'(cfg_window) - 2 - 2046, gen_k - int'(cfg_window) - 2, 3);
+    send_token(gen_k - 1983 - 2046, gen_k - 1983, 4);
+
+    // Close the current crossing by progress, then send the oldest range again
+    begin
+      beat_t b;
+      b = empty_beat();
+      b.prog_valid = 1'b1;
+      b.prog_k = gen_k;
+      gen_prog = gen_k;
+      beats.push_back(b);
+      while (close_k <= gen_k) step();
+    end
+    send_token(gen_k - 1983 - 2046, gen_k - 1983, 5);
+    $display("[tb_wr] tok_long: %0d token log entries expected, %0d sent", exp_tok_logs - tok_before,
+             n_closed_tok_logs - sent_before);
+    if (exp_tok_logs - tok_before != 3)
+      tb_fail($sformatf("the model expects %0d log entries for 3 long ranges", exp_tok_logs - tok_before));
+    if (n_closed_tok_logs - sent_before != 3)
+      tb_fail($sformatf("%0d token log entries for 3 long ranges", n_closed_tok_logs - sent_before));
+
+    run_crossings(gen_k + 40);
+    if (exp_tok_entries.size() != 0)
+      tb_fail($sformatf("%0d tokens on closed crossings not logged", exp_tok_entries.size()));
+    finish_checks("tok_long");
+  endtask
+
   // Fill the store, drop only at the last pages, then free and recover
   // Tokens of closed crossings in every free beat, while incomplete closes hold the log port
   task automatic test_tok_burst();
@@ -2853,6 +2948,7 @@ module tb_wr;
       "tokens": test_tokens();
       "tok_burst": test_tok_burst();
       "tok_causes": test_tok_causes();
+      "tok_long": test_tok_long();
       "log_full": test_log_full();
       "full": test_full(0.0);
       "full_busy": test_full(0.08);

@@ -69,6 +69,7 @@ module ak_wr_cache (
   localparam [OWED_W-1:0] OWED_ONE = 1;
   localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
   localparam [CN_W-1:0] PROG_FAR = ENTRIES[CN_W-1:0];
+  localparam [CN_W-1:0] OPEN_AHEAD_MIN = -ENTRIES[CN_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -216,7 +217,12 @@ module ak_wr_cache (
   wire [CN_W-1:0] take_span = ak_tok[AK_TOK_LAST_LSB+:CN_W] - take_first;
   wire [ENTRY_W-1:0] take_entry = take_first[ENTRY_W-1:0];
   wire [CN_W-1:0] take_before_open = close_cn_q - take_first;
-  wire take_closed = (take_before_open != {CN_W{1'b0}} && !take_before_open[CN_W-1])
+
+  // Take only the top ENTRIES differences as open
+  // A range token can arrive up to 4,030 crossings after its first crossing closed, past half
+  // the range, while an open first crossing is at most ENTRIES ahead of the oldest open one.
+  wire take_open_ahead = take_before_open >= OPEN_AHEAD_MIN;
+  wire take_closed = (take_before_open != {CN_W{1'b0}} && !take_open_ahead)
       || (open_q[take_entry] && !accept_q[take_entry] && entry_cn_q[take_entry] == take_first);
   reg [ENTRIES-1:0] take_hit;
   reg [CN_W-1:0] take_offset;
