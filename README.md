@@ -188,7 +188,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Store access | Each bank applies its granted access to the RAM one cycle after the grant, and reads still return 3 cycles after it. `ak_sto_sva` is bound to the grant-cycle access signals, so no checker watches the registered access, and a write granted just before reset is dropped, which the initialization sweep covers by rewriting every word. A backdoor upset of a word whose write still sits in the access register is overwritten by that write, so the top-level upset log can record an upset that never reached the array (rare, not counted). The writer's free-list manager holds a retiring list's pages for one cycle before its counts and adds them back at `STORE_USED` and `RETIRED`, so both count the list from the cycle after the return (`wr_upset`, `wr_upset_traffic`); a design review found that the first version of this hold let `STORE_PEAK` miss up to a chain's pages, and that was mended. |
 | Writer counts | The free-list manager drives `ak_used`, `ak_retired` and `ak_store_peak` from registers, with both counts and the peak compare formed ahead for all 16 sets of lists that may retire in a cycle, so the late pop return only selects. A side-by-side random bench of the old and the new manager (57 runs, 12.6 M cycles, not committed) found no difference in any output, and a SymbiYosys comparison at 8 pages ran to step 19 only. This cost about 5,400 cells of the writer, and `ak_store_peak` is read by nothing in `ak_pdc`, whose control unit keeps its own peak. The structure relies on synthesis not moving the select back behind a shared adder, which only the timing report would show, and it assumes exactly four free lists. |
 | Writer progress | The writer's progress compare is exact however long no progress comes (unit plan, Writer, zone reader and trigger unit). `wr_prog_silent` sends no progress at all for 8,302 ticks at W 8, through two wraps of the crossing number, and every crossing closes at its latest tick with the link in its mask. `wr_prog_hold` sends none for 4,216 ticks and then moves it to a recent crossing, after which 217 crossings close early. A progress that arrives 2,048 or more crossings behind the writer's current crossing is still misjudged. A merger that keeps the pointer of a link that sends nothing can send one, when an older silent link comes back or is disabled and the progress advances to the first link's pointer. No test sends such a progress. The writer's layout (Unit layouts) is of the RTL before the stale mark, which adds one flip-flop and seven gates behind registers, none on the paths into the descriptor table macro or the close registers. |
-| Token log after a long range | The writer takes a token's first crossing as closed when it lies 1 to 2,047 crossings behind the oldest crossing not yet closed. A range token whose first crossing is 2,048 or more behind it is taken as open. It then flags nothing, which is right because every crossing it names has closed, but it leaves no error-log entry. This needs a span near the largest, 2,046 crossings, and a token that reaches the writer two or more crossings after its last crossing has closed, which a late link or a merger that holds tokens behind waiting ticks can cause. It was shown at the writer's ports with a span of 2,046 that arrived when the oldest crossing not yet closed was 10 past its last (not committed). No block-level test sends such a token. |
+| Token log after a long range | The writer takes a token's first crossing as closed when it lies 1 to 4,063 crossings behind the oldest crossing not yet closed, or is that crossing and has been cut. The only first crossings that lie ahead of it are open ones, at most 32 ahead, and under the head age limit a first crossing is at most 4,030 behind it, so the judgement is exact. `wr_tok_long` sends ranges of 2,046 crossings whose first crossing lies 2,078, 4,029 and 4,030 behind and checks their three log entries, and sends tokens on the newest of 31 open crossings, which leave none. No block-level test sends such a late range. The writer's layout also predates this judgement, which adds about ten gates that end at a register of the token stage. |
 | Uncorrectable descriptor | A quarantine whose descriptor is uncorrectable now adds nothing to `RETIRED` and is logged with the crossing id, as the interface reference (ECC) states (`l1_ecc`, `wr_quarantine_unknown`, `top_upsets`). Every quarantine also leaves an entry of the trigger unit (cause 16, source 21) beside the writer's, which the reference does not name. The reference does not say which record of a page gives a walk its link: an uncorrectable record in slot 1 did not cut the walk in `top_upsets`, so a chain quarantined with a correctable descriptor is not reached at the top level. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker recovers too, because the parser keeps `e` stale for the rest of the pending state; `front_prs_long_loss` runs it for a link 21 crossings behind that loses 4,090 frames, and no top-level test does. The receiver's frame-too-long log entry is checked in `top_counters`. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
