@@ -26,6 +26,7 @@ module ak_mrg (
     ak_mrg_prog_cn,
     ak_mrg_tok_valid,
     ak_mrg_tok,
+    ak_mrg_drop,
     ak_mrg_idle
 );
   // verilator lint_off UNUSEDPARAM
@@ -38,11 +39,22 @@ module ak_mrg (
   localparam integer FILL_W = 7;
   localparam integer TYPE_W = 2;
   localparam [AK_CN_W-1:0] CN_ONE = 1;
-  localparam [AK_CN_W-1:0] PTR_AGE_MAX = 12'h800;
   // Count waiting ticks in 48 bits, as far as the writer lag is counted
   localparam integer COUNT_W = 48;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [COUNT_W-1:0] TICK_FAR = 1 << (AK_CN_W - 1);
+  localparam [COUNT_W-1:0] COUNT_FAR = 1 << (AK_CN_W - 1);
+  // Pointer distances behind the last tick, signed, one bit wider than the count
+  localparam integer DIST_W = COUNT_W + 1;
+  localparam [DIST_W-1:0] DIST_ONE = 1;
+  localparam integer HIGH_W = DIST_W - AK_CN_W;
+  localparam [HIGH_W-1:0] HIGH_ONE = 1;
+  localparam [AK_CN_W-1:0] AGE_OLD = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
+  // A crossing is closed at the writer once the tick this many crossings newer has gone out,
+  // whatever the window
+  localparam [AK_CN_W:0] CLOSE_TICKS = AK_WINDOW_MAX[AK_CN_W:0] + 1'b1;
+  localparam [AK_CN_W:0] STALE_AGE = 1 << (AK_CN_W - 1);
+  localparam [AK_WINDOW_W-1:0] FLOOR = AK_WINDOW_MAX[AK_WINDOW_W-1:0] + 1'b1;
+  localparam integer GROUPS = AK_LINKS / 4;
   localparam integer OWED_W = 6;
   localparam [OWED_W-1:0] OWED_ONE = 1;
   localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
@@ -86,6 +98,7 @@ module ak_mrg (
   output wire [AK_CN_W-1:0] ak_mrg_prog_cn;
   output wire ak_mrg_tok_valid;
   output wire [AK_TOK_W-1:0] ak_mrg_tok;
+  output reg ak_mrg_drop;
   output wire ak_mrg_idle;
 
   // Shared input registers
@@ -93,7 +106,6 @@ module ak_mrg (
   reg strobe_q;
   reg restart_q;
   reg [AK_CN_W-1:0] cn_q;
-  wire cn_step;
   reg [AK_LINKS-1:0] enable_q;
 
   // Link heads
@@ -102,6 +114,7 @@ module ak_mrg (
   wire [AK_LINKS*AK_LBEAT_W-1:0] head_data;
   wire [AK_LINKS*AK_CN_W-1:0] head_age;
   wire [AK_LINKS-1:0] head_elig;
+  wire [AK_LINKS-1:0] head_old;
   wire [AK_LINKS*LEVELS-1:0] head_level;
   reg [LEVELS-1:0] level_max;
   wire [AK_LINKS-1:0] head_oldest;
@@ -128,23 +141,42 @@ module ak_mrg (
   reg [AK_CLU_W-1:0] clu_s2;
   reg [AK_LINK_W-1:0] clu_link_s2;
 
+  // Drops at the age limit
+  wire [AK_LINKS-1:0] head_stuck;
+  wire [AK_LINKS-1:0] drop_request;
+  wire [AK_LINKS-1:0] drop_grant;
+  wire [AK_LINKS-1:0] head_drop;
+  // Read only by the bound flow checker
+  // verilator lint_off UNUSEDSIGNAL
+  wire [AK_LINKS-1:0] clu_drop;
+  // verilator lint_on UNUSEDSIGNAL
+  wire s2_old;
+  wire s2_drop;
+
   // Tokens
   wire [AK_LINKS-1:0] token_blocked;
   wire [AK_LINKS-1:0] token_req;
   wire [AK_LINKS-1:0] token_gnt;
-  wire token_window;
+  wire [AK_LINKS-1:0] token_ticked;
   wire [AK_LINKS-1:0] frame_end_take;
   wire [AK_LINKS-1:0] token_take;
   wire [AK_LINKS*AK_TOK_W-1:0] token_terms;
   reg [AK_TOK_W-1:0] token_out;
 
-  // Completion pointers
+  // Completion pointers, their distances behind the last tick and the dropped crossings
   reg [AK_LINKS*AK_CN_W-1:0] ptr_q;
-  wire [AK_LINKS*AK_CN_W-1:0] ptr_age;
+  reg [AK_LINKS-1:0] ptr_far_q;
+  reg [AK_LINKS*DIST_W-1:0] dist_q;
+  reg [AK_LINKS-1:0] bar_q;
+  reg [AK_LINKS-1:0] bar_stale_q;
+  reg [AK_LINKS*AK_CN_W-1:0] bar_cn_q;
+  wire [AK_LINKS*5-1:0] behind;
 
   // Progress
-  wire tree_valid;
-  wire [AK_CN_W-1:0] tree_cn;
+  reg [GROUPS*5-1:0] group_behind_s1;
+  reg [AK_CN_W-1:0] last_tick_s1;
+  reg cap_s1;
+  reg [AK_CN_W-1:0] prog_s2;
   wire [AK_CN_W-1:0] prog_cand;
   reg [AK_CN_W-1:0] prog_q;
   reg [1:0] prog_wait_q;
@@ -157,13 +189,21 @@ module ak_mrg (
   reg [COUNT_W-1:0] tick_count_q;
   reg tick_pending_q;
   reg tick_last_q;
-  reg tick_far_q;
   reg [AK_CN_W-1:0] tick_cn_q;
   reg [COUNT_W-1:0] old_count_q;
   reg old_pending_q;
   reg old_last_q;
   wire [COUNT_W-1:0] tick_count_next;
   wire [COUNT_W-1:0] old_count_next;
+  reg [COUNT_W-1:0] new_count_q;
+  reg new_pending_q;
+  reg new_far_q;
+  wire [COUNT_W-1:0] new_count_next;
+  wire tick_step;
+  wire [AK_CN_W-1:0] sent_cn;
+  wire [DIST_W-1:0] sent_back;
+  wire [HIGH_W-1:0] sent_back_high1;
+  wire [AK_CN_W:0] sent_close;
   reg [AK_CN_W-1:0] last_tick_q;
   reg started_q;
   reg restart_tick_q;
@@ -172,18 +212,14 @@ module ak_mrg (
   wire tick_pending;
   wire tick_old;
   wire tick_restart;
-  wire tick_far;
   wire tick_take;
   wire repeat_take;
   wire [AK_CN_W-1:0] tick_out_cn;
-  wire [AK_CN_W-1:0] close_base;
-  wire [AK_CN_W-1:0] close_room;
-  wire window_wraps;
   wire [AK_LINKS-1:0] tick_mask;
   wire [AK_LINKS-1:0] busy_terms;
 
   // Beat insertion
-  wire [AK_CN_W-1:0] clu_tick_gap;
+  wire [AK_CN_W-1:0] clu_age;
   wire clu_before_tick;
   wire clu_take;
   wire beat_valid;
@@ -210,9 +246,6 @@ module ak_mrg (
     end
   end
 
-  // Flag a crossing step, which the counter makes by one at most outside a restart
-  assign cn_step = ak_cn != cn_q;
-
   // Queue each link, aged against the registered crossing
   // Every head sees a crossing step one cycle late and all heads see it together, which leaves
   // their order as it was.
@@ -237,6 +270,7 @@ module ak_mrg (
           .ak_head_age(head_age[g*AK_CN_W+:AK_CN_W]),
           .ak_head_level(head_level[g*LEVELS+:LEVELS]),
           .ak_head_elig(head_elig[g]),
+          .ak_head_old(head_old[g]),
           .ak_empty(link_empty[g])
       );
     end
@@ -324,6 +358,7 @@ module ak_mrg (
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) clu_valid_s2 <= 1'b0;
     else if (grant_enable) clu_valid_s2 <= |grant_arb;
+    else if (s2_drop) clu_valid_s2 <= 1'b0;
   end
 
   // Stamp the link on the record
@@ -334,9 +369,26 @@ module ak_mrg (
     end
   end
 
-  // Send error and range tokens one per beat, and only when every strobe is ticked
-  assign token_window = beat_ready && !tick_pending && !strobe_q && owed_q == {OWED_W{1'b0}};
-  assign token_req = (head_error | head_range) & ~token_blocked & {AK_LINKS{token_window}};
+  // Drop the held cluster or a head once its age reaches AK_HEAD_AGE_MAX
+  // The held cluster is ahead of its link's head, so that head waits for it. At most one cluster
+  // is dropped per cycle, which keeps the late-hit count at one event.
+  assign clu_age = cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
+  assign s2_old = clu_valid_s2 && clu_age >= AGE_OLD;
+  assign s2_drop = s2_old && !clu_take;
+  assign head_stuck = head_valid & head_old & ~token_blocked & ~grant & ~frame_end_take &
+      ~token_take;
+  assign drop_request = head_stuck & head_cluster & {AK_LINKS{!s2_old}};
+  assign drop_grant = drop_request & (~drop_request + {{(AK_LINKS - 1) {1'b0}}, 1'b1});
+  assign head_drop = (head_stuck & ~head_cluster) | drop_grant;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) ak_mrg_drop <= 1'b0;
+    else ak_mrg_drop <= s2_drop || (|drop_grant);
+  end
+
+  // Send an error or range token once the tick of its last crossing has gone out
+  assign token_req = (head_error | (head_range & ~bar_q)) & ~token_blocked & token_ticked &
+      {AK_LINKS{beat_ready}};
 
   ak_rr_arb #(
       .N(AK_LINKS)
@@ -348,30 +400,32 @@ module ak_mrg (
       .ak_gnt(token_gnt)
   );
 
-  assign frame_end_take = head_frame_end & ~token_blocked;
+  assign frame_end_take = head_frame_end & ~token_blocked & ~bar_q;
   assign token_take = token_gnt;
-  assign head_pop = grant | frame_end_take | token_take;
+  assign head_pop = grant | frame_end_take | token_take | head_drop;
+
+  // Place a crossing behind the last tick sent, from its age and the new-run ticks waiting
+  // The age of the last tick sent is exactly the number of new-run ticks still waiting, and a
+  // tick going out moves it one crossing on. The high part of a sum takes one of two shared
+  // values, so each link adds only 12 bits. tick_step comes from registers alone.
+  assign sent_cn = cn_q - new_count_q[AK_CN_W-1:0];
+  assign sent_back = {DIST_W{1'b0}} - {1'b0, new_count_q};
+  assign sent_back_high1 = sent_back[DIST_W-1:AK_CN_W] + HIGH_ONE;
+  assign sent_close = CLOSE_TICKS + {1'b0, new_count_q[AK_CN_W-1:0]};
 
   generate
     for (g = 0; g < AK_LINKS; g = g + 1) begin : g_ptr
       wire [AK_CN_W-1:0] ptr = ptr_q[g*AK_CN_W+:AK_CN_W];
+      wire [AK_CN_W-1:0] ptr_age = cn_q - ptr;
       wire [AK_CN_W-1:0] token_cn = head_cn[g*AK_CN_W+:AK_CN_W];
       wire [AK_CN_W-1:0] token_age = cn_q - token_cn;
-      wire [AK_CN_W-1:0] step_age = ptr_age[g*AK_CN_W+:AK_CN_W] + CN_ONE;
+      wire [DIST_W-1:0] gap = dist_q[g*DIST_W+:DIST_W];
       wire reload = ptr_reload[g];
-      wire take = (frame_end_take[g] || (token_take[g] && head_range[g])) &&
-          token_age < ptr_age[g*AK_CN_W+:AK_CN_W];
+      wire forward = ptr_far_q[g] || token_age < ptr_age;
+      wire take = (frame_end_take[g] || (token_take[g] && head_range[g])) && forward;
 
-      // Drag a pointer that falls half the crossing range behind, so its age never wraps
-      // Both outcomes come from the registered crossing and the late step picks one. The keep
-      // stops synthesis from folding the step back into the compare.
-      (* keep *) wire drag_hold = ptr_age[g*AK_CN_W+:AK_CN_W] > PTR_AGE_MAX;
-      (* keep *) wire drag_step = step_age > PTR_AGE_MAX;
-      wire drag = cn_step ? drag_step : drag_hold;
-
-      // Age the pointer against the registered crossing
-      assign ptr_age[g*AK_CN_W+:AK_CN_W] = cn_q - ptr;
       assign ptr_reload[g] = restart_q || (ak_cfg_link_enable[g] && !enable_q[g]);
+      assign token_ticked[g] = !new_far_q && new_count_q[AK_CN_W-1:0] <= token_age;
 
       // Hold a token while a cluster of its link is still ahead of the insertion point
       assign token_blocked[g] = clu_valid_s2 && clu_link_s2 == g[AK_LINK_W-1:0];
@@ -381,45 +435,136 @@ module ak_mrg (
         if (!ak_rst_n) ptr_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
         else if (reload) ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - CN_ONE;
         else if (take) ptr_q[g*AK_CN_W+:AK_CN_W] <= token_cn;
-        else if (drag) ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - PTR_AGE_MAX;
+      end
+
+      // Mark a pointer half the crossing range old, whose 12-bit age no longer compares
+      always @(posedge ak_clk or negedge ak_rst_n) begin
+        if (!ak_rst_n) ptr_far_q[g] <= 1'b0;
+        else if (reload || take) ptr_far_q[g] <= 1'b0;
+        else if (ptr_age[AK_CN_W-1]) ptr_far_q[g] <= 1'b1;
+      end
+
+      // Count how far the pointer is behind the last tick sent
+      // A distance of 32 or more is held, because only the take after it can change the mask.
+      // Ahead of the last tick the distance is exact however many ticks wait.
+      wire dist_neg = gap[DIST_W-1];
+      wire dist_big = !dist_neg && (|gap[DIST_W-2:AK_WINDOW_W]);
+      // A reload places the crossing before the next one, of age 1 before a strobe and 0 after
+      wire [AK_CN_W-1:0] place_age = reload ? {{(AK_CN_W - 1) {1'b0}}, !strobe_q} : token_age;
+      wire [AK_CN_W:0] take_low = {1'b0, place_age} + {1'b0, sent_back[AK_CN_W-1:0]} +
+          {{AK_CN_W{1'b0}}, tick_step};
+      wire [DIST_W-1:0] take_dist = {
+        take_low[AK_CN_W] ? sent_back_high1 : sent_back[DIST_W-1:AK_CN_W], take_low[AK_CN_W-1:0]
+      };
+
+      always @(posedge ak_clk or negedge ak_rst_n) begin
+        if (!ak_rst_n) dist_q[g*DIST_W+:DIST_W] <= {DIST_W{1'b0}};
+        else if (restart_q) dist_q[g*DIST_W+:DIST_W] <= {DIST_W{1'b0}};
+        else if (reload || take) dist_q[g*DIST_W+:DIST_W] <= take_dist;
+        else if (tick_step && !dist_big) dist_q[g*DIST_W+:DIST_W] <= gap + DIST_ONE;
       end
 
       // Mark the link incomplete when its pointer has not reached the crossing the tick closes
-      // The pointer age exceeds close_base plus the window exactly when its distance past
-      // close_base exceeds the window, except where one of the two sums wraps the crossing range
-      // and the other does not. Only 5-bit compares of the late window input reach the beat.
-      wire [AK_CN_W-1:0] past_base = tick_out_cn - ptr - CN_ONE;
-      wire past_wraps = close_base != {AK_CN_W{1'b0}} && past_base >= close_room;
-      wire past_window = past_base[AK_CN_W-1:AK_WINDOW_W] != {(AK_CN_W - AK_WINDOW_W) {1'b0}} ||
-          past_base[AK_WINDOW_W-1:0] > ak_cfg_window;
-      wire age_over = past_wraps == window_wraps ? past_window : !past_wraps;
-      assign tick_mask[g] = enable_q[g] && age_over && !(tick_pending && (tick_old || tick_far));
+      // A waiting tick is one crossing newer than the last tick sent and a repeated tick is the
+      // last one. Only 5-bit compares of the late window input reach the beat.
+      wire [AK_WINDOW_W-1:0] dist_low = gap[AK_WINDOW_W-1:0];
+      wire [AK_WINDOW_W-1:0] dist_low1 = dist_low - {{(AK_WINDOW_W - 1) {1'b0}}, 1'b1};
+      wire over_next = dist_big || dist_low > ak_cfg_window;
+      wire over_last = dist_big || (dist_low != {AK_WINDOW_W{1'b0}} && dist_low1 > ak_cfg_window);
+      assign tick_mask[g] = enable_q[g] && !dist_neg &&
+          (tick_pending ? over_next && !tick_old : over_last);
+
+      // Offer the distance to the progress, no further back than FLOOR
+      assign behind[g*5+:5] = !enable_q[g] || dist_neg ? 5'd0 : dist_big ? FLOOR : dist_low;
+
+      // Bar frame ends and range tokens behind a drop until the tick that closes it has gone out
+      // A dropped crossing that turns half the crossing range old is held as that age, so the bar
+      // then waits for the last tick sent to be that young.
+      wire [AK_CN_W-1:0] bar_age = cn_q - bar_cn_q[g*AK_CN_W+:AK_CN_W];
+      wire s2_here = s2_drop && clu_link_s2 == g[AK_LINK_W-1:0];
+      wire drop_here = head_drop[g] || s2_here;
+      wire [AK_CN_W-1:0] drop_cn = head_drop[g] ? token_cn : clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
+      wire [AK_CN_W-1:0] drop_age = head_drop[g] ? token_age : clu_age;
+      wire drop_newer = !bar_q[g] || bar_stale_q[g] || drop_age < bar_age;
+      wire [AK_CN_W:0] lift_age = bar_stale_q[g] ? STALE_AGE : {1'b0, bar_age};
+      wire bar_lift = !new_far_q && sent_close <= lift_age;
+
+      assign clu_drop[g] = drop_grant[g] || s2_here;
+
+      always @(posedge ak_clk or negedge ak_rst_n) begin
+        if (!ak_rst_n) begin
+          bar_q[g] <= 1'b0;
+          bar_stale_q[g] <= 1'b0;
+        end else if (reload) begin
+          bar_q[g] <= 1'b0;
+          bar_stale_q[g] <= 1'b0;
+        end else if (drop_here) begin
+          bar_q[g] <= 1'b1;
+          if (drop_newer) bar_stale_q[g] <= 1'b0;
+        end else if (bar_q[g] && bar_lift) begin
+          bar_q[g] <= 1'b0;
+        end else if (bar_q[g] && bar_age[AK_CN_W-1]) begin
+          bar_stale_q[g] <= 1'b1;
+        end
+      end
+
+      always @(posedge ak_clk) begin
+        if (!reload && drop_here && drop_newer) bar_cn_q[g*AK_CN_W+:AK_CN_W] <= drop_cn;
+      end
 
       assign busy_terms[g] = ak_cfg_link_enable[g] &&
           ak_rx_fill[g*FILL_W+:FILL_W] > ak_cfg_mrg_busy;
     end
   endgenerate
 
-  // Find the oldest pointer over the enabled links
-  ak_mrg_oldest u_progress (
-      .ak_clk(ak_clk),
-      .ak_rst_n(ak_rst_n),
-      .ak_valid(enable_q),
-      .ak_age(ptr_age),
-      .ak_cn(ptr_q),
-      .ak_oldest_valid(tree_valid),
-      .ak_oldest_cn(tree_cn)
+  // Find how far the oldest pointer is behind the last tick sent, in two stages
+  // The progress is sent no further back than FLOOR, a crossing that every window has closed, and
+  // no further forward than the last tick sent, so the writer's 12-bit compares hold.
+  function automatic [4:0] farther(input [4:0] a, input [4:0] b);
+    farther = a > b ? a : b;
+  endfunction
+
+  integer group;
+  reg [4:0] group_behind[0:GROUPS-1];
+  always @* begin
+    for (group = 0; group < GROUPS; group = group + 1)
+    group_behind[group] = farther(
+        farther(behind[(4*group)*5+:5], behind[(4*group+1)*5+:5]),
+        farther(behind[(4*group+2)*5+:5], behind[(4*group+3)*5+:5])
+    );
+  end
+
+  wire [4:0] all_behind = farther(
+      farther(farther(group_behind_s1[0+:5], group_behind_s1[5+:5]),
+              farther(group_behind_s1[10+:5], group_behind_s1[15+:5])),
+      {4'd0, cap_s1}
   );
 
-  assign prog_cand = tree_valid ? tree_cn : cn_q - CN_ONE;
-  assign prog_advance = (cn_q - prog_cand) < (cn_q - prog_q);
+  integer stage;
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      group_behind_s1 <= {GROUPS * 5{1'b0}};
+      last_tick_s1 <= {AK_CN_W{1'b0}};
+      cap_s1 <= 1'b1;
+      prog_s2 <= {AK_CN_W{1'b1}};
+    end else begin
+      for (stage = 0; stage < GROUPS; stage = stage + 1)
+        group_behind_s1[stage*5+:5] <= group_behind[stage];
+      last_tick_s1 <= sent_cn;
+      cap_s1 <= !new_pending_q;
+      prog_s2 <= last_tick_s1 - {{(AK_CN_W - 5) {1'b0}}, all_behind};
+    end
+  end
+
+  assign prog_cand = prog_s2;
+  assign prog_advance = (sent_cn - prog_cand) < (sent_cn - prog_q);
   assign prog_take = prog_advance && prog_window;
 
   // Send no progress for two cycles after a pointer reload
-  // The tree's two stages still hold the pointers of before the reload. After a restart an old
+  // The two stages still hold the distances of before the reload. After a restart an old
   // pointer of crossing 0 would pass for an advance on the reloaded progress, and after an
-  // enable the new link is missing from the tree. A reset counts as a reload.
-  assign prog_window = token_window && prog_wait_q == 2'b00;
+  // enable the new link is missing from the stages. A reset counts as a reload.
+  assign prog_window = beat_ready && prog_wait_q == 2'b00;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) prog_wait_q <= 2'b11;
@@ -435,18 +580,13 @@ module ak_mrg (
   // Count the ticks waiting for a beat
   // Ticks of the old crossing range still waiting at a restart go out ahead of tick 0, so the
   // writer closes every crossing ticked before the restart. They carry no mask, since the
-  // completion pointers have been reloaded.
+  // completion pointers have been reloaded. The new-run ticks are counted apart as well.
   assign tick_pending = tick_pending_q;
   assign tick_take = tick_pending && beat_ready;
   assign tick_old = old_pending_q;
+  assign tick_step = tick_take && !tick_old;
 
-  // Flag a head tick half the crossing range old or more
-  // Crossing numbers of such a tick compare wrongly. The waiting ticks run up to the current
-  // crossing, so the head is at least the count less one crossings old, and every completion
-  // pointer, dragged at PTR_AGE_MAX, is newer than the crossing that the tick closes.
-  assign tick_far = tick_far_q;
-
-  // Step both counts, adding the strobe and taking the head tick
+  // Step the counts, adding the strobe and taking the head tick
   // The old ticks are those waiting at the marked strobe, and tick 0 comes after them.
   wire restart_strobe = restart_q && strobe_q;
   wire [COUNT_W-1:0] tick_count_up = tick_count_q + COUNT_ONE;
@@ -454,6 +594,10 @@ module ak_mrg (
   assign tick_count_next = strobe_q ? (tick_take ? tick_count_q : tick_count_up) : tick_count_left;
   assign old_count_next = restart_strobe ? tick_count_left :
       tick_take && tick_old ? old_count_q - COUNT_ONE : old_count_q;
+  wire [COUNT_W-1:0] new_count_up = new_count_q + COUNT_ONE;
+  wire [COUNT_W-1:0] new_count_left = tick_step ? new_count_q - COUNT_ONE : new_count_q;
+  assign new_count_next = restart_strobe ? COUNT_ONE :
+      strobe_q ? (tick_step ? new_count_q : new_count_up) : new_count_left;
 
   // Keep the compares of the counts in registers, out of the beat selection
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -461,18 +605,22 @@ module ak_mrg (
       tick_count_q <= {COUNT_W{1'b0}};
       tick_pending_q <= 1'b0;
       tick_last_q <= 1'b0;
-      tick_far_q <= 1'b0;
       old_count_q <= {COUNT_W{1'b0}};
       old_pending_q <= 1'b0;
       old_last_q <= 1'b0;
+      new_count_q <= {COUNT_W{1'b0}};
+      new_pending_q <= 1'b0;
+      new_far_q <= 1'b0;
     end else begin
       tick_count_q <= tick_count_next;
       tick_pending_q <= tick_count_next != {COUNT_W{1'b0}};
       tick_last_q <= tick_count_next == COUNT_ONE;
-      tick_far_q <= tick_count_next >= TICK_FAR;
       old_count_q <= old_count_next;
       old_pending_q <= old_count_next != {COUNT_W{1'b0}};
       old_last_q <= old_count_next == COUNT_ONE;
+      new_count_q <= new_count_next;
+      new_pending_q <= new_count_next != {COUNT_W{1'b0}};
+      new_far_q <= new_count_next >= COUNT_FAR;
     end
   end
 
@@ -524,19 +672,11 @@ module ak_mrg (
     else if (tick_restart) restart_tick_q <= 1'b0;
   end
 
-  // Age the crossing that a waiting tick closes, close_base plus the window
-  // The window input arrives late in the cycle, so the masks compare it only with values formed
-  // from registers. close_room is how far close_base is from wrapping the crossing range.
-  assign close_base = cn_q - tick_out_cn + CN_ONE;
-  assign close_room = {AK_CN_W{1'b0}} - close_base;
-  assign window_wraps = close_base != {AK_CN_W{1'b0}} &&
-      close_room[AK_CN_W-1:AK_WINDOW_W] == {(AK_CN_W - AK_WINDOW_W) {1'b0}} &&
-      ak_cfg_window >= close_room[AK_WINDOW_W-1:0];
-
   // Let a cluster ride ahead of a waiting tick only when it is older than the tick
-  // Every cluster after a restart belongs to the new run, so it waits behind the old ticks too.
-  assign clu_tick_gap = tick_cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
-  assign clu_before_tick = clu_tick_gap != {AK_CN_W{1'b0}} && !clu_tick_gap[AK_CN_W-1] && !tick_far;
+  // The head tick is one crossing newer than the last tick sent, and a tick half the crossing
+  // range old is older than every item. Every cluster after a restart belongs to the new run,
+  // so it waits behind the old ticks too.
+  assign clu_before_tick = !new_far_q && clu_age >= new_count_q[AK_CN_W-1:0];
   assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || (clu_before_tick && !tick_old));
 
   // Form the beat

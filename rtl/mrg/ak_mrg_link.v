@@ -15,6 +15,7 @@ module ak_mrg_link (
     ak_head_age,
     ak_head_level,
     ak_head_elig,
+    ak_head_old,
     ak_empty
 );
   // verilator lint_off UNUSEDPARAM
@@ -25,6 +26,7 @@ module ak_mrg_link (
   parameter integer LEVELS = 31;
 
   localparam integer COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [AK_CN_W-1:0] AGE_OLD = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;
@@ -41,6 +43,7 @@ module ak_mrg_link (
   output reg [AK_CN_W-1:0] ak_head_age;
   output reg [LEVELS-1:0] ak_head_level;
   output reg ak_head_elig;
+  output reg ak_head_old;
   output wire ak_empty;
 
   wire queue_ready;
@@ -117,10 +120,12 @@ module ak_mrg_link (
       ak_head_age   <= queue_age;
       ak_head_level <= queue_level;
       ak_head_elig  <= queue_elig;
+      ak_head_old   <= queue_age >= AGE_OLD;
     end else begin
       ak_head_age   <= head_age;
       ak_head_level <= head_level;
       ak_head_elig  <= head_elig;
+      ak_head_old   <= head_age >= AGE_OLD;
     end
   end
 endmodule
