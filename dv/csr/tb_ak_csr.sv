@@ -86,6 +86,7 @@ module tb_ak_csr;
   logic hmap_idle = 1'b0;
   logic hmap_swap_evt = 1'b0;
   logic [GLOBAL_COUNTERS-1:0] cnt_evt = '0;
+  logic late_evt = 1'b0;
   logic [AK_ECC_SOURCES-1:0] ecc_corr_evt = '0;
   logic [AK_ECC_SOURCES-1:0] ecc_unc_evt = '0;
   logic [15:0] discard_evt = '0;
@@ -181,6 +182,7 @@ module tb_ak_csr;
       .ak_hmap_idle(hmap_idle),
       .ak_hmap_swap_evt(hmap_swap_evt),
       .ak_cnt_evt(cnt_evt),
+      .ak_late_evt(late_evt),
       .ak_ecc_corr_evt(ecc_corr_evt),
       .ak_ecc_unc_evt(ecc_unc_evt),
       .ak_discard_evt(discard_evt),
@@ -816,9 +818,11 @@ module tb_ak_csr;
       ecc_corr_evt = AK_ECC_SOURCES'(test_random.next());
       ecc_unc_evt = AK_ECC_SOURCES'(test_random.next());
       discard_evt = 16'(test_random.next());
+      late_evt = test_random.draw(2) == 1;
       // Every source at once on some cycles
       if (step % 50 == 0) begin
         cnt_evt = '1;
+        late_evt = 1'b1;
         ecc_corr_evt = '1;
         ecc_unc_evt = '1;
         discard_evt = '1;
@@ -827,6 +831,7 @@ module tb_ak_csr;
       masked_evt[l*AK_MASKED_W+:AK_MASKED_W] = (step % 50 == 0) ? AK_MASKED_W'(4) :
           AK_MASKED_W'(test_random.draw(5));
       for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] += cnt_evt[i];
+      model_global[AK_CNT_LATE] += late_evt;
       model_global[AK_CNT_ECC_CORR] += $countones(ecc_corr_evt);
       model_global[AK_CNT_ECC_UNC] += $countones(ecc_unc_evt);
       model_global[AK_CNT_SWEEP_DISCARDS] += $countones(discard_evt);
@@ -835,6 +840,7 @@ module tb_ak_csr;
     end
     @(negedge ak_clk);
     cnt_evt = '0;
+    late_evt = 1'b0;
     ecc_corr_evt = '0;
     ecc_unc_evt = '0;
     discard_evt = '0;

@@ -68,7 +68,7 @@ module tb_ak_netlist;
       .ak_resync_restart(resync_restart),
       .ak_front_idle(1'b1), .ak_wr_idle(1'b1), .ak_zrd_idle(1'b1), .ak_l1_idle(1'b1), .ak_rebuild_done(1'b0),
       .ak_mrg_busy(1'b0), .ak_l1_busy(1'b0), .ak_store_used(13'd0), .ak_retired(13'd0), .ak_retired_evt(1'b0),
-      .ak_hmap_idle(1'b1), .ak_hmap_swap_evt(1'b0), .ak_cnt_evt(25'd0),
+      .ak_hmap_idle(1'b1), .ak_hmap_swap_evt(1'b0), .ak_cnt_evt(25'd0), .ak_late_evt(1'b0),
       .ak_ecc_corr_evt({AK_ECC_SOURCES{1'b0}}), .ak_ecc_unc_evt({AK_ECC_SOURCES{1'b0}}),
       .ak_discard_evt(16'd0), .ak_masked_evt({16 * AK_MASKED_W{1'b0}}), .ak_link_evt(128'd0),
       .ak_log_valid(24'd0), .ak_log({24 * 38{1'b0}}), .ak_log_drop({AK_WR_LOG_DROP_W{1'b0}}), .ak_l1_log_drop(1'b0),

@@ -56,6 +56,7 @@ module ak_csr (
     ak_hmap_idle,
     ak_hmap_swap_evt,
     ak_cnt_evt,
+    ak_late_evt,
     ak_ecc_corr_evt,
     ak_ecc_unc_evt,
     ak_discard_evt,
@@ -162,6 +163,7 @@ module ak_csr (
   input wire ak_hmap_idle;
   input wire ak_hmap_swap_evt;
   input wire [GLOBAL_COUNTERS-1:0] ak_cnt_evt;
+  input wire ak_late_evt;
   input wire [AK_ECC_SOURCES-1:0] ak_ecc_corr_evt;
   input wire [AK_ECC_SOURCES-1:0] ak_ecc_unc_evt;
   input wire [AK_LINKS-1:0] ak_discard_evt;
@@ -401,10 +403,22 @@ module ak_csr (
   );
 
   // Sum the events of counters with several sources
+  wire [CNT_INC_W-1:0] late_inc;
   wire [CNT_INC_W-1:0] ecc_corr_inc;
   wire [CNT_INC_W-1:0] ecc_unc_inc;
   wire [CNT_INC_W-1:0] discard_inc;
   wire [CNT_INC_W-1:0] masked_inc;
+
+  ak_csr_sum #(
+      .COUNT(2),
+      .IN_W (1),
+      .OUT_W(CNT_INC_W)
+  ) u_late_sum (
+      .ak_clk(ak_clk),
+      .ak_rst_n(ak_rst_n),
+      .ak_in({ak_cnt_evt[AK_CNT_LATE], ak_late_evt}),
+      .ak_sum(late_inc)
+  );
 
   ak_csr_sum #(
       .COUNT(AK_ECC_SOURCES + 1),
@@ -457,6 +471,7 @@ module ak_csr (
     for (counter = 0; counter < GLOBAL_COUNTERS; counter = counter + 1) begin
       cnt_inc[counter*CNT_INC_W+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, ak_cnt_evt[counter]};
     end
+    cnt_inc[AK_CNT_LATE*CNT_INC_W+:CNT_INC_W] = late_inc;
     cnt_inc[AK_CNT_ECC_CORR*CNT_INC_W+:CNT_INC_W] = ecc_corr_inc;
     cnt_inc[AK_CNT_ECC_UNC*CNT_INC_W+:CNT_INC_W] = ecc_unc_inc;
     cnt_inc[AK_CNT_SWEEP_DISCARDS*CNT_INC_W+:CNT_INC_W] = discard_inc;

@@ -194,6 +194,7 @@ module ak_pdc (
   wire ak_mrg_tok_valid;
   wire [AK_TOK_W-1:0] ak_mrg_tok;
   wire ak_mrg_idle;
+  wire ak_mrg_drop;
 
   // Translator stream
   wire ak_xlt_valid;
@@ -527,6 +528,7 @@ module ak_pdc (
       .ak_hmap_idle(ak_hmap_idle),
       .ak_hmap_swap_evt(ak_hmap_swap_evt),
       .ak_cnt_evt(ak_cnt_evt),
+      .ak_late_evt(ak_mrg_drop),
       .ak_ecc_corr_evt(ak_ecc_corr_evt),
       .ak_ecc_unc_evt(ak_ecc_unc_evt),
       .ak_discard_evt(ak_lrx_discard_evt),
@@ -658,6 +660,7 @@ module ak_pdc (
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),
       .ak_mrg_tok(ak_mrg_tok),
+      .ak_mrg_drop(ak_mrg_drop),
       .ak_mrg_idle(ak_mrg_idle)
   );
 
