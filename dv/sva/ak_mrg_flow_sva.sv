@@ -19,7 +19,8 @@ module ak_mrg_flow_sva #(
     input logic [CLU_W-1:0] ak_mrg_clu,
     input logic [LINKS-1:0] head_cluster,
     input logic [LINKS*CN_W-1:0] head_age,
-    input logic [LINKS-1:0] grant
+    input logic [LINKS-1:0] grant,
+    input logic [LINKS-1:0] clu_drop
 );
 
   localparam integer LINK_W = $clog2(LINKS);
@@ -70,6 +71,8 @@ module ak_mrg_flow_sva #(
   logic [COUNT_W-1:0] track_count;
   logic [COUNT_W-1:0] out_count;
   logic track_in;
+  logic track_drop;
+  logic link_drop;
 
   // Select by loops, so a proof sees no out-of-range part-select
   always_comb begin
@@ -77,17 +80,23 @@ module ak_mrg_flow_sva #(
     track_count = '0;
     out_count = '0;
     track_in = 1'b0;
+    track_drop = 1'b0;
+    link_drop = 1'b0;
     for (int l = 0; l < LINKS; l++) begin
       in_clu[l] = ak_lb_valid[l] && ak_lb_ready[l] && ak_lb_data[l*LBEAT_W+LBEAT_W-2+:2] == 2'd0;
       if (track_link == LINK_W'(l)) begin
         track_beat = ak_lb_data[l*LBEAT_W+:LBEAT_W];
         track_count = count_q[l];
         track_in = in_clu[l];
+        track_drop = clu_drop[l];
       end
+      if (link_q == LINK_W'(l)) link_drop = clu_drop[l];
       if (out_link == LINK_W'(l)) out_count = count_q[l];
     end
   end
-  wire arm = !armed_q && track && track_in;
+  // A cluster dropped at the age limit leaves its link's count, and a drop on the followed
+  // link ends the follow, since the drop may have taken the followed cluster
+  wire arm = !armed_q && track && track_in && !track_drop;
   wire out_tracked = out_clu && out_link == link_q;
 
   always_ff @(posedge ak_clk or negedge ak_rst_n) begin
@@ -99,12 +108,15 @@ module ak_mrg_flow_sva #(
       value_q <= '0;
     end else begin
       for (int l = 0; l < LINKS; l++)
-        count_q[l] <= count_q[l] + COUNT_W'(in_clu[l]) - COUNT_W'(out_clu && out_link == LINK_W'(l));
+        count_q[l] <= count_q[l] + COUNT_W'(in_clu[l]) - COUNT_W'(out_clu && out_link == LINK_W'(l))
+            - COUNT_W'(clu_drop[l]);
       if (arm) begin
         armed_q <= 1'b1;
         link_q <= track_link;
         value_q <= track_beat[VALUE_W-1:0];
         ahead_q <= track_count - COUNT_W'(out_clu && out_link == track_link);
+      end else if (armed_q && link_drop) begin
+        armed_q <= 1'b0;
       end else if (armed_q && out_tracked) begin
         if (ahead_q == '0) armed_q <= 1'b0;
         else ahead_q <= ahead_q - COUNT_W'(1);
@@ -112,11 +124,12 @@ module ak_mrg_flow_sva #(
     end
   end
 
-  // Every cluster out was taken in on its link, and at most IN_FLIGHT are inside per link
+  // Every cluster out or dropped was taken in on its link, and at most IN_FLIGHT are inside a link
   logic err_count;
   always_comb begin
     err_count = out_clu && out_count == '0;
-    for (int l = 0; l < LINKS; l++) if (count_q[l] > COUNT_W'(IN_FLIGHT)) err_count = 1'b1;
+    for (int l = 0; l < LINKS; l++)
+    if (count_q[l] > COUNT_W'(IN_FLIGHT) || (clu_drop[l] && count_q[l] == '0)) err_count = 1'b1;
   end
 
   // A granted head is in the oldest class of the cluster heads, ages capped at LEVELS
@@ -140,7 +153,7 @@ module ak_mrg_flow_sva #(
 
   a_mrg_flow_count :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) !err_count)
-  else $error("ak_mrg: cluster of link %0d out with none of that link inside", out_link);
+  else $error("ak_mrg: cluster of link %0d out or dropped with none of that link inside", out_link);
 
   a_mrg_flow_order :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
@@ -174,5 +187,6 @@ bind ak_mrg ak_mrg_flow_sva #(
     .ak_mrg_clu(ak_mrg_clu),
     .head_cluster(head_cluster),
     .head_age(head_age),
-    .grant(grant)
+    .grant(grant),
+    .clu_drop(clu_drop)
 );

@@ -30,7 +30,13 @@ module ak_mrg_sva (
     head_pop,
     tick_take,
     repeat_take,
-    tick_old
+    tick_old,
+    ak_mrg_tick_restart,
+    head_cn,
+    clu_s2_cn,
+    clu_link_s2,
+    s2_drop,
+    clu_drop
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -67,22 +73,38 @@ module ak_mrg_sva (
   input wire tick_take;
   input wire repeat_take;
   input wire tick_old;
+  input wire ak_mrg_tick_restart;
+  input wire [AK_LINKS*AK_CN_W-1:0] head_cn;
+  input wire [AK_CN_W-1:0] clu_s2_cn;
+  input wire [AK_LINK_W-1:0] clu_link_s2;
+  input wire s2_drop;
+  input wire [AK_LINKS-1:0] clu_drop;
 
   // Cycles a head may wait at a ready output with nothing moving: the strobe cycle and the tick
   localparam integer GRANT_BOUND = 4;
+  // A crossing number after the merger names one crossing only within half the crossing range
+  localparam longint HALF_RANGE = 1 << (AK_CN_W - 1);
+  // The progress stages run two cycles behind the last tick, one tick per cycle at most
+  localparam longint PROG_LAG_MAX = AK_WINDOW_MAX + 1 + 2;
+
+  // Crossings are numbered from reset without wrapping: crossing n of the counter is the one
+  // whose age is (ak_cn - n) mod 4096, and the number of ak_cn is the count of strobes seen.
+  // Every beat inside the merger is younger than half the crossing range, so its number is
+  // exact when it is accepted or dropped.
 
   // A cluster is checked against ticks only while its link keeps the epoch it was accepted in,
   // and only if no claim of its own link already covered it at the input.
   typedef struct packed {
     logic [31:0] epoch;
     logic conforming;
+    longint number;
   } tag_t;
 
   tag_t tags[AK_LINKS][$];
   logic [31:0] epoch[AK_LINKS];
-  logic [AK_CN_W-1:0] claim[AK_LINKS];
+  longint claim[AK_LINKS];
   logic declared[AK_LINKS];
-  logic [AK_CN_W-1:0] declared_cn[AK_LINKS];
+  longint declared_number[AK_LINKS];
 
   // Strobes without a tick, counted as runs of consecutive crossings, since any number of them
   // may wait. Strobes are numbered from reset, and each link keeps the first strobe whose tick
@@ -106,6 +128,9 @@ module ak_mrg_sva (
   logic strobe_seen;
   logic restart_seen;
   logic [AK_LINKS-1:0] enable_prev;
+  longint last_tick_number;
+  logic [AK_CN_W-1:0] last_tick_cn;
+  logic run_ticked;
 
   wire out_fire = ak_mrg_valid && ak_mrg_ready;
   wire [AK_LINK_W-1:0] clu_link = ak_mrg_clu[AK_CLU_LINK_LSB+:AK_LINK_W];
@@ -113,6 +138,12 @@ module ak_mrg_sva (
 
   function automatic logic [AK_CN_W-1:0] age(input logic [AK_CN_W-1:0] crossing);
     return ak_cn - crossing;
+  endfunction
+
+  wire [63:0] cn_number = strobes_seen + longint'(strobe_seen);
+
+  function automatic longint number(input logic [AK_CN_W-1:0] crossing);
+    return cn_number - longint'(age(crossing));
   endfunction
 
   // Look up whether the cluster on the output is covered by a tick or still waits for one
@@ -126,13 +157,14 @@ module ak_mrg_sva (
     if (ak_mrg_clu_valid && tags[clu_link].size() != 0) begin
       clu_tag = tags[clu_link][0];
       clu_declared = clu_tag.conforming && clu_tag.epoch == epoch[clu_link] &&
-          declared[clu_link] && age(clu_cn) >= age(declared_cn[clu_link]);
+          declared[clu_link] && clu_tag.number <= declared_number[clu_link];
+      clu_ahead_of_tick = clu_tag.number > head_strobe;
     end
-    foreach (tick_runs[i])
-    if (ak_mrg_clu_valid && (tick_runs[i].count >= longint'(1 << AK_CN_W) ||
-        longint'(AK_CN_W'(clu_cn - tick_runs[i].first)) < tick_runs[i].count))
-      clu_ahead_of_tick = 1'b1;
   end
+
+  // Number the token's last crossing and the progress against the last tick sent
+  wire [AK_CN_W-1:0] tok_last = ak_mrg_tok[AK_TOK_LAST_LSB+:AK_CN_W];
+  wire [AK_CN_W-1:0] prog_behind = last_tick_cn - ak_mrg_prog_cn;
 
   // Look up the crossing of the oldest strobe whose tick has not left
   logic tick_expected;
@@ -153,7 +185,7 @@ module ak_mrg_sva (
         tags[l].delete();
         epoch[l] <= 0;
         declared[l] <= 1'b0;
-        claim[l] <= ak_cn - 1;
+        claim[l] <= -1;
         declare_from[l] <= 0;
       end
       tick_runs.delete();
@@ -164,6 +196,9 @@ module ak_mrg_sva (
       strobe_seen <= 1'b0;
       restart_seen <= 1'b0;
       enable_prev <= '0;
+      last_tick_number <= 0;
+      last_tick_cn <= '0;
+      run_ticked <= 1'b1;
     end else begin
       strobe_seen <= ak_strobe;
       restart_seen <= ak_resync_restart;
@@ -197,21 +232,42 @@ module ak_mrg_sva (
         if (ak_cfg_link_enable[l] != enable_prev[l]) declare_from[l] <= NEVER;
         if (ak_lb_valid[l] && ak_lb_ready[l]) begin
           case (beat[AK_LBEAT_TYPE_LSB+:2])
-            AK_LBEAT_CLUSTER: tags[l].push_back('{epoch[l], age(first) < age(claim[l])});
-            AK_LBEAT_FRAME_END: if (age(first) < age(claim[l])) claim[l] <= first;
-            AK_LBEAT_RANGE: if (age(last) < age(claim[l])) claim[l] <= last;
+            AK_LBEAT_CLUSTER:
+            tags[l].push_back('{epoch[l], number(first) > claim[l], number(first)});
+            AK_LBEAT_FRAME_END: if (number(first) > claim[l]) claim[l] <= number(first);
+            AK_LBEAT_RANGE: if (number(last) > claim[l]) claim[l] <= number(last);
             default: ;
           endcase
         end
         if (restart_seen || (ak_cfg_link_enable[l] && !enable_prev[l])) begin
           epoch[l] <= epoch[l] + 1;
           declared[l] <= 1'b0;
-          claim[l] <= ak_cn - 1;
+          claim[l] <= cn_number - 1;
+        end
+
+        // Forget a cluster dropped at the age limit, the oldest of its crossing not yet out
+        if (clu_drop[l]) begin
+          longint dropped;
+          int found;
+          dropped = number(s2_drop && clu_link_s2 == AK_LINK_W'(l) ? clu_s2_cn :
+                           head_cn[l*AK_CN_W+:AK_CN_W]);
+          found = -1;
+          foreach (tags[l][i]) if (found < 0 && tags[l][i].number == dropped) found = i;
+          if (found >= 0) tags[l].delete(found);
         end
       end
 
       if (out_fire && ak_mrg_clu_valid && tags[clu_link].size() != 0)
         void'(tags[clu_link].pop_front());
+
+      // Follow the last tick of the run, which the progress and the tokens are measured against
+      if (restart_seen && strobe_seen) run_ticked <= 1'b0;
+      if (out_fire && ak_mrg_tick_valid && !(tick_formed.size() != 0 && tick_formed[0].repeated)
+          && !(tick_formed.size() != 0 && tick_formed[0].old)) begin
+        last_tick_number <= head_strobe + 1;
+        last_tick_cn <= ak_mrg_tick_cn;
+        if (ak_mrg_tick_restart) run_ticked <= 1'b1;
+      end
 
       if (out_fire && ak_mrg_tick_valid) begin
         longint strobed;
@@ -229,7 +285,8 @@ module ak_mrg_sva (
           if (!formed.old && !ak_mrg_tick_mask[l] && ak_cfg_link_enable[l]
               && strobed >= declare_from[l]) begin
             declared[l] <= 1'b1;
-            declared_cn[l] <= ak_mrg_tick_cn - {{(AK_CN_W - AK_WINDOW_W) {1'b0}}, formed.window} - 1;
+            declared_number[l] <= (formed.repeated ? last_tick_number : head_strobe + 1) -
+                longint'(formed.window) - 1;
           end
         end
       end
@@ -286,12 +343,38 @@ module ak_mrg_sva (
         "ak_mrg_sva: cluster of crossing %0d on link %0d follows a tick that declared the link complete through %0d",
         clu_cn,
         clu_link,
-        declared_cn[clu_link]
+        AK_CN_W'(declared_number[clu_link])
     );
 
   a_no_cluster_before_tick :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) out_fire && ak_mrg_clu_valid |-> !clu_ahead_of_tick)
   else $error("ak_mrg_sva: cluster of crossing %0d passes its own tick", clu_cn);
+
+  // Every cluster leaves less than half the crossing range behind the last tick sent before it
+  a_cluster_in_range :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      out_fire && ak_mrg_clu_valid && tags[clu_link].size() != 0 |->
+      last_tick_number - clu_tag.number < HALF_RANGE)
+  else
+    $error(
+        "ak_mrg_sva: cluster of crossing %0d on link %0d leaves %0d crossings behind the last tick",
+        clu_cn,
+        clu_link,
+        last_tick_number - clu_tag.number
+    );
+
+  // A token goes out after the tick of its last crossing
+  a_token_after_tick :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      out_fire && ak_mrg_tok_valid && run_ticked |-> number(tok_last) <= last_tick_number)
+  else $error("ak_mrg_sva: token of last crossing %0d ahead of its tick", tok_last);
+
+  // The progress lies within the crossings that the last tick sent has left open to the writer
+  a_prog_in_range :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      out_fire && ak_mrg_prog_valid && run_ticked |-> longint'(prog_behind) <= PROG_LAG_MAX)
+  else $error("ak_mrg_sva: progress %0d is %0d behind the last tick %0d", ak_mrg_prog_cn,
+              prog_behind, last_tick_cn);
 
   // Every strobe gets its own tick, in order, however many wait
   a_tick_in_order :
@@ -368,5 +451,11 @@ bind ak_mrg ak_mrg_sva u_sva (
     .head_pop(head_pop),
     .tick_take(tick_take),
     .repeat_take(repeat_take),
-    .tick_old(tick_old)
+    .tick_old(tick_old),
+    .ak_mrg_tick_restart(ak_mrg_tick_restart),
+    .head_cn(head_cn),
+    .clu_s2_cn(clu_s2[AK_CLU_CN_LSB+:AK_CN_W]),
+    .clu_link_s2(clu_link_s2),
+    .s2_drop(s2_drop),
+    .clu_drop(clu_drop)
 );
