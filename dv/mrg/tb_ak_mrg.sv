@@ -22,6 +22,8 @@ module tb_ak_mrg;
   localparam int AGE_EXACT = 31;
   localparam int OVERTAKE_MAX = 4;
   localparam int OVERTAKE_LATE_MAX = 16;
+  // After a hold with traffic on every link, every link's head is past the exact ages at once
+  localparam int OVERTAKE_HOLD_MAX = 32;
   localparam int FAIR_MAX = 15 + OVERTAKE_MAX;
   // A claim that became due this many cycles before a strobe must show in that tick's mask
   localparam int LIVE_DELAY = 4;
@@ -36,6 +38,11 @@ module tb_ak_mrg;
   localparam int AFTER_FRAME_END = 3;
   // Cycles after the last beat has left the model before the merger must report idle
   localparam int IDLE_LATENCY = 8;
+  // Ticks that may be strobed or in the output slice when a token leaves after every tick
+  localparam int TOKEN_EARLY = 4;
+  // The progress runs two cycles behind the last tick and no further back than the crossing
+  // that every window has closed
+  localparam int PROG_BACK_MAX = AK_WINDOW_MAX + 1 + 2;
 
   // Test case configuration
   string case_name;
@@ -53,7 +60,8 @@ module tb_ak_mrg;
   int hold_every;
   int long_hold_from;
   int long_hold_len;
-  int hold_cluster_ticks;
+  bit hold_traffic;
+  int bar_link;
   int stall_from;
   int stall_len;
   bit toggle_enable;
@@ -100,6 +108,7 @@ module tb_ak_mrg;
   wire [AK_CN_W-1:0] mrg_prog_cn;
   wire mrg_tok_valid;
   wire [AK_TOK_W-1:0] mrg_tok;
+  wire mrg_drop;
 
   ak_mrg u_dut (
       .ak_clk(clk),
@@ -128,19 +137,25 @@ module tb_ak_mrg;
       .ak_mrg_prog_cn(mrg_prog_cn),
       .ak_mrg_tok_valid(mrg_tok_valid),
       .ak_mrg_tok(mrg_tok),
+      .ak_mrg_drop(mrg_drop),
       .ak_mrg_idle(mrg_idle)
   );
 
   always #5 clk = ~clk;
 
   // Model records
+  // Crossings are numbered from the start without wrapping (see number), so that the model stays
+  // exact however long ticks wait. An item takes the number of its crossing when it is accepted.
   typedef struct packed {
     logic [BEAT_W-1:0] data;
     logic [31:0] cycle;
+    longint number;
+    longint order;
   } item_t;
 
   typedef struct packed {
     logic [AK_CN_W-1:0] crossing;
+    longint number;
     logic [31:0] cycle;
     logic [31:0] stalls;
     logic [31:0] strobe;
@@ -150,7 +165,7 @@ module tb_ak_mrg;
   } tick_t;
 
   typedef struct packed {
-    logic [AK_CN_W-1:0] crossing;
+    longint number;
     logic [31:0] due;
   } claim_t;
 
@@ -164,8 +179,14 @@ module tb_ak_mrg;
   // Claims that will show in the pointer after their due cycle
   claim_t pending_claims[LINKS][$];
 
-  logic [AK_CN_W-1:0] upper[LINKS];
-  logic [AK_CN_W-1:0] lower[LINKS];
+  longint upper[LINKS];
+  longint lower[LINKS];
+  // Links whose frame ends behind a dropped item, in link order after bar_order, wait until the
+  // tick of bar_until has gone out
+  bit barred[LINKS];
+  longint bar_until[LINKS];
+  longint bar_order[LINKS];
+  longint accepted[LINKS];
   logic [AK_CN_W-1:0] gen_claim[LINKS];
   int gen_lost[LINKS];
   bit gen_pending[LINKS];
@@ -177,7 +198,10 @@ module tb_ak_mrg;
   logic [31:0] enable_change[LINKS];
   logic [31:0] last_release[LINKS];
   logic [AK_CN_W-1:0] last_prog;
+  longint last_prog_number;
+  longint last_claim_prog;
   bit prog_seen;
+  longint cn_number;
 
   longint cycle;
   int strobe_count;
@@ -202,6 +226,14 @@ module tb_ak_mrg;
   longint window_write_cycle;
   logic [AK_CN_W-1:0] last_out_tick;
   bit out_tick_seen;
+  longint last_tick_number;
+  bit run_ticked;
+  longint n_drop_events;
+  longint n_dropped_clusters;
+  longint n_dropped_others;
+  longint n_bar_releases;
+  longint n_tokens_early;
+  longint n_held_masks;
   longint n_progress;
   longint n_older_checks;
   longint n_equal_checks;
@@ -239,14 +271,27 @@ module tb_ak_mrg;
     return cn - crossing;
   endfunction
 
-  function automatic logic [AK_CN_W-1:0] newer(input logic [AK_CN_W-1:0] a,
-                                               input logic [AK_CN_W-1:0] b);
-    return age(a) < age(b) ? a : b;
+  // Number a crossing younger than half the range, and name the crossing of a number
+  function automatic longint number(input logic [AK_CN_W-1:0] crossing);
+    return cn_number - longint'(age(crossing));
   endfunction
 
-  function automatic bit reached(input logic [AK_CN_W-1:0] pointer,
-                                 input logic [AK_CN_W-1:0] crossing);
-    return age(pointer) <= age(crossing);
+  function automatic logic [AK_CN_W-1:0] crossing_of(input longint n);
+    return AK_CN_W'(longint'(cn) - (cn_number - n));
+  endfunction
+
+  function automatic longint newer(input longint a, input longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic bit reached(input longint pointer, input longint crossing);
+    return pointer >= crossing;
+  endfunction
+
+  // Number of the crossing that a beat is ordered by: the last of a range token, else the first
+  function automatic logic [AK_CN_W-1:0] beat_cn(input logic [BEAT_W-1:0] beat);
+    return beat[AK_LBEAT_TYPE_LSB+:2] == AK_LBEAT_RANGE ? beat[AK_TOK_LAST_LSB+:AK_CN_W] :
+        beat[AK_TOK_FIRST_LSB+:AK_CN_W];
   endfunction
 
   function automatic logic [1:0] beat_type(input logic [BEAT_W-1:0] beat);
@@ -304,11 +349,9 @@ module tb_ak_mrg;
     return count;
   endfunction
 
-  // Frames around a long output hold carry no cluster, since a cluster held for more than the
-  // crossing range would name a newer crossing of the same number. Until the ticks have drained,
-  // only link 0 sends clusters, which must wait behind the ticks older than themselves, and only
-  // while at most hold_cluster_ticks wait. Behind more than about 2,048 ticks its frame ends would
-  // wait so long that the merger drags its pointer, which the model does not follow.
+  // Frames around a long output hold carry no cluster unless the case holds traffic. Until the
+  // ticks have drained, only link 0 sends clusters, which must wait behind the ticks older than
+  // themselves, so the other links' heads are not overtaken past the oldest-first bound.
   localparam int HOLD_MARGIN = 20;
 
   function automatic bit in_long_hold(input int margin);
@@ -328,9 +371,10 @@ module tb_ak_mrg;
     if (throughput) clusters = upstream[link].size() + sched[link].size() > 24 ? 0 : 5;
     else if (fe_strobe && link == 5) clusters = 1;
     else clusters = poisson_count(mean);
-    if (in_long_hold(HOLD_MARGIN) || (link != 0 && long_hold_len != 0 && ticks.size() > 8) ||
-        (long_hold_len != 0 && ticks.size() > hold_cluster_ticks))
+    if (!hold_traffic && (in_long_hold(HOLD_MARGIN) ||
+        (link != 0 && long_hold_len != 0 && ticks.size() > 8)))
       clusters = 0;
+    if (bar_link >= 0) clusters = link == bar_link && strobe_count == long_hold_from + 2 ? 1 : 0;
 
     // Lose frames: an error token on the expected crossing, a range token at the next good marker
     if (gen_lost[link] > 0) begin
@@ -389,12 +433,15 @@ module tb_ak_mrg;
     end
     ticks.delete();
     prog_seen = 0;
+    for (int l = 0; l < LINKS; l++) barred[l] = 0;
   endtask
 
   // Set a link's pointer bounds to the crossing before the one the merger sees next
-  task automatic reload(input int link, input logic [AK_CN_W-1:0] next_cn);
-    upper[link] = next_cn - 1'b1;
-    lower[link] = next_cn - 1'b1;
+  task automatic reload(input int link, input logic [AK_CN_W-1:0] next_cn,
+                        input longint next_number);
+    upper[link] = next_number - 1;
+    lower[link] = next_number - 1;
+    barred[link] = 0;
     pending_claims[link].delete();
     gen_claim[link] = next_cn - 1'b1;
     gen_pending[link] = 0;
@@ -402,15 +449,15 @@ module tb_ak_mrg;
   endtask
 
   // Resolve frame ends that reached the front of a link, one per cycle for the lower bound
+  // A frame end behind a dropped item waits until the tick that closes the dropped crossing.
   task automatic settle(input int link);
-    while (inq[link].size() != 0 && beat_type(
-        inq[link][0].data
-    ) == AK_LBEAT_FRAME_END) begin
+    while (inq[link].size() != 0 && !(barred[link] && inq[link][0].order > bar_order[link]) &&
+        beat_type(inq[link][0].data) == AK_LBEAT_FRAME_END) begin
       claim_t claim;
-      claim.crossing = inq[link][0].data[AK_TOK_FIRST_LSB+:AK_CN_W];
+      claim.number = inq[link][0].number;
       fe_free[link] = (fe_free[link] > cycle ? fe_free[link] : 32'(cycle)) + 1;
       claim.due = fe_free[link];
-      upper[link] = newer(upper[link], claim.crossing);
+      upper[link] = newer(upper[link], claim.number);
       pending_claims[link].push_back(claim);
       void'(inq[link].pop_front());
       front_since[link] = 32'(cycle);
@@ -430,7 +477,7 @@ module tb_ak_mrg;
         if (overtakes[j] > max_overtake) max_overtake = overtakes[j];
         if (overtakes[j] > (age(
                 inq[j][0].data[AK_CLU_CN_LSB+:AK_CN_W]
-            ) > AGE_EXACT ? OVERTAKE_LATE_MAX : OVERTAKE_MAX))
+            ) > AGE_EXACT ? (hold_traffic ? OVERTAKE_HOLD_MAX : OVERTAKE_LATE_MAX) : OVERTAKE_MAX))
           fail($sformatf(
                "link %0d head of crossing %0d overtaken %0d times by younger clusters",
                j,
@@ -461,17 +508,26 @@ module tb_ak_mrg;
       if (mrg_clu !== expect_beat[AK_CLU_W-1:0])
         fail($sformatf(
              "cluster on link %0d is %h, expected %h", link, mrg_clu, expect_beat[AK_CLU_W-1:0]));
-      foreach (ticks[i])
-      if (ticks[i].crossing == mrg_clu[AK_CLU_CN_LSB+:AK_CN_W])
-        fail($sformatf("cluster of crossing %0d ahead of its tick", ticks[i].crossing));
+      if (ticks.size() != 0 && inq[link][0].number >= ticks[0].number)
+        fail($sformatf("cluster of crossing %0d ahead of its tick",
+                       mrg_clu[AK_CLU_CN_LSB+:AK_CN_W]));
+      // A crossing number names one crossing only within half the range of the last tick
+      if (run_ticked && last_tick_number - inq[link][0].number >= HALF_RANGE)
+        fail($sformatf(
+             "cluster of crossing %0d on link %0d leaves %0d crossings behind the last tick %0d",
+             mrg_clu[AK_CLU_CN_LSB+:AK_CN_W],
+             link,
+             last_tick_number - inq[link][0].number,
+             last_out_tick
+             ));
       if (prog_seen && cfg_enable[link] && cycle - enable_change[link] > ENABLE_SETTLE && reached(
-              last_prog, mrg_clu[AK_CLU_CN_LSB+:AK_CN_W]
+              last_claim_prog, inq[link][0].number
           ))
         fail($sformatf(
              "cluster of crossing %0d on link %0d behind progress %0d",
              mrg_clu[AK_CLU_CN_LSB+:AK_CN_W],
              link,
-             last_prog
+             crossing_of(last_claim_prog)
              ));
       if (verbose)
         $display(
@@ -504,12 +560,20 @@ module tb_ak_mrg;
       if (mrg_tok !== expect_beat[AK_TOK_W-1:0])
         fail($sformatf(
              "token on link %0d is %h, expected %h", link, mrg_tok, expect_beat[AK_TOK_W-1:0]));
+      // A token goes out once the tick of its last crossing has, so it does not wait for younger
+      // ticks
+      if (run_ticked && inq[link][0].number > last_tick_number)
+        fail($sformatf("token of crossing %0d on link %0d ahead of its tick",
+                       expect_beat[AK_TOK_LAST_LSB+:AK_CN_W], link));
+      if (ticks.size() > TOKEN_EARLY) n_tokens_early++;
       if (beat_type(expect_beat) == AK_LBEAT_RANGE) begin
         claim_t claim;
-        claim.crossing = expect_beat[AK_TOK_LAST_LSB+:AK_CN_W];
+        if (barred[link] && inq[link][0].order > bar_order[link])
+          fail($sformatf("range token on link %0d taken behind a dropped item", link));
+        claim.number = inq[link][0].number;
         claim.due = 32'(cycle) + 1;
-        if (age(claim.crossing) < age(upper[link])) n_range_moves++;
-        upper[link] = newer(upper[link], claim.crossing);
+        if (claim.number > upper[link]) n_range_moves++;
+        upper[link] = newer(upper[link], claim.number);
         pending_claims[link].push_back(claim);
       end
       void'(inq[link].pop_front());
@@ -521,18 +585,33 @@ module tb_ak_mrg;
       n_out_tokens++;
     end
 
+    // The progress lies no further back than PROG_BACK_MAX behind the last tick sent. A value
+    // that some link has not reached names a crossing that every window has closed.
     if (mrg_prog_valid) begin
       logic [AK_CN_W-1:0] p;
+      logic [AK_CN_W-1:0] back;
+      longint pn;
+      bit claims;
       p = mrg_prog_cn;
-      if (age(p) == 0) fail($sformatf("progress %0d names the current crossing", p));
-      if (prog_seen && age(p) >= age(last_prog))
+      back = last_out_tick - p;
+      pn = run_ticked ? last_tick_number - longint'(back) : number(p);
+      if (run_ticked && back > PROG_BACK_MAX)
+        fail($sformatf("progress %0d is %0d behind the last tick %0d", p, back, last_out_tick));
+      if (pn >= cn_number) fail($sformatf("progress %0d names the current crossing", p));
+      if (prog_seen && pn <= last_prog_number)
         fail($sformatf("progress %0d does not advance from %0d", p, last_prog));
-      for (int l = 0; l < LINKS; l++) begin
-        if (cfg_enable[l] && cycle - enable_change[l] > ENABLE_SETTLE && !reached(upper[l], p))
+      claims = 1;
+      for (int l = 0; l < LINKS; l++)
+      if (cfg_enable[l] && cycle - enable_change[l] > ENABLE_SETTLE && !reached(upper[l], pn)) begin
+        claims = 0;
+        if (!run_ticked || last_tick_number - pn <= longint'(AK_WINDOW_MAX))
           fail($sformatf(
-               "progress %0d ahead of link %0d, complete through %0d at most", p, l, upper[l]));
+               "progress %0d ahead of link %0d, complete through %0d at most", p, l,
+               crossing_of(upper[l])));
       end
       last_prog = p;
+      last_prog_number = pn;
+      if (claims) last_claim_prog = pn;
       prog_seen = 1;
       n_progress++;
     end
@@ -544,7 +623,7 @@ module tb_ak_mrg;
       n_repeats++;
     end else if (mrg_tick_valid) begin
       tick_t expected;
-      logic [AK_CN_W-1:0] closes;
+      longint closes;
       int delay;
       bit far;
       if (ticks.size() == 0) fail($sformatf("tick %0d without a strobe", mrg_tick_cn));
@@ -562,11 +641,13 @@ module tb_ak_mrg;
       if (long_hold_len != 0) delay -= int'(expected.ahead);
       far = strobe_count - int'(expected.strobe) + int'(cfg_window) + 1 >= HALF_RANGE;
       if (far) n_far_ticks++;
+      if (expected.restart) run_ticked = 1;
+      last_tick_number = expected.number;
       if (delay > max_tick_delay) max_tick_delay = delay;
       if (delay > AK_TICK_DELAY_MAX)
         fail($sformatf("tick %0d arrived %0d unstalled cycles after its strobe", mrg_tick_cn, delay
              ));
-      closes = mrg_tick_cn - cfg_window - 1'b1;
+      closes = expected.number - longint'(cfg_window) - 1;
       last_out_tick = mrg_tick_cn;
       out_tick_seen = 1;
       for (int l = 0; l < LINKS; l++) begin
@@ -579,22 +660,22 @@ module tb_ak_mrg;
           if (mrg_tick_mask[l]) fail($sformatf("tick %0d marks disabled link %0d", mrg_tick_cn, l));
           continue;
         end
-        // A crossing half the range old or more is behind every pointer that names a newer one
-        if (!mrg_tick_mask[l] && !(far ? age(upper[l]) < HALF_RANGE : reached(upper[l], closes)))
+        if (!mrg_tick_mask[l] && !reached(upper[l], closes))
           fail($sformatf(
                "tick %0d declares link %0d complete through %0d, it is complete through %0d at most",
                mrg_tick_cn,
                l,
-               closes,
-               upper[l]
+               crossing_of(closes),
+               crossing_of(upper[l])
                ));
         if (mrg_tick_mask[l] && expected.must_clear[l])
           fail($sformatf(
                "tick %0d marks link %0d incomplete though it was complete through %0d",
                mrg_tick_cn,
                l,
-               closes
+               crossing_of(closes)
                ));
+        if (mrg_tick_mask[l] && far) n_held_masks++;
         if (mrg_tick_mask[l]) n_mask_set++;
         else n_mask_clear++;
         if (expected.must_clear[l]) n_mask_forced++;
@@ -604,7 +685,58 @@ module tb_ak_mrg;
         end
       end
       n_ticks++;
+
+      // Release the frame ends behind a drop once the tick that closes it under any window is out
+      for (int l = 0; l < LINKS; l++) begin
+        if (barred[l] && run_ticked && last_tick_number >= bar_until[l]) begin
+          barred[l] = 0;
+          if (inq[l].size() != 0 && beat_type(inq[l][0].data) == AK_LBEAT_FRAME_END &&
+              inq[l][0].order > bar_order[l])
+            n_bar_releases++;
+          settle(l);
+        end
+      end
     end
+  endtask
+
+  // Follow the merger's drops at the age limit, before the output of the cycle is taken
+  // The dropped beat is found by its data, since clusters of its link may still be in the output
+  // slice ahead of it. It must have reached the age limit.
+  task automatic drop_item(input int link, input logic [BEAT_W-1:0] data, input bit cluster);
+    int found;
+    found = -1;
+    foreach (inq[link][i]) begin
+      if (found < 0 && (cluster ? inq[link][i].data[AK_CLU_W-1:0] == data[AK_CLU_W-1:0] :
+                        inq[link][i].data == data))
+        found = i;
+    end
+    if (found < 0) fail($sformatf("link %0d dropped a beat it does not hold", link));
+    if (cn_number - inq[link][found].number < AK_HEAD_AGE_MAX)
+      fail($sformatf("link %0d dropped a beat of crossing %0d at age %0d", link,
+                     beat_cn(inq[link][found].data), cn_number - inq[link][found].number));
+    if (beat_type(inq[link][found].data) == AK_LBEAT_CLUSTER) n_dropped_clusters++;
+    else n_dropped_others++;
+    if (!barred[link] || inq[link][found].number + longint'(AK_WINDOW_MAX) + 1 > bar_until[link])
+      bar_until[link] = inq[link][found].number + longint'(AK_WINDOW_MAX) + 1;
+    barred[link] = !(run_ticked && last_tick_number >= bar_until[link]);
+    if (inq[link][found].order > bar_order[link]) bar_order[link] = inq[link][found].order;
+    if (verbose)
+      $display("[tb] %0d link %0d dropped crossing %0d, bar until %0d", cycle, link,
+               beat_cn(inq[link][found].data), crossing_of(bar_until[link]));
+    inq[link].delete(found);
+    front_since[link] = 32'(cycle);
+    front_delay[link] = AFTER_CLUSTER;
+    overtakes[link] = 0;
+    equal_waits[link] = 0;
+  endtask
+
+  task automatic take_drops();
+    if (mrg_drop) n_drop_events++;
+    if (u_dut.s2_drop) drop_item(int'(u_dut.clu_link_s2), {2'b00, u_dut.clu_s2}, 1);
+    for (int l = 0; l < LINKS; l++)
+    if (u_dut.head_drop[l])
+      drop_item(l, u_dut.head_data[l*BEAT_W+:BEAT_W],
+                u_dut.head_data[l*BEAT_W+AK_LBEAT_TYPE_LSB+:2] == AK_LBEAT_CLUSTER);
   endtask
 
   // Fill every cycle in which a cluster waits that no tick holds back
@@ -657,10 +789,12 @@ module tb_ak_mrg;
   endtask
 
   // Record a strobe and the claims its tick must reflect
-  task automatic record_strobe(input logic [AK_CN_W-1:0] new_cn, input bit marked);
+  task automatic record_strobe(input logic [AK_CN_W-1:0] new_cn, input longint new_number,
+                               input bit marked);
     tick_t entry;
-    logic [AK_CN_W-1:0] closes;
+    longint closes;
     entry.crossing = new_cn;
+    entry.number = new_number;
     entry.restart = marked;
     entry.cycle = 32'(cycle);
     entry.stalls = 32'(stall_count);
@@ -668,11 +802,10 @@ module tb_ak_mrg;
     entry.ahead = 32'(ticks.size());
     if (ticks.size() > max_ticks_waiting) max_ticks_waiting = ticks.size();
     entry.must_clear = '0;
-    closes = new_cn - cfg_window - 1'b1;
+    closes = new_number - longint'(cfg_window) - 1;
     for (int l = 0; l < LINKS; l++) begin
       // Compare against the crossing the merger will see, one cycle on
-      if (cfg_enable[l] && ((new_cn - lower[l]) & CN_MASK) <= ((new_cn - closes) & CN_MASK))
-        entry.must_clear[l] = 1'b1;
+      if (cfg_enable[l] && lower[l] >= closes) entry.must_clear[l] = 1'b1;
     end
     ticks.push_back(entry);
   endtask
@@ -722,7 +855,8 @@ module tb_ak_mrg;
     hold_every = 1;
     long_hold_from = 0;
     long_hold_len = 0;
-    hold_cluster_ticks = 1 << 30;
+    hold_traffic = 0;
+    bar_link = -1;
     case (case_name)
       "hot": ;
       "lag": begin
@@ -796,11 +930,58 @@ module tb_ak_mrg;
         period = 8;
         long_hold_from = 60;
         long_hold_len = 65600;
-        hold_cluster_ticks = 1500;
         bp_pct = 5;
         link_rate = 0.25;
         hot_link = -1;
-        run_crossings = long_hold_from + long_hold_len + 10000;
+        run_crossings = long_hold_from + long_hold_len + 12000;
+      end
+      "stall_hold": begin
+        // Hold the output past half the crossing range with traffic on every link, so heads reach
+        // the age limit and held pointers fall far behind the waiting ticks
+        period = 8;
+        window = 4;
+        long_hold_from = 4;
+        long_hold_len = 2600;
+        hold_traffic = 1;
+        link_rate = 0.15;
+        hot_link = -1;
+        run_crossings = long_hold_from + long_hold_len + 1500;
+      end
+      "stall_wrap": begin
+        // As stall_hold, past the whole crossing range
+        period = 8;
+        window = 4;
+        long_hold_from = 4;
+        long_hold_len = 4300;
+        hold_traffic = 1;
+        link_rate = 0.15;
+        hot_link = -1;
+        run_crossings = long_hold_from + long_hold_len + 1500;
+      end
+      "fe_bar": begin
+        // One cluster on link 6 at the start of a hold of 2,100 strobes, empty frames elsewhere:
+        // the cluster and the frame ends behind it reach the age limit, and a later frame end
+        // waits for the tick that closes the newest dropped crossing
+        period = 8;
+        window = 4;
+        long_hold_from = 20;
+        long_hold_len = 2100;
+        hold_traffic = 1;
+        bar_link = 6;
+        hot_link = -1;
+        run_crossings = long_hold_from + long_hold_len + 400;
+      end
+      "token_wait": begin
+        // Error tokens among clusters through a hold of 300 strobes, so tokens meet waiting ticks
+        period = 8;
+        window = 4;
+        long_hold_from = 50;
+        long_hold_len = 300;
+        hold_traffic = 1;
+        link_rate = 0.3;
+        err_pct = 5;
+        hot_link = -1;
+        run_crossings = long_hold_from + long_hold_len + 600;
       end
       "restart_stall": begin
         // Hold the output from four strobes before each mark to the frames of crossing 0, so old
@@ -881,6 +1062,7 @@ module tb_ak_mrg;
     if (!in_reset) begin
       if (mrg_valid && !mrg_ready) stall_count++;
       if (mixed && !draining) check_grant();
+      take_drops();
       if (mrg_valid && mrg_ready) take_output();
       check_idle();
 
@@ -899,6 +1081,8 @@ module tb_ak_mrg;
           item_t item;
           item.data  = lb_data[l*BEAT_W+:BEAT_W];
           item.cycle = 32'(cycle);
+          item.number = number(beat_cn(item.data));
+          item.order = accepted[l]++;
           if (inq[l].size() == 0) begin
             front_since[l] = 32'(cycle);
             front_delay[l] = 0;
@@ -913,7 +1097,7 @@ module tb_ak_mrg;
       // Bring due claims into the lower bound
       for (int l = 0; l < LINKS; l++) begin
         while (pending_claims[l].size() != 0 && pending_claims[l][0].due + LIVE_DELAY <= cycle) begin
-          lower[l] = newer(lower[l], pending_claims[l][0].crossing);
+          lower[l] = newer(lower[l], pending_claims[l][0].number);
           void'(pending_claims[l].pop_front());
         end
       end
@@ -938,12 +1122,14 @@ module tb_ak_mrg;
   // Drive strobes, crossings, frames, link beats, enables, resets and output readiness
   task automatic drive_inputs();
     logic [AK_CN_W-1:0] next_cn;
+    longint next_number;
     logic [LINKS-1:0] next_enable;
     bit next_strobe;
     bit next_restart;
     bit drain_reset_now;
 
     next_cn = cn;
+    next_number = cn_number;
     next_enable = cfg_enable;
     next_strobe = 0;
     next_restart = 0;
@@ -957,14 +1143,19 @@ module tb_ak_mrg;
         in_reset = 0;
         rst_n <= 1'b1;
         for (int l = 0; l < LINKS; l++) begin
-          reload(l, cn);
+          reload(l, cn, cn_number);
           enable_change[l] = 32'(cycle);
         end
 
         // Start from the progress that reset leaves in every unit, the crossing before the current
         // one. The merger sends progress only when it advances, so a reset with no frame after it
-        // owes no progress beat.
+        // owes no progress beat. The release edge acts as the tick of the current crossing.
         last_prog = cn - 1'b1;
+        last_prog_number = cn_number - 1;
+        last_claim_prog = cn_number - 1;
+        last_tick_number = cn_number;
+        last_out_tick = cn;
+        run_ticked = 1;
         prog_seen = 1;
         if (draining && strobe) drain_release_strobe = 1;
         $display("[tb] reset released at cycle %0d", cycle);
@@ -988,6 +1179,7 @@ module tb_ak_mrg;
       model_reset();
       lb_valid <= '0;
       next_cn = 0;
+      next_number = cn_number + 1;
       n_resets++;
       next_event = int'(cycle) + 1000 + event_random.draw(801);
       $display("[tb] reset asserted at cycle %0d with traffic in flight", cycle);
@@ -998,15 +1190,18 @@ module tb_ak_mrg;
     // counter ignores it, so the merger leaves reset at crossing 0.
     if (strobe && !in_reset && rst_n) begin
       next_cn = restart ? '0 : cn + 1'b1;
+      next_number = cn_number + 1;
       if (restart) begin
         bit at_zero;
         at_zero = 1;
-        for (int l = 0; l < LINKS; l++) if (cfg_enable[l] && upper[l] != next_cn) at_zero = 0;
+        for (int l = 0; l < LINKS; l++)
+        if (cfg_enable[l] && crossing_of(upper[l]) != next_cn) at_zero = 0;
         if (at_zero) n_zero_restarts++;
-        for (int l = 0; l < LINKS; l++) reload(l, next_cn);
+        for (int l = 0; l < LINKS; l++) reload(l, next_cn, next_number);
         prog_seen = 0;
+        run_ticked = 0;
       end
-      record_strobe(next_cn, restart);
+      record_strobe(next_cn, next_number, restart);
       strobe_count++;
       if (!draining && strobe_count >= run_crossings) begin
         draining = 1;
@@ -1088,7 +1283,7 @@ module tb_ak_mrg;
       next_enable[l] = !next_enable[l];
       enable_change[l] = 32'(cycle);
       if (next_enable[l]) begin
-        reload(l, next_cn);
+        reload(l, next_cn, next_number);
         n_enable_rises++;
       end else begin
         sched[l].delete();
@@ -1144,6 +1339,7 @@ module tb_ak_mrg;
     end
 
     cn <= next_cn;
+    cn_number <= next_number;
     strobe <= next_strobe;
     restart <= next_restart;
     cfg_enable <= next_enable;
@@ -1199,26 +1395,39 @@ module tb_ak_mrg;
     for (int l = 0; l < LINKS; l++) begin
       settle(l);
       if (inq[l].size() != 0 || upstream[l].size() != 0)
-        fail($sformatf("link %0d left %0d beats in the merger", l, inq[l].size()));
+        fail($sformatf(
+             "link %0d left %0d beats in the merger and %0d upstream, the first of type %0d, crossing %0d",
+             l, inq[l].size(), upstream[l].size(),
+             inq[l].size() != 0 ? beat_type(inq[l][0].data) : 2'd0,
+             inq[l].size() != 0 ? beat_cn(inq[l][0].data) : 12'd0));
     end
     foreach (ticks[i])
     if (ticks[i].cycle + 20 < cycle) fail($sformatf("tick %0d never sent", ticks[i].crossing));
-    if (n_out_clusters == 0 || n_ticks == 0) fail("no traffic was checked");
+    if (n_out_clusters + n_dropped_clusters == 0 || n_ticks == 0) fail("no traffic was checked");
 
-    // The final progress must name the oldest pointer over the enabled links
+    // The final progress must name the oldest pointer over the enabled links, or the crossing
+    // AK_WINDOW_MAX + 1 behind the last tick if that is newer
     begin
-      logic [AK_CN_W-1:0] expect_prog;
+      longint expect_prog;
       bit any;
       any = 0;
-      expect_prog = cn - 1'b1;
+      expect_prog = cn_number - 1;
       for (int l = 0; l < LINKS; l++) begin
         if (!cfg_enable[l]) continue;
-        if (!any || age(upper[l]) > age(expect_prog)) expect_prog = upper[l];
+        if (!any || upper[l] < expect_prog) expect_prog = upper[l];
         any = 1;
       end
-      if (!prog_seen || last_prog != expect_prog)
-        fail($sformatf("final progress %0d, expected %0d", last_prog, expect_prog));
+      if (any) expect_prog = newer(expect_prog, last_tick_number - longint'(AK_WINDOW_MAX) - 1);
+      if (!prog_seen || last_prog_number != expect_prog)
+        fail($sformatf("final progress %0d, expected %0d", last_prog, crossing_of(expect_prog)));
     end
+
+    // Every cluster dropped at the age limit is counted once
+    $display("[tb] drops: %0d clusters and %0d other beats at the age limit, %0d counted, %0d frame ends released after their bar",
+             n_dropped_clusters, n_dropped_others, n_drop_events, n_bar_releases);
+    if (n_drop_events != n_dropped_clusters)
+      fail($sformatf("%0d cluster drops counted, %0d clusters dropped", n_drop_events,
+                     n_dropped_clusters));
 
     // Case-specific evidence that the case did what it is for
     $display("[tb] order checks: %0d older, %0d equal; worst overtake %0d, worst equal wait %0d",
@@ -1241,13 +1450,21 @@ module tb_ak_mrg;
     if (idle_case && n_idle_seen == 0) fail("the merger never reported idle in the hold");
     if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
     if (long_hold_len != 0) begin
-      $display("[tb] long hold: %0d ticks waiting at most, %0d ticks half the range old or more",
-               max_ticks_waiting, n_far_ticks);
-      if (max_ticks_waiting <= 1 << AK_CN_W || n_far_ticks == 0)
+      $display("[tb] long hold: %0d ticks waiting at most, %0d ticks half the range old or more, %0d of their mask bits set, %0d tokens sent while ticks waited",
+               max_ticks_waiting, n_far_ticks, n_held_masks, n_tokens_early);
+      if (!hold_traffic && (max_ticks_waiting <= 1 << AK_CN_W || n_far_ticks == 0))
         fail("the hold never held more ticks than the crossing range");
       if (case_name == "long_stall" && max_ticks_waiting <= 65535)
         fail("the hold never held more than 65,535 ticks");
     end
+    if (case_name == "stall_hold" && (n_held_masks == 0 || n_dropped_clusters == 0))
+      fail("no link was held past half the crossing range");
+    if (case_name == "stall_wrap" && (max_ticks_waiting <= 1 << AK_CN_W || n_dropped_clusters == 0))
+      fail("no cluster was held past the crossing range");
+    if (case_name == "fe_bar" && n_bar_releases == 0)
+      fail("no frame end waited behind a dropped head");
+    if (case_name == "token_wait" && n_tokens_early == 0)
+      fail("no token went out while younger ticks waited");
     if (case_name == "range" && n_range_moves == 0) fail("no range token moved a pointer");
     if (zero_stops && n_zero_restarts != restarts)
       fail($sformatf("%0d of %0d restarts found every pointer at the new crossing 0", n_zero_restarts,
