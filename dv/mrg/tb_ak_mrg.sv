@@ -38,6 +38,10 @@ module tb_ak_mrg;
   localparam int AFTER_FRAME_END = 3;
   // Cycles after the last beat has left the model before the merger must report idle
   localparam int IDLE_LATENCY = 8;
+  // Cycles for the oldest-crossing tree and the eligibility registers to see a head
+  localparam int TREE_SETTLE = 6;
+  // At most one grant in this many passes an older head when heads past the exact ages compete
+  localparam int TREE_PASS_RATIO = 8;
   // Ticks that may be strobed or in the output slice when a token leaves after every tick
   localparam int TOKEN_EARLY = 4;
   // The progress runs two cycles behind the last tick and no further back than the crossing
@@ -62,8 +66,11 @@ module tb_ak_mrg;
   int long_hold_len;
   bit hold_traffic;
   int bar_link;
+  logic [LINKS-1:0] cluster_links;
   int stall_from;
   int stall_len;
+  int stall_link2;
+  int stall_len2;
   bit toggle_enable;
   int restarts;
   bit restart_stall;
@@ -234,6 +241,11 @@ module tb_ak_mrg;
   longint n_bar_releases;
   longint n_tokens_early;
   longint n_held_masks;
+  longint n_tree_grants;
+  longint n_tree_passes;
+  logic [BEAT_W-1:0] head_seen[LINKS];
+  int head_steady[LINKS];
+  int popped_age[TREE_SETTLE];
   longint n_progress;
   longint n_older_checks;
   longint n_equal_checks;
@@ -375,6 +387,7 @@ module tb_ak_mrg;
         (link != 0 && long_hold_len != 0 && ticks.size() > 8)))
       clusters = 0;
     if (bar_link >= 0) clusters = link == bar_link && strobe_count == long_hold_from + 2 ? 1 : 0;
+    if (!cluster_links[link]) clusters = 0;
 
     // Lose frames: an error token on the expected crossing, a range token at the next good marker
     if (gen_lost[link] > 0) begin
@@ -739,6 +752,51 @@ module tb_ak_mrg;
                 u_dut.head_data[l*BEAT_W+AK_LBEAT_TYPE_LSB+:2] == AK_LBEAT_CLUSTER);
   endtask
 
+  // Order heads past the exact ages by the oldest-crossing tree once it has seen them
+  // A cluster head that has stood for TREE_SETTLE cycles and is more than LEVELS - 1 crossings
+  // old is never passed by a grant of a younger head, unless an older head left in those cycles
+  // and the tree may still name it.
+  task automatic check_tree();
+    int popped;
+    int left;
+    left = 0;
+    for (int i = 0; i < TREE_SETTLE; i++) if (popped_age[i] > left) left = popped_age[i];
+    popped = 0;
+    for (int l = 0; l < LINKS; l++)
+    if (u_dut.head_pop[l] && u_dut.head_cluster[l] &&
+        int'(u_dut.head_age[l*AK_CN_W+:AK_CN_W]) > popped)
+      popped = int'(u_dut.head_age[l*AK_CN_W+:AK_CN_W]);
+    for (int i = TREE_SETTLE - 1; i > 0; i--) popped_age[i] = popped_age[i-1];
+    popped_age[0] = popped;
+    for (int l = 0; l < LINKS; l++) begin
+      logic [BEAT_W-1:0] data;
+      data = u_dut.head_data[l*BEAT_W+:BEAT_W];
+      head_steady[l] = u_dut.head_valid[l] && data == head_seen[l] ? head_steady[l] + 1 : 0;
+      head_seen[l] = data;
+    end
+    for (int l = 0; l < LINKS; l++) begin
+      int granted;
+      bit passed;
+      passed = 0;
+      if (!u_dut.grant[l]) continue;
+      granted = int'(u_dut.head_age[l*AK_CN_W+:AK_CN_W]);
+      for (int j = 0; j < LINKS; j++) begin
+        int other;
+        other = int'(u_dut.head_age[j*AK_CN_W+:AK_CN_W]);
+        if (j != l && u_dut.head_cluster[j] && other > granted && other >= AGE_EXACT &&
+            granted >= AGE_EXACT && !passed)
+          passed = 1;
+        if (j != l && u_dut.head_cluster[j] && head_steady[j] >= TREE_SETTLE && other > granted &&
+            other >= AGE_EXACT && left < other) begin
+          fail($sformatf("grant of link %0d at age %0d passes link %0d's head of age %0d", l,
+                         granted, j, other));
+        end
+      end
+      if (granted >= AGE_EXACT) n_tree_grants++;
+      if (passed) n_tree_passes++;
+    end
+  endtask
+
   // Fill every cycle in which a cluster waits that no tick holds back
   task automatic check_grant();
     bit waiting;
@@ -833,6 +891,8 @@ module tb_ak_mrg;
     stall_link = -1;
     stall_from = 0;
     stall_len = 0;
+    stall_link2 = -1;
+    stall_len2 = 0;
     toggle_enable = 0;
     restarts = 0;
     restart_stall = 0;
@@ -857,6 +917,7 @@ module tb_ak_mrg;
     long_hold_len = 0;
     hold_traffic = 0;
     bar_link = -1;
+    cluster_links = '1;
     case (case_name)
       "hot": ;
       "lag": begin
@@ -864,6 +925,19 @@ module tb_ak_mrg;
         stall_from = 40;
         stall_len = 25;
         bp_pct = 12;
+        run_crossings = 300;
+      end
+      "old_order": begin
+        // Two links lag by about 60 and 45 crossings, past the exact ages, and catch up together,
+        // so the tree orders their heads. Only they send clusters, so each is alone in its group.
+        stall_link = 9;
+        stall_link2 = 2;
+        cluster_links = 16'h0204;
+        stall_from = 40;
+        stall_len = 60;
+        stall_len2 = 45;
+        link_rate = 3.0;
+        hot_link = -1;
         run_crossings = 300;
       end
       "backpressure": begin
@@ -1063,6 +1137,7 @@ module tb_ak_mrg;
       if (mrg_valid && !mrg_ready) stall_count++;
       if (mixed && !draining) check_grant();
       take_drops();
+      check_tree();
       if (mrg_valid && mrg_ready) take_output();
       check_idle();
 
@@ -1301,7 +1376,9 @@ module tb_ak_mrg;
     for (int l = 0; l < LINKS; l++) begin
       bit stalled;
       bit taken;
-      stalled = l == stall_link && strobe_count >= stall_from && strobe_count < stall_from + stall_len;
+      stalled = (l == stall_link && strobe_count >= stall_from && strobe_count < stall_from + stall_len)
+          || (l == stall_link2 && strobe_count >= stall_from + stall_len - stall_len2 &&
+              strobe_count < stall_from + stall_len);
       taken = lb_valid[l] && lb_ready[l];
       if (in_reset) begin
         lb_valid[l] <= 1'b0;
@@ -1449,6 +1526,16 @@ module tb_ak_mrg;
     end
     if (idle_case && n_idle_seen == 0) fail("the merger never reported idle in the hold");
     if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
+    if (case_name == "old_order") begin
+      $display("[tb] old order: %0d grants of heads past the exact ages, %0d of them passing an older head",
+               n_tree_grants, n_tree_passes);
+      if (n_tree_grants == 0) fail("no head past the exact ages was granted");
+      // The tree sees a new head a few cycles late, so a few grants pass an older head, and an
+      // unordered grant would pass one in about every other grant
+      if (n_tree_passes * TREE_PASS_RATIO > n_tree_grants)
+        fail($sformatf("%0d of %0d grants past the exact ages passed an older head", n_tree_passes,
+                       n_tree_grants));
+    end
     if (long_hold_len != 0) begin
       $display("[tb] long hold: %0d ticks waiting at most, %0d ticks half the range old or more, %0d of their mask bits set, %0d tokens sent while ticks waited",
                max_ticks_waiting, n_far_ticks, n_held_masks, n_tokens_early);
