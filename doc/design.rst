@@ -58,8 +58,8 @@ A tick's mask is formed by the merger for the crossing that its window names
 when it forms the tick, and the writer cuts the crossing that its own window
 names when it takes the tick. After every write of ``WINDOW`` the merger
 therefore sends its last tick once more, with a mask formed under the new
-window, and sends no token or progress while the repeat waits. The writer
-takes a tick of its current crossing as such a repeat and opens nothing for it.
+window. The writer takes a tick of its current crossing as such a repeat and
+opens nothing for it.
 It counts the writes whose repeat has not yet arrived, and until then it also
 flags a crossing cut at its tick incomplete while the progress has not reached
 that crossing, because a tick formed before the write carries the mask of an
@@ -71,12 +71,51 @@ tick, and a write that is undone before that tick closes nothing at all.
 
 The merger counts the ticks that wait for a beat in 48 bits, as far as the
 writer lag is counted, so every strobe within the range of the writer lag gets
-its own tick in order. Whether the count is zero, one, or 2,048 or more is held
-in registers beside it, loaded from its next value, so no compare of the count
-lies in the beat selection. While 2,048 ticks or more wait, the oldest is at
-least half the crossing range old and its crossing number no longer compares
-correctly. Such a tick carries no mask, because a completion pointer never
-falls that far behind, and no cluster rides ahead of it.
+its own tick in order. The ticks of the running crossing range are counted
+apart as well, and that count is the age of the last tick sent. Whether a
+count is zero or one, and whether the age is 2,048 or more, is held in
+registers beside the counts, loaded from their next values, so no compare of a
+count lies in the beat selection.
+
+Each link keeps the distance of its completion pointer behind the last tick
+sent, signed, in 49 bits. Every tick sent adds one to it. A frame end or range
+token taken, a link enable and a restart load a new distance, formed from the
+crossing's 12-bit age and the age of the last tick sent, whose high part is
+one of two values shared by every link. A distance of 32 or more is held,
+because only the next take can lower it. Ahead of the last tick the distance
+is exact however many ticks wait, as it is after a zone stall in which the
+links kept sending empty frames. The tick mask compares the five low bits of
+the distance with the window, beside a sign flag and a flag for 32 or more, so
+it is exact however long the ticks wait.
+
+A link head is dropped when its registered age reaches 1,984 crossings
+(``AK_HEAD_AGE_MAX``), and so is a cluster held in the grant register, which
+goes first because it is ahead of its link's head. At most one cluster is
+dropped per cycle, and ``ak_mrg_drop`` feeds ``LATE_HITS`` through a summed
+counter input of the control unit. Every item in the merger is therefore less
+than half the crossing range old, and its 12-bit age is exact. A cluster rides
+ahead of a waiting tick when its age is at least the age of the last tick
+sent, since the waiting tick is one crossing newer. A tick whose age is 2,048
+or more is older than every item.
+
+Each link keeps the newest crossing that it has dropped and holds frame ends
+and range tokens at its head until the last tick sent is at least 31 crossings
+(``AK_WINDOW_MAX + 1``) newer. That tick closes the dropped crossing under any
+window, so a ``WINDOW`` write while a frame end waits cannot release it before
+the writer has cut the crossing. If the dropped crossing turns 2,048 crossings
+old first, which takes a link that sends nothing for 64 crossings, its 12-bit
+age no longer compares, and the link waits until the last tick sent is at most
+2,017 crossings old. That is never earlier than the exact release and can be
+later.
+
+An error or range token goes out once the tick of its last crossing has gone
+out, judged by the crossing's 12-bit age against the age of the last tick
+sent. The progress is the last tick sent less the largest distance over the
+enabled links, each limited to 31. It is never newer than the last tick sent
+and never older than the crossing 31 behind it, which every window has closed,
+so the writer's 12-bit compares of the progress with its open crossings hold
+however long a link is held, and a link held that far back holds the progress
+at that crossing. Tokens and progress do not wait for a repeated tick.
 
 Link front end
 --------------
@@ -281,9 +320,8 @@ crossings again at the flagged tick. These late closes, and a close registered
 in the cycle of the restart pulse, are not reported on ``ak_wr_closed_valid``,
 because the trigger unit's closed pointer has already restarted.
 
-The merger forms its progress in a tree of the completion pointers with two
-register stages, so the tree shows a reloaded pointer two cycles after the
-reload. In those two cycles after the restart, a link enable or a reset the
+The merger forms its progress from the pointers' distances in two register
+stages, so the stages show a reloaded pointer two cycles after the reload. In those two cycles after the restart, a link enable or a reset the
 merger sends no progress. Otherwise an old pointer of crossing 0 would pass
 for an advance on the progress of 4,095 that the restart sets, and the writer
 would close the new crossing 0 before any link had sent its frame.
@@ -525,6 +563,9 @@ Input                   Sources                           Counter
 ``ak_ecc_unc_evt[13]``  as above                          ``ECC_UNCORRECTABLE``
 ``ak_discard_evt[16]``  link receivers                    ``SWEEP_DISCARDS``
 ``ak_masked_evt[16x3]`` clusterizers, pixels per beat     ``MASKED_HITS``
+``ak_late_evt``         merger, clusters dropped at the   ``LATE_HITS``
+                        age limit, beside the writer's
+                        late hits
 ======================= ================================= =====================
 
 Layout

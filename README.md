@@ -71,7 +71,8 @@ each link's receiver, parser and clusterizer form one link module (`ak_link`):
   over a request port with credits whose grant comes from a register;
 - `ak_mrg`: oldest-crossing-first merge at one cluster per cycle, completion
   pointers, ticks with incomplete masks, progress, a 48-bit count of waiting ticks,
-  a repeated tick after a `WINDOW` write and a restart flag on tick 0;
+  a repeated tick after a `WINDOW` write, a restart flag on tick 0 and a head age
+  limit that keeps every crossing number after it exact through any zone stall;
 - `ak_xlt` and `ak_com`: double-buffered SECDED translator with a hitless
   swap at a named crossing and shadow-copy writes beside the lookups, zone
   code with overlap, pipelined centroid divider;
@@ -172,7 +173,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Mask | The clusterizer shares one mask read between consecutive items on one word, across clusters, where the interface reference (Clusterizer and noisy-pixel mask) reads the mask once per cluster, so an erroneous word hit by several clusters is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 against 15, `ECC_UNCORRECTABLE` 8 against 10). `front_clu_reads` and `front_clu_load_reads` count the reads of the reference from the stimulus and fail on this clusterizer (for example 3 reads where the reference gives 8, and every link of the load test short by 22 to 64 reads). A clusterizer that follows the reference was built twice. The second one passed `top_upsets`, both read-count tests, the front-end, chain and link tests, `e2e_p8`, `top_mixed` and `top_scrub`, and `e2e_load` at seeds 13 to 15, but failed `e2e_load` at its seed 12 with the same 82 mismatches as the first (crossings 606 to 616 of the 12-bit count closed incomplete with late hits), so it is not in this tree. Its extra reads are only about 0.3 % (link 0: 11,639 against 11,609), each mask bank served 0.21 read per cycle with a mean grant wait of 0.75 cycles as the load testbench printed it, which on that tree was one cycle short (by reading), and the clusterizers sent the same beats, a few cycles apart. This tree's `front_clu` expects items on one word to share a read in its throughput case, so it fails on that clusterizer. The loss comes after a burst of more than one cluster per cycle over 40 crossings (crossings 16,808 to 16,850), in which the merger and the writer fall behind: the merger's progress fell 10 crossings behind against 7 with this tree's clusterizer, and the writer refused the centroid unit for 141 cycles against 73 in the same 2,400 cycles. So `e2e_load` at seed 12 passes on this tree with about one crossing to spare in that burst (Target-load margin). The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings left the merger's progress 7 crossings behind with a window of 8, so a slightly later clusterizer (above) lost clusters there. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the mask's ECC counts differ from the interface reference (Mask), and the netlist has not passed a top-level test (Netlist checks). |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit but `ak_mrg` and `ak_csr` passes on this tree's stamps (Unit layouts). Their rows are of commits 8c662a7 and fb86f3a, before the merger's head age limit and pointer distances and the control unit's second `LATE_HITS` input, and both have to be laid out again. The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the mask's ECC counts differ from the interface reference (Mask), and the netlist has not passed a top-level test (Netlist checks). |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. This tree's block netlist (610,796 cells, stamp 604682c85a567175) passed `netlist_xreset` (leaving reset from unknown values, 331 falling edges checked, 0 errors) and `netlist_tmr` (upsets of one and two TMR copies) in Icarus. `netlist_model` (Verilator) has never passed on a block netlist: on this tree's netlist its verilation ran for 63 minutes at 6.5 GB without ending and was stopped, and on earlier trees it took about 16 GB, so the requirement that the synthesized netlist pass one top-level test is not met. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
@@ -192,10 +193,10 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
 | Review cases | R29 (several starved requesters on one bank) is answered in the reference and tested by `store_sto_starve` and the store checker. The test reaches three starved requests at once, the most the arbitration allows, and not five, because the scrubber is never starved. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. After every unit testbench moved to per-source generators, `dv/mutants/run_mutants.sh` on commit 505e11e gave 25 killed, 2 waived, 3 proved equivalent and none surviving, as before. |
-| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against values formed from registers, with a correction where one of the sums wraps the crossing range; a yosys SAT miter proved the masks equal to the earlier compare of the age with the close age, which missed by 3.9 ps after global routing. No progress beat goes out in the two cycles after a restart, a link enable or a reset, while the oldest-pointer tree still shows the pointers from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). The unit testbench's pointer bounds do not follow the drag at `PTR_AGE_MAX`, so `mrg_long_stall` lets link 0 send clusters only while at most 1,500 ticks wait. |
+| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a link enable or a reset, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (18 left while younger ticks waited), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less, which can be later than the interface reference asks (design description). Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). The pointer distances and drops cost about 8,600 generic cells at `QUEUE_DEPTH` 1 (26,716 to 35,307 in a flat yosys `synth` with a 2-input gate library); the mended merger has been neither synthesized for ASAP7 nor laid out. |
 | Resync | Steps 1 to 7 end at every strobe period from 8 to 64 (`top_resync_periods_p8` to `_p64`), and every crossing ticked before the restart gets its end marker with the resync flag, at most 28 cycles after its tick (`top_resync_markers`, `top_resync_periods_p8` to `_p64`). Every top-level test with a resync checks that each crossing ticked before a restart, or open at its write, has exactly one end marker on every zone output, in order, those ticked in the resync with the resync flag and no records (`e2e_resync`, `top_resync_first` and `top_mixed` check about 3,750 each). `top_resync_again` chains ten resyncs, each written 0 to 40 edges after the previous marked strobe: a write on the marked edge is ignored, and one at the next edge or later starts a new resync with the hold kept high across the restart (`csr_resync_again`). Every restart has its end markers and no event was reported twice, but whether one of those resyncs reached step 3 within about 30 cycles of its restart, where crossings of the old run that finish then could be reported to the trigger unit again (by reasoning), was not measured. No test samples an accept on the edge of a write one edge after a restart. A restart with the old run's tick of crossing 0 still on its way passes at top level (`top_resync_old_zero`). A repeated end marker of an old crossing 0 just before the new crossing 0 has the same id, so the end-marker check takes it for the new one, and only the model comparison rejects it. A new-run cluster waits behind the old ticks of a restart, which is right only because the resync waits for an idle merger before the mark. No proof covers the restart path or `WINDOW` writes, because the proof wrappers keep the window constant and tie the restart low. |
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
-| Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. The lag, the merger's waiting ticks and the expiry engine's age are counted in 48, 48 and 49 bits (interface reference, Writer lag). `top_lag_stall_long` stalls the zone outputs for 65,664 strobes at period 8, a lag of at least 65,600 crossings, then runs the strobe at period 64: 74,744 crossings ended on all eight zones in order, the worst gap 7 cycles against 88, the lag back at 0 or 1 7,938 strobes after the release, the worst end marker after the return 110 cycles against 136 (235 s of processor time), where the writer stopped after crossing 73,546 before the mend. Its model comparison checks nothing in the stall, because the model leaves every crossing from the stall on unpredicted, and every check is in `ak_e2e_window_check.py`; it sends no accepts. Counts past 2^48 - 1 wrap, which the interface reference puts outside the block's range, and bits 17 to 47 of the counts are checked only by lint and reading. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. A cluster held in a link queue through a stall of more than 4,096 crossings keeps its 12-bit crossing number, which then names a newer crossing. In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
+| Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. The lag, the merger's waiting ticks and the expiry engine's age are counted in 48, 48 and 49 bits (interface reference, Writer lag). `top_lag_stall_long` stalls the zone outputs for 65,664 strobes at period 8, a lag of at least 65,600 crossings, then runs the strobe at period 64: 74,744 crossings ended on all eight zones in order, the worst gap 7 cycles against 88, the lag back at 0 or 1 7,938 strobes after the release, the worst end marker after the return 110 cycles against 136 (235 s of processor time), where the writer stopped after crossing 73,546 before the mend. Its model comparison checks nothing in the stall, because the model leaves every crossing from the stall on unpredicted, and every check is in `ak_e2e_window_check.py`; it sends no accepts. Counts past 2^48 - 1 wrap, which the interface reference puts outside the block's range, and bits 17 to 47 of the counts are checked only by lint and reading. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. The merger drops a head that reaches 1,984 crossings of age, counting dropped clusters in `LATE_HITS`, so a cluster held through a stall never leaves with a crossing number that names a newer crossing (`mrg_stall_wrap`). In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
 | Checkers | The four checkers that fired on input that the interface reference allows now follow it (`top_chk_rx_disable_sva`, `top_chk_scrub_lower_sva`, `top_chk_starve_max_sva`, `top_chk_starve_change_sva`, each failing on the old checker), and each still fired on a fault planted in a scratch copy of the RTL. Not every handshake checker has been read against the flushes of a resync. |
 | Front end | The mask port sends requests against 4 credits into 4-entry queues per link. `ak_mon` registers each request before any decode and drives each bank's RAM in its grant cycle from registers, so a read on a free bank is answered three cycles after its request as before, its credit comes back two cycles after the request, and the answer one cycle after the credit. Four credits keep one read per cycle going while a read waits at most one cycle for its bank, one cycle less than before the port register: 200 items on distinct words took 199 cycles at bank waits of 0 and 1 and 224 at 2 in a probe of `tb_ak_clu` (not committed), and `front_clu_load` gave the same FIFO peak and frame-end delays as before. The mask part is about 20,200 cells for the sixteen queues. The mask columns of the top-level stall report (`ak_e2e_stall.sv`) count request and credit in one cycle and no longer mean anything; the report only prints. `tb_ak_mon_mask` now keeps several reads in flight per port and bursts 64 reads from one port and from two ports on one bank. `make front-port-paths` treats memories as breaks in a path. The parser sets the quiet bit of a rejected marker's frame end only when its marker queue is empty, which holds if a rejected marker in adopt mode never queues items (by reading, not tested). |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
