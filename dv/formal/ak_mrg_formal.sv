@@ -28,6 +28,7 @@ module ak_mrg_formal (
   logic [11:0] ak_mrg_prog_cn;
   logic ak_mrg_tok_valid;
   logic [43:0] ak_mrg_tok;
+  logic ak_mrg_drop;
   logic ak_mrg_idle;
 
   // Start in reset
@@ -73,6 +74,7 @@ module ak_mrg_formal (
       .ak_mrg_prog_cn(ak_mrg_prog_cn),
       .ak_mrg_tok_valid(ak_mrg_tok_valid),
       .ak_mrg_tok(ak_mrg_tok),
+      .ak_mrg_drop(ak_mrg_drop),
       .ak_mrg_idle(ak_mrg_idle)
   );
 
