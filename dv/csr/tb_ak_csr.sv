@@ -6,6 +6,7 @@ module tb_ak_csr;
   `include "ak_csr_regs.vh"
 
   localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int CNT_LATE = 13;
   localparam int LOG_PORTS = 24;
   localparam int LOG_W = 38;
   // Writer port of ak_log, as ak_pdc packs the ports
@@ -831,7 +832,7 @@ module tb_ak_csr;
       masked_evt[l*AK_MASKED_W+:AK_MASKED_W] = (step % 50 == 0) ? AK_MASKED_W'(4) :
           AK_MASKED_W'(test_random.draw(5));
       for (int i = 0; i < GLOBAL_COUNTERS; i++) model_global[i] += cnt_evt[i];
-      model_global[AK_CNT_LATE] += late_evt;
+      model_global[CNT_LATE] += late_evt;
       model_global[AK_CNT_ECC_CORR] += $countones(ecc_corr_evt);
       model_global[AK_CNT_ECC_UNC] += $countones(ecc_unc_evt);
       model_global[AK_CNT_SWEEP_DISCARDS] += $countones(discard_evt);

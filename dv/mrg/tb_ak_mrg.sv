@@ -13,6 +13,8 @@ module tb_ak_mrg;
   localparam int BEAT_W = AK_LBEAT_W;
   localparam logic [AK_CN_W-1:0] CN_MASK = '1;
   localparam int HALF_RANGE = 1 << (AK_CN_W - 1);
+  // Head age limit of the merger (interface reference, Long stalls)
+  localparam int HEAD_AGE_MAX = 1984;
 
   // Bounds that the merger's pipelining is allowed to use. Once a head has been at the front
   // of its link for SETTLE cycles, the clusters already granted ahead of it may still pass it.
@@ -724,7 +726,7 @@ module tb_ak_mrg;
         found = i;
     end
     if (found < 0) fail($sformatf("link %0d dropped a beat it does not hold", link));
-    if (cn_number - inq[link][found].number < AK_HEAD_AGE_MAX)
+    if (cn_number - inq[link][found].number < HEAD_AGE_MAX)
       fail($sformatf("link %0d dropped a beat of crossing %0d at age %0d", link,
                      beat_cn(inq[link][found].data), cn_number - inq[link][found].number));
     if (beat_type(inq[link][found].data) == AK_LBEAT_CLUSTER) n_dropped_clusters++;

@@ -403,6 +403,8 @@ module ak_csr (
   );
 
   // Sum the events of counters with several sources
+  // LATE_HITS counts the writer's late hits and the merger's drops at its head age limit.
+  localparam integer CNT_LATE = 13;
   wire [CNT_INC_W-1:0] late_inc;
   wire [CNT_INC_W-1:0] ecc_corr_inc;
   wire [CNT_INC_W-1:0] ecc_unc_inc;
@@ -416,7 +418,7 @@ module ak_csr (
   ) u_late_sum (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_rst_n),
-      .ak_in({ak_cnt_evt[AK_CNT_LATE], ak_late_evt}),
+      .ak_in({ak_cnt_evt[CNT_LATE], ak_late_evt}),
       .ak_sum(late_inc)
   );
 
@@ -471,7 +473,7 @@ module ak_csr (
     for (counter = 0; counter < GLOBAL_COUNTERS; counter = counter + 1) begin
       cnt_inc[counter*CNT_INC_W+:CNT_INC_W] = {{(CNT_INC_W - 1) {1'b0}}, ak_cnt_evt[counter]};
     end
-    cnt_inc[AK_CNT_LATE*CNT_INC_W+:CNT_INC_W] = late_inc;
+    cnt_inc[CNT_LATE*CNT_INC_W+:CNT_INC_W] = late_inc;
     cnt_inc[AK_CNT_ECC_CORR*CNT_INC_W+:CNT_INC_W] = ecc_corr_inc;
     cnt_inc[AK_CNT_ECC_UNC*CNT_INC_W+:CNT_INC_W] = ecc_unc_inc;
     cnt_inc[AK_CNT_SWEEP_DISCARDS*CNT_INC_W+:CNT_INC_W] = discard_inc;

@@ -46,7 +46,6 @@ localparam [15:0] AK_REG_LINK_BASE = 16'h0200;
 localparam [15:0] AK_REG_LINK_STRIDE = 16'h0020;
 
 // Global counter numbers and increments from several sources
-localparam integer AK_CNT_LATE = 13;
 localparam integer AK_CNT_ECC_CORR = 15;
 localparam integer AK_CNT_ECC_UNC = 16;
 localparam integer AK_CNT_SWEEP_DISCARDS = 20;

@@ -20,7 +20,6 @@ localparam integer AK_WINDOW_MIN = 1;
 localparam integer AK_WINDOW_MAX = 30;
 localparam integer AK_LATENCY_MAX = 1000;
 localparam integer AK_AGE_MAX = 32;
-localparam integer AK_HEAD_AGE_MAX = 1984;
 
 // Hit fields
 localparam integer AK_DEV_W = 6;

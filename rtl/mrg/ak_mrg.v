@@ -35,6 +35,7 @@ module ak_mrg (
 
   parameter integer QUEUE_DEPTH = 4;
   parameter integer LEVELS = 31;
+  parameter integer HEAD_AGE_MAX = 1984;
 
   localparam integer FILL_W = 7;
   localparam integer TYPE_W = 2;
@@ -48,7 +49,7 @@ module ak_mrg (
   localparam [DIST_W-1:0] DIST_ONE = 1;
   localparam integer HIGH_W = DIST_W - AK_CN_W;
   localparam [HIGH_W-1:0] HIGH_ONE = 1;
-  localparam [AK_CN_W-1:0] AGE_OLD = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
+  localparam [AK_CN_W-1:0] AGE_OLD = HEAD_AGE_MAX[AK_CN_W-1:0];
   // A crossing is closed at the writer once the tick this many crossings newer has gone out,
   // whatever the window
   localparam [AK_CN_W:0] CLOSE_TICKS = AK_WINDOW_MAX[AK_CN_W:0] + 1'b1;
@@ -253,7 +254,8 @@ module ak_mrg (
     for (g = 0; g < AK_LINKS; g = g + 1) begin : g_link
       ak_mrg_link #(
           .QUEUE_DEPTH(QUEUE_DEPTH),
-          .LEVELS(LEVELS)
+          .LEVELS(LEVELS),
+          .HEAD_AGE_MAX(HEAD_AGE_MAX)
       ) u_link (
           .ak_clk(ak_clk),
           .ak_rst_n(ak_rst_n),
@@ -369,7 +371,7 @@ module ak_mrg (
     end
   end
 
-  // Drop the held cluster or a head once its age reaches AK_HEAD_AGE_MAX
+  // Drop the held cluster or a head once its age reaches HEAD_AGE_MAX
   // The held cluster is ahead of its link's head, so that head waits for it. At most one cluster
   // is dropped per cycle, which keeps the late-hit count at one event.
   assign clu_age = cn_q - clu_s2[AK_CLU_CN_LSB+:AK_CN_W];

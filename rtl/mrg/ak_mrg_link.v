@@ -24,9 +24,10 @@ module ak_mrg_link (
 
   parameter integer QUEUE_DEPTH = 4;
   parameter integer LEVELS = 31;
+  parameter integer HEAD_AGE_MAX = 1984;
 
   localparam integer COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam [AK_CN_W-1:0] AGE_OLD = AK_HEAD_AGE_MAX[AK_CN_W-1:0];
+  localparam [AK_CN_W-1:0] AGE_OLD = HEAD_AGE_MAX[AK_CN_W-1:0];
 
   input wire ak_clk;
   input wire ak_rst_n;

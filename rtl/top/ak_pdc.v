@@ -637,7 +637,9 @@ module ak_pdc (
   );
 
   // Merger
-  ak_mrg u_mrg (
+  ak_mrg #(
+      .HEAD_AGE_MAX(HEAD_AGE_MAX)
+  ) u_mrg (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_unit_rst_n[RESET_MRG]),
       .ak_lb_valid(ak_lb_valid),
