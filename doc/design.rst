@@ -89,8 +89,9 @@ the distance with the window, beside a sign flag and a flag for 32 or more, so
 it is exact however long the ticks wait.
 
 A link head is dropped when its registered age reaches 1,984 crossings
-(parameter ``HEAD_AGE_MAX``, which ``ak_pdc`` also passes to the translator), and so is a cluster held in the grant register, which
-goes first because it is ahead of its link's head. At most one cluster is
+(parameter ``HEAD_AGE_MAX``, which ``ak_pdc`` also passes to the translator),
+and so is a cluster held in the grant register, which goes first because it is
+ahead of its link's head. At most one cluster is
 dropped per cycle, and ``ak_mrg_drop`` feeds ``LATE_HITS`` through a summed
 counter input of the control unit. Every item in the merger is therefore less
 than half the crossing range old, and its 12-bit age is exact. A cluster rides

@@ -514,7 +514,12 @@ Tick
    new run at the flagged tick, because an old tick of crossing 0 can come
    ahead of it.
 Progress
-   The oldest pointer over the enabled links, sent whenever it advances.
+   The oldest pointer over the enabled links, but never older than the newest
+   tick that has gone out less 31 and never newer than that tick, sent
+   whenever it advances. A crossing 31 or more older than a tick that has gone
+   out has closed under any window, so the bound claims nothing that the
+   writer still holds open, and the writer's copy of the progress never falls
+   far behind its current crossing.
 Token
    An error or range token (first, last, cause flags, link), sent to the
    writer so that it flags the crossings named.
@@ -529,20 +534,24 @@ the incomplete mask is exact however long the ticks wait, and a pointer moves
 only at a frame end or range token of its link.
 
 A link head is dropped when its age reaches 1,984 crossings, whatever it
-holds. A dropped cluster is counted in
-``LATE_HITS`` like a late hit, and a dropped frame end, error token or range
-token moves no pointer and sets no cause flag. The link is then incomplete
-for every crossing up to the newest one that it has dropped: a tick that
-closes such a crossing has the link in its mask, and the progress does not
-reach it. A frame end or range token that would move the pointer past that
-crossing waits at the head until the tick that closes the crossing has gone
-out. Because every word behind a head is younger than the head, to within the
-32 crossings that a frame's hits can precede its marker, nothing in a link's
+holds, and so is a granted cluster that waits that long for the output. A
+dropped cluster is counted in ``LATE_HITS`` and sets no late flag, and a
+dropped frame end, error token or range token moves no pointer and sets no
+cause flag. The link is then incomplete for every crossing up to the newest
+one that it has dropped: a tick that closes such a crossing has the link in its
+mask, and the progress does not reach it before it has closed. A frame end or
+range token that would move the pointer past that crossing ``D`` waits at the
+head until tick ``D + 31`` has gone out, which closes ``D`` under any window.
+When ``D`` turns 2,048 crossings old before that, the frame end waits instead
+until the newest tick that has gone out is at most 2,017 crossings old.
+Because every word behind a head is younger than the head, to within the 32
+crossings that a frame's hits can precede its marker, nothing in a link's
 receiver, parser, clusterizer or queue is ever half the crossing range old,
 and every crossing number after the merger names exactly one crossing.
 
 An error or range token goes out once the tick of its last crossing has gone
-out, so a token does not hold its link while older ticks wait.
+out, so a token does not hold its link while older ticks wait. Neither tokens
+nor progress wait for the repeated tick of a ``WINDOW`` write.
 
 ``STATUS.MRG_BUSY`` is set while any enabled link's frame FIFO holds more than
 ``MRG_BUSY_THRESH`` words (default 48).
