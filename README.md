@@ -120,6 +120,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer catch-up past a counter range | `top_lag_wrap` (period 8, zone outputs stalled for 4,200 strobes): worst gap between end markers 7 cycles less records against 88, lag back at 0 or 1 21,807 cycles after the strobe stopped, every accept after the resume answered by a full event | the lag back at 0 or 1, gaps within `56 + 2 * STARVE_LIMIT` | `make test-top_lag_wrap` |
 | Writer catch-up with the strobe running | `top_lag_wrap_running` (period 8, zone outputs stalled for 4,200 strobes, strobe never stopped): lag back at 0 or 1 22,175 strobes (177,403 cycles) after the release, worst gap between end markers 10 cycles against 88, worst end marker after the return 61 cycles against 136, one end marker per crossing on every zone, 115 accepts answered in order, 55 s of processor time in the run of commit c69424a | the lag back at 0 or 1 | `make test-top_lag_wrap_running` |
 | Writer catch-up past a 16-bit lag | `top_lag_stall_long` (one link, empty frames, zone outputs stalled for 65,664 strobes at period 8, then period 64): 74,744 crossings with their end markers on all eight zones in order, worst gap 7 cycles against 88, lag back at 0 or 1 7,938 strobes after the release, worst end marker after the return 110 cycles against 136, 235 s of processor time | the lag back at 0 or 1, gaps within `56 + 2 * STARVE_LIMIT` | `make test-top_lag_stall_long` |
+| Zone stalls with traffic past half and all of the crossing range | `top_stall_traffic_sva` and `top_stall_traffic_wrap_sva` (period 8, W 4, sixteen links at 0.3 clusters per crossing, zone outputs held from crossing 4 for 2,664 and 4,364 strobes, then period 64 until fewer than 50 crossings are unclosed): 3,168 and 5,076 crossings ended in order on all eight zones, no record in a crossing other than its own, no crossing without the incomplete flag missing a record, worst catch-up gap 33 and 36 cycles less records against 88, `LATE_HITS` 823 and 994 within the bounds that the lost frames leave (5 to 13,744 and 6 to 22,688 of the clusters that never appeared), no checker fired (26 s and 44 s of processor time) | a crossing closed before a link's frame end carries the incomplete flag or every record of the link, every cluster in its own crossing or counted | `make test-top_stall_traffic_sva`, `make test-top_stall_traffic_wrap_sva` |
 | `WINDOW` lowered in traffic | eight writes lowering W from 8 to 1, 2 or 3 with 93 crossings open: 38 flagged incomplete, no record missing from a crossing closed without the flag, no mismatch with the model | no crossing unflagged with records missing | `make test-top_window_lower`, `make test-top_window_lower_sva` |
 | Peak store occupancy at the target load | STORE_PEAK 2,981 pages (testbench count 2,991, model 2,988 to 3,004) | printed | `make test-e2e_load` |
 | Period 8, 20,000 crossings | 135,513 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 127 cycles against 168, STORE_PEAK 2,116 pages (testbench count 2,125, model 2,122 to 2,140) | no cluster dropped | `make test-e2e_p8` |
@@ -170,7 +171,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | None: `dv/known_failures.txt` lists no test. The tests added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers pass, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends. |
+| Failing tests | None: `dv/known_failures.txt` lists no test. The tests added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers pass, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends, and `top_stall_traffic_sva` and `top_stall_traffic_wrap_sva` (zone stalls with traffic on every link), which failed before the merger's head age limit. |
 | Mask | The clusterizer reuses the newest mask read of a link for the later pixel items of that link on one word until a mask word is written, as the interface reference (Clusterizer and noisy-pixel mask) states, so an erroneous word that several clusters of a link use in a row is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 and `ECC_UNCORRECTABLE` 8, equal to the model's counts, `make test-top_upsets`). `front_clu_reads` counts the reads at the clusterizer's input, with the flushes of the port, and checks hand counts of directed cases: a group word with no pulse height, a flush and a resync hold between two items on one word, a word that turns uncorrectable with no write (the clusters that reuse the earlier read keep its mask and its corrected flag) and a reset (`make test-front_clu_reads`). `front_clu_load_reads` counts each link's reads from its stimulus and matches every link (link 0 11,431 reads, link 15 33,509, each bank 0.21 read per cycle with a mean queue wait of 0.97 to 0.98 cycles, `make test-front_clu_load_reads`). The resync hold has been checked on `ak_clu` alone, and whether a link enable or disable drops the word is not known, so the model counts a read that an enable change of the link may cause as possible only. The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings (crossings 16,808 to 16,850) left the merger's progress 7 crossings behind with a window of 8. A clusterizer that read the mask once per cluster, about 0.3 % more reads and a few cycles later, lost clusters there (82 mismatches, crossings 606 to 616 of the 12-bit count closed incomplete with late hits), with the merger's progress 10 crossings behind and the writer refusing the centroid unit for 141 cycles against 73 in the same 2,400 cycles. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
@@ -185,12 +186,12 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). The wrap flag is dropped from the first cycle of a resync, as the checker's count is (`l1_lag_resync`), and `l1_lag_jitter` wraps the lag up and down in consecutive cycles around three multiples of 4,096. No test wraps the expiry engine's age up and down in consecutive cycles; `l1_age_long` moves it one way only. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log takes the writer's queue ahead of the other sources, so a writer entry that leaves `ak_wr_log` is lost only at a full log (`csr_errlog_sources`). While the writer sends an entry in every cycle the other sources wait, and a third entry of one of them in that time is lost. `wr_log_full` fills the writer's queue with tokens of closed crossings and corrected table and free-list results, and checks its drops against a model of the queue. |
-| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. A pending swap takes the close of `S - 1` only while the writer lag is below its limit, so a close of `S - 1 - 4096` no longer ends it (`mid_xlt_swap_lag`). During a resync the lag is counted again from the two 12-bit crossing numbers (interface reference, Writer lag), so there a close of `S - 1 - 4096` with the writer 4,096 or more crossings behind can still end the swap early. No test reaches that case. The swap's end at `S + 1984` relies on the merger dropping heads at that age, and it was run only at the translator's ports. |
+| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. A pending swap takes the close of `S - 1` only while the writer lag is below its limit, so a close of `S - 1 - 4096` no longer ends it (`mid_xlt_swap_lag`). During a resync the lag is counted again from the two 12-bit crossing numbers (interface reference, Writer lag), so there a close of `S - 1 - 4096` with the writer 4,096 or more crossings behind can still end the swap early. No test reaches that case. The swap's end at `S + 1984` relies on the merger dropping heads at that age, and it was run only at the translator's ports (`mid_xlt_swap_lag`). |
 | Untested paths | `top_scrub_drop` now places a single upset on each unwritten slot of a page popped for the writer in the last W + 4 crossings (slot 0 from 8 cycles after the pop), as the store scrubber is about to read it, so that record writes land between scrub reads and their write-backs. At seed 44 it placed 189 upsets, 153 were written back and 21 dropped, and every dropped word holds a record that the model expects. The test fails when no write-back is dropped, and a run of fewer than about 2,500 crossings places none. It tells a dropped write-back from the scrubber's state and port signals, so its detection rests on internal names. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Store access | Each bank applies its granted access to the RAM one cycle after the grant, and reads still return 3 cycles after it. `ak_sto_sva` is bound to the grant-cycle access signals, so no checker watches the registered access, and a write granted just before reset is dropped, which the initialization sweep covers by rewriting every word. A backdoor upset of a word whose write still sits in the access register is overwritten by that write, so the top-level upset log can record an upset that never reached the array (rare, not counted). The writer's free-list manager holds a retiring list's pages for one cycle before its counts and adds them back at `STORE_USED` and `RETIRED`, so both count the list from the cycle after the return (`wr_upset`, `wr_upset_traffic`); a design review found that the first version of this hold let `STORE_PEAK` miss up to a chain's pages, and that was mended. |
 | Writer counts | The free-list manager drives `ak_used`, `ak_retired` and `ak_store_peak` from registers, with both counts and the peak compare formed ahead for all 16 sets of lists that may retire in a cycle, so the late pop return only selects. A side-by-side random bench of the old and the new manager (57 runs, 12.6 M cycles, not committed) found no difference in any output, and a SymbiYosys comparison at 8 pages ran to step 19 only. This cost about 5,400 cells of the writer, and `ak_store_peak` is read by nothing in `ak_pdc`, whose control unit keeps its own peak. The structure relies on synthesis not moving the select back behind a shared adder, which only the timing report would show, and it assumes exactly four free lists. |
-| Writer progress | The writer's progress compare is exact however long no progress comes (unit plan, Writer, zone reader and trigger unit). `wr_prog_silent` sends no progress at all for 8,302 ticks at W 8, through two wraps of the crossing number, and every crossing closes at its latest tick with the link in its mask. `wr_prog_hold` sends none for 4,216 ticks and then moves it to a recent crossing, after which 217 crossings close early. A progress that arrives 2,048 or more crossings behind the writer's current crossing is still misjudged. A merger that keeps the pointer of a link that sends nothing can send one, when an older silent link comes back or is disabled and the progress advances to the first link's pointer. No test sends such a progress. The writer's layout (Unit layouts) is of the RTL before the stale mark, which adds one flip-flop and seven gates behind registers, none on the paths into the descriptor table macro or the close registers. |
-| Token log after a long range | The writer takes a token's first crossing as closed when it lies 1 to 4,063 crossings behind the oldest crossing not yet closed, or is that crossing and has been cut. The only first crossings that lie ahead of it are open ones, at most 32 ahead, and under the head age limit a first crossing is at most 4,030 behind it, so the judgement is exact. `wr_tok_long` sends ranges of 2,046 crossings whose first crossing lies 2,078, 4,029 and 4,030 behind and checks their three log entries, and sends tokens on the newest of 31 open crossings, which leave none. No block-level test sends such a late range. The writer's layout also predates this judgement, which adds about ten gates that end at a register of the token stage. |
+| Writer progress | The writer's progress compare is exact however long no progress comes (unit plan, Writer, zone reader and trigger unit). `wr_prog_silent` sends no progress at all for 8,302 ticks at W 8, through two wraps of the crossing number, and every crossing closes at its latest tick with the link in its mask. `wr_prog_hold` sends none for 4,216 ticks and then moves it to a recent crossing, after which 217 crossings close early. A progress that arrived 2,048 or more crossings behind the writer's current crossing would still be misjudged, but the merger never sends one, because it bounds the progress to the 31 crossings before the newest tick sent (interface reference, Merger). The stale mark adds one flip-flop and seven gates behind registers, none on the paths into the descriptor table macro or the close registers. |
+| Token log after a long range | The writer takes a token's first crossing as closed when it lies 1 to 4,063 crossings behind the oldest crossing not yet closed, or is that crossing and has been cut. The only first crossings that lie ahead of it are open ones, at most 32 ahead, and under the head age limit a first crossing is at most 4,030 behind it, so the judgement is exact. `wr_tok_long` sends ranges of 2,046 crossings whose first crossing lies 2,078, 4,029 and 4,030 behind and checks their three log entries, and sends tokens on the newest of 31 open crossings, which leave none. No block-level test sends such a late range. The judgement adds about ten gates that end at a register of the token stage. |
 | Uncorrectable descriptor | A quarantine whose descriptor is uncorrectable now adds nothing to `RETIRED` and is logged with the crossing id, as the interface reference (ECC) states (`l1_ecc`, `wr_quarantine_unknown`, `top_upsets`). Every quarantine also leaves an entry of the trigger unit (cause 16, source 21) beside the writer's, which the reference does not name. The reference does not say which record of a page gives a walk its link: an uncorrectable record in slot 1 did not cut the walk in `top_upsets`, so a chain quarantined with a correctable descriptor is not reached at the top level. |
 | Long backlogs | Waits of more than 255 crossings and losses of more than 2,047 frames recover without a resync (`front_prs_long_wait`, `front_prs_long_loss`, `top_link_backlog`). A loss that falls short of a multiple of 4,096 frames by less than the age of the next marker recovers too, because the parser keeps `e` stale for the rest of the pending state; `front_prs_long_loss` runs it for a link 21 crossings behind that loses 4,090 frames, and no top-level test does. The receiver's frame-too-long log entry is checked in `top_counters`. |
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
