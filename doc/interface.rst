@@ -515,7 +515,7 @@ Tick
    ahead of it.
 Progress
    The oldest pointer over the enabled links, but never older than the newest
-   tick that has gone out less 31 and never newer than that tick, sent
+   tick that has gone out less 33 and never newer than that tick, sent
    whenever it advances. A crossing 31 or more older than a tick that has gone
    out has closed under any window, so the bound claims nothing that the
    writer still holds open, and the writer's copy of the progress never falls
@@ -546,8 +546,14 @@ When ``D`` turns 2,048 crossings old before that, the frame end waits instead
 until the newest tick that has gone out is at most 2,017 crossings old.
 Because every word behind a head is younger than the head, to within the 32
 crossings that a frame's hits can precede its marker, nothing in a link's
-receiver, parser, clusterizer or queue is ever half the crossing range old,
-and every crossing number after the merger names exactly one crossing.
+receiver, parser, clusterizer or queue is ever half the crossing range old.
+The beat in the merger's output register is not dropped. It waits with the
+writer, whose current crossing stalls with it, so every crossing number that
+the writer judges names exactly one crossing of its range.
+
+A link enable and a resync restart reload the pointer as stated above and end
+the wait of a link's frame ends after a drop, so the link then counts as
+complete through the crossing before the reload, dropped crossings included.
 
 An error or range token goes out once the tick of its last crossing has gone
 out, so a token does not hold its link while older ticks wait. Neither tokens
@@ -602,8 +608,9 @@ after reset. APB writes go to the shadow copy. Writing ``XLT_SWAP_CN`` with the 
 ``CTRL.SWAP`` starts a swap. From then on each cluster selects its copy by its
 own crossing: the current active copy below ``S`` (by age), the new copy from
 ``S`` on. The swap is done when crossing ``S - 1`` closes at the writer with
-the writer lag below its limit (see `Writer lag`_), or when the counter reaches
-``S + 1984``, whichever comes first. The old copy then becomes the shadow and
+the writer lag below its limit (see `Writer lag`_), or, when that close came
+with the lag at its limit, once the counter has passed ``S + 2047`` and the lag
+is below the limit. The writer has then closed ``S - 1``. The old copy then becomes the shadow and
 ``STATUS.SWAP_PENDING`` clears. ``S`` must
 be a crossing that has not yet been ticked, and a second swap request while one
 is pending is refused with PSLVERR. An ``XLT_SWAP_CN`` write while a swap is
@@ -613,8 +620,7 @@ Once the swap is done, every cluster uses the new active copy, whatever its
 crossing. A cluster of a crossing below ``S`` that leaves the merger after that
 belongs to a closed crossing, because the writer closes crossings in order, so
 the writer drops it as late. Its copy shows only in its ECC result, which is
-counted and logged with the new active copy in ``{copy, index}``. From
-``S + 1984`` on, the merger lets no such cluster out (see `Long stalls`_).
+counted and logged with the new active copy in ``{copy, index}``.
 
 A write of ``TBL_WDATA_HI`` with table 0 selected is refused with PSLVERR and
 no wait state when its setup phase falls in a cycle in which

@@ -15,7 +15,8 @@ module tb_ak_xlt;
   localparam int READ_GAP = 16;
   // Head age limit of the merger (interface reference, Long stalls)
   localparam int HEAD_AGE_MAX = 1984;
-  localparam logic [AK_CN_W-1:0] HEAD_AGE = HEAD_AGE_MAX[AK_CN_W-1:0];
+  // A swap whose close was missed at the lag limit ends this far past S, once the lag is below it
+  localparam logic [AK_CN_W-1:0] SWAP_PASS = 12'd2047;
 
   typedef struct packed {
     logic clu_valid;
@@ -135,6 +136,7 @@ module tb_ak_xlt;
   logic [63:0] shadow_table[AK_XLT_DEPTH];
   bit model_pending = 1'b0;
   bit model_reached = 1'b0;
+  bit model_passed = 1'b0;
   logic [AK_CN_W-1:0] model_swap_cn = '0;
   int upset_kind[int];
   logic [63:0] upset_flip[int];
@@ -183,7 +185,8 @@ module tb_ak_xlt;
   // A cluster of crossing c reads the new copy from S on, while the swap is pending
   function automatic bit reads_new(input logic [AK_CN_W-1:0] crossing);
     logic [AK_CN_W-1:0] distance = crossing - model_swap_cn;
-    return model_pending && model_reached && distance < 12'd2048;
+    logic [AK_CN_W-1:0] reached = cn - model_swap_cn;
+    return model_pending && model_reached && distance <= reached;
   endfunction
 
   // Entry as the decoder returns it, with the flags of an upset word
@@ -416,7 +419,14 @@ module tb_ak_xlt;
     active_table = shadow_table;
     shadow_table = table_copy;
     model_pending = 1'b0;
+    model_passed  = 1'b0;
   endfunction
+
+  // Lower the lag below its limit, which ends a swap already past S + SWAP_PASS
+  task automatic lag_release();
+    lag_limit = 1'b0;
+    if (model_pending && model_passed) finish_model();
+  endtask
 
   // Crossing strobe, swap request and close, with the reference kept in step
   task automatic strobe();
@@ -424,7 +434,8 @@ module tb_ak_xlt;
     #1;
     cn = cn + 1'b1;
     if (model_pending && cn == model_swap_cn) model_reached = 1'b1;
-    else if (model_pending && model_reached && cn == model_swap_cn + HEAD_AGE) finish_model();
+    else if (model_pending && model_reached && cn == model_swap_cn + SWAP_PASS) model_passed = 1'b1;
+    if (model_pending && model_passed && !lag_limit) finish_model();
   endtask
 
   task automatic request_swap(input logic [AK_CN_W-1:0] first);
@@ -937,8 +948,8 @@ module tb_ak_xlt;
     send_recent(200, old_seen, new_seen);
     $display("[%0d] swap done at the close of S - 1", cycle);
 
-    // The close of S - 1 at the limit leaves the swap pending until the counter is HEAD_AGE_MAX
-    // past S
+    // The close of S - 1 at the limit leaves the swap pending until the counter has passed
+    // S + SWAP_PASS and the lag is below the limit
     for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
     lag_limit = 1'b1;
     first = cn + 2;
@@ -947,20 +958,22 @@ module tb_ak_xlt;
     close(first - 1);
     repeat (4) @(posedge ak_clk);
     if (!swap_pending || done_pulses != 2) fail("swap ended by a close at the lag limit");
-    while (cn != first + HEAD_AGE - 1'b1) begin
+    while (cn != first + SWAP_PASS - 1'b1) begin
       strobe();
       if (cn % 128 == 0) send_recent(40, old_seen, new_seen);
     end
     repeat (4) @(posedge ak_clk);
-    if (!swap_pending) fail("swap ended before the counter was HEAD_AGE_MAX past S");
-    send_recent(100, old_seen, new_seen);
-    strobe();
+    if (!swap_pending) fail("swap ended before the counter passed S + SWAP_PASS");
+    repeat (8) strobe();
     repeat (4) @(posedge ak_clk);
-    if (swap_pending || done_pulses != 3) fail("swap not done with the counter HEAD_AGE_MAX past S");
+    if (!swap_pending) fail("swap ended past S + SWAP_PASS with the lag at its limit");
+    send_recent(100, old_seen, new_seen);
+    lag_release();
+    repeat (4) @(posedge ak_clk);
+    if (swap_pending || done_pulses != 3) fail("swap not done past S + SWAP_PASS below the lag limit");
     send_recent(200, old_seen, new_seen);
-    lag_limit = 1'b0;
-    $display("[%0d] swap done HEAD_AGE_MAX past S, %0d old and %0d new clusters in all", cycle,
-             old_seen, new_seen);
+    $display("[%0d] swap done past S + SWAP_PASS below the lag limit, %0d old and %0d new clusters in all",
+             cycle, old_seen, new_seen);
   endtask
 
   // Single and double upsets through lookups and table reads

@@ -61,9 +61,6 @@ module ak_xlt (
   `include "ak_csr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Head age limit of the merger, from which no older cluster leaves it
-  parameter integer HEAD_AGE_MAX = 1984;
-
   // Beat layout
   localparam integer ENTRY_W = 64;
   localparam integer TBL_SEL_W = 3;
@@ -94,7 +91,8 @@ module ak_xlt (
   localparam [AK_XLT_IDX_W-1:0] LAST_INDEX = {AK_XLT_IDX_W{1'b1}};
   localparam [AK_CAUSE_W-1:0] CAUSE_CORR = AK_FLAG_ECC_CORR[AK_CAUSE_W-1:0];
   localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
-  localparam [AK_CN_W-1:0] HEAD_AGE = HEAD_AGE_MAX[AK_CN_W-1:0];
+  // A swap whose close was not taken ends this far past S once the writer lag is below its limit
+  localparam [AK_CN_W-1:0] SWAP_PASS = 12'h7FF;
 
   // Table reads take a cycle from the merger at most once in this many cycles
   localparam integer READ_GAP = 16;
@@ -166,7 +164,7 @@ module ak_xlt (
   reg active_copy;
   reg [AK_CN_W-1:0] swap_cn;
   reg swap_reached;
-  reg swap_far;
+  reg swap_passed;
   reg lag_limit_q;
   reg table_busy;
   reg scrub_turn;
@@ -387,12 +385,15 @@ module ak_xlt (
 
   // Track the swap
   // Take the close of S - 1 only while the writer lag is below its limit. At the limit or above,
-  // a close that matches in 12 bits can be that of S - 1 - 4096. The swap also ends once the
-  // counter is HEAD_AGE_MAX past S, since from then on the merger lets no cluster below S out.
-  wire [AK_CN_W-1:0] swap_far_cn = swap_cn + HEAD_AGE;
+  // a close that matches in 12 bits can be that of S - 1 - 4096. A close taken at the limit is
+  // missed, so the swap also ends once the counter has passed S + SWAP_PASS and the lag is below
+  // the limit. The writer has then taken a tick more than 60 crossings past S and closed S - 1,
+  // and every later cluster below S is late whatever copy it reads.
+  wire [AK_CN_W-1:0] swap_pass_cn = swap_cn + SWAP_PASS;
   wire swap_closed = swap_reached_now && ak_wr_closed_valid && !lag_limit_q &&
       (ak_wr_closed_cn == swap_cn - 1'b1);
-  wire swap_finish = ak_swap_pending && (swap_closed || swap_far);
+  wire swap_late = swap_passed && !lag_limit_q;
+  wire swap_finish = ak_swap_pending && (swap_closed || swap_late);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
@@ -401,11 +402,12 @@ module ak_xlt (
       active_copy <= 1'b0;
       swap_cn <= {AK_CN_W{1'b0}};
       swap_reached <= 1'b0;
-      swap_far <= 1'b0;
+      swap_passed <= 1'b0;
       lag_limit_q <= 1'b0;
     end else begin
       ak_swap_done <= swap_finish;
-      swap_far <= ak_swap_pending && swap_reached && (ak_cn == swap_far_cn);
+      if (!ak_swap_pending || swap_finish) swap_passed <= 1'b0;
+      else if (swap_reached && ak_cn == swap_pass_cn) swap_passed <= 1'b1;
       lag_limit_q <= ak_lag_limit;
       if (!ak_swap_pending) begin
         if (ak_swap_req) begin

@@ -671,9 +671,7 @@ module ak_pdc (
   );
 
   // Translator
-  ak_xlt #(
-      .HEAD_AGE_MAX(HEAD_AGE_MAX)
-  ) u_xlt (
+  ak_xlt u_xlt (
       .ak_clk(ak_clk),
       .ak_rst_n(ak_unit_rst_n[RESET_XLT]),
       .ak_cn(xlt_cn_q),
