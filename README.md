@@ -186,7 +186,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). The wrap flag is dropped from the first cycle of a resync, as the checker's count is (`l1_lag_resync`), and `l1_lag_jitter` wraps the lag up and down in consecutive cycles around three multiples of 4,096. No test wraps the expiry engine's age up and down in consecutive cycles; `l1_age_long` moves it one way only. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log takes the writer's queue ahead of the other sources, so a writer entry that leaves `ak_wr_log` is lost only at a full log (`csr_errlog_sources`). While the writer sends an entry in every cycle the other sources wait, and a third entry of one of them in that time is lost. `wr_log_full` fills the writer's queue with tokens of closed crossings and corrected table and free-list results, and checks its drops against a model of the queue. |
-| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. A pending swap takes the close of `S - 1` only while the writer lag is below its limit, so a close of `S - 1 - 4096` no longer ends it (`mid_xlt_swap_lag`). During a resync the lag is counted again from the two 12-bit crossing numbers (interface reference, Writer lag), so there a close of `S - 1 - 4096` with the writer 4,096 or more crossings behind can still end the swap early. No test reaches that case. The swap's end at `S + 1984` relies on the merger dropping heads at that age, and it was run only at the translator's ports (`mid_xlt_swap_lag`). |
+| Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. A pending swap takes the close of `S - 1` only while the writer lag is below its limit, so a close of `S - 1 - 4096` no longer ends it (`mid_xlt_swap_lag`). During a resync the lag is counted again from the two 12-bit crossing numbers (interface reference, Writer lag), so there a close of `S - 1 - 4096` with the writer 4,096 or more crossings behind can still end the swap early. No test reaches that case. When the close of `S - 1` came with the lag at its limit, the swap ends once the counter has passed `S + 2047` with the lag below the limit, when the writer has closed `S - 1`, so a cluster below `S` that is looked up later is late whatever copy it reads; this was run only at the translator's ports (`mid_xlt_swap_lag`). While a swap stays pending through a zone stall of more than about 4,000 crossings, the copy select compares 12-bit ages, and the one cluster held in the merger's output register through the stall can then read the new copy; no test reaches that case. |
 | Untested paths | `top_scrub_drop` now places a single upset on each unwritten slot of a page popped for the writer in the last W + 4 crossings (slot 0 from 8 cycles after the pop), as the store scrubber is about to read it, so that record writes land between scrub reads and their write-backs. At seed 44 it placed 189 upsets, 153 were written back and 21 dropped, and every dropped word holds a record that the model expects. The test fails when no write-back is dropped, and a run of fewer than about 2,500 crossings places none. It tells a dropped write-back from the scrubber's state and port signals, so its detection rests on internal names. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Store access | Each bank applies its granted access to the RAM one cycle after the grant, and reads still return 3 cycles after it. `ak_sto_sva` is bound to the grant-cycle access signals, so no checker watches the registered access, and a write granted just before reset is dropped, which the initialization sweep covers by rewriting every word. A backdoor upset of a word whose write still sits in the access register is overwritten by that write, so the top-level upset log can record an upset that never reached the array (rare, not counted). The writer's free-list manager holds a retiring list's pages for one cycle before its counts and adds them back at `STORE_USED` and `RETIRED`, so both count the list from the cycle after the return (`wr_upset`, `wr_upset_traffic`); a design review found that the first version of this hold let `STORE_PEAK` miss up to a chain's pages, and that was mended. |
 | Writer counts | The free-list manager drives `ak_used`, `ak_retired` and `ak_store_peak` from registers, with both counts and the peak compare formed ahead for all 16 sets of lists that may retire in a cycle, so the late pop return only selects. A side-by-side random bench of the old and the new manager (57 runs, 12.6 M cycles, not committed) found no difference in any output, and a SymbiYosys comparison at 8 pages ran to step 19 only. This cost about 5,400 cells of the writer, and `ak_store_peak` is read by nothing in `ak_pdc`, whose control unit keeps its own peak. The structure relies on synthesis not moving the select back behind a shared adder, which only the timing report would show, and it assumes exactly four free lists. |
@@ -197,7 +197,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
 | Review cases | R29 (several starved requesters on one bank) is answered in the reference and tested by `store_sto_starve` and the store checker. The test reaches three starved requests at once, the most the arbitration allows, and not five, because the scrubber is never starved. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. After every unit testbench moved to per-source generators, `dv/mutants/run_mutants.sh` on commit 505e11e gave 25 killed, 2 waived, 3 proved equivalent and none surviving, as before. |
-| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a link enable or a reset, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (18 left while younger ticks waited), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less, which can be later than the interface reference asks (design description). Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). The pointer distances and drops cost about 8,600 generic cells at `QUEUE_DEPTH` 1 (26,716 to 35,307 in a flat yosys `synth` with a 2-input gate library); the mended merger has been neither synthesized for ASAP7 nor laid out. |
+| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a link enable or a reset, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (18 left while younger ticks waited), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less (interface reference, Long stalls), which can be later than an exact 48-bit record of the dropped crossing would allow. Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). The pointer distances and drops cost about 8,600 generic cells at `QUEUE_DEPTH` 1 (26,716 to 35,307 in a flat yosys `synth` with a 2-input gate library). A link enable or a resync restart after a drop reloads the pointer and ends the frame-end wait, so the dropped crossings then close without that link in their masks, as the reference's enable rule states; a design review showed it in the unit testbench with an enable during a stall. The beat in the merger's output register is not dropped at the age limit: in `mrg_stall_hold` a cluster left it 2,600 crossings old. The writer judges it exactly, because its current crossing stalls with it, and the translator no longer relies on the age limit to end a swap (Translator). |
 | Resync | Steps 1 to 7 end at every strobe period from 8 to 64 (`top_resync_periods_p8` to `_p64`), and every crossing ticked before the restart gets its end marker with the resync flag, at most 28 cycles after its tick (`top_resync_markers`, `top_resync_periods_p8` to `_p64`). Every top-level test with a resync checks that each crossing ticked before a restart, or open at its write, has exactly one end marker on every zone output, in order, those ticked in the resync with the resync flag and no records (`e2e_resync`, `top_resync_first` and `top_mixed` check about 3,750 each). `top_resync_again` chains ten resyncs, each written 0 to 40 edges after the previous marked strobe: a write on the marked edge is ignored, and one at the next edge or later starts a new resync with the hold kept high across the restart (`csr_resync_again`). Every restart has its end markers and no event was reported twice, but whether one of those resyncs reached step 3 within about 30 cycles of its restart, where crossings of the old run that finish then could be reported to the trigger unit again (by reasoning), was not measured. No test samples an accept on the edge of a write one edge after a restart. A restart with the old run's tick of crossing 0 still on its way passes at top level (`top_resync_old_zero`). A repeated end marker of an old crossing 0 just before the new crossing 0 has the same id, so the end-marker check takes it for the new one, and only the model comparison rejects it. A new-run cluster waits behind the old ticks of a restart, which is right only because the resync waits for an idle merger before the mark. No proof covers the restart path or `WINDOW` writes, because the proof wrappers keep the window constant and tie the restart low. |
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
 | Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. The lag, the merger's waiting ticks and the expiry engine's age are counted in 48, 48 and 49 bits (interface reference, Writer lag). `top_lag_stall_long` stalls the zone outputs for 65,664 strobes at period 8, a lag of at least 65,600 crossings, then runs the strobe at period 64: 74,744 crossings ended on all eight zones in order, the worst gap 7 cycles against 88, the lag back at 0 or 1 7,938 strobes after the release, the worst end marker after the return 110 cycles against 136 (235 s of processor time), where the writer stopped after crossing 73,546 before the mend. Its model comparison checks nothing in the stall, because the model leaves every crossing from the stall on unpredicted, and every check is in `ak_e2e_window_check.py`; it sends no accepts. Counts past 2^48 - 1 wrap, which the interface reference puts outside the block's range, and bits 17 to 47 of the counts are checked only by lint and reading. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. The merger drops a head that reaches 1,984 crossings of age, counting dropped clusters in `LATE_HITS`, so a cluster held through a stall never leaves with a crossing number that names a newer crossing (`mrg_stall_wrap`). In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
