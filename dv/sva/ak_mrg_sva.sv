@@ -36,7 +36,10 @@ module ak_mrg_sva (
     clu_s2_cn,
     clu_link_s2,
     s2_drop,
-    clu_drop
+    clu_drop,
+    head_frame_end,
+    head_range,
+    head_drop
 );
   // verilator lint_off UNUSEDPARAM
   `include "ak_pdc_defs.vh"
@@ -79,12 +82,17 @@ module ak_mrg_sva (
   input wire [AK_LINK_W-1:0] clu_link_s2;
   input wire s2_drop;
   input wire [AK_LINKS-1:0] clu_drop;
+  input wire [AK_LINKS-1:0] head_frame_end;
+  input wire [AK_LINKS-1:0] head_range;
+  input wire [AK_LINKS-1:0] head_drop;
 
   // Cycles a head may wait at a ready output with nothing moving: the strobe cycle and the tick
   localparam integer GRANT_BOUND = 4;
   // A crossing number after the merger names one crossing only within half the crossing range
   localparam longint HALF_RANGE = 1 << (AK_CN_W - 1);
   // The progress stages run two cycles behind the last tick, one tick per cycle at most
+  // The bound counts from the last tick out before the progress beat, since a tick in that beat
+  // comes after the progress.
   localparam longint PROG_LAG_MAX = AK_WINDOW_MAX + 1 + 2;
 
   // Crossings are numbered from reset without wrapping: crossing n of the counter is the one
@@ -293,6 +301,88 @@ module ak_mrg_sva (
     end
   end
 
+  // Completion pointers and the frame-end wait after a drop
+  // A crossing is closed under any window once the tick this many crossings newer is out. A bar
+  // whose dropped crossing turns half the range old lifts once the newest tick out is at most
+  // HALF_RANGE - CLOSE_TICKS old.
+  localparam longint CLOSE_TICKS = AK_WINDOW_MAX + 1;
+  localparam longint STALE_TICK_AGE = HALF_RANGE - CLOSE_TICKS;
+
+  longint pointer[AK_LINKS];
+  logic [AK_LINKS-1:0] barred;
+  logic [AK_LINKS-1:0] bar_stale;
+  longint bar_number[AK_LINKS];
+  longint ticks_taken;
+  longint sent_number;
+
+  // Age the bars against the crossing of the cycle before, as the merger does
+  wire [63:0] held_cn_number = strobes_seen;
+
+  logic [AK_LINKS-1:0] reload;
+  logic [AK_LINKS-1:0] pointer_take;
+  logic [AK_LINKS-1:0] bar_lift;
+  always_comb begin
+    for (int l = 0; l < AK_LINKS; l++) begin
+      reload[l] = restart_seen || (ak_cfg_link_enable[l] && !enable_prev[l]);
+      pointer_take[l] = head_pop[l] && !head_drop[l] && (head_frame_end[l] || head_range[l]);
+      bar_lift[l] = bar_stale[l] ? held_cn_number - sent_number <= STALE_TICK_AGE :
+          sent_number >= bar_number[l] + CLOSE_TICKS;
+    end
+  end
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      for (int l = 0; l < AK_LINKS; l++) begin
+        pointer[l] <= -1;
+        bar_number[l] <= 0;
+      end
+      barred <= '0;
+      bar_stale <= '0;
+      ticks_taken <= 0;
+      sent_number <= 0;
+    end else begin
+      // Count ticks where they enter the output register, not at the port
+      // A beat held in the register waits with the writer and every later tick and mask follows
+      // it, so the wait after a drop ends when tick D + 31 is taken into the beat. Old ticks are
+      // counted too, since every strobe gets one.
+      if (tick_take) begin
+        ticks_taken <= ticks_taken + 1;
+        if (!tick_old) sent_number <= ticks_taken + 1;
+      end
+
+      for (int l = 0; l < AK_LINKS; l++) begin
+        logic s2_here;
+        longint dropped;
+        longint taken;
+        s2_here = s2_drop && clu_link_s2 == AK_LINK_W'(l);
+        dropped = number(head_drop[l] ? head_cn[l*AK_CN_W+:AK_CN_W] : clu_s2_cn);
+        taken = number(head_cn[l*AK_CN_W+:AK_CN_W]);
+
+        // Reload at enable and restart, which also ends the wait
+        if (reload[l]) begin
+          pointer[l] <= cn_number - 1;
+          barred[l] <= 1'b0;
+          bar_stale[l] <= 1'b0;
+        end else begin
+          if (pointer_take[l] && taken > pointer[l]) pointer[l] <= taken;
+
+          // Keep the newest dropped crossing, and mark it once it turns half the range old
+          if (head_drop[l] || s2_here) begin
+            barred[l] <= 1'b1;
+            if (!barred[l] || dropped > bar_number[l]) begin
+              bar_number[l] <= dropped;
+              bar_stale[l] <= 1'b0;
+            end
+          end else if (barred[l] && bar_lift[l]) begin
+            barred[l] <= 1'b0;
+          end else if (barred[l] && held_cn_number - bar_number[l] >= HALF_RANGE) begin
+            bar_stale[l] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Handshakes
   a_out_hold :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
@@ -376,6 +466,43 @@ module ak_mrg_sva (
   else $error("ak_mrg_sva: progress %0d is %0d behind the last tick %0d", ak_mrg_prog_cn,
               prog_behind, last_tick_cn);
 
+  // Number the progress from the last tick sent before its beat
+  wire [63:0] prog_number = last_tick_number - longint'(prog_behind);
+  wire prog_checked = out_fire && ak_mrg_prog_valid && run_ticked &&
+      longint'(prog_behind) <= PROG_LAG_MAX;
+
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_pointer
+      // No frame end or range token moves the pointer past a dropped crossing before it closes
+      a_drop_holds_pointer :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          pointer_take[g] && barred[g] && !bar_lift[g] && !reload[g] |->
+          number(head_cn[g*AK_CN_W+:AK_CN_W]) <= bar_number[g])
+      else
+        $error(
+            "ak_mrg_sva: link %0d takes a token of crossing %0d past dropped crossing %0d, last tick sent %0d",
+            g,
+            head_cn[g*AK_CN_W+:AK_CN_W],
+            AK_CN_W'(bar_number[g]),
+            AK_CN_W'(sent_number)
+        );
+
+      // The progress claims no crossing an enabled link has not completed, unless a tick out closed it
+      a_prog_within_pointer :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          prog_checked && ak_cfg_link_enable[g] && enable_prev[g] |->
+          prog_number <= pointer[g] || last_tick_number - prog_number >= CLOSE_TICKS)
+      else
+        $error(
+            "ak_mrg_sva: progress %0d ahead of link %0d, complete through %0d, last tick %0d",
+            ak_mrg_prog_cn,
+            g,
+            AK_CN_W'(pointer[g]),
+            last_tick_cn
+        );
+    end
+  endgenerate
+
   // Every strobe gets its own tick, in order, however many wait
   a_tick_in_order :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
@@ -457,5 +584,8 @@ bind ak_mrg ak_mrg_sva u_sva (
     .clu_s2_cn(clu_s2[AK_CLU_CN_LSB+:AK_CN_W]),
     .clu_link_s2(clu_link_s2),
     .s2_drop(s2_drop),
-    .clu_drop(clu_drop)
+    .clu_drop(clu_drop),
+    .head_frame_end(head_frame_end),
+    .head_range(head_range),
+    .head_drop(head_drop)
 );
