@@ -108,12 +108,14 @@ module ak_mrg (
   reg restart_q;
   reg [AK_CN_W-1:0] cn_q;
   reg [AK_LINKS-1:0] enable_q;
+  reg [AK_LINKS-1:0] enable_s2;
 
   // Link heads
   wire [AK_LINKS-1:0] head_valid;
   wire [AK_LINKS-1:0] link_empty;
   wire [AK_LINKS*AK_LBEAT_W-1:0] head_data;
   wire [AK_LINKS*AK_CN_W-1:0] head_age;
+  wire [AK_LINKS*AK_CN_W-1:0] head_cn_age;
   wire [AK_LINKS-1:0] head_elig;
   wire [AK_LINKS-1:0] head_old;
   wire [AK_LINKS*LEVELS-1:0] head_level;
@@ -172,6 +174,7 @@ module ak_mrg (
   reg [AK_LINKS-1:0] bar_stale_q;
   reg [AK_LINKS*AK_CN_W-1:0] bar_cn_q;
   wire [AK_LINKS*5-1:0] behind;
+  wire [AK_LINKS-1:0] link_on;
 
   // Progress
   reg [GROUPS*5-1:0] group_behind_s1;
@@ -238,12 +241,14 @@ module ak_mrg (
       restart_q <= 1'b0;
       cn_q <= {AK_CN_W{1'b0}};
       enable_q <= {AK_LINKS{1'b0}};
+      enable_s2 <= {AK_LINKS{1'b0}};
     end else begin
       run_q <= 1'b1;
       strobe_q <= ak_strobe;
       restart_q <= ak_resync_restart;
       cn_q <= ak_cn;
       enable_q <= ak_cfg_link_enable;
+      enable_s2 <= enable_q;
     end
   end
 
@@ -264,12 +269,14 @@ module ak_mrg (
           .ak_lb_ready(ak_lb_ready[g]),
           .ak_lb_data(ak_lb_data[g*AK_LBEAT_W+:AK_LBEAT_W]),
           .ak_cn(cn_q),
+          .ak_cn_next(ak_cn),
           .ak_oldest_valid(oldest_valid),
           .ak_oldest_cn(oldest_cn),
           .ak_pop(head_pop[g]),
           .ak_head_valid(head_valid[g]),
           .ak_head_data(head_data[g*AK_LBEAT_W+:AK_LBEAT_W]),
           .ak_head_age(head_age[g*AK_CN_W+:AK_CN_W]),
+          .ak_head_cn_age(head_cn_age[g*AK_CN_W+:AK_CN_W]),
           .ak_head_level(head_level[g*LEVELS+:LEVELS]),
           .ak_head_elig(head_elig[g]),
           .ak_head_old(head_old[g]),
@@ -420,13 +427,19 @@ module ak_mrg (
       wire [AK_CN_W-1:0] ptr = ptr_q[g*AK_CN_W+:AK_CN_W];
       wire [AK_CN_W-1:0] ptr_age = cn_q - ptr;
       wire [AK_CN_W-1:0] token_cn = head_cn[g*AK_CN_W+:AK_CN_W];
-      wire [AK_CN_W-1:0] token_age = cn_q - token_cn;
+      wire [AK_CN_W-1:0] token_age = head_cn_age[g*AK_CN_W+:AK_CN_W];
       wire [DIST_W-1:0] gap = dist_q[g*DIST_W+:DIST_W];
       wire reload = ptr_reload[g];
       wire forward = ptr_far_q[g] || token_age < ptr_age;
       wire take = (frame_end_take[g] || (token_take[g] && head_range[g])) && forward;
 
-      assign ptr_reload[g] = restart_q || (ak_cfg_link_enable[g] && !enable_q[g]);
+      // Reload a link in the cycle after its enable rises
+      // The registered enable keeps the port off the load select of the distance and pointer. The
+      // crossing before the one current at the enable is then cn_q less one, and the link stays
+      // out of the mask and the progress until its reloaded distance is in place.
+      wire enable_rise = enable_q[g] && !enable_s2[g];
+      assign ptr_reload[g] = restart_q || enable_rise;
+      assign link_on[g] = enable_q[g] && enable_s2[g];
       assign token_ticked[g] = !new_far_q && new_count_q[AK_CN_W-1:0] <= token_age;
 
       // Hold a token while a cluster of its link is still ahead of the insertion point
@@ -435,7 +448,8 @@ module ak_mrg (
       // Move the pointer forward at the insertion point, reload it at enable and restart
       always @(posedge ak_clk or negedge ak_rst_n) begin
         if (!ak_rst_n) ptr_q[g*AK_CN_W+:AK_CN_W] <= {AK_CN_W{1'b0}};
-        else if (reload) ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - CN_ONE;
+        else if (restart_q) ptr_q[g*AK_CN_W+:AK_CN_W] <= ak_cn - CN_ONE;
+        else if (reload) ptr_q[g*AK_CN_W+:AK_CN_W] <= cn_q - CN_ONE;
         else if (take) ptr_q[g*AK_CN_W+:AK_CN_W] <= token_cn;
       end
 
@@ -451,8 +465,9 @@ module ak_mrg (
       // Ahead of the last tick the distance is exact however many ticks wait.
       wire dist_neg = gap[DIST_W-1];
       wire dist_big = !dist_neg && (|gap[DIST_W-2:AK_WINDOW_W]);
-      // A reload places the crossing before the next one, of age 1 before a strobe and 0 after
-      wire [AK_CN_W-1:0] place_age = reload ? {{(AK_CN_W - 1) {1'b0}}, !strobe_q} : token_age;
+      // A restart places the crossing before the next one, of age 1 before a strobe and 0 after
+      wire [AK_CN_W-1:0] place_age = restart_q ? {{(AK_CN_W - 1) {1'b0}}, !strobe_q} :
+          reload ? CN_ONE : token_age;
       wire [AK_CN_W:0] take_low = {1'b0, place_age} + {1'b0, sent_back[AK_CN_W-1:0]} +
           {{AK_CN_W{1'b0}}, tick_step};
       wire [DIST_W-1:0] take_dist = {
@@ -473,11 +488,11 @@ module ak_mrg (
       wire [AK_WINDOW_W-1:0] dist_low1 = dist_low - {{(AK_WINDOW_W - 1) {1'b0}}, 1'b1};
       wire over_next = dist_big || dist_low > ak_cfg_window;
       wire over_last = dist_big || (dist_low != {AK_WINDOW_W{1'b0}} && dist_low1 > ak_cfg_window);
-      assign tick_mask[g] = enable_q[g] && !dist_neg &&
+      assign tick_mask[g] = link_on[g] && !dist_neg &&
           (tick_pending ? over_next && !tick_old : over_last);
 
       // Offer the distance to the progress, no further back than FLOOR
-      assign behind[g*5+:5] = !enable_q[g] || dist_neg ? 5'd0 : dist_big ? FLOOR : dist_low;
+      assign behind[g*5+:5] = !link_on[g] || dist_neg ? 5'd0 : dist_big ? FLOOR : dist_low;
 
       // Bar frame ends and range tokens behind a drop until the tick that closes it has gone out
       // A dropped crossing that turns half the crossing range old is held as that age, so the bar

@@ -7,12 +7,14 @@ module ak_mrg_link (
     ak_lb_ready,
     ak_lb_data,
     ak_cn,
+    ak_cn_next,
     ak_oldest_valid,
     ak_oldest_cn,
     ak_pop,
     ak_head_valid,
     ak_head_data,
     ak_head_age,
+    ak_head_cn_age,
     ak_head_level,
     ak_head_elig,
     ak_head_old,
@@ -36,12 +38,14 @@ module ak_mrg_link (
   output wire ak_lb_ready;
   input wire [AK_LBEAT_W-1:0] ak_lb_data;
   input wire [AK_CN_W-1:0] ak_cn;
+  input wire [AK_CN_W-1:0] ak_cn_next;
   input wire ak_oldest_valid;
   input wire [AK_CN_W-1:0] ak_oldest_cn;
   input wire ak_pop;
   output reg ak_head_valid;
   output reg [AK_LBEAT_W-1:0] ak_head_data;
   output reg [AK_CN_W-1:0] ak_head_age;
+  output reg [AK_CN_W-1:0] ak_head_cn_age;
   output reg [LEVELS-1:0] ak_head_level;
   output reg ak_head_elig;
   output reg ak_head_old;
@@ -60,6 +64,8 @@ module ak_mrg_link (
   wire [AK_CN_W-1:0] queue_age;
   wire [AK_CN_W-1:0] head_age;
   wire [AK_CN_W-1:0] oldest_age;
+  wire [AK_CN_W-1:0] queue_cn_age;
+  wire [AK_CN_W-1:0] head_cn_age;
   wire queue_elig;
   wire head_elig;
   wire [LEVELS-1:0] queue_level;
@@ -100,6 +106,12 @@ module ak_mrg_link (
   assign head_elig = (ak_head_data[AK_LBEAT_TYPE_LSB+:2] == AK_LBEAT_CLUSTER) &&
       (!ak_oldest_valid || head_age >= oldest_age);
 
+  // Age both candidates against the crossing that the merger registers next
+  // The merger compares this age with its pointers in the cycle the head is seen, so it must be
+  // exact there, unlike the ordering age, which sees a crossing step one cycle late.
+  assign queue_cn_age = ak_cn_next - queue_cn;
+  assign head_cn_age = ak_cn_next - head_cn;
+
   // Code small ages as a thermometer, so the grant can find the oldest class in one cycle
   genvar level;
   generate
@@ -122,11 +134,13 @@ module ak_mrg_link (
       ak_head_level <= queue_level;
       ak_head_elig  <= queue_elig;
       ak_head_old   <= queue_age >= AGE_OLD;
+      ak_head_cn_age <= queue_cn_age;
     end else begin
       ak_head_age   <= head_age;
       ak_head_level <= head_level;
       ak_head_elig  <= head_elig;
       ak_head_old   <= head_age >= AGE_OLD;
+      ak_head_cn_age <= head_cn_age;
     end
   end
 endmodule
