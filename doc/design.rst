@@ -88,6 +88,17 @@ links kept sending empty frames. The tick mask compares the five low bits of
 the distance with the window, beside a sign flag and a flag for 32 or more, so
 it is exact however long the ticks wait.
 
+The loads of the distance and the pointer start from registers, to meet the
+clock at the reduced layout size. Each link queue registers the 12-bit age of
+its head's crossing against the crossing that the merger registers in the
+same edge, chosen by the pop like the head itself, so the age is exact in the
+cycle the head is seen. A link enable reaches the pointers only through two
+registers (``enable_q`` and ``enable_s2``). The pointer is reloaded in the
+cycle after the enable rises, to ``cn_q`` less one, which is the crossing
+before the one current at the enable. In that cycle the link counts in neither
+the incomplete mask nor the progress, because its distance is still the old
+one. A disable takes the link out of both one cycle after the port falls.
+
 A link head is dropped when its registered age reaches 1,984 crossings
 (parameter ``HEAD_AGE_MAX``, which ``ak_pdc`` also passes to the translator),
 and so is a cluster held in the grant register, which goes first because it is

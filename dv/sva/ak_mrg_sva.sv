@@ -33,6 +33,8 @@ module ak_mrg_sva (
     tick_old,
     ak_mrg_tick_restart,
     head_cn,
+    head_cn_age,
+    cn_q,
     clu_s2_cn,
     clu_link_s2,
     s2_drop,
@@ -75,6 +77,8 @@ module ak_mrg_sva (
   input wire tick_old;
   input wire ak_mrg_tick_restart;
   input wire [AK_LINKS*AK_CN_W-1:0] head_cn;
+  input wire [AK_LINKS*AK_CN_W-1:0] head_cn_age;
+  input wire [AK_CN_W-1:0] cn_q;
   input wire [AK_CN_W-1:0] clu_s2_cn;
   input wire [AK_LINK_W-1:0] clu_link_s2;
   input wire s2_drop;
@@ -401,6 +405,16 @@ module ak_mrg_sva (
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n) stuck_q < 4'(GRANT_BOUND))
   else $error("ak_mrg_sva: a head waited %0d cycles at a ready output with nothing taken", stuck_q);
 
+  // Keep the registered head age exact against the registered crossing
+  generate
+    for (g = 0; g < AK_LINKS; g = g + 1) begin : g_head_age
+      a_head_cn_age :
+      assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+          head_valid[g] |-> head_cn_age[g*AK_CN_W+:AK_CN_W] == cn_q - head_cn[g*AK_CN_W+:AK_CN_W])
+      else $error("ak_mrg_sva: registered head age on link %0d is not its crossing's age", g);
+    end
+  endgenerate
+
   // Idle only in the hold, with no beat but ticks inside
   wire out_data = ak_mrg_valid && (ak_mrg_clu_valid || ak_mrg_tok_valid || ak_mrg_prog_valid);
 
@@ -454,6 +468,8 @@ bind ak_mrg ak_mrg_sva u_sva (
     .tick_old(tick_old),
     .ak_mrg_tick_restart(ak_mrg_tick_restart),
     .head_cn(head_cn),
+    .head_cn_age(head_cn_age),
+    .cn_q(cn_q),
     .clu_s2_cn(clu_s2[AK_CLU_CN_LSB+:AK_CN_W]),
     .clu_link_s2(clu_link_s2),
     .s2_drop(s2_drop),
