@@ -501,8 +501,10 @@ module ak_mrg (
       wire s2_here = s2_drop && clu_link_s2 == g[AK_LINK_W-1:0];
       wire drop_here = head_drop[g] || s2_here;
       wire [AK_CN_W-1:0] drop_cn = head_drop[g] ? token_cn : clu_s2[AK_CLU_CN_LSB+:AK_CN_W];
-      wire [AK_CN_W-1:0] drop_age = head_drop[g] ? token_age : clu_age;
-      wire drop_newer = !bar_q[g] || bar_stale_q[g] || drop_age < bar_age;
+      // Compare both ages ahead of the drop select, which settles late
+      wire head_newer = token_age < bar_age;
+      wire s2_newer = clu_age < bar_age;
+      wire drop_newer = !bar_q[g] || bar_stale_q[g] || (head_drop[g] ? head_newer : s2_newer);
       wire [AK_CN_W:0] lift_age = bar_stale_q[g] ? STALE_AGE : {1'b0, bar_age};
       wire bar_lift = !new_far_q && sent_close <= lift_age;
 
