@@ -130,9 +130,9 @@ Each figure comes from the make target named beside it, run on this tree.
 | Translator table readback at the target load, 2,201 crossings | 1,784 table reads of both copies, longest wait 7 cycles, no drop, worst end marker 128 cycles | no cluster dropped, 172 cycles | `make test-top_xlt_readback` |
 | Formal proofs | by induction: frame FIFO count, order and RAM collision, merger flow and oldest-first, one event per accept in accept order on the trigger unit (`l1_order`), the same with resync restarts, numbered from 0 after each (`l1_restart`, 190 s run alone), no hit outside the window stored by the writer (`wr_window`); bounded: free-list ownership to depth 20, store subsystem ownership, event order and window to depths 20, 20 and 22, trigger-unit event bound to depth 100, lost-accept limit to depth 20; event bound not proved | every property proved | `make formal` |
 | Unit synthesis under the unit budgets, slow corner, before placement, at the layout sizes | worst setup `ak_wr` +174.7 ps (`ak_fl_gnt[0]` to the sweep index, commit 0019ca3, before the registered scrub settings; outputs `ak_store_peak`, `ak_store_used` and `ak_store_retired` +811.9, +864.4 and +913.9 ps, every path into the descriptor table macros +478.4 ps or more at 52847f2), `ak_mon` +451.6 ps (`ak_cfg_scrub_interval[3]` to a mask scrubber's state, 3405620), `ak_l1` +276.3 ps (af330a5), `ak_xlt` +390.4 ps (b49cb75), `ak_mrg` +98.2 ps (`ak_cfg_window` to the output slice, c688ffe), `ak_sto` +319.2 ps (fb1833d); no failing path in any of them. These are hierarchical syntheses whose port paths are optimistic (Known issues, Layout) | every path passes under the unit budgets (unit plan, Layout) | `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...` |
-| Setup slack at 450 MHz, slow corner, before placement (stamp 604682c85a567175, commit 38c907c) | worst +556.0 ps (`u_wr`, the writer's count register to the free-list manager's peak register, 35 levels, full size), worst input port path +750.8 ps (`ak_paddr_i[14]` to the APB read data, 24 levels), no failing path in any unit. Recovery is negative in most units (down to -34,367 ps in `u_mon`), because the reset trees are not buffered before placement, and is judged only in the unit layouts | 333 ps (15 % of the period) | `make synth` |
-| Size (stamp 604682c85a567175) | 610,858 cells and 62 macros; largest units `u_clu` 120,159 (sixteen clusterizers), `u_mon.u_hmap` 93,703, `u_csr` 59,655, `u_zrd` 59,526, `u_wr` 58,639 | printed | `make synth` |
-| Block netlist against the reference model (stamp 604682c85a567175, commit aac75e2) | `netlist_model`: 300 crossings at period 12 in 8,412 cycles, 1,246 records and 2,408 end markers on the zones, 57 events, no mismatch, worst end marker 80 cycles against 172. `make netlist` took 1,226 s with `JOBS` 4: gate mapping 200 s at a peak of 6,289 MB (1,535,422 gates, 94,935 of them flip-flops), verilation 529 s at 8,352 MB, C++ build 201 s, model run 33 s, and `netlist_xreset` and `netlist_tmr` 229 s and 190 s in Icarus | no mismatch | `make netlist` |
+| Setup slack at 450 MHz, slow corner, before placement (stamp 77ef05f6392aac43, commit 6450292) | worst +180.8 ps (`u_mrg`, a link head's valid register to another link's registered head age, 40 levels), worst input port path +741.2 ps (`ak_paddr_i[14]` to the APB read data, 20 levels), no failing path in any unit. Recovery is negative in most units (down to -34,367 ps in `u_mon`), because the reset trees are not buffered before placement, and is judged only in the unit layouts | 333 ps (15 % of the period) | `make synth` |
+| Size (stamp 77ef05f6392aac43) | 624,300 cells and 62 macros; largest units `u_clu` 120,063 (sixteen clusterizers), `u_mon.u_hmap` 93,621, `u_csr` 59,960, `u_wr` 59,729, `u_zrd` 59,517, `u_mrg` 58,676 | printed | `make synth` |
+| Block netlist against the reference model (stamp 77ef05f6392aac43, commit 6450292) | `netlist_model`: 300 crossings at period 12 in 8,412 cycles, 1,246 records and 2,408 end markers on the zones, 57 events, no mismatch, worst end marker 80 cycles against 172; `netlist_xreset` and `netlist_tmr` pass in Icarus. `make netlist` took 1,159 s with `JOBS` 3: gate mapping 206 s at a peak of 6,442 MB (1,579,958 gates, 96,172 of them flip-flops), verilation 573 s at 8,612 MB, C++ build 155 s, model run 20 s, and `netlist_xreset` and `netlist_tmr` 155 s and 120 s | no mismatch | `make netlist` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
@@ -176,7 +176,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings (crossings 16,808 to 16,850) left the merger's progress 7 crossings behind with a window of 8. A clusterizer that read the mask once per cluster, about 0.3 % more reads and a few cycles later, lost clusters there (82 mismatches, crossings 606 to 616 of the 12-bit count closed incomplete with late hits), with the merger's progress 10 crossings behind and the writer refusing the centroid unit for 141 cycles against 73 in the same 2,400 cycles. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
 | Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the netlist has not passed a top-level test (Netlist checks). |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (610,796 cells, stamp 604682c85a567175) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the netlist with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,352 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (624,238 cells, stamp 77ef05f6392aac43) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
