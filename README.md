@@ -155,7 +155,7 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_com` | full | 80ad48437d3d1e4a | d60afc1 | 7,054 | +415.3 / +759.4 | +95.4 / +16.3 | +1,747.5 / +1,853.1 | +98.1 / +20.9 | 133.2 / 64.1 | 7,081 of 7,081 | 0 | pass |
 | `ak_link` | full | d6f47ad89b1ea19a | f952b7b | 13,422 | +35.4 / +258.5 | +60.0 / +15.1 | +1,350.1 / +1,658.9 | +97.1 / +17.4 | 191.7 / 102.5 | 13,340 of 13,340 | 0 | pass |
 | `ak_zrd` | `FIFO_DEPTH` 8 | e42bae45f6e2295b | 43584ca | 21,270 | +47.8 / +292.2 | +56.8 / +11.7 | +1,343.3 / +1,643.3 | +93.9 / +22.0 | 191.0 / 100.6 | 21,124 of 21,124 | 0 | pass |
-| `ak_xlt` | full | 6e961b5e591658be | caa6fa8 | 12,692 | +15.5 / +543.3 | +52.3 / +7.5 | +1,420.2 / +1,686.0 | +190.9 / +55.3 | 273.8 / 151.9 | 12,917 of 12,917 | 0 | pass |
+| `ak_xlt` | full | 93fdae98fefd7d39 | a70a68c | 12,608 | +13.4 / +552.8 | +59.3 / **-11.7** | +1,264.2 / +1,581.0 | +299.1 / +119.3 | 287.3 / 162.0 | 12,803 of 12,803 | 0 | fail (fast-corner hold, Known issues) |
 | `ak_l1` | `QUEUE_DEPTH` 16 | 49eea26e23e718b4 | 0f062ca | 36,327 | +38.4 / +386.9 | +40.9 / +11.0 | +1,075.4 / +1,538.7 | +94.0 / +11.0 | 206.7 / 117.9 | 36,218 of 36,218 | 0 | pass |
 | `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | e7f629e826ae1c24 | bafcebe | 36,513 | +73.2 / +281.2 | +55.2 / +10.2 | +1,009.7 / +1,501.3 | +97.1 / +24.6 | 225.5 / 127.4 | 36,725 of 36,725 | 0 | pass |
 | `ak_sto` | full | 3cb9b93af19d2c51 | 41088c8 | 18,696 | +24.4 / +359.5 | +57.0 / +4.7 | +1,209.6 / +1,576.5 | +96.1 / +12.2 | 392.6 / 238.7 | 20,323 of 20,323 | 0 | pass |
@@ -176,6 +176,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings (crossings 16,808 to 16,850) left the merger's progress 7 crossings behind with a window of 8. A clusterizer that read the mask once per cluster, about 0.3 % more reads and a few cycles later, lost clusters there (82 mismatches, crossings 606 to 616 of the 12-bit count closed incomplete with late hits), with the merger's progress 10 crossings behind and the writer refusing the centroid unit for 141 cycles against 73 in the same 2,400 cycles. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
 | Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), every unit passes on this tree's stamps (Unit layouts). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, whose routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, so it repairs to 30 ps. `ak_wr` at `ENTRY_W` 3 is now 40,925 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); its layout passed at that size and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the netlist has not passed a top-level test (Netlist checks). |
+| Translator layout | The translator's layout on this tree misses fast-corner hold on its table write-data inputs into the table macros' write-data pins: -20.1 ps on `ak_tbl_wdata[26]` with the hold repaired to 20 ps (stamp b18a6ffbccd496ba, commit 25226b4), and -11.7 ps on `ak_tbl_wdata[31]`, seven endpoints, with it repaired to 30 ps (stamp 93fdae98fefd7d39, commit a70a68c). Setup passes (+13.4 / +552.8 ps), every net is routed and there is no DRC. The table write port reaches the macros without a register, and the earlier layout of that port (stamp 6e961b5e591658be) met hold by +7.5 ps, so the margin depends on placement. The mend is to register the write port before the macros, which was not built; after these two attempts the miss stays listed. |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (624,238 cells, stamp 77ef05f6392aac43) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
