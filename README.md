@@ -177,7 +177,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
 | Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), eight units pass on this tree's stamps and `ak_xlt` and `ak_wr` miss fast-corner hold on a macro write-data input (Unit layouts, Translator layout, Writer layout). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, `ak_xlt` and `ak_wr`, which repair to 30 ps: the monitor's routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, and the translator and writer missed at 20 ps as stated in their rows. `ak_wr` at `ENTRY_W` 3 is now 41,122 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the translator's and the writer's layouts on this tree miss fast-corner hold. |
 | Translator layout | The translator's layout on this tree misses fast-corner hold on its table write-data inputs into the table macros' write-data pins: -20.1 ps on `ak_tbl_wdata[26]` with the hold repaired to 20 ps (stamp b18a6ffbccd496ba, commit 25226b4), and -11.7 ps on `ak_tbl_wdata[31]`, seven endpoints, with it repaired to 30 ps (stamp 93fdae98fefd7d39, commit a70a68c). Setup passes (+13.4 / +552.8 ps), every net is routed and there is no DRC. The table write port reaches the macros without a register, and the earlier layout of that port (stamp 6e961b5e591658be) met hold by +7.5 ps, so the margin depends on placement. The mend is to register the write port before the macros, which was not built; after these two attempts the miss stays listed. |
-| Writer layout | The writer's layout on this tree, with the hold repaired to 20 ps (stamp 3fc8eb2a404ef6f3, commit fca62d9), passed setup (+12.1 / +371.1 ps) but missed fast-corner hold by -7.3 ps on one endpoint, `ak_l1_dt_wdata[60]` into a descriptor table macro's write-data pin, the same kind of path as the translator's. `syn/pnr_units.sh` now repairs its hold to 30 ps (stamp 9c8a01a7c5310ddb); that layout WR2_STATE. |
+| Writer layout | The writer's layout on this tree, with the hold repaired to 20 ps (stamp 3fc8eb2a404ef6f3, commit fca62d9), passed setup (+12.1 / +371.1 ps) but missed fast-corner hold by -7.3 ps on one endpoint, `ak_l1_dt_wdata[60]` into a descriptor table macro's write-data pin, the same kind of path as the translator's. `syn/pnr_units.sh` now repairs its hold to 30 ps (stamp 9c8a01a7c5310ddb); that layout was still in detailed routing when this tree was written, so the writer has no passing layout on this tree. |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (624,238 cells, stamp 77ef05f6392aac43) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
