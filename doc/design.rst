@@ -100,8 +100,7 @@ the incomplete mask nor the progress, because its distance is still the old
 one. A disable takes the link out of both one cycle after the port falls.
 
 A link head is dropped when its registered age reaches 1,984 crossings
-(parameter ``HEAD_AGE_MAX``, which ``ak_pdc`` also passes to the translator),
-and so is a cluster held in the grant register, which goes first because it is
+(parameter ``HEAD_AGE_MAX``), and so is a cluster held in the grant register, which goes first because it is
 ahead of its link's head. At most one cluster is
 dropped per cycle, and ``ak_mrg_drop`` feeds ``LATE_HITS`` through a summed
 counter input of the control unit. Every item in the merger is therefore less
