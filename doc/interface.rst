@@ -639,9 +639,10 @@ Table access
 The translator looks up one cluster per cycle, and APB accesses to its table
 (see `Tables`_) share the lookup pipeline as follows.
 
-A write to the shadow copy is made in the cycle in which it is requested,
-beside the lookup of the active copy, and takes no lookup cycle. Shadow writes
-therefore never slow the merger, whatever their rate.
+A write to the shadow copy is granted in the cycle in which it is requested
+and made in the next cycle, beside the lookup of the active copy, before its
+acknowledge. It takes no lookup cycle, so shadow writes never slow the merger,
+whatever their rate.
 
 A read of either copy passes through the decoder of the lookups and needs one
 cycle in which no cluster is looked up. When the read is requested in a cycle

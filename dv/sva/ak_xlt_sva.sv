@@ -49,6 +49,8 @@ module ak_xlt_sva (
     input logic table_go,
     input logic table_write,
     input logic table_copy,
+    input logic write_s1,
+    input logic write_copy_s1,
     input logic lookup_s1,
     input logic copy_s1,
     input logic read_slot,
@@ -167,13 +169,16 @@ module ak_xlt_sva (
     !ak_swap_pending && ak_swap_req |=> ak_swap_pending);
   a_one_access :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    ram_enable == 2'b11 |-> sweep_write && ram_write == 2'b11 || table_go && table_write);
+    ram_enable == 2'b11 |-> sweep_write && ram_write == 2'b11 || write_s1);
   a_one_encode :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    table_go && table_write |-> $onehot(ram_write));
+    write_s1 |-> $onehot(ram_write));
   a_write_apart :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
-    table_go && table_write && lookup_s1 |-> copy_s1 != table_copy);
+    write_s1 && lookup_s1 |-> copy_s1 != write_copy_s1);
+  a_write_granted :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    table_go && table_write |=> write_s1 && !ak_tbl_ack ##1 ak_tbl_ack);
 
   // Shadow writes take no lookup slot, and a read takes exactly one
   a_write_no_wait :
@@ -307,6 +312,8 @@ bind ak_xlt ak_xlt_sva u_sva (
     .table_go(table_go),
     .table_write(table_write),
     .table_copy(table_copy),
+    .write_s1(write_s1),
+    .write_copy_s1(write_copy_s1),
     .lookup_s1(lookup_s1),
     .copy_s1(copy_s1),
     .read_slot(read_slot),

@@ -195,6 +195,10 @@ module ak_xlt (
   reg corrected_s3;
   reg uncorrectable_s3;
   reg [1:0] scrub_read_s3;
+  reg write_s1;
+  reg write_copy_s1;
+  reg [AK_XLT_IDX_W-1:0] write_index_s1;
+  reg [ENTRY_W-1:0] write_data_s1;
 
   // Memory ports per copy
   wire [1:0] ram_enable;
@@ -273,6 +277,24 @@ module ak_xlt (
   wire table_write_go = table_go && table_write;
   wire sweep_write = sweeping && !lookup_s1;
 
+  // Make a granted shadow write one cycle later from registers, still ahead of its acknowledge.
+  // The write port then reaches no macro pin in its own cycle, which fast-corner hold needs.
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      write_s1 <= 1'b0;
+    end else begin
+      write_s1 <= table_write_go;
+    end
+  end
+
+  always @(posedge ak_clk) begin
+    if (table_write_go) begin
+      write_copy_s1 <= table_copy;
+      write_index_s1 <= table_index;
+      write_data_s1 <= ak_tbl_wdata;
+    end
+  end
+
   // Give each scrubber the cycles its copy, the decoder and the encoder leave free
   wire [1:0] scrub_free;
   wire [1:0] scrub_ask;
@@ -283,9 +305,11 @@ module ak_xlt (
   assign scrub_ask = (scrub_req | scrub_we) & scrub_free;
 
   assign scrub_free[0] = !lookup_s1 && !sweeping && !table_read_go &&
-      !(table_write_go && (!table_copy || scrub_we[0]));
+      !(table_write_go && (!table_copy || scrub_we[0])) &&
+      !(write_s1 && (!write_copy_s1 || scrub_we[0]));
   assign scrub_free[1] = !lookup_s1 && !sweeping && !table_read_go &&
-      !(table_write_go && (table_copy || scrub_we[1]));
+      !(table_write_go && (table_copy || scrub_we[1])) &&
+      !(write_s1 && (write_copy_s1 || scrub_we[1]));
   assign scrub_go[0] = scrub_ask[0] && (!scrub_ask[1] || !scrub_turn);
   assign scrub_go[1] = scrub_ask[1] && (!scrub_ask[0] || scrub_turn);
 
@@ -295,7 +319,7 @@ module ak_xlt (
   // both scrubbers are equally free, so the two choices agree in every cycle with a scrub write.
   wire scrub_data_one = scrub_we[1] && (!scrub_we[0] || scrub_turn);
   wire [ENTRY_W-1:0] encode_data = sweeping ? {ENTRY_W{1'b0}} :
-      table_write_go ? ak_tbl_wdata : scrub_data_one ? scrub_wdata[1] : scrub_wdata[0];
+      write_s1 ? write_data_s1 : scrub_data_one ? scrub_wdata[1] : scrub_wdata[0];
 
   ak_secded_enc u_enc (
       .ak_data(encode_data),
@@ -307,15 +331,16 @@ module ak_xlt (
   generate
     for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
       wire lookup_here = lookup_s1 && (copy_s1 == copy);
-      wire table_here = (table_read_go || table_write_go) && (table_copy == copy);
+      wire read_here = table_read_go && (table_copy == copy);
+      wire write_here = write_s1 && (write_copy_s1 == copy);
 
       // Select the address without the copy of the lookup, which is a late signal
-      assign ram_enable[copy] = lookup_here || sweep_write || table_here || scrub_go[copy];
-      assign ram_write[copy] = sweep_write || (table_here && table_write) ||
-          (scrub_go[copy] && scrub_we[copy]);
-      assign ram_address[copy] = table_here ? table_index : lookup_s1 ? index_s1 :
-          sweeping ? sweep_index : scrub_address[copy];
-      assign memory_write[copy] = sweep_write || (table_here && table_write);
+      assign ram_enable[copy] = lookup_here || sweep_write || read_here || write_here ||
+          scrub_go[copy];
+      assign ram_write[copy] = sweep_write || write_here || (scrub_go[copy] && scrub_we[copy]);
+      assign ram_address[copy] = write_here ? write_index_s1 : read_here ? table_index :
+          lookup_s1 ? index_s1 : sweeping ? sweep_index : scrub_address[copy];
+      assign memory_write[copy] = sweep_write || write_here;
 
       ak_ram_sp #(
           .DEPTH(AK_XLT_DEPTH),
