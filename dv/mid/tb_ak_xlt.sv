@@ -138,6 +138,11 @@ module tb_ak_xlt;
   bit model_reached = 1'b0;
   bit model_passed = 1'b0;
   logic [AK_CN_W-1:0] model_swap_cn = '0;
+  // Crossings counted without wrapping, for S and for every cluster sent
+  longint cn_count = 0;
+  longint model_first = 0;
+  longint cluster_crossings[$];
+  longint in_crossing = 0;
   int upset_kind[int];
   logic [63:0] upset_flip[int];
 
@@ -159,6 +164,8 @@ module tb_ak_xlt;
   int side_percent = 15;
   beat_t send_queue[$];
   result_t expected_queue[$];
+  int unsigned odd_entries = 0;
+  int unsigned even_entries = 0;
   logic [37:0] log_queue[$];
 
   // Random sources: input valid gaps, output ready and the test sequence
@@ -182,11 +189,14 @@ module tb_ak_xlt;
     return {1'b0, 3'(zone + 3'd1)};
   endfunction
 
-  // A cluster of crossing c reads the new copy from S on, while the swap is pending
-  function automatic bit reads_new(input logic [AK_CN_W-1:0] crossing);
-    logic [AK_CN_W-1:0] distance = crossing - model_swap_cn;
-    logic [AK_CN_W-1:0] reached = cn - model_swap_cn;
-    return model_pending && model_reached && distance <= reached;
+  // A cluster reads the new copy from S on, while the swap is pending
+  function automatic bit reads_new(input longint crossing);
+    return model_pending && model_reached && crossing >= model_first;
+  endfunction
+
+  // Count a crossing number of the last 4,096 crossings without wrapping
+  function automatic longint past_crossing(input logic [AK_CN_W-1:0] crossing);
+    return cn_count - longint'(AK_CN_W'(cn - crossing));
   endfunction
 
   // Entry as the decoder returns it, with the flags of an upset word
@@ -203,7 +213,7 @@ module tb_ak_xlt;
     end
   endfunction
 
-  function automatic result_t reference_result(input beat_t beat);
+  function automatic result_t reference_result(input beat_t beat, input longint crossing);
     result_t result;
     int index;
     bit corr;
@@ -212,8 +222,7 @@ module tb_ak_xlt;
     result.beat = beat;
     if (beat.clu_valid) begin
       index = {beat.clu[AK_CLU_DEV_LSB+:AK_DEV_W], beat.clu[AK_CLU_COL_LSB+:AK_COL_W]};
-      result.entry = reads_new(beat.clu[AK_CLU_CN_LSB+:AK_CN_W]) ? shadow_table[index] :
-          active_table[index];
+      result.entry = reads_new(crossing) ? shadow_table[index] : active_table[index];
       apply_upset(index, result.entry, corr, unc);
       result.zone = reference_zone(beat.clu[AK_CLU_ROW_LSB+:AK_ROW_W], result.entry);
       result.beat.clu[AK_CLU_CORR_BIT] |= corr;
@@ -232,6 +241,7 @@ module tb_ak_xlt;
   // Drive beats, check outputs and count events
   always @(posedge ak_clk) begin
     bit moved;
+    beat_t next_beat;
     result_t expected;
     result_t observed;
     logic [255:0] junk;
@@ -258,10 +268,12 @@ module tb_ak_xlt;
         if (observed !== expected)
           fail($sformatf("beat %0d: got %h expected %h", received, observed, expected));
         if (expected.beat.clu_valid) clusters_checked++;
+        if (expected.beat.clu_valid && observed.entry[0]) odd_entries++;
+        if (expected.beat.clu_valid && !observed.entry[0]) even_entries++;
         received++;
       end
       if (moved) begin
-        expected_queue.push_back(reference_result(in_beat));
+        expected_queue.push_back(reference_result(in_beat, in_crossing));
         accepted++;
       end
       if (ecc_corr) corr_events++;
@@ -277,7 +289,9 @@ module tb_ak_xlt;
       in_valid <= 1'b0;
     end else if (!in_valid || moved) begin
       if (send_queue.size() != 0 && input_random.draw(100) < valid_percent) begin
-        in_beat  <= send_queue.pop_front();
+        next_beat = send_queue.pop_front();
+        if (next_beat.clu_valid) in_crossing <= cluster_crossings.pop_front();
+        in_beat  <= next_beat;
         in_valid <= 1'b1;
       end else begin
         for (int word = 0; word < 8; word++) junk[32*word+:32] = input_random.next();
@@ -321,10 +335,16 @@ module tb_ak_xlt;
     return beat;
   endfunction
 
+  // Queue a cluster of one of the last 4,096 crossings
+  task automatic queue_cluster(input logic [AK_CN_W-1:0] crossing, input int index, input int row);
+    send_queue.push_back(cluster_beat(crossing, index, row));
+    cluster_crossings.push_back(past_crossing(crossing));
+  endtask
+
   // Queue a cluster of a recent crossing, with side-band beats between clusters
   task automatic send_cluster(input logic [AK_CN_W-1:0] crossing, input int index, input int row);
     if (test_random.draw(100) < side_percent) send_queue.push_back(side_beat());
-    send_queue.push_back(cluster_beat(crossing, index, row));
+    queue_cluster(crossing, index, row);
   endtask
 
   task automatic send_random(input int count, input int oldest);
@@ -433,7 +453,11 @@ module tb_ak_xlt;
     @(posedge ak_clk);
     #1;
     cn = cn + 1'b1;
-    if (model_pending && cn == model_swap_cn) model_reached = 1'b1;
+    cn_count++;
+    if (model_pending && !model_reached && cn == model_swap_cn) begin
+      model_reached = 1'b1;
+      model_first = cn_count;
+    end
     else if (model_pending && model_reached && cn == model_swap_cn + SWAP_PASS) model_passed = 1'b1;
     if (model_pending && model_passed && !lag_limit) finish_model();
   endtask
@@ -447,6 +471,7 @@ module tb_ak_xlt;
       model_pending = 1'b1;
       model_swap_cn = first;
       model_reached = (cn == first);
+      model_first = cn_count;
     end
     @(posedge ak_clk);
     #1;
@@ -465,6 +490,12 @@ module tb_ak_xlt;
     #1;
     closed_valid = 1'b0;
     closed_cn = AK_CN_W'(test_random.next());
+  endtask
+
+  // Move the counter to a crossing, counted as a run forward
+  task automatic set_counter(input logic [AK_CN_W-1:0] crossing);
+    cn_count += longint'(AK_CN_W'(crossing - cn));
+    cn = crossing;
   endtask
 
   // Make the shadow active with a swap at the next crossing
@@ -502,6 +533,7 @@ module tb_ak_xlt;
     #3 ak_rst_n = 1'b0;
     repeat (2) @(posedge ak_clk);
     send_queue.delete();
+    cluster_crossings.delete();
     expected_queue.delete();
     log_queue.delete();
     clear_model();
@@ -743,7 +775,7 @@ module tb_ak_xlt;
     bit corr;
     bit unc;
     wait_sweep();
-    cn = 12'd4090;
+    set_counter(12'd4090);
 
     // Old copy active, new copy in the shadow
     for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
@@ -762,7 +794,7 @@ module tb_ak_xlt;
       for (int i = 0; i < 80; i++) begin
         logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(test_random.draw(6));
         int index = test_random.draw(64);
-        if (reads_new(crossing)) new_seen++;
+        if (reads_new(past_crossing(crossing))) new_seen++;
         else old_seen++;
         send_cluster(crossing, index, test_random.draw(256));
       end
@@ -867,7 +899,7 @@ module tb_ak_xlt;
     if (!xlt_idle) fail("not idle under the hold");
     if (!swap_pending) fail("resync ended the swap");
     #1 resync_hold = 1'b0;
-    cn = '0;
+    set_counter('0);
     $display("[%0d] %0d writes answered in all, counter restarted, swap still pending", cycle,
              refused);
 
@@ -900,7 +932,7 @@ module tb_ak_xlt;
     for (int i = 0; i < count; i++) begin
       int age = test_random.draw(2) == 0 ? test_random.draw(32) : test_random.draw(HEAD_AGE_MAX);
       logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(age);
-      if (reads_new(crossing)) new_seen++;
+      if (reads_new(past_crossing(crossing))) new_seen++;
       else old_seen++;
       send_cluster(crossing, test_random.draw(64), test_random.draw(256));
     end
@@ -916,7 +948,7 @@ module tb_ak_xlt;
     for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
     swap_now();
     for (int i = 0; i < 64; i++) table_write(i, random_entry() & ~64'h1);
-    cn = 12'd4000;
+    set_counter(12'd4000);
 
     // Request S two crossings ahead while the writer lags about 4,200 crossings
     lag_limit = 1'b1;
@@ -974,6 +1006,99 @@ module tb_ak_xlt;
     send_recent(200, old_seen, new_seen);
     $display("[%0d] swap done past S + SWAP_PASS below the lag limit, %0d old and %0d new clusters in all",
              cycle, old_seen, new_seen);
+  endtask
+
+  // Hold the output until the unit is full and the first of two clusters waits at the input, the
+  // second queued behind it as in the merger's output slice
+  task automatic hold_clusters(input logic [AK_CN_W-1:0] first_crossing,
+                               input logic [AK_CN_W-1:0] second_crossing);
+    int waited = 0;
+    ready_percent = 0;
+    repeat (2) @(posedge ak_clk);
+    for (int i = 0; i < 5; i++) send_queue.push_back(side_beat());
+    queue_cluster(first_crossing, test_random.draw(64), test_random.draw(256));
+    queue_cluster(second_crossing, test_random.draw(64), test_random.draw(256));
+    while (!(in_valid && !in_ready && in_beat.clu_valid && send_queue.size() == 1)) begin
+      @(posedge ak_clk);
+      waited++;
+      if (waited > 200) fail("held cluster never reached the input");
+    end
+    repeat (20) @(posedge ak_clk);
+    if (!in_valid || in_ready || in_beat.clu[AK_CLU_CN_LSB+:AK_CN_W] !== first_crossing)
+      fail("cluster not held at the input");
+  endtask
+
+  // Release the output and check the copies of the two held clusters by the low entry bit
+  task automatic release_clusters(input bit first_odd, input bit second_odd);
+    int unsigned odd_before = odd_entries;
+    int unsigned even_before = even_entries;
+    int unsigned odd_expected = int'(first_odd) + int'(second_odd);
+    ready_percent = 70;
+    drain();
+    if (odd_entries - odd_before != odd_expected || even_entries - even_before != 2 - odd_expected)
+      fail($sformatf("held clusters read %0d odd and %0d even entries, expected %0d odd",
+                     odd_entries - odd_before, even_entries - even_before, odd_expected));
+  endtask
+
+  // Send clusters of recent crossings and check that all read the entries of one parity
+  task automatic send_fresh(input int count, input bit odd);
+    int unsigned odd_before = odd_entries;
+    int unsigned even_before = even_entries;
+    for (int i = 0; i < count; i++) begin
+      logic [AK_CN_W-1:0] crossing = cn - AK_CN_W'(test_random.draw(HEAD_AGE_MAX));
+      send_cluster(crossing, test_random.draw(64), test_random.draw(256));
+    end
+    drain();
+    if ((odd ? even_entries - even_before : odd_entries - odd_before) != 0)
+      fail($sformatf("%0d of %0d recent clusters read the other copy", odd ?
+                     even_entries - even_before : odd_entries - odd_before, count));
+  endtask
+
+  // Clusters held at the input while the counter runs more than 4,096 crossings past S
+  task automatic test_swap_hold();
+    logic [AK_CN_W-1:0] first;
+    wait_sweep();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
+    swap_now();
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() & ~64'h1);
+
+    // Hold two clusters from before S while the counter runs 6,596 crossings past it
+    first = cn + 3;
+    request_swap(first);
+    lag_limit = 1'b1;
+    hold_clusters(first - 12'd1900, first - 12'd4);
+    $display("[%0d] clusters of S - 1900 and S - 4 held, S %0d, counter %0d", cycle, first, cn);
+    repeat (3 + 4096 + 2500) strobe();
+    if (!swap_pending) fail("swap ended during the hold");
+    $display("[%0d] counter %0d crossings past S, swap pending, releasing", cycle,
+             cn_count - model_first);
+    release_clusters(1'b1, 1'b1);
+    $display("[%0d] both held clusters read the old copy", cycle);
+    send_fresh(200, 1'b0);
+    $display("[%0d] later clusters read the new copy", cycle);
+    lag_release();
+    repeat (4) @(posedge ak_clk);
+    if (swap_pending || done_pulses != 2) fail("swap not done below the lag limit");
+
+    // Hold a cluster from below S and one from S on, taken in after S, through 6,396 crossings
+    for (int i = 0; i < 64; i++) table_write(i, random_entry() | 64'h1);
+    first = cn + 2;
+    request_swap(first);
+    lag_limit = 1'b1;
+    repeat (2 + 100) strobe();
+    hold_clusters(first - 12'd1800, first + 12'd90);
+    $display("[%0d] clusters of S - 1800 and S + 90 held, S %0d, counter %0d", cycle, first, cn);
+    repeat (4096 + 2300) strobe();
+    if (!swap_pending) fail("second swap ended during the hold");
+    $display("[%0d] counter %0d crossings past S, swap pending, releasing", cycle,
+             cn_count - model_first);
+    release_clusters(1'b0, 1'b1);
+    $display("[%0d] the held cluster below S read the old copy, the one from S on the new", cycle);
+    send_fresh(200, 1'b1);
+    lag_release();
+    repeat (4) @(posedge ak_clk);
+    if (swap_pending || done_pulses != 3) fail("second swap not done below the lag limit");
+    $display("[%0d] swaps done", cycle);
   endtask
 
   // Single and double upsets through lookups and table reads
@@ -1184,6 +1309,7 @@ module tb_ak_xlt;
           "swap":  test_swap();
           "pending": test_pending();
           "swap_lag": test_swap_lag();
+          "swap_hold": test_swap_hold();
           "ecc":   test_ecc();
           "scrub": test_scrub();
           "reset": test_reset();

@@ -20,7 +20,7 @@ mid_com_idle_strobes_FILES := $(AK_COM_TB_FILES)
 mid_com_idle_strobes_ARGS  := +case=idle_strobes
 
 AK_XLT_TB_FILES := -f rtl/ak_xlt.f dv/sva/ak_xlt_sva.sv dv/tb/ak_tb_pkg.sv dv/mid/tb_ak_xlt.sv
-AK_XLT_CASES    := sweep table zone shadow swap pending swap_lag ecc scrub reset idle idle_strobes
+AK_XLT_CASES    := sweep table zone shadow swap pending swap_lag swap_hold ecc scrub reset idle idle_strobes
 
 TESTS += $(addprefix mid_xlt_,$(AK_XLT_CASES))
 $(foreach c,$(AK_XLT_CASES),$(eval mid_xlt_$(c)_TOP := tb_ak_xlt))

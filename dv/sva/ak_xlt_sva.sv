@@ -53,6 +53,9 @@ module ak_xlt_sva (
     input logic write_copy_s1,
     input logic lookup_s1,
     input logic copy_s1,
+    input logic wait_q,
+    input logic new_in,
+    input logic swap_finish,
     input logic read_slot,
     input logic sweep_write,
     input logic [1:0] ram_enable,
@@ -176,6 +179,9 @@ module ak_xlt_sva (
   a_write_apart :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     write_s1 && lookup_s1 |-> copy_s1 != write_copy_s1);
+  a_wait_judged :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    wait_q && $past(ak_rst_n) && !$past(swap_finish) |-> new_in == $past(new_in));
   a_write_granted :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     table_go && table_write |=> write_s1 && !ak_tbl_ack ##1 ak_tbl_ack);
@@ -316,6 +322,9 @@ bind ak_xlt ak_xlt_sva u_sva (
     .write_copy_s1(write_copy_s1),
     .lookup_s1(lookup_s1),
     .copy_s1(copy_s1),
+    .wait_q(wait_q),
+    .new_in(new_in),
+    .swap_finish(swap_finish),
     .read_slot(read_slot),
     .sweep_write(sweep_write),
     .ram_enable(ram_enable),

@@ -93,6 +93,8 @@ module ak_xlt (
   localparam [AK_CAUSE_W-1:0] CAUSE_UNC = AK_FLAG_ECC_UNC[AK_CAUSE_W-1:0];
   // A swap whose close was not taken ends this far past S once the writer lag is below its limit
   localparam [AK_CN_W-1:0] SWAP_PASS = 12'h7FF;
+  // A cluster judged against S alone is below S when it lies fewer than this many crossings under it
+  localparam [AK_CN_W-1:0] BELOW_SPAN = 12'd2016;
 
   // Table reads take a cycle from the merger at most once in this many cycles
   localparam integer READ_GAP = 16;
@@ -165,6 +167,11 @@ module ak_xlt (
   reg [AK_CN_W-1:0] swap_cn;
   reg swap_reached;
   reg swap_passed;
+  reg wait_q;
+  reg after_wait_q;
+  reg held_new_q;
+  reg wait_reached_q;
+  reg wait_passed_q;
   reg lag_limit_q;
   reg table_busy;
   reg scrub_turn;
@@ -175,6 +182,7 @@ module ak_xlt (
   reg valid_s1;
   reg clu_valid_s1;
   reg [AK_CLU_W-1:0] clu_s1;
+  reg new_s1;
   reg [SIDE_W-1:0] side_s1;
   reg valid_s2;
   reg clu_valid_s2;
@@ -234,26 +242,55 @@ module ak_xlt (
     end
   end
 
+  // Judge the offered cluster against S
+  // A beat can wait here through a stall of any length, and so can the beat behind it in the
+  // merger's output slice, which is not seen here. Each is judged by the swap state at the start
+  // of the wait before it, when its crossing was at most 1,985 crossings old. Before S every such
+  // cluster is below S, and from S + SWAP_PASS on every one is from S on. In between, its crossing
+  // lies from 1,985 below S to 2,049 above it, so a split at BELOW_SPAN is exact.
+  wire waiting = ak_mrg_valid && !ak_mrg_ready;
+  wire reached_live = ak_swap_pending && swap_reached;
+  wire phase_reached = after_wait_q ? wait_reached_q : reached_live;
+  wire phase_passed = after_wait_q ? wait_passed_q : swap_passed;
+  wire [AK_CN_W-1:0] crossing_in = ak_mrg_clu[AK_CLU_CN_LSB+:AK_CN_W];
+  wire below_swap_in = (swap_cn - crossing_in - 1'b1) < BELOW_SPAN;
+  wire new_in = wait_q ? held_new_q : phase_reached && (phase_passed || !below_swap_in);
+  wire swap_finish;
+
+  // Hold the judgement through the wait
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) begin
+      wait_q <= 1'b0;
+      after_wait_q <= 1'b0;
+      held_new_q <= 1'b0;
+      wait_reached_q <= 1'b0;
+      wait_passed_q <= 1'b0;
+    end else begin
+      wait_q <= waiting;
+      after_wait_q <= accept && wait_q;
+      held_new_q <= new_in && !swap_finish;
+      if (swap_finish) begin
+        wait_reached_q <= 1'b0;
+        wait_passed_q <= 1'b0;
+      end else if (waiting && !wait_q) begin
+        wait_reached_q <= reached_live;
+        wait_passed_q <= swap_passed;
+      end
+    end
+  end
+
   always @(posedge ak_clk) begin
     if (accept) begin
       clu_valid_s1 <= ak_mrg_clu_valid;
       clu_s1 <= ak_mrg_clu;
       side_s1 <= side_in;
+      new_s1 <= new_in;
     end
   end
 
-  // Select the copy by the cluster's crossing
-  // The new copy serves the clusters no older than the swap, whose crossings run from swap_cn
-  // to ak_cn. Test that range with comparisons rather than by subtracting ages, because ak_cn
-  // arrives late in the cycle and reaches the macro enables through this test.
+  // Select the copy
   wire [AK_CN_W-1:0] crossing_s1 = clu_s1[AK_CLU_CN_LSB+:AK_CN_W];
-  wire swap_reached_now = swap_reached || (ak_cn == swap_cn);
-  wire swap_wrapped = ak_cn < swap_cn;
-  wire from_swap_s1 = crossing_s1 >= swap_cn;
-  wire up_to_now_s1 = crossing_s1 <= ak_cn;
-  wire since_swap_s1 = swap_wrapped ? from_swap_s1 || up_to_now_s1 : from_swap_s1 && up_to_now_s1;
-  wire use_new_s1 = ak_swap_pending && swap_reached_now && since_swap_s1;
-  wire copy_s1 = active_copy ^ use_new_s1;
+  wire copy_s1 = active_copy ^ (ak_swap_pending && new_s1);
   wire lookup_s1 = valid_s1 && clu_valid_s1;
   wire [AK_XLT_IDX_W-1:0] index_s1 = {
     clu_s1[AK_CLU_DEV_LSB+:AK_DEV_W], clu_s1[AK_CLU_COL_LSB+:AK_COL_W]
@@ -415,10 +452,11 @@ module ak_xlt (
   // the limit. The writer has then taken a tick more than 60 crossings past S and closed S - 1,
   // and every later cluster below S is late whatever copy it reads.
   wire [AK_CN_W-1:0] swap_pass_cn = swap_cn + SWAP_PASS;
+  wire swap_reached_now = swap_reached || (ak_cn == swap_cn);
   wire swap_closed = swap_reached_now && ak_wr_closed_valid && !lag_limit_q &&
       (ak_wr_closed_cn == swap_cn - 1'b1);
   wire swap_late = swap_passed && !lag_limit_q;
-  wire swap_finish = ak_swap_pending && (swap_closed || swap_late);
+  assign swap_finish = ak_swap_pending && (swap_closed || swap_late);
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
     if (!ak_rst_n) begin
