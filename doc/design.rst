@@ -109,6 +109,14 @@ ahead of a waiting tick when its age is at least the age of the last tick
 sent, since the waiting tick is one crossing newer. A tick whose age is 2,048
 or more is older than every item.
 
+The translator judges a cluster against ``S`` by this limit. A cluster enters
+the merger's output slice at most 1,985 crossings old by ``ak_cn``, and the
+slice holds the offered beat and one beat behind it, which enters within a
+strobe of the start of the wait. The translator keeps the judgement made at
+the start of each wait for both beats, however long the wait lasts. A
+``HEAD_AGE_MAX`` above 2,015 or a deeper output slice makes that judgement
+inexact.
+
 Each link keeps the newest crossing that it has dropped and holds frame ends
 and range tokens at its head until the last tick sent is at least 31 crossings
 (``AK_WINDOW_MAX + 1``) newer. That tick closes the dropped crossing under any
