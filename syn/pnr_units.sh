@@ -18,14 +18,19 @@ esac
 # these, in ak_mon (4,909, worst -87.9 ps on a mask log output), and in ak_sto
 # after 4,137 buffers (worst -50.8 ps on a macro address pin driven straight
 # from the bank's access register).
-# The monitor, the translator and the writer repair to 30 ps, because their
-# routed layouts at 20 ps left fast-corner hold misses on input paths: -0.8 ps on
-# a mask address input into the monitor's port register, and -20.1 ps and
-# -7.3 ps on write-data inputs into a translator table macro and the writer's
-# descriptor table macro.
+# The monitor and the writer repair to 30 ps, because their routed layouts at
+# 20 ps left fast-corner hold misses on input paths: -0.8 ps on a mask address
+# input into the monitor's port register and -7.3 ps on a write-data input into
+# the writer's descriptor table macro.
+# The translator repairs to 80 ps. Its table read port reaches the table macros'
+# address and enable pins in the grant cycle, and their clock arrives about
+# 90 ps after the tree's reference pin at the fast corner. Detailed routing
+# moved the hold slack of those pins by 40 to 51 ps from the repair after
+# global routing, which left -21.0 ps at a 30 ps margin.
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_sto) echo "HOLD_SLACK_MARGIN=20" ;;
-  ak_mon|ak_xlt|ak_wr) echo "HOLD_SLACK_MARGIN=30" ;;
+  ak_mon|ak_wr) echo "HOLD_SLACK_MARGIN=30" ;;
+  ak_xlt) echo "HOLD_SLACK_MARGIN=80" ;;
 esac
 
 # Keep the store ports off the edges that the macro row lines. The pin placer
