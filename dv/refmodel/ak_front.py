@@ -247,6 +247,8 @@ class Parser:
         self.used = []
         self.tag = None             # MaskTag of the link's previous pixel item
         self.drops = []             # cycles at which the clusterizer may drop its word
+        self.frame_counts = {}      # commit cycle -> parser counts raised by the frame
+        self.waits = {}             # commit cycle -> cycles that the frame can wait in the FIFO beyond the slack
 
     def restart(self):
         self.adopt = True
@@ -264,6 +266,12 @@ class Parser:
 
     # Committed frame
     def frame(self, item):
+        counted = (self.counters.timestamp, self.counters.malformed)
+        self._frame(item)
+        self.frame_counts[item.cycle] = {"timestamp": self.counters.timestamp - counted[0],
+                                         "malformed": self.counters.malformed - counted[1]}
+
+    def _frame(self, item):
         before = (self.adopt, self.expected, self.pending)
         tag_before = self.tag
         self.trace, self.used = [], []
@@ -271,7 +279,7 @@ class Parser:
         trace, sure, used = self.trace, True, self.used
         after = (self.adopt, self.expected, self.pending)
         tag_after = self.tag
-        later_cycle = item.cycle + self.slack
+        later_cycle = item.cycle + self.slack + self.waits.get(item.cycle, 0)
         if self.timeline.current(later_cycle) != self.timeline.current(item.cycle) \
                 or self._setting(later_cycle) != self._setting(item.cycle):
             counts = (self.counters.malformed, self.counters.timestamp, self.counters.masked)
@@ -574,10 +582,11 @@ def _signature(entries):
     return result
 
 
-def run_link(link, stim, timeline, config, tables, hunt_back, parse_slack, notes):
+def run_link(link, stim, timeline, config, tables, hunt_back, parse_slack, notes, waits=None, cuts=()):
     """Receiver and parser of one link over the whole log."""
     counters = LinkCounters()
     parser = Parser(link, timeline, config, tables, counters, parse_slack, notes)
+    parser.waits = waits or {}
     if link not in stim.links:
         return parser, counters
     cycles, words = stim.links[link]
@@ -618,6 +627,15 @@ def run_link(link, stim, timeline, config, tables, hunt_back, parse_slack, notes
     for item in items:
         if isinstance(item, Frame) and any(when - parse_slack <= item.cycle < when for when in disables):
             parser.unsure.append(item.cycle)
+
+    # A frame that the parser holds when a disable empties the FIFO can run into the first frame after the next
+    # enable, whose decode is then open
+    for cut in cuts:
+        enabled = min((when for when, value in zip(enable.cycles, enable.values) if when > cut and value >> link & 1),
+                      default=NEVER)
+        following = [item.cycle for item in items if isinstance(item, Frame) and item.cycle >= enabled]
+        if following:
+            parser.unsure.append(following[0])
 
     # Restarts of the parser: eras and link enables. A reset clears the clusterizer's word, and whether a link
     # enable or disable keeps it is left open.

@@ -27,6 +27,12 @@ ANSWERED_MAX = 1023
 LAG_BUSY = 992
 EXPIRY_PASS_MAX = 72
 DESC_FLAGS = 0x3FF
+CAUSE_INCOMPLETE = 5
+SOURCE_WRITER = 18
+
+# Tokens that the grant slack covers when many links raise them at once. A longer burst drains at one token
+# per merger beat, and no token goes in a tick beat.
+TOKEN_BURST = 32
 
 # Registers by access type
 READ_ONLY = {0x000, 0x004, 0x00C, 0x03C, 0x048, 0x04C, 0x050, 0x054, 0x05C, 0x060, 0x064,
@@ -319,6 +325,9 @@ class Crossing:
     late: list = field(default_factory=list)
     notes: list = field(default_factory=list)
     double_upset: int = NEVER                        # store upset that alone made the contents wild
+    mask_must: int = 0                               # links surely in the incomplete mask of the latest close
+    mask_may: int = 0
+    links: list = field(default_factory=list)
 
 
 class Model:
@@ -338,7 +347,21 @@ class Model:
         self.events = []
 
     def run(self):
+        decoded = len(self.notes)
         self.front()
+        self.token_backlog()
+
+        # A frame that waits in its FIFO behind a token burst is decoded against a later current crossing, so
+        # the frames are decoded again with those waits, and a frame whose decode can change leaves its
+        # crossings open
+        waits, cuts = self.fifo_waits()
+        if waits:
+            del self.notes[decoded:]
+            self.front(waits, cuts, quiet=True)
+            self.token_backlog(quiet=True)
+            for link, cycles in cuts.items():
+                counters = self.link_counters[link]
+                counters["malformed_high"] = counters["malformed"] + len(cycles)
         self.close_windows()
         self.swaps()
         self.write()
@@ -349,29 +372,104 @@ class Model:
         return self
 
     # Link front ends
-    def front(self):
+    def front(self, waits=None, cuts=None, quiet=False):
         self.items = []
         self.wild = set()
         self.mask_words = {}
         self.link_counters = {}
+        self.parsers = {}
         for link in range(LINKS):
             parser, counters = run_link(link, self.stim, self.timeline, self.config, self.tables,
-                                        self.hunt_back, self.options.parse_slack, self.notes)
+                                        self.hunt_back, self.options.parse_slack, self.notes,
+                                        (waits or {}).get(link), (cuts or {}).get(link, ()))
             self.items.extend(parser.out)
+            self.parsers[link] = parser
             self.wild |= parser.wild
             self.mask_words[link] = parser.mask_words
             self.link_counters[link] = counters.__dict__
-            if link in self.stim.links:
+            if link in self.stim.links and not quiet:
                 self.progress(f"[model] link {link}: {counters.frames} good frames, {counters.crc} CRC errors, "
                               f"{counters.align} losses, {counters.malformed} malformed, "
                               f"{counters.timestamp} time-stamp errors, {counters.masked} masked hits")
         self.items.sort(key=lambda item: item.cycle)
+
+    # Latest arrival of every item at the writer. The merger passes at most one error or range token per beat and
+    # none in a tick beat, so a token may wait until every token of the burst that it joined has gone out, and
+    # every later item of its link waits behind it. A frame still waiting in its FIFO at a disable of its link is
+    # emptied with it, so the items of such a frame may never arrive.
+    def token_backlog(self, quiet=False):
+        slack = self.options.slack
+        strobes = self.strobe_cycles
+
+        def strobes_in(first, last):
+            return bisect.bisect_right(strobes, last) - bisect.bisect_right(strobes, first)
+
+        def drained(start, count):
+            end = start + count
+            while end - start - strobes_in(start, end) < count:
+                end = start + count + strobes_in(start, end)
+            return end
+
+        tokens = [item for item in self.items if isinstance(item, Token) and item.kind in ("error", "range")]
+        first, backlog, last, longest = 0, 0, None, 0
+        for index, token in enumerate(tokens + [None]):
+            if last is not None:
+                free = NEVER if token is None else token.cycle - last - strobes_in(last, token.cycle)
+                if free >= backlog:
+                    end = drained(last, backlog)
+                    for member in tokens[first:index]:
+                        member.drain = end
+                    longest = max(longest, index - first)
+                    first, backlog = index, 0
+                else:
+                    backlog -= max(free, 0)
+            if token is not None:
+                backlog += 1
+                last = token.cycle
+        hold = [0] * LINKS
+        for item in self.items:
+            arrive = item.cycle + slack
+            if isinstance(item, Token) and item.kind in ("error", "range"):
+                arrive += max(0, item.drain - item.cycle - TOKEN_BURST)
+            item.arrive = max(arrive, hold[item.link])
+            hold[item.link] = item.arrive
+            gone = disabled(self.config["enable"], item.link, item.cycle)
+            item.flushable = item.arrive > item.cycle + slack and gone <= item.arrive
+        self.counters["token_burst"] = longest
+
+        # Parser counts of frames that a disable may have emptied from the FIFO
+        flushed = {}
+        for item in self.items:
+            if item.flushable:
+                flushed.setdefault(item.link, set()).add(item.cycle)
+        for link, cycles in flushed.items():
+            counts = self.parsers[link].frame_counts
+            counters = self.link_counters[link]
+            for name in ("timestamp", "malformed"):
+                counters[f"{name}_low"] = counters[name] - sum(counts.get(cycle, {}).get(name, 0) for cycle in cycles)
+        if longest > TOKEN_BURST and not quiet:
+            self.progress(f"[model] merger: token bursts of up to {longest} tokens, "
+                          f"{sum(len(c) for c in flushed.values())} frames that a disable may empty")
+
+    # Cycles beyond the slack that each frame, by its commit cycle, can wait for its parser, and the disables of
+    # each link that can find a frame in its parser
+    def fifo_waits(self):
+        waits, cuts = {}, {}
+        for item in self.items:
+            extra = item.arrive - item.cycle - self.options.slack
+            if extra > 0:
+                frames = waits.setdefault(item.link, {})
+                frames[item.cycle] = max(frames.get(item.cycle, 0), extra)
+            if item.flushable:
+                cuts.setdefault(item.link, set()).add(disabled(self.config["enable"], item.link, item.cycle))
+        return waits, {link: sorted(cycles) for link, cycles in cuts.items()}
 
     # Completion pointers and close windows
     def close_windows(self):
         timeline = self.timeline
         options = self.options
         complete = [dict() for _ in range(LINKS)]
+        complete_hi = [dict() for _ in range(LINKS)]
 
         # A release or a restart sets every pointer to the crossing before the era's crossing 0, which the
         # timeline does not yet count as current at the restart strobe itself
@@ -384,16 +482,17 @@ class Model:
             restarts += [(when, link, timeline.current(when) - 1) for link in range(LINKS)
                          if value >> link & 1 and not previous >> link & 1]
             previous = value
-        events = [(cycle, 0, link, target) for cycle, link, target in restarts]
-        events += [(item.cycle, 1, item.link, item.last) for item in self.items
+        events = [(cycle, 0, link, target, cycle + options.slack) for cycle, link, target in restarts]
+        events += [(item.cycle, 1, item.link, item.last, item.arrive) for item in self.items
                    if not isinstance(item, Cluster) and item.kind in ("end", "range")]
         events.sort(key=lambda entry: (entry[0], entry[1]))
         pointer = [None] * LINKS
-        for cycle, kind, link, target in events:
+        for cycle, kind, link, target, arrive in events:
             if pointer[link] is None or target > pointer[link]:
                 start = target if pointer[link] is None else pointer[link] + 1
                 for crossing in range(start, target + 1):
                     complete[link].setdefault(crossing, cycle)
+                    complete_hi[link].setdefault(crossing, arrive)
                 pointer[link] = target
         self.complete = complete
 
@@ -422,14 +521,17 @@ class Model:
             # A link disabled while the crossing is open leaves the progress and the incomplete mask
             finished = {link: min(complete[link].get(absolute, NEVER), disabled(enable, link, start))
                         for link in links}
+            finished_hi = {link: min(complete_hi[link].get(absolute, NEVER),
+                                     disabled(enable, link, start) + options.slack, NEVER) for link in links}
             done = max(finished.values(), default=NEVER)
+            done_hi = max(finished_hi.values(), default=NEVER)
             following = timeline.tick.get(absolute + 1) or start
             lo = max(following, min(done, latest))
-            hi = min(done + options.slack if done < NEVER else NEVER,
+            hi = min(done_hi if done < NEVER else NEVER,
                      latest + TICK_DELAY if latest < NEVER else NEVER)
             crossing.latest = latest
             crossing.links = links
-            if done + options.slack < latest:
+            if done_hi < latest:
                 crossing.closing = "early"
             elif done >= latest + 2:
                 crossing.closing = "latest"
@@ -441,8 +543,11 @@ class Model:
                     if when >= latest + 2:
                         crossing.must |= F_INCOMPLETE if crossing.closing == "latest" else 0
                         crossing.may |= F_INCOMPLETE
-                    elif when + options.slack > latest:
+                        crossing.mask_must |= 1 << link if crossing.closing == "latest" else 0
+                        crossing.mask_may |= 1 << link
+                    elif finished_hi[link] > latest:
                         crossing.may |= F_INCOMPLETE
+                        crossing.mask_may |= 1 << link
 
             # Resync and reset end the era
             if era.resync_write < NEVER and hi > era.resync_write:
@@ -512,6 +617,7 @@ class Model:
     def write(self):
         options = self.options
         late = ambiguous = stored = 0
+        self.token_entries = []
         for item in self.items:
             if isinstance(item, Cluster):
                 crossing = self.crossings.get(item.crossing)
@@ -530,10 +636,13 @@ class Model:
                 may |= item.may
                 if uncorrectable or may & F_UNC:
                     crossing.wild = True
-                if item.cycle + options.slack <= low:
+                if item.arrive <= low and not item.flushable:
                     crossing.stored.append((item.cycle, record, True, must, may))
                     stored += 1
-                elif item.cycle >= high:
+                elif item.arrive <= low:
+                    crossing.stored.append((item.cycle, record, False, must, may))
+                    ambiguous += 1
+                elif item.cycle >= high and not item.flushable:
                     crossing.late.append(item.cycle)
                     late += 1
                 else:
@@ -552,11 +661,23 @@ class Model:
                               or item.kind == "range") and not self.leaves_progress(item)
                 low = crossing.latest if completing else crossing.lo
                 high = crossing.latest + 2 if completing else crossing.hi
-                if item.cycle + options.slack <= low:
+                if item.arrive <= low and not item.flushable:
                     crossing.must |= item.flags
                     crossing.may |= item.flags
                 elif item.cycle < high:
                     crossing.may |= item.flags
+
+                # A token whose first crossing has closed is logged once, with its lowest cause
+                if absolute == item.first:
+                    if item.cycle >= high:
+                        status = "maybe" if item.flushable else "must"
+                    else:
+                        status = "maybe" if item.arrive > low else None
+                    if status:
+                        self.token_entries.append({
+                            "source": item.link, "cause": (item.flags & -item.flags).bit_length() - 1,
+                            "cn": crossing.cn, "crossing": absolute, "detail_must": 0, "detail_may": 0,
+                            "status": status, "cycle": item.cycle, "arrive": item.arrive})
         self.counters["late_hits"] = late
         self.progress(f"[model] writer: {stored} hits stored, {late} late, {ambiguous} timing-dependent")
 
@@ -953,13 +1074,36 @@ class Model:
                 "lo": crossing.lo, "hi": crossing.hi})
         clusters = [[item.cycle, item.link, item.crossing, item.device, item.column, item.row, item.hitmask,
                      int(item.cut)] for item in self.items if isinstance(item, Cluster)]
+        errlog = self.error_log()
         ranges = [[item.cycle, item.link, item.first, item.last, item.flags] for item in self.items
                   if isinstance(item, Token) and item.kind == "range"]
         return {"notes": self.notes, "apb": self.apb, "counters": self.counters, "ranges": ranges,
                 "window_sent": {absolute: sorted(records) for absolute, records in self.window_sent.items()},
                 "quarantines": self.quarantine.chains, "ecc_reads": self.ecc_reads,
-                "links": self.link_counters, "crossings": crossings, "events": self.events,
+                "links": self.link_counters, "crossings": crossings, "events": self.events, "errlog": errlog,
                 "clusters": clusters, "sent": self.sent_records()}
+
+    # Writer entries of the error log: tokens of closed crossings and incomplete closes, each surely or perhaps
+    # logged. A close with an empty mask leaves no entry, and a crossing whose contents are not predicted may
+    # close with any of its links in the mask.
+    def error_log(self):
+        entries = list(self.token_entries)
+        for absolute in sorted(self.crossings):
+            crossing = self.crossings[absolute]
+            if not crossing.may & F_INCOMPLETE and not crossing.wild:
+                continue
+            mask_may = crossing.mask_may
+            if crossing.wild:
+                mask_may |= sum(1 << link for link in crossing.links)
+            if not mask_may:
+                continue
+            sure = crossing.must & F_INCOMPLETE and not crossing.wild and not crossing.optional \
+                and crossing.mask_must
+            entries.append({"source": SOURCE_WRITER, "cause": CAUSE_INCOMPLETE, "cn": crossing.cn,
+                            "crossing": absolute, "detail_must": crossing.mask_must if sure else 0,
+                            "detail_may": mask_may, "status": "must" if sure else "maybe",
+                            "cycle": crossing.lo, "arrive": crossing.hi})
+        return entries
 
     # Record of every cluster that the links sent, as the translator gives it, with its cycle, link and
     # crossing. A check of a crossing that the model leaves open compares its records with these.

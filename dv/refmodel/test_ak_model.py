@@ -392,6 +392,62 @@ def test_latest_close_incomplete_with_silent_link():
         assert len(crossings[n]["records"]) == 1
 
 
+def test_incomplete_close_logged_with_its_mask():
+    builder = one_link(plain, setup=lambda builder: builder.write(200, 0x010, 3))
+    logged = {entry["crossing"]: entry for entry in model_of(builder)["errlog"] if entry["source"] == 18}
+    # Crossings near the end of the log are optional, so their entries may be missing
+    for n in range(5, 30):
+        entry = logged[n]
+        assert entry["cause"] == 5 and entry["status"] == "must", entry
+        assert entry["detail_must"] == entry["detail_may"] == 0x2, entry
+
+
+def token_flood():
+    """Sixteen links leave out the frames of crossings 16 to 18, so every later frame raises two tokens."""
+    builder = Builder(PERIOD, START)
+    for link in range(16):
+        builder.link(link, link)
+
+    def frames(link, n):
+        if 16 <= n <= 18:
+            return []
+        return frame(n, body_words([(n, 4 * link, 3, 40, 7)], False, False))
+    builder.run(60, frames)
+    return builder
+
+
+def test_token_flood_delays_the_frame_ends():
+    result = model_of(token_flood())
+    crossings = by_cn(result)
+    assert result["counters"]["token_burst"] > 32
+    for n in range(10, 16):
+        assert crossings[n]["closing"] == "early" and crossings[n]["must"] == 0
+        assert len(crossings[n]["records"]) == 16
+    for n in range(20, 40):
+        assert crossings[n]["closing"] != "early" and crossings[n]["may"] & F_INCOMPLETE, crossings[n]
+        assert not crossings[n]["must"] & F_TIMESTAMP
+    logged = [entry for entry in result["errlog"] if entry["source"] < 16]
+    assert logged and all(entry["status"] == "maybe" and entry["cause"] == 4 for entry in logged)
+
+
+def test_frames_waiting_behind_tokens_may_decode_later():
+    """Sixteen links whose markers name the crossing before their own from crossing 10 raise two tokens per frame,
+    more than the merger passes at period 24, so their frames wait in the FIFO and a marker can be older than 32
+    crossings when it is decoded."""
+    builder = Builder(24, START)
+    for link in range(16):
+        builder.link(link, link)
+    builder.run(120, lambda link, n: frame(n - 1 if n >= 10 else n, []))
+    result = model_of(builder)
+    crossings = by_cn(result)
+    assert result["counters"]["token_burst"] > 32
+    assert not crossings[5]["wild"] and crossings[5]["closing"] == "early"
+    for n in range(12, 100):
+        assert crossings[n]["closing"] != "early" and crossings[n]["may"] & F_INCOMPLETE, crossings[n]
+    assert sum(crossings[n]["wild"] for n in range(12, 100)) >= 40
+    assert any("decodes differently depending on the parser delay" in note for note in result["notes"])
+
+
 # Trigger
 
 def test_two_accepts_for_one_crossing():
