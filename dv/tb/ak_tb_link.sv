@@ -25,6 +25,8 @@ module ak_tb_link #(
   bit  malformed_mixed = 1'b0;
   int  slip_every = 0;
   int  drop_every = 0;
+  int  drop_first = -1;
+  int  drop_last = -1;
   int  ts_slip = 0;
   int  ts_slip_from = -1;
   int  device_base = LINK * 4;
@@ -225,7 +227,7 @@ module ak_tb_link #(
     logic [15:0] crc;
     int hits;
     build_frame(n, body, hits);
-    if (drop_every > 0 && n % drop_every == drop_every - 1) begin
+    if (drop_every > 0 && n % drop_every == drop_every - 1 || n >= drop_first && n <= drop_last) begin
       frames_dropped++;
       if (intent_fd != 0) $fwrite(intent_fd, "X %0d %0d drop\n", LINK, n);
       return;
