@@ -560,6 +560,7 @@ module tb_ak_pdc;
 `include "dv/e2e/ak_e2e_window_cases.svh"
 `include "dv/e2e/ak_e2e_resync_cases.svh"
 `include "dv/e2e/ak_e2e_checker_cases.svh"
+`include "dv/e2e/ak_e2e_flood_cases.svh"
 
   // Counters read at the end of every run
   logic [31:0] late_hits, full_drops, store_peak, store_used, events, accepts, closed, ecc_corrected,
@@ -734,6 +735,8 @@ module tb_ak_pdc;
           limit_setup();
         end else if (resync_case(test)) begin
           resync_setup();
+        end else if (flood_case(test)) begin
+          flood_setup();
         end else begin
           front_configure();
           if (!front_cases) fail($sformatf("unknown test %s", test));
@@ -745,7 +748,7 @@ module tb_ak_pdc;
              latency);
     limit = 200000 + longint'(crossings + (quiet_tail ? latency + 40 : 0)) * period + 50000
             + (translator ? 20000 : 0) + (test == "e2e_resync" ? 50000 : 0) + (test == "e2e_accepts" ? (latency + 1300) * period : 0);
-    limit += trig_cycles + ecc_cycles + bus_cycles + limit_cycles;
+    limit += trig_cycles + ecc_cycles + bus_cycles + limit_cycles + flood_cycles;
 
     // Logs
     logger.open_log({folder, "/stim.log"});
@@ -788,6 +791,7 @@ module tb_ak_pdc;
       if (bus_case(test)) bus_crossing(crossing);
       if (limit_case(test)) limit_crossing(crossing);
       if (resync_case(test)) resync_crossing(crossing);
+      if (flood_case(test)) flood_crossing(crossing);
 `ifdef AK_E2E_BACKDOOR
       if (test == "e2e_upsets" && crossing >= 100 && crossing % 25 == 0) upset_store(1 + (crossing / 25) % 2);
 `else
@@ -818,6 +822,7 @@ module tb_ak_pdc;
     if (bus_case(test)) bus_finish();
     if (limit_case(test)) limit_finish();
     if (resync_case(test)) resync_finish();
+    if (flood_case(test)) flood_finish();
     logger.close_log();
     $fclose(stream_fd);
     $fclose(intent_fd);
@@ -870,6 +875,7 @@ module tb_ak_pdc;
     if (bus_case(test)) bus_check();
     if (limit_case(test)) limit_check();
     if (resync_case(test)) resync_check();
+    if (flood_case(test)) flood_check();
     if (problems.size() != 0) fail($sformatf("%0d checks failed, first: %s", problems.size(), problems[0]));
     $display("TEST PASSED");
     $finish;

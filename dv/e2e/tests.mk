@@ -205,3 +205,13 @@ top_chk_starve_max_sva_ARGS := $(call CHK_ARGS,top_chk_starve_max_sva,e2e_w1,sta
                                +period=64 +window=3 +latency=8 +load_scale=4.7
 top_chk_starve_change_sva_ARGS := $(call CHK_ARGS,top_chk_starve_change_sva,e2e_w1,starve_change) +seed=74 \
                                   +crossings=1000 +period=64 +window=3 +latency=8 +load_scale=4.7
+
+# Token floods from every link: frames left out so that later markers name e + 3, stops and resumes around
+# WINDOW writes, and links slipped for good (dv/e2e/ak_e2e_flood_cases.svh)
+FLOOD_TESTS := top_flood_gap top_flood_window top_flood_slipped
+TESTS += $(FLOOD_TESTS)
+$(foreach test,$(FLOOD_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(FLOOD_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_flood_gap_ARGS := $(call E2E_ARGS,top_flood_gap) +seed=91 +crossings=400
+top_flood_window_ARGS := $(call E2E_ARGS,top_flood_window) +seed=92 +crossings=400 +period=16 +rounds=8
+top_flood_slipped_ARGS := $(call E2E_ARGS,top_flood_slipped) +seed=93 +crossings=2500 +period=24

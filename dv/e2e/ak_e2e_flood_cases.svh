@@ -1,0 +1,199 @@
+// Token-flood cases of tb_ak_pdc
+
+  int     flood_fd = 0;
+  longint flood_cycles = 0;
+  bit     flood_done = 1'b0;
+  bit     flood_links_on = 1'b1;
+  event   flood_links;
+  int     flood_gap_first = 16;
+  int     flood_gap_last = 18;
+  int     flood_solo_at = 31;
+  int     flood_all_at = 48;
+  int     flood_rounds = 8;
+  int     flood_slip_from = 50;
+  int     flood_entries = 0;
+
+  function automatic bit flood_case(string name);
+    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped";
+  endfunction
+
+  function automatic void flood_note(string text);
+    if (flood_fd != 0) $fwrite(flood_fd, "%s\n", text);
+  endfunction
+
+  // Stop or restart the frames of the link models, and place the gaps and slips
+  for (genvar link = 0; link < 16; link++) begin : g_flood
+    initial forever begin
+      @(flood_links);
+      g_link[link].model.enable = flood_links_on && link_drive[link];
+    end
+
+    initial begin
+      wait (flood_fd != 0);
+      if (test == "top_flood_gap") begin
+        g_link[link].model.drop_first = flood_gap_first;
+        g_link[link].model.drop_last = flood_gap_last;
+      end
+      if (test == "top_flood_slipped") begin
+        g_link[link].model.ts_slip = -1;
+        g_link[link].model.ts_slip_from = flood_slip_from;
+      end
+    end
+  end
+
+  task automatic flood_setup();
+    flood_fd = $fopen({folder, "/flood.log"}, "w");
+    if (flood_fd == 0) fail($sformatf("cannot write %s/flood.log", folder));
+    flood_note($sformatf("CASE %s", test));
+    for (int link = 0; link < 16; link++) begin
+      link_drive[link] = 1'b1;
+      link_offset[link] = test_random.draw(32);
+    end
+    timing.accept_per_million = 0;
+    check_args = "";
+    case (test)
+      "top_flood_gap": begin
+        for (int link = 0; link < 16; link++) link_mean[link] = 0.4;
+      end
+      "top_flood_window": begin
+        void'($value$plusargs("rounds=%d", flood_rounds));
+        for (int link = 0; link < 16; link++) begin
+          link_context[link] = link[0];
+          link_group[link] = link[1];
+          link_mean[link] = 0.6;
+        end
+      end
+      default: begin
+        for (int link = 0; link < 16; link++) begin
+          link_context[link] = link[0];
+          link_group[link] = link[1];
+          link_mean[link] = 0.0;
+        end
+      end
+    endcase
+    flood_cycles = 20000;
+  endtask
+
+  task automatic flood_write(logic [15:0] address, logic [31:0] data, string what);
+    write_register(address, data);
+    flood_note($sformatf("P %0d %s", now(), what));
+    $display("[tb] %s: %s at cycle %0d, crossing %0d", test, what, now(), timing.crossing);
+  endtask
+
+  // Pop one error-log entry when the log holds one. The stimulus log keeps every read for the checker.
+  task automatic flood_pop();
+    logic [31:0] first, detail;
+    read_register(AK_REG_ERRLOG0, first);
+    if (!first[31]) begin
+      repeat (4) @(posedge clk);
+      return;
+    end
+    read_register(AK_REG_ERRLOG1, detail);
+    flood_entries++;
+  endtask
+
+  // Drain the error log until the strobe of a crossing, then wait for it. The count of strobes names the
+  // crossing, since no case resets or resyncs.
+  task automatic flood_until(int crossing);
+    while (timing.strobes < crossing - 1) flood_pop();
+    while (timing.strobes < crossing) @(posedge clk);
+  endtask
+
+  // Leave out three frames on every link, then write LINK_ENABLE twice while every later marker names e + 3
+  task automatic flood_gap();
+    flood_until(flood_solo_at);
+    repeat (1) @(posedge clk);
+    flood_write(AK_REG_LINK_ENABLE, 32'h0001, "enable 0001");
+    flood_until(flood_all_at);
+    flood_write(AK_REG_LINK_ENABLE, 32'hFFFF, "enable ffff");
+  endtask
+
+  // Stop every link for three crossings and resume it while WINDOW is lowered and restored, then enable the
+  // links again, which the parsers adopt
+  task automatic flood_window();
+    int start = 40;
+    for (int round = 0; round < flood_rounds; round++) begin
+      int at = start + 40 * round;
+      int low = 3 + test_random.draw(4);
+
+      // Stop the frames once the link models have taken the strobe
+      flood_until(at);
+      repeat (2) @(posedge clk);
+      flood_links_on = 1'b0;
+      ->flood_links;
+      flood_note($sformatf("P %0d stop", now()));
+
+      // Lower WINDOW before the resume and restore it after
+      flood_until(at + 2);
+      repeat (1 + test_random.draw(period - 2)) @(posedge clk);
+      flood_write(AK_REG_WINDOW, 32'(low), $sformatf("window %0d", low));
+      flood_until(at + 3);
+      repeat (2) @(posedge clk);
+      flood_links_on = 1'b1;
+      ->flood_links;
+      flood_note($sformatf("P %0d resume", now()));
+      flood_until(at + 5);
+      repeat (1 + test_random.draw(period - 2)) @(posedge clk);
+      flood_write(AK_REG_WINDOW, 32'(window), $sformatf("window %0d", window));
+
+      // Let the links run slipped, then disable them until the tokens already parsed have gone out. A frame that
+      // a parser still held at the enable could otherwise be adopted after it.
+      flood_until(at + 9);
+      repeat (3) @(posedge clk);
+      flood_write(AK_REG_LINK_ENABLE, 32'h0, "enable 0000");
+      flood_until(at + 33);
+      repeat (3) @(posedge clk);
+      flood_write(AK_REG_LINK_ENABLE, 32'hFFFF, "enable ffff");
+    end
+  endtask
+
+  // Called at every crossing of the traffic loop
+  task automatic flood_crossing(int crossing);
+    if (crossing != 0) return;
+    fork
+      begin
+        case (test)
+          "top_flood_gap": flood_gap();
+          "top_flood_window": flood_window();
+          default: ;
+        endcase
+        flood_until(crossings - 20);
+        flood_done = 1'b1;
+        flood_note($sformatf("P %0d done", now()));
+        $display("[tb] %s: case done at cycle %0d, %0d error-log entries popped", test, now(), flood_entries);
+      end
+    join_none
+  endtask
+
+  // Counters of the case, read after the run
+  task automatic flood_finish();
+    logic [31:0] value;
+    if (!flood_done) problem($sformatf("%s did not finish within %0d crossings", test, crossings));
+    do begin
+      read_register(AK_REG_ERRLOG0, value);
+      if (value[31]) read_register(AK_REG_ERRLOG1, value);
+    end while (value[31]);
+    read_register(AK_REG_ERRLOG_STATUS, value);
+    flood_note($sformatf("V lost %0d", value[31:16]));
+    for (int address = AK_REG_LATE_HITS; address <= AK_REG_CLOSED; address += 4) begin
+      read_register(16'(address), value);
+      flood_note($sformatf("V 0x%03x %0d", address, value));
+    end
+    for (int index = 0; index < 13; index++) begin
+      read_register(AK_REG_FLAG_COUNT + 16'(4 * index), value);
+      flood_note($sformatf("V flag%0d %0d", index, value));
+    end
+    for (int link = 0; link < 16; link++)
+      for (int offset = 0; offset < 8; offset++) begin
+        read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * link + 16'(4 * offset), value);
+        flood_note($sformatf("L %0d %0d %0d", link, offset, value));
+      end
+    $fclose(flood_fd);
+    flood_fd = 0;
+  endtask
+
+  task automatic flood_check();
+    run_python("checks of the case", $sformatf(
+               "python3 dv/e2e/ak_e2e_flood_check.py %s --case %s --window %0d --period %0d > %s/flood_check.log 2>&1",
+               folder, test, window, period, folder), {folder, "/flood_check.log"}, "^\\[flood\\]");
+  endtask
