@@ -46,7 +46,12 @@ event as timing-dependent and the comparison accepts every allowed outcome:
   readout bounds of the model;
 * the store may or may not be full when pages in use are near 4,092;
 * a crossing open when a resync is written may close normally or by the
-  resync.
+  resync;
+* in a burst of more than 32 error and range tokens, a token may wait until the
+  burst has drained at one token per cycle outside the strobes, and every
+  later item of its link waits behind it. A frame that can wait that long in
+  its FIFO may be decoded against a later current crossing, and a disable in
+  that time may empty it.
 
 The model prints these cases as it runs and writes them to the expectation
 file, so you can see how much of a run was checked exactly.
@@ -918,6 +923,57 @@ Test                   Stimulus                                       Cover poin
                        delayed by half a period so that its frames
                        fill the gaps between those of link 0
 ====================== ============================================== ============================================== ==================================================
+
+Token floods
+============
+
+These cases live in ``dv/e2e/ak_e2e_flood_cases.svh`` and are checked by
+``dv/e2e/ak_e2e_flood_check.py`` after the model and the comparison. In each
+of them every link raises more error tokens than the merger can pass, because
+a slipped frame costs a token on ``e``, one on ``m`` while its age is 1 to 32
+and one for each hit. The zone outputs and the readout are ready in every
+cycle and no accept is sent, so the end-marker bound of the interface reference
+applies to every crossing whose tick ``n + W + 1`` has come. The case process
+pops the error log whenever it holds an entry, and the checker reads the
+entries from the stimulus log.
+
+The model predicts few crossings exactly in a flood. Its error-log entries are
+mostly possible rather than sure, so the checker also holds the log against
+the zones: every crossing ended with the incomplete flag needs an incomplete
+close in the log unless ``LOST`` covers it, and every incomplete close must
+name a crossing ended with that flag and a nonzero mask.
+
+======================= ============================================= =================================================
+Test                    Stimulus                                      Pass criteria
+======================= ============================================= =================================================
+``top_flood_gap``       Default registers, sixteen links in fixed     every end marker on every zone within
+                        single mode at 0.4 clusters a crossing, the   ``(W + 1) P + 64``, one more cycle per record of
+                        frames of crossings 16 to 18 left out so that a crossing closed at its latest tick, no
+                        every later marker names ``e + 3``,           crossing flagged with a link FIFO overflow and
+                        ``LINK_ENABLE`` 0x0001 three edges after      no overflow counted, per-link counters,
+                        strobe 31 and 0xFFFF two edges after strobe   ``LATE_HITS``, ``FULL_DROPS``, ``CLOSED`` and
+                        48                                            ``FLAG_COUNT`` as the model and the zones give
+                                                                      them, every error-log entry predicted, every
+                                                                      sure one present unless lost, comparison passes
+``top_flood_window``    Period 16, sixteen links at 0.6 clusters a    as ``top_flood_gap``, with the bound of the
+                        crossing in mixed formats, eight rounds in    largest window
+                        which the frames stop for three crossings
+                        and resume slipped, ``WINDOW`` lowered to 3
+                        to 6 before the resume and restored after
+                        it, then the links disabled for 24 crossings
+                        and enabled again
+``top_flood_slipped``   Period 24, sixteen links sending empty        as ``top_flood_gap``, and a time-stamp error
+                        frames whose markers name the crossing        counted on every link for each slipped frame
+                        before their own from crossing 50, 2,500
+                        crossings
+======================= ============================================= =================================================
+
+The links of ``top_flood_window`` stay disabled until the tokens that their
+parsers have already taken can have gone out. A frame that a parser still holds
+at the enable could be decoded after it and be adopted, and the links would
+then stay slipped. ``top_flood_slipped`` needs no disable, because a frame that
+waits long enough in its FIFO has a marker older than 32 crossings and raises
+one token, which the merger can pass at period 24.
 
 Writer lag past the crossing range, WINDOW changes and rejected markers
 =======================================================================
