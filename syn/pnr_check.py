@@ -2,9 +2,12 @@
 """Check the layout report of one unit."""
 import re
 import sys
+from pathlib import Path
 
 SECTIONS = {
     "Stamp": ["stamp", "commit", "reference_pin", "latency_WC", "latency_BC"],
+    "Constraints": ["clock_WC", "period_WC", "clock_port_WC", "clock_BC", "period_BC",
+                    "clock_port_BC", "ports", "no_min_delay", "no_max_delay", "unconstrained"],
     "Cells": ["cells", "macros", "area_um2"],
     "Slack": ["parasitics", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
               "recovery_WC", "removal_WC", "recovery_BC", "removal_BC"],
@@ -67,6 +70,38 @@ def main(report_path, route_log_path, tree_stamp):
                 errors.append(f"clock latency {key} {values[key]} ps is not positive")
         except ValueError:
             errors.append(f"unparsed clock latency {key} {values[key]}")
+
+    # Require the clock of the constraints at both corners
+    constraints = Path(__file__).with_name("constraints.sdc").read_text()
+    stated = {}
+    for key, pattern in (("clock", r"^create_clock -name (\S+) "),
+                         ("period", r"^set clock_period ([\d.]+)$"),
+                         ("clock_port", r"^set clock_port (\S+)$")):
+        match = re.search(pattern, constraints, re.M)
+        if match:
+            stated[key] = match[1]
+        else:
+            errors.append(f"no {key} found in the constraints")
+    for corner in ("WC", "BC"):
+        for key, stated_value in stated.items():
+            field = f"{key}_{corner}"
+            if field not in values:
+                continue
+            try:
+                same = (abs(float(values[field]) - float(stated_value)) < 0.05 if key == "period"
+                        else values[field] == stated_value)
+            except ValueError:
+                same = False
+            if not same:
+                errors.append(f"{field} {values[field]} is not the {stated_value} of the constraints")
+
+    # Require both delays on every port and no unconstrained endpoint
+    for key, text in (("no_min_delay", "ports without a minimum delay"),
+                      ("no_max_delay", "ports without a maximum delay"),
+                      ("unconstrained", "unconstrained endpoints")):
+        if values.get(key, "none") != "none":
+            names = values[key].split(",")
+            errors.append(f"{text} ({len(names)}): {' '.join(names)}")
 
     # Judge the figures
     for key in SECTIONS["Slack"][1:]:

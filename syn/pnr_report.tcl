@@ -26,6 +26,71 @@ puts "reference_pin [get_full_name $reference]"
 puts [format "latency_WC %.1f" [get_property $reference arrival_max_rise]]
 puts [format "latency_BC %.1f" [get_property $reference arrival_min_rise]]
 
+# Join names, none for an empty list
+proc ak_list {names} {
+  if {[llength $names] == 0} {
+    return none
+  }
+  return [join $names ,]
+}
+
+# Name the clock of the worst setup path at each corner
+puts "== Constraints"
+foreach corner {WC BC} {
+  set ends [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0 || [set clock [[lindex $ends 0] target_clk]] eq "NULL"} {
+    error "no clock times a setup path at the $corner corner"
+  }
+  puts "clock_$corner [get_name $clock]"
+  puts [format "period_%s %.1f" $corner [get_property $clock period]]
+  puts "clock_port_$corner [ak_list [lmap pin [get_property $clock sources] {get_full_name $pin}]]"
+}
+
+# List the ports that lack a minimum or a maximum delay
+# The delays are read back through write_sdc, because this OpenSTA has no
+# command that returns the delays set on a port.
+set sdc_file $::env(REPORTS_DIR)/ak_pnr_ports.sdc
+write_sdc -no_timestamp $sdc_file
+set sdc [open $sdc_file]
+set bounds {}
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {^set_(?:input|output)_delay (.*) \[get_ports \{(.*)\}\]$} $line -> options port]} {
+    set given [regexp -all -inline -- {-m(?:in|ax)\M} $options]
+    if {[llength $given] == 0} {
+      set given {-min -max}
+    }
+    foreach bound $given {
+      dict set bounds $port $bound 1
+    }
+  }
+}
+close $sdc
+set ports [concat [all_inputs -no_clocks] [all_outputs]]
+set no_min {}
+set no_max {}
+foreach port $ports {
+  set name [get_full_name $port]
+  if {![dict exists $bounds $name -min]} {
+    lappend no_min $name
+  }
+  if {![dict exists $bounds $name -max]} {
+    lappend no_max $name
+  }
+}
+puts "ports [llength $ports]"
+puts "no_min_delay [ak_list $no_min]"
+puts "no_max_delay [ak_list $no_max]"
+
+# List the unconstrained endpoints
+# The flags of check_timing_cmd are those of check_setup in order, with only
+# -unconstrained_endpoints set.
+set unconstrained {}
+foreach check [sta::check_timing_cmd 0 0 0 0 1 0 0] {
+  lappend unconstrained {*}[lrange $check 1 end]
+}
+puts "unconstrained [ak_list $unconstrained]"
+
 # Count cells, macros and area
 set block [ord::get_db_block]
 set cells 0

@@ -48,7 +48,7 @@ its checkers are described in `doc/store_harness.rst`.
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | synthesis of `ak_pdc` on ASAP7 with the OpenROAD flow (`FLOW_HOME`, `syn/config.mk`, `syn/constraints.sdc`, 450 MHz), then static timing of the netlist at the slow corner, printing the cells and worst setup slack per unit, each unit's worst input and output port paths and every path from an input port to an output port under the unit budgets of the unit plan (Layout), recovery and removal slack per unit, and the twenty worst paths, outside CI. `SYNTH_TOP=<unit>` synthesizes one unit, `SYNTH_PARAMS` sets its parameters, and `NUM_CORES` sets the flow's threads. The netlist gets the stamp of its RTL |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (frame FIFO, merger, store subsystem at reduced sizes), ending with `formal: N proved, N failed`; an undecided proof or a time-out fails |
-| `make pnr` | the layout of every unit of `PNR_UNITS` on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, outside CI, each started from a clean folder when its stamp differs from the tree's, with port delays counted from a reference pin of the unit's own clock tree at each corner, and each followed by `syn/pnr_check.py`, which fails on a stamp other than the tree's, a missing report or section, an unparsed line, a negative or missing setup, hold, recovery or removal slack at either corner, an unrouted net or a DRC violation. `make pnr-<unit>` lays out one unit |
+| `make pnr` | the layout of every unit of `PNR_UNITS` on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, outside CI, each started from a clean folder when its stamp differs from the tree's, with port delays counted from a reference pin of the unit's own clock tree at each corner, and each followed by `syn/pnr_check.py`, which fails on a stamp other than the tree's, a missing report or section, an unparsed line, a negative or missing setup, hold, recovery or removal slack at either corner, a clock at either corner other than `ak_clk` on its port at the period of `syn/constraints.sdc`, a port other than the clock without both a minimum and a maximum delay, an unconstrained endpoint, an unrouted net or a DRC violation. `make pnr-<unit>` lays out one unit |
 | `make netlist` | the netlist checks of the synthesized `ak_pdc`, outside CI: leaving reset from unknown values and a TMR upset in Icarus, and a reference-model run of 300 crossings in Verilator on a gate-level form of the netlist, in which yosys replaces every cell by the gates of its liberty function. It reads the `make synth` output unless `NETLIST=<path>` names another netlist, and fails when the netlist is missing or its stamp is not that of the tree. It takes about 20 minutes with a peak of 8,352 MB in the verilation (results table), and `JOBS` sets the jobs of its C++ build. `make netlist-csr` runs the Icarus checks on a netlist of `ak_csr` alone |
 
 The test command for CI is `make check`, called by `.ci/run`.
