@@ -1017,6 +1017,12 @@ Test                     Stimulus                                       Cover po
                          ahead, four times a two-hit cluster in frame                                                  (0), comparison passes
                          ``s``, eight empty frames and a one-hit
                          cluster in frame ``s + 9``
+``top_stall_swap``       Sixteen fixed single-mode links at 0.3         swap requested during a zone stall, clusters   every cluster below ``S`` that reaches the zones
+                         cluster per crossing, period 8, W 4, zone      of crossings below ``S`` held through a stall  translated with the copy active at the request,
+                         outputs stalled from crossing 3 for 4,300      past the crossing range                        from ``S`` on with the new copy, the checks of the
+                         strobes, shadow entries rewritten from                                                        traffic stall, ``SWAP_PENDING`` clear and
+                         crossing 303, ``XLT_SWAP_CN`` 985 and                                                         ``SWAP_DONE`` set at the end
+                         ``CTRL.SWAP`` at crossing 885
 ======================== ============================================== ============================================== ==================================================
 
 Resync end markers and strobe periods

@@ -27,10 +27,13 @@
   int     window_stopped_wait = 100;
   bit     window_accepts = 1'b1;
   longint window_released = 0;
+  int     window_rewrite_from = 303;
+  int     window_swap_at = 885;
+  int     window_swap_first = 985;
 
   function automatic bit window_lag_case(string name);
     return name == "top_lag_wrap" || name == "top_lag_wrap_running" || name == "top_lag_stall_long"
-           || name == "top_stall_traffic" || name == "top_stall_traffic_wrap";
+           || name == "top_stall_traffic" || name == "top_stall_traffic_wrap" || name == "top_stall_swap";
   endfunction
 
   function automatic bit window_case(string name);
@@ -88,10 +91,17 @@
 
       // Every link sends clusters through the stall. The stall lasts until the lag surely reaches its target,
       // since up to WINDOW_ZONE_SLACK closed crossings can wait in the zone FIFOs.
-      "top_stall_traffic", "top_stall_traffic_wrap": begin
+      "top_stall_traffic", "top_stall_traffic_wrap", "top_stall_swap": begin
         void'($value$plusargs("lag=%d", window_lag));
         window_stall = window_lag + WINDOW_ZONE_SLACK;
         window_stall_from = 4;
+
+        // Stall for a given number of strobes, the lag target then being what the zone FIFOs leave of it
+        if ($value$plusargs("stall=%d", window_stall)) window_lag = window_stall - WINDOW_ZONE_SLACK;
+        void'($value$plusargs("stall_from=%d", window_stall_from));
+        void'($value$plusargs("rewrite_from=%d", window_rewrite_from));
+        void'($value$plusargs("swap_at=%d", window_swap_at));
+        void'($value$plusargs("swap_first=%d", window_swap_first));
         window_catch_up_period = 64;
         window_tail_period = 12;
         window_back = 49;
@@ -99,8 +109,8 @@
         window_accepts = 1'b0;
         for (int link = 0; link < 16; link++) begin
           link_drive[link] = 1'b1;
-          link_context[link] = link[0];
-          link_group[link] = link[1];
+          link_context[link] = test == "top_stall_swap" ? 1'b0 : link[0];
+          link_group[link] = test == "top_stall_swap" ? 1'b0 : link[1];
           link_mean[link] = 0.3;
         end
         window_note($sformatf("V lag %0d", window_lag));
@@ -216,6 +226,7 @@
       end
     end
     window_busy("end");
+    if (test == "top_stall_swap") window_swap_end();
     window_note($sformatf("V ends %0d", window_ends));
     window_note($sformatf("V strobes %0d", window_strobes));
   endtask
@@ -302,8 +313,78 @@
     window_busy("lagging");
   endtask
 
+  // New value of a translator entry, with X base, Y base and zone boundary all different from the old one
+  function automatic logic [63:0] window_new_entry(int index);
+    logic [63:0] old = translator_written.exists(index) ? translator_written[index] : 64'h0;
+    logic [63:0] entry;
+    do entry = translator_entry(index);
+    while (entry[14:0] == old[14:0] || entry[29:15] == old[29:15] || entry[44:36] == old[44:36]);
+    return entry;
+  endfunction
+
+  task automatic window_wait_crossing(int crossing);
+    while (window_strobes < crossing) wait_strobe();
+  endtask
+
+  // Rewrite entries of the driven links in the shadow copy at the APB rate until the crossing before the swap
+  // request, then request the swap. A table write takes 7 bus cycles with its low word, so at period 8 only
+  // about a third of the 2,048 entries fit between the default crossings. The rewrite therefore takes blocks of
+  // eight columns from each link in turn and from each of its devices in turn. An entry left out still holds
+  // zero in the new copy, which tells the copies apart as well.
+  task automatic window_swap();
+    logic [31:0] status;
+    logic [63:0] entry;
+    longint started;
+    int entries = 0, block = 0;
+    window_wait_crossing(window_rewrite_from);
+    started = now();
+    window_note($sformatf("P %0d rewrite", now()));
+    $display("[tb] %s: shadow copy rewrite from crossing %0d at cycle %0d", test, window_strobes, now());
+    while (block < 16 && window_strobes < window_swap_at - 1) begin
+      for (int link = 0; link < 16 && window_strobes < window_swap_at - 1; link++) begin
+        int first = link * 128 + 32 * (block % 4) + 8 * (block / 4);
+        if (!link_drive[link]) continue;
+        write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(first)});
+        for (int index = first; index < first + 8; index++) begin
+          entry = window_new_entry(index);
+          write_register_next(AK_REG_TBL_WDATA_LO, entry[31:0]);
+          write_register_next(AK_REG_TBL_WDATA_HI, entry[63:32]);
+          entries++;
+        end
+      end
+      block++;
+    end
+    window_note($sformatf("V rewrite_entries %0d", entries));
+    window_note($sformatf("V rewrite_cycles %0d", now() - started));
+    $display("[tb] %s: %0d shadow entries written in %0d cycles, done at crossing %0d", test, entries, now() - started,
+             window_strobes);
+
+    // Request the swap at its crossing
+    window_wait_crossing(window_swap_at);
+    @(posedge clk);
+    write_register(AK_REG_XLT_SWAP_CN, 32'(window_swap_first));
+    write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_SWAP);
+    window_note($sformatf("P %0d swap %0d", now(), window_swap_first));
+    read_register(AK_REG_STATUS, status);
+    if (!status[AK_STATUS_SWAP_PENDING]) problem("STATUS.SWAP_PENDING clear after CTRL.SWAP");
+    $display("[tb] %s: swap from crossing %0d requested at crossing %0d, cycle %0d", test, window_swap_first,
+             window_strobes, now());
+  endtask
+
+  // The swap is done once the writer has caught up
+  task automatic window_swap_end();
+    logic [31:0] status, irq_status;
+    read_register(AK_REG_STATUS, status);
+    read_register(AK_REG_IRQ_STATUS, irq_status);
+    window_note($sformatf("V swap_pending %0d", status[AK_STATUS_SWAP_PENDING]));
+    window_note($sformatf("V swap_done_irq %0d", irq_status[AK_IRQ_SWAP_DONE]));
+    $display("[tb] %s: at the end STATUS.SWAP_PENDING %0d, IRQ_STATUS.SWAP_DONE %0d", test,
+             status[AK_STATUS_SWAP_PENDING], irq_status[AK_IRQ_SWAP_DONE]);
+  endtask
+
   task automatic window_lag_wrap();
     bit stopped = 1'b0;
+    if (test == "top_stall_swap") fork window_swap(); join_none
     window_stall_release();
     if (test == "top_lag_wrap") window_catch_up_stopped();
     else window_catch_up_running(stopped);
@@ -416,7 +497,7 @@
       $fclose(window_fd);
       window_fd = 0;
       if (test == "top_window_lower" || test == "top_adopt_reject" || test == "top_stall_traffic"
-          || test == "top_stall_traffic_wrap") begin
+          || test == "top_stall_traffic_wrap" || test == "top_stall_swap") begin
         run_python("model", $sformatf(
                    "python3 dv/refmodel/ak_model.py %s/stim.log -o %s/expected.json > %s/model.log 2>&1", folder,
                    folder, folder), {folder, "/model.log"},

@@ -686,10 +686,86 @@ def check_stall_traffic(run, args):
     stall_contents(run, args)
 
 
+def swap_copies(run):
+    """Copy of every cluster that reached the zones: the copy active at the request below the swap's first crossing,
+    the new copy from it on."""
+    swap = next(((int(fields[0]), int(fields[2])) for fields in run.notes["P"] if fields[1] == "swap"), None)
+    swaps = [entry for entry in run.expected.get("swaps", []) if swap and entry[0] <= swap[0]]
+    if not swap or not swaps:
+        run.fail("the case log or the model lacks the swap request")
+        return
+    cycle, first, new_copy = swaps[-1]
+    if first % CROSSING_RANGE != int(swap[1]):
+        run.fail(f"the model puts the swap at crossing {first}, the testbench asked for crossing {swap[1]}")
+    release = run.marker("release")
+    released = release[0] if release else 0
+    report(f"swap from crossing {first} to copy {new_copy} requested at cycle {cycle}, crossing "
+           f"{run.crossing_at(cycle)}")
+
+    # Records of every crossing that ended, by zone
+    ended = min(len(run.groups[zone]) for zone in range(8))
+    got = {}
+    for crossing in range(ended):
+        got[crossing] = [Counter(record_key(beat) for beat in run.group(zone, crossing)[2]) for zone in range(8)]
+    counts = Counter()
+    wrong = []
+    for sent, copies in zip(run.expected["sent"], run.expected["sent_copies"]):
+        _, link, crossing, x, y, z, zone, _, cut = sent
+        copy, other_x, other_y, other_z, other_zone, _, other_cut = copies
+        if crossing >= ended:
+            continue
+        side = "below" if crossing < first else "from"
+        key, other = (x, y, z, zone, cut), (other_x, other_y, other_z, other_zone, other_cut)
+        after = run.group(zone & 7, crossing)[0] > released
+        if got[crossing][zone & 7][key]:
+            got[crossing][zone & 7][key] -= 1
+            counts[side, "right", after] += 1
+        elif other != key and got[crossing][other_zone & 7][other]:
+            got[crossing][other_zone & 7][other] -= 1
+            counts[side, "wrong", after] += 1
+            wrong.append((link, crossing, copy, key, other))
+        else:
+            counts[side, "missing", after] += 1
+    for side, name in (("below", f"below {first}"), ("from", f"from {first} on")):
+        report(f"clusters of crossings {name}: " + ", ".join(
+            f"{counts[side, kind, False] + counts[side, kind, True]} {text} ({counts[side, kind, True]} in crossings "
+            f"ended after the release)" for kind, text in (("right", "with the copy the reference gives"),
+                                                           ("wrong", "with the other copy"),
+                                                           ("missing", "missing"))))
+    for link, crossing, copy, key, other in wrong[:4]:
+        run.fail(f"link {link} cluster of crossing {crossing}, which copy {copy} translates to X {key[0]}, Y {key[1]}, "
+                 f"Z {key[2]} on zone {key[3] & 7}, appears as X {other[0]}, Y {other[1]}, Z {other[2]} on zone "
+                 f"{other[3] & 7}, its translation by copy {1 - copy}")
+    if len(wrong) > 4:
+        run.fail(f"{len(wrong)} clusters in all translated with the other copy, crossings {wrong[0][1]} to "
+                 f"{wrong[-1][1]}")
+    if not counts["below", "right", True] + counts["below", "wrong", True]:
+        run.fail(f"no cluster of a crossing below {first} reached the zones after the release")
+    if not counts["from", "right", False] + counts["from", "right", True] + counts["from", "wrong", True]:
+        run.fail(f"no cluster of a crossing from {first} on reached the zones")
+
+    # The swap is done by the end of the run
+    if run.values.get("swap_pending") != 0:
+        run.fail(f"STATUS.SWAP_PENDING reads {run.values.get('swap_pending')} at the end of the run")
+    if run.values.get("swap_done_irq") != 1:
+        run.fail(f"IRQ_STATUS.SWAP_DONE reads {run.values.get('swap_done_irq')} at the end of the run")
+
+
+def check_stall_swap(run, args):
+    """Zone stall with a translator swap requested in it: the checks of the traffic stall, then the copy of every
+    cluster."""
+    entries, cycles = run.values.get("rewrite_entries"), run.values.get("rewrite_cycles")
+    report(f"{entries} shadow entries rewritten in {cycles} cycles")
+    if not entries:
+        run.fail("no shadow entry rewritten before the swap request")
+    check_stall_traffic(run, args)
+    swap_copies(run)
+
+
 CASES = {"top_lag_wrap": check_lag_wrap, "top_lag_wrap_running": check_lag_wrap_running,
          "top_lag_stall_long": check_lag_stall_long, "top_window_lower": check_window_lower,
          "top_adopt_reject": check_adopt_reject, "top_stall_traffic": check_stall_traffic,
-         "top_stall_traffic_wrap": check_stall_traffic}
+         "top_stall_traffic_wrap": check_stall_traffic, "top_stall_swap": check_stall_swap}
 
 
 def main():

@@ -169,6 +169,15 @@ top_stall_traffic_sva_ARGS := $(call STALL_ARGS,top_stall_traffic_sva,top_stall_
 top_stall_traffic_wrap_sva_ARGS := $(call STALL_ARGS,top_stall_traffic_wrap_sva,top_stall_traffic_wrap) +seed=83 \
                                    +crossings=10700 +lag=4300
 
+# A translator swap requested during a zone stall of 4,300 strobes from crossing 3, its first crossing ahead of the
+# request and the stall then reaching past the crossing range, every link in fixed format and single mode
+STALL_SWAP_TESTS := top_stall_swap
+TESTS += $(STALL_SWAP_TESTS)
+$(foreach test,$(STALL_SWAP_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(STALL_SWAP_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_stall_swap_ARGS := $(call STALL_ARGS,top_stall_swap,top_stall_swap) +seed=84 +crossings=10700 +stall_from=3 \
+                       +stall=4300 +rewrite_from=303 +swap_at=885 +swap_first=985
+
 # Resync end markers, strobe periods, chained resyncs and a restart behind an old tick of crossing 0
 # (dv/e2e/ak_e2e_resync_cases.svh), one run of the period case per period
 RESYNC_PERIODS := 8 9 10 11 12 64

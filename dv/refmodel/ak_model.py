@@ -172,11 +172,19 @@ class Tables:
         swaps = self._since_release(cycle)
         return swaps[-1][2] if swaps else 0
 
-    def xlt_lookup(self, crossing, device, column, cycle):
-        index = (device << 5) | column
+    def xlt_copy(self, crossing, cycle):
+        """Copy that a cluster of an absolute crossing selects when it was committed at cycle."""
         copy = 0
         for _, first, new_copy in self._since_release(cycle):
             copy = new_copy if crossing >= first else 1 - new_copy
+        return copy
+
+    def xlt_value(self, copy, device, column, cycle):
+        return self._value(self.xlt[copy], (device << 5) | column, cycle)
+
+    def xlt_lookup(self, crossing, device, column, cycle):
+        index = (device << 5) | column
+        copy = self.xlt_copy(crossing, cycle)
         must, may, uncorrectable = self._upset_effect(self.xlt_upsets.get(copy, {}), self.xlt[copy],
                                                       index, cycle)
         return self._value(self.xlt[copy], index, cycle), must, may, uncorrectable
@@ -959,7 +967,8 @@ class Model:
                 "window_sent": {absolute: sorted(records) for absolute, records in self.window_sent.items()},
                 "quarantines": self.quarantine.chains, "ecc_reads": self.ecc_reads,
                 "links": self.link_counters, "crossings": crossings, "events": self.events,
-                "clusters": clusters, "sent": self.sent_records()}
+                "clusters": clusters, "sent": self.sent_records(), "swaps": [list(entry) for entry in self.tables.swaps],
+                "sent_copies": self.sent_copies()}
 
     # Record of every cluster that the links sent, as the translator gives it, with its cycle, link and
     # crossing. A check of a crossing that the model leaves open compares its records with these.
@@ -970,6 +979,18 @@ class Model:
                 entry, _, _, _ = self.tables.xlt_lookup(item.crossing, item.device, item.column, item.cycle)
                 sent.append([item.cycle, item.link, item.crossing, *translate(entry, item)])
         return sent
+
+
+    # Copy of every sent cluster, parallel to sent_records, with its translation by the other copy. A check
+    # of a swap can then tell a record translated with the wrong copy from a foreign one.
+    def sent_copies(self):
+        copies = []
+        for item in self.items:
+            if isinstance(item, Cluster):
+                copy = self.tables.xlt_copy(item.crossing, item.cycle)
+                other = self.tables.xlt_value(1 - copy, item.device, item.column, item.cycle)
+                copies.append([copy, *translate(other, item)])
+        return copies
 
 
 def translate_record(word):
