@@ -731,10 +731,11 @@ write-data pins of ``ak_xlt`` by more than 60 ps after the repair.
 ``ak_l1``, ``ak_link``, ``ak_mrg``, ``ak_sto`` and ``ak_zrd``, and to 30 ps
 for ``ak_mon`` and ``ak_wr``, whose routed layouts at 20 ps left -0.8 ps and
 -7.3 ps of hold at the fast corner on input paths into a port register and a
-macro write-data pin. ``ak_xlt`` repairs to 80 ps, because its table read port
+macro write-data pin. ``ak_xlt`` repairs to 50 ps, because its table read port
 reaches the table macros' address and enable pins in the grant cycle, the
-macros' clock arrives about 90 ps after the reference pin at the fast corner,
-and detailed routing moved that hold slack by up to 51 ps from the repair. In ``ak_link``, ``ak_mon``, ``ak_wr``,
+macros' clock arrives 75 to 90 ps after the reference pin at the fast corner,
+and detailed routing moved that hold slack by up to 51 ps from the repair. A
+margin of 60 ps or more stops the repair at the flow's buffer limit. In ``ak_link``, ``ak_mon``, ``ak_wr``,
 ``ak_xlt`` and ``ak_zrd`` the 70 ps margin put between 1,925 and 6,875
 endpoints below it, and in ``ak_sto``, whose bank access registers drive the
 macro pins, the repair left -50.8 ps on a macro address pin after 4,137

@@ -22,15 +22,16 @@ esac
 # 20 ps left fast-corner hold misses on input paths: -0.8 ps on a mask address
 # input into the monitor's port register and -7.3 ps on a write-data input into
 # the writer's descriptor table macro.
-# The translator repairs to 80 ps. Its table read port reaches the table macros'
-# address and enable pins in the grant cycle, and their clock arrives about
-# 90 ps after the tree's reference pin at the fast corner. Detailed routing
-# moved the hold slack of those pins by 40 to 51 ps from the repair after
-# global routing, which left -21.0 ps at a 30 ps margin.
+# The translator repairs to 50 ps. Its table read port reaches the table macros'
+# address and enable pins in the grant cycle, their clock arrives 75 to 90 ps
+# after the reference pin at the fast corner, and detailed routing moved that
+# hold slack by about 51 ps from the repair after global routing, which left
+# -21.0 ps at 30 ps. At 60 and 80 ps the repair after clock-tree synthesis
+# stops at the flow's buffer limit (RSZ-0060).
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_sto) echo "HOLD_SLACK_MARGIN=20" ;;
   ak_mon|ak_wr) echo "HOLD_SLACK_MARGIN=30" ;;
-  ak_xlt) echo "HOLD_SLACK_MARGIN=80" ;;
+  ak_xlt) echo "HOLD_SLACK_MARGIN=50" ;;
 esac
 
 # Keep the store ports off the edges that the macro row lines. The pin placer
