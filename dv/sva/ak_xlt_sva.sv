@@ -51,6 +51,7 @@ module ak_xlt_sva (
     input logic table_copy,
     input logic write_s1,
     input logic write_copy_s1,
+    input logic [1:0] scrub_go,
     input logic lookup_s1,
     input logic copy_s1,
     input logic wait_q,
@@ -182,6 +183,9 @@ module ak_xlt_sva (
   a_wait_judged :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     wait_q && $past(ak_rst_n) && !$past(swap_finish) |-> new_in == $past(new_in));
+  a_write_no_scrub :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+    write_s1 |-> !scrub_go[write_copy_s1]);
   a_write_granted :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
     table_go && table_write |=> write_s1 && !ak_tbl_ack ##1 ak_tbl_ack);
@@ -320,6 +324,7 @@ bind ak_xlt ak_xlt_sva u_sva (
     .table_copy(table_copy),
     .write_s1(write_s1),
     .write_copy_s1(write_copy_s1),
+    .scrub_go(scrub_go),
     .lookup_s1(lookup_s1),
     .copy_s1(copy_s1),
     .wait_q(wait_q),
