@@ -30,7 +30,7 @@ esac
 case "$1" in
   ak_com|ak_zrd|ak_mrg|ak_l1|ak_csr|ak_link|ak_sto) echo "HOLD_SLACK_MARGIN=20" ;;
   ak_mon|ak_wr) echo "HOLD_SLACK_MARGIN=30" ;;
-  ak_xlt) echo "HOLD_SLACK_MARGIN=80" ;;
+  ak_xlt) echo "HOLD_SLACK_MARGIN=50" ;;
 esac
 
 # Keep the store ports off the edges that the macro row lines. The pin placer
