@@ -873,6 +873,12 @@ Test                   Stimulus                                       Cover poin
                        two links running, then every word of link 1   a loss of more than 2,047 frames, error-log    one log entry of link 1 on the first crossing of
                        corrupted for 2,100 crossings, period 8        entries of a link                              the model's 32-crossing range and none for open
                                                                                                                      crossings, comparison after the recovery
+``top_xlt_write_load`` Sixteen links in fixed single mode at period   shadow writes beside a merger with every link  every entry reads back as written, no hold at the
+                       64, W 24, every 20 crossings a burst of 60     backlogged, a read of the entry right after    translator input in a shadow write or without a
+                       single hits per link, shadow writes chained    its write, holds at the translator input by    read or downstream stall, at most one held cycle
+                       with a read of each entry, 256 entries per     read and by downstream stall, two swaps        per read and one in 16, half the writes with every
+                       round, a swap after each of two rounds                                                        link backlogged, later clusters on the written
+                                                                                                                     entries, comparison passes
 ====================== ============================================== ============================================== ==================================================
 
 Accept loss and slipped links

@@ -5,9 +5,29 @@
   bit     bus_reading = 1'b0;
   bit     bus_stop_reading = 1'b0;
 
+  // Shadow writes under full load: bursts of single-hit clusters, the write and read pairs beside them
+  // Space the bursts 20 crossings apart. At 16 a burst reached the link FIFOs before the merger had drained
+  // the one before, and the FIFOs overflowed.
+  localparam int BUS_BURST_HITS = 60;
+  localparam int BUS_BURST_EVERY = 20;
+  localparam int BUS_ROUND_ENTRIES = 256;
+  localparam int BUS_PAIRS_FROM = 70;
+  localparam int BUS_PAIRS_UNTIL = 800;
+  event   bus_burst;
+  int     bus_burst_device[16][BUS_BURST_HITS];
+  int     bus_burst_column[16][BUS_BURST_HITS];
+  int     bus_burst_row[16][BUS_BURST_HITS];
+  logic [3:0] bus_burst_pulse[16][BUS_BURST_HITS];
+  longint bus_burst_strobe = 0;
+  bit     bus_pairs_on = 1'b0;
+  bit     bus_write_done = 1'b0;
+  longint bus_pair_cycles = 0, bus_pair_full = 0, bus_pair_moved = 0;
+  int     bus_writes_full = 0, bus_reads_full = 0;
+
   function automatic bit bus_case(string name);
     case (name)
-      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback", "top_writer_lag", "top_link_backlog":
+      "top_swap_no_wait", "top_swap_restart", "top_xlt_readback", "top_writer_lag", "top_link_backlog",
+      "top_xlt_write_load":
         return 1'b1;
       default: return 1'b0;
     endcase
@@ -52,6 +72,16 @@
         end
         timing.accept_per_million = 0;
         bus_cycles = 2400 * period;
+      end
+      "top_xlt_write_load": begin
+        for (int link = 0; link < 16; link++) begin
+          link_drive[link] = 1'b1;
+          link_offset[link] = test_random.draw(32);
+          link_mean[link] = 0.0;
+        end
+        timing.accept_per_million = 0;
+        check_args = "--healthy";
+        bus_cycles = 40000;
       end
       "top_link_backlog": begin
         for (int link = 0; link < 2; link++) begin
@@ -309,6 +339,156 @@
     bus_note($sformatf("P %0d release", now()));
   endtask
 
+  // Hand each link its clusters of a burst, taken into the frame after the next strobe
+  for (genvar link = 0; link < 16; link++) begin : g_bus
+    initial forever begin
+      @(bus_burst);
+      for (int hit = 0; hit < BUS_BURST_HITS; hit++)
+        g_link[link].model.add_cluster(g_link[link].model.crossing, bus_burst_device[link][hit],
+                                       bus_burst_column[link][hit], bus_burst_row[link][hit],
+                                       {12'h000, bus_burst_pulse[link][hit]}, 0);
+    end
+  end
+
+  // Count the merger's moves while the pairs run
+  always @(posedge clk) begin
+    if (bus_pairs_on && rst_n) begin
+      bus_pair_cycles++;
+      if (&dut.ak_lb_valid) bus_pair_full++;
+      if (dut.ak_mrg_valid && dut.ak_mrg_ready && dut.ak_mrg_clu_valid) bus_pair_moved++;
+      if (psel && penable && pready && !pslverr && &dut.ak_lb_valid) begin
+        if (pwrite && paddr == AK_REG_TBL_WDATA_HI) bus_writes_full++;
+        if (!pwrite && paddr == AK_REG_TBL_RDATA_LO) bus_reads_full++;
+      end
+    end
+  end
+
+  // Log every cycle in which the translator holds an offered beat, with what its ports show of the cause, and
+  // the start and end of every translator table read
+  int bus_fill = 0, bus_fill_most = 0;
+  bit bus_read_prev = 1'b0, bus_write_prev = 1'b0, bus_push_prev = 1'b0, bus_stall_prev = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_fill = 0;
+      bus_read_prev = 1'b0;
+      bus_write_prev = 1'b0;
+      bus_push_prev = 1'b0;
+      bus_stall_prev = 1'b0;
+    end else if (test == "top_xlt_write_load") begin
+      bit push, pop, stall, read, write;
+      push = dut.u_xlt.ak_mrg_valid && dut.u_xlt.ak_mrg_ready;
+      pop = dut.u_xlt.ak_xlt_valid && dut.u_xlt.ak_xlt_ready;
+      stall = dut.u_xlt.ak_xlt_valid && !dut.u_xlt.ak_xlt_ready;
+      read = dut.u_xlt.ak_tbl_req && !dut.u_xlt.ak_tbl_we && dut.u_xlt.ak_tbl_sel <= AK_TBL_XLT_ACTIVE;
+      write = dut.u_xlt.ak_tbl_req && dut.u_xlt.ak_tbl_we && dut.u_xlt.ak_tbl_sel == AK_TBL_XLT_SHADOW;
+      if (bus_fill > bus_fill_most) bus_fill_most = bus_fill;
+
+      // Note a hold and the table access
+      if (dut.u_xlt.ak_mrg_valid && !dut.u_xlt.ak_mrg_ready)
+        bus_note($sformatf("H %0d %0d %0d %0d %0d %0d %0d", now(), bus_read_prev, bus_write_prev, bus_push_prev,
+                           bus_fill, stall, bus_stall_prev));
+      if (read && !bus_read_prev) bus_note($sformatf("J %0d", now()));
+      if (read && dut.u_xlt.ak_tbl_ack) bus_note($sformatf("K %0d", now()));
+
+      bus_fill += int'(push) - int'(pop);
+      bus_read_prev = read;
+      bus_write_prev = write;
+      bus_push_prev = push;
+      bus_stall_prev = stall;
+    end
+  end
+
+  // Sixty single-hit clusters on every link in the frame of one crossing, which the merger takes about 960
+  // cycles to pass
+  task automatic bus_load_burst();
+    repeat (2) @(posedge clk);
+    for (int link = 0; link < 16; link++) begin
+      for (int hit = 0; hit < BUS_BURST_HITS; hit++) begin
+        bus_burst_device[link][hit] = 4 * link + test_random.draw(4);
+        bus_burst_column[link][hit] = test_random.draw(32);
+        bus_burst_row[link][hit] = test_random.draw(256);
+        bus_burst_pulse[link][hit] = 4'(1 + test_random.draw(15));
+      end
+    end
+    ->bus_burst;
+    fork begin
+      wait_strobe();
+      bus_burst_strobe = now();
+    end join_none
+  endtask
+
+  // Shadow write of an entry, then at once a read of the same entry, both chained to the transfer before
+  task automatic bus_write_read(int index, logic [63:0] value, bit chained, ref int errors);
+    logic [31:0] low, high;
+    if (chained) write_register_next(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(index)});
+    else write_register(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(index)});
+    write_register_next(AK_REG_TBL_WDATA_LO, value[31:0]);
+    write_register_next(AK_REG_TBL_WDATA_HI, value[63:32]);
+    write_register_next(AK_REG_TBL_ADDR, {4'(AK_TBL_XLT_SHADOW), 4'h0, 24'(index)});
+    read_register_next(AK_REG_TBL_RDATA_LO, low);
+    read_register_next(AK_REG_TBL_RDATA_HI, high);
+    if ({high, low} != value && errors++ < 5)
+      problem($sformatf("shadow entry %0d reads 0x%08x%08x right after its write of 0x%016x at cycle %0d", index,
+                        high, low, value, now()));
+  endtask
+
+  // Two rounds, each writing one device of every link into the shadow copy beside the bursts and then
+  // swapping it in
+  task automatic bus_write_load();
+    logic [31:0] value;
+    int errors = 0, pairs = 0, first;
+    longint seen = 0;
+    for (int round = 0; round < 2; round++) begin
+      int done = 0;
+      while (done < BUS_ROUND_ENTRIES) begin
+        bit started = 1'b0;
+
+        // Pairs from the commit of a burst's frames until the merger is about to run dry
+        wait (bus_burst_strobe != seen);
+        seen = bus_burst_strobe;
+        while (now() < seen + BUS_PAIRS_FROM) @(posedge clk);
+        bus_pairs_on = 1'b1;
+        while (done < BUS_ROUND_ENTRIES && now() < seen + BUS_PAIRS_UNTIL) begin
+          int link = done % 16;
+          int index = link * 128 + 32 * round + done / 16;
+          logic [63:0] entry = translator_entry(index);
+          bus_write_read(index, entry, started, errors);
+          started = 1'b1;
+          bus_note($sformatf("T %0d %0d %0d %016x", now(), round, index, entry));
+          done++;
+          pairs++;
+        end
+        bus_pairs_on = 1'b0;
+      end
+      $display("[tb] %s: round %0d, %0d shadow entries written and read back by cycle %0d", test, round, done,
+               now());
+
+      // Swap the written copy in a few crossings ahead
+      read_register(AK_REG_CROSSING, value);
+      first = (value + 3) % 4096;
+      write_register(AK_REG_XLT_SWAP_CN, 32'(first));
+      write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_SWAP);
+      bus_note($sformatf("P %0d swap %0d %0d", now(), round, first));
+      do begin
+        crossing_wait(1);
+        read_register(AK_REG_STATUS, value);
+      end while (value[AK_STATUS_SWAP_PENDING]);
+      bus_note($sformatf("P %0d swapped %0d", now(), round));
+      $display("[tb] %s: swap from crossing %0d done at cycle %0d", test, first, now());
+    end
+    bus_note($sformatf("V pairs %0d", pairs));
+    bus_note($sformatf("V pair_cycles %0d", bus_pair_cycles));
+    bus_note($sformatf("V pair_full %0d", bus_pair_full));
+    bus_note($sformatf("V pair_moved %0d", bus_pair_moved));
+    bus_note($sformatf("V writes_full %0d", bus_writes_full));
+    bus_note($sformatf("V reads_full %0d", bus_reads_full));
+    bus_note($sformatf("V fill_most %0d", bus_fill_most));
+    $display({"[tb] %s: %0d pairs in %0d cycles, every link backlogged in %0d, a cluster out of the merger in %0d, ",
+              "%0d writes and %0d reads made with every link backlogged"}, test, pairs, bus_pair_cycles, bus_pair_full,
+             bus_pair_moved, bus_writes_full, bus_reads_full);
+    bus_write_done = 1'b1;
+  endtask
+
   task automatic bus_crossing(int crossing);
     if ((test == "top_swap_no_wait" || test == "top_swap_restart") && crossing == 60) bus_swap_no_wait();
     if (test == "top_xlt_readback") begin
@@ -317,6 +497,12 @@
         bus_stop_reading = 1'b1;
         wait (!bus_reading);
       end
+    end
+    if (test == "top_xlt_write_load") begin
+      if (crossing == 10) fork bus_write_load(); join_none
+      if (crossing >= BUS_BURST_EVERY && crossing % BUS_BURST_EVERY == 0 && crossing < crossings - 40)
+        bus_load_burst();
+      if (crossing == crossings - 1 && !bus_write_done) problem("the shadow write rounds did not finish");
     end
     if (test == "top_writer_lag" && crossing == 40) bus_writer_lag();
     if (test == "top_link_backlog") begin

@@ -21,6 +21,8 @@ READ_WAIT_MAX = 18
 READBACK_CROSSINGS = 2000
 READ_CYCLES_MAX = 24
 CATCH_UP_FIXED = 40 + 16
+WRITE_LOAD_ENTRIES = 256
+READ_HOLD_GAP = 16
 
 
 def report(text):
@@ -229,9 +231,89 @@ def check_link_backlog(run, args):
             run.fail(f"log entry of link {entry[2]} with cause {entry[1]} and detail {entry[4]}")
 
 
+def check_xlt_write_load(run, args):
+    """Shadow writes with reads of the same entry beside bursts that keep every link backlogged, then swaps and
+    the clusters translated with the written entries."""
+    values = run.values
+    pairs, cycles, full = values.get("pairs", 0), values.get("pair_cycles", 0), values.get("pair_full", 0)
+    report(f"{pairs} shadow writes each read back at once, in {cycles} cycles: every link backlogged in {full}, "
+           f"a cluster out of the merger in {values.get('pair_moved')}")
+    report(f"writes made with every link backlogged {values.get('writes_full')}, reads {values.get('reads_full')}")
+    if pairs != 2 * WRITE_LOAD_ENTRIES:
+        run.fail(f"{pairs} shadow writes made, the case makes {2 * WRITE_LOAD_ENTRIES}")
+    if values.get("writes_full", 0) < pairs // 2:
+        run.fail(f"only {values.get('writes_full', 0)} of {pairs} shadow writes made with every link backlogged")
+
+    # Sort the holds at the translator input by cause. A read requested in a cycle that accepts a cluster holds
+    # the next cycle, before the read ends. A downstream stall holds the input only while the translator holds
+    # as many beats as it was ever seen to hold and its output stalled in this cycle or the one before.
+    most = values.get("fill_most", -1)
+    reads = [(int(start[0]), int(end[0])) for start, end in zip(run.notes["J"], run.notes["K"])]
+    by_read, by_stall, both, left, in_writes = [], 0, 0, [], 0
+    for fields in run.notes["H"]:
+        cycle, read_before, write_before, push_before, fill, stall, stall_before = map(int, fields)
+        stalled = fill == most and (stall or stall_before)
+        read = read_before and push_before and any(start < cycle <= end for start, end in reads)
+        if read and stalled:
+            both += 1
+        elif read:
+            by_read.append(cycle)
+        elif stalled:
+            by_stall += 1
+        else:
+            left.append(fields)
+            in_writes += write_before
+    report(f"translator input held {len(run.notes['H'])} cycles: {len(by_read)} by a read beside a lookup, "
+           f"{by_stall} by a downstream stall, {both} by both, {len(left)} unexplained ({in_writes} in shadow "
+           f"writes), with at most {most} beats held")
+    if most < 0 or len(run.notes["J"]) != len(run.notes["K"]):
+        run.fail(f"{len(run.notes['J'])} translator reads started and {len(run.notes['K'])} ended, fill "
+                 f"{most}")
+    if in_writes:
+        run.fail(f"the translator held the merger in {in_writes} cycles of shadow writes, which take no lookup "
+                 "cycle")
+    if left:
+        run.fail(f"{len(left)} cycles held at the translator input with neither a read nor a downstream stall, "
+                 f"first at cycle {left[0][0]} (read, write, push before, fill, stall, stall before "
+                 f"{' '.join(left[0][1:])})")
+
+    # Every read costs at most one cycle, and such cycles come at most once in 16
+    per_read = [sum(1 for cycle in by_read if start < cycle <= end) for start, end in reads]
+    gaps = [later - earlier for earlier, later in zip(by_read, by_read[1:])]
+    longest = max((end - start for start, end in reads), default=-1)
+    report(f"{len(reads)} translator table reads of at most {longest} cycles, at most {max(per_read, default=0)} "
+           f"held cycles per read, read holds at least {min(gaps, default=-1)} cycles apart")
+    for (start, end), count in zip(reads, per_read):
+        if count > 1:
+            run.fail(f"the table read from cycle {start} to {end} held the merger {count} cycles, at most one")
+            break
+    for earlier, later in zip(by_read, by_read[1:]):
+        if later - earlier < READ_HOLD_GAP:
+            run.fail(f"reads took cycles {earlier} and {later} from the merger, at most one in {READ_HOLD_GAP}")
+            break
+
+    # Clusters translated with the written entries after each swap
+    swaps = run.expected.get("swaps", [])[1:]
+    written = defaultdict(set)
+    for _, round_number, index, _ in run.notes["T"]:
+        written[int(round_number)].add(int(index))
+    if len(swaps) != 2 or len(written) != 2:
+        run.fail(f"{len(swaps)} swaps and {len(written)} write rounds in the run, the case makes two of each")
+        return
+    for round_number, (cycle, first, copy) in enumerate(swaps):
+        until = swaps[round_number + 1][1] if round_number + 1 < len(swaps) else float("inf")
+        later = [cluster for cluster in run.expected["clusters"]
+                 if first <= cluster[2] < until and (cluster[3] << 5 | cluster[4]) in written[round_number]]
+        report(f"round {round_number}: {len(written[round_number])} entries of copy {copy} written, swap from "
+               f"crossing {first} at cycle {cycle}, {len(later)} later clusters on them")
+        if not later:
+            run.fail(f"no cluster of crossing {first} or later uses an entry written in round {round_number}")
+
+
 CASES = {"top_swap_no_wait": check_swap_no_wait, "top_swap_restart": check_swap_no_wait,
          "top_xlt_readback": check_xlt_readback,
-         "top_writer_lag": check_writer_lag, "top_link_backlog": check_link_backlog}
+         "top_writer_lag": check_writer_lag, "top_link_backlog": check_link_backlog,
+         "top_xlt_write_load": check_xlt_write_load}
 
 
 def main():

@@ -111,7 +111,7 @@ top_lag_records_sva_ARGS := +test=top_lag_records +dir=$(BUILD)/tests/top_lag_re
                             +crossings=500 +period=64 +stall=1300
 
 # Bus, table-readback, writer-lag and backlog cases (dv/e2e/ak_e2e_bus_cases.svh)
-BUS_TESTS := top_swap_no_wait top_swap_restart top_xlt_readback top_writer_lag top_link_backlog
+BUS_TESTS := top_swap_no_wait top_swap_restart top_xlt_readback top_writer_lag top_link_backlog top_xlt_write_load
 TESTS += $(BUS_TESTS)
 $(foreach test,$(BUS_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(BUS_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
@@ -120,6 +120,10 @@ top_xlt_readback_ARGS := $(call E2E_ARGS,top_xlt_readback) +seed=52 +crossings=2
 top_writer_lag_ARGS := $(call E2E_ARGS,top_writer_lag) +seed=53 +crossings=5000 +period=8
 top_link_backlog_ARGS := $(call E2E_ARGS,top_link_backlog) +seed=54 +crossings=2800 +period=8
 top_swap_restart_ARGS := $(call E2E_ARGS,top_swap_restart) +seed=55 +crossings=200 +period=8 +mark_soon
+# The window covers the 960 cycles in which the merger passes a burst, and the latency keeps the bursts within
+# the store
+top_xlt_write_load_ARGS := $(call E2E_ARGS,top_xlt_write_load) +seed=56 +crossings=400 +period=64 +window=24 \
+                          +latency=100
 
 # Stimulus of one seed in two builds: top_mixed in the shared build and in the build with every checker bound
 TESTS += top_stim_match
