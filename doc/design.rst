@@ -517,24 +517,6 @@ whose 12-bit age is 2,048 or more counts as ahead of the current crossing. The
 compare is therefore exact for every progress that arrives fewer than 2,048
 crossings behind or ahead of the writer's current crossing.
 
-The close does not wait for the token stage. A token is judged at its take,
-and its flags are written into the pointer cache one cycle later, while the
-close reads the flags of its entry in the cycle in which it is made. The cache
-therefore keeps one bit per entry (``closable_q``), set once the entry takes
-no hits and no token in the token stage flags it, and the close of the entry
-waits for that bit. The bit is formed from the next state of the hit windows
-and the hits of the token being taken, so the close still reads a single
-register bit of its entry and no new logic lies on the paths into the close
-registers and the descriptor table. Only a token taken in the last cycle in
-which an entry takes hits can hold its close, and for one cycle.
-
-An incomplete close and a token of a closed crossing can enter the writer's
-log queue in one cycle. A register (``log_hold_q`` of ``ak_wr``) then drops
-the beat ready for the next cycle. The beat that is not taken brings no token,
-so the queue sends off the extra entry, and it does not grow however many
-tokens of closed crossings the merger sends. The register is set from
-registered close and token-stage outputs alone.
-
 The trigger unit reads the writer lag from ``ak_cn`` and ``ak_wr_cn``, which
 arrive late in the cycle, and the expiry engine reads its age from ``ak_cn``.
 Both are taken from the 12-bit difference of the crossing numbers, and a step
@@ -592,9 +574,7 @@ and the free-list manager share one log port, which ``ak_wr_log`` drives from a
 16-entry queue. The close, the table and the tokens cannot be held, so each
 entry of theirs enters the queue in the cycle it is raised, in that order
 within a cycle, and the queue sends its oldest entry in every cycle. A token is
-never held back, because that would stall the cluster stream. After a cycle in
-which a close and a token both enter, the writer takes no beat, which keeps the
-queue from growing.
+never held back, because that would stall the cluster stream.
 
 The free-list manager keeps one pending entry per list and one for a retired
 chain, and holds each until the queue takes it, which happens only while the

@@ -749,16 +749,8 @@ crossing counts as closed for it from the tick ``n + W + 1`` on, although the
 close itself can follow a few cycles later. A token and a tick in one beat are
 judged in the order token, then tick.
 
-The close of a crossing does not wait for a gap in the tokens. A token can come
-in every beat, a tick beat included, and a crossing whose writes are all
-granted is closed in the cycle after the tick that cuts it is taken. A token
-taken in the last cycle in which the crossing takes hits delays that close by
-one cycle, so its flags reach the descriptor. The descriptor-table port can
-hold a close back further (see `Descriptors`_).
-
-The writer accepts one hit or token per cycle, less the beats that it skips
-for its log queue (see `Counters, error log and interrupt`_), and keeps the
-open crossings in a 32-entry pointer cache indexed by the low five bits of the crossing. A cluster
+The writer accepts one hit or token per cycle and keeps the open crossings in a
+32-entry pointer cache indexed by the low five bits of the crossing. A cluster
 whose crossing's corrected or uncorrectable flag is set sets that flag on the
 crossing.
 
@@ -1466,14 +1458,12 @@ time loses it.
 The writer is one source with entries of several causes: incomplete closes,
 descriptor-table results, tokens of closed crossings and free-list results. It
 keeps them in a 16-entry queue of its own, in arrival order, and passes the
-oldest one to its queue of the log in every cycle. A token of a closed crossing
-and an incomplete close can enter the queue in one cycle. The writer then
-takes no beat in the next cycle, so together they come at most one per beat
-that the writer accepts, and a run of them keeps at most two entries waiting.
-This costs at most one beat for each incomplete close, and none while no token
-of a closed crossing arrives. A table result comes at most once per
-descriptor read. A free-list entry waits in its list until the queue holds at
-most two entries. The queue therefore holds a run
+oldest one to its queue of the log in every cycle. Tokens of closed crossings
+and incomplete closes together come at most one per beat that the writer
+accepts, because a tick beat carries no token and a tick closes at most one
+crossing late, so a run of them keeps at most two entries waiting. A table
+result comes at most once per descriptor read. A free-list entry waits in its
+list until the queue holds at most two entries. The queue therefore holds a run
 of tokens of closed crossings at one per cycle, an incomplete close at every
 tick and at least 11 table results. An entry that finds the queue full is
 dropped and counted in ``LOST``.

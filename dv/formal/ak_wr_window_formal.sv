@@ -285,8 +285,6 @@ module ak_wr_window_formal #(
       if (u_wr.u_cache.open_q[e] != (nonempty && entry_cn - close_cn <= cur_q - close_cn)) err_inv = 1'b1;
       if (u_wr.u_cache.open_q[e] && u_wr.u_cache.entry_cn_q[e] != entry_cn) err_inv = 1'b1;
       if (u_wr.u_cache.accept_q[e] && (!u_wr.u_cache.open_q[e] || !open_q[entry_cn])) err_inv = 1'b1;
-      if (u_wr.u_cache.closable_q[e] != (!u_wr.u_cache.accept_q[e]
-          && !(u_wr.u_cache.tok_valid_q && u_wr.u_cache.tok_hit_q[e]))) err_inv = 1'b1;
     end
     if (u_wr.s1_valid_q && !u_wr.s1_late_q && !s1_ok_q) err_inv = 1'b1;
     if (u_wr.s2_valid_q && !s2_ok_q) err_inv = 1'b1;

@@ -69,10 +69,7 @@ module ak_wr_sva #(
     input logic s1_free,
     input logic s2_load,
     input logic close_done,
-    input logic [CN_W-1:0] close_done_cn,
-    input logic tok_stage,
-    input logic tok_stage_close,
-    input logic log_pair
+    input logic [CN_W-1:0] close_done_cn
 );
 
   localparam integer ENTRIES = 1 << ENTRY_W;
@@ -212,22 +209,6 @@ module ak_wr_sva #(
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
       close_go |-> !(s2_valid && s2_entry == close_entry) && !(s1_valid && s1_entry == close_entry))
   else $error("ak_wr: entry %0d closed with a hit in the pipeline", close_entry);
-
-  // A close never misses the flags of the token in the token stage
-  a_close_token :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) close_go |-> !tok_stage_close)
-  else $error("ak_wr: entry %0d closed before the flags of its token were written", close_entry);
-
-  c_close_token :
-  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) close_go && tok_stage);
-
-  // An incomplete close and a closed-crossing token logged together cost the next beat
-  a_log_pair_hold :
-  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) log_pair |=> !beat_take)
-  else $error("ak_wr: beat taken after a close and a token entered the log together");
-
-  c_log_pair :
-  cover property (@(posedge ak_clk) disable iff (!ak_rst_n) log_pair);
 
   // Idle only in a resync, with no open crossing, request, descriptor or hit left
   a_idle :
@@ -379,8 +360,5 @@ bind ak_wr ak_wr_sva #(
     .s1_free(s1_free),
     .s2_load(s2_free && s1_move && !s1_late),
     .close_done(close_valid),
-    .close_done_cn(close_cn),
-    .tok_stage(u_cache.tok_valid_q),
-    .tok_stage_close(u_cache.tok_valid_q && u_cache.tok_hit_q[close_entry]),
-    .log_pair(u_log.close_new && tok_closed)
+    .close_done_cn(close_cn)
 );

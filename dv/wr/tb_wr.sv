@@ -16,10 +16,6 @@ module tb_wr;
   localparam int LOG_DEPTH = 16;
   localparam longint WATCHDOG = 3_000_000;
 
-  // Cycles from the take of a tick to the closed pulse of the crossing it cuts, as sampled here,
-  // when nothing holds the close
-  localparam int CLOSE_AFTER_CUT = 4;
-
   logic ak_clk = 1'b0;
   logic ak_rst_n = 1'b0;
   always #5 ak_clk = ~ak_clk;
@@ -616,7 +612,6 @@ module tb_wr;
     int sent;
     int stored;
     int close_cycle;
-    int cut_cycle;
     logic [63:0] desc;
     logic [51:0] records[$];
   } xing_t;
@@ -672,12 +667,6 @@ module tb_wr;
   int n_log_drops = 0;
   int log_fill_max = 0;
 
-  // Close of each crossing after the tick that cuts it, checked while the bound is not negative
-  int close_lag_max = -1;
-  int close_lag_worst = 0;
-  int close_lag_checked = 0;
-  int n_tok_cut = 0;
-
   // Writer log queue model: fill, predicted drops and free-list entries held back
   int lq_fill = 0;
   int lq_drops = 0;
@@ -715,7 +704,6 @@ module tb_wr;
       n.flags = '0;
       n.sent = 0;
       n.stored = 0;
-      n.cut_cycle = -1;
       n.desc = '0;
       x[k] = n;
     end
@@ -780,13 +768,6 @@ module tb_wr;
     end
     if (b.tok_valid) begin
       bit first_closed;
-
-      // Count the tokens that flag a crossing which the tick of their own beat cuts
-      if (b.tick_valid) begin
-        int cut;
-        cut = b.tick_k - int'(cfg_window) - 1;
-        if (cut >= b.tok_first && cut <= b.tok_last && x.exists(cut) && x[cut].accepting) n_tok_cut++;
-      end
       for (int k = b.tok_first; k <= b.tok_last; k++) begin
         ensure(k);
         if (x[k].accepting) x[k].flags |= b.tok[AK_TOK_CAUSE_LSB+:10];
@@ -825,7 +806,6 @@ module tb_wr;
         ensure(cut);
         if (x[cut].accepting) begin
           x[cut].accepting = 1'b0;
-          x[cut].cut_cycle = cycle;
           if (b.mask != 0) begin
             x[cut].incomplete = 1'b1;
             exp_incomplete_logs++;
@@ -850,9 +830,6 @@ module tb_wr;
   int late_span = 40;
   real tok_p = 0.0;
   real closed_tok_p = 0.0;
-  bit tok_every = 1'b0;
-  bit tok_every_cut = 1'b1;
-  real tok_every_closed_p = 0.5;
   real hit_rate = 1.0;
   real corr_p = 0.02;
   bit gen_on = 1'b0;
@@ -909,34 +886,6 @@ module tb_wr;
     return n;
   endfunction
 
-  // Put a token on a beat that has none, naming the crossing that a tick of the beat cuts, a
-  // closed crossing or open ones
-  // A tick beat judges its token before its tick, so the crossing it cuts still counts as open.
-  function automatic void add_token(ref beat_t b);
-    int cut;
-    int first;
-    int last;
-    cut = gen_k - int'(cfg_window) - 1;
-    if (b.tok_valid || cut < 9) return;
-    if (b.tick_valid && tok_every_cut) begin
-      first = cut;
-      last = range(stream_random, cut, gen_k - 1);
-    end else if (chance(stream_random, tok_every_closed_p)) begin
-      first = range(stream_random, cut - 8, b.tick_valid ? cut - 1 : cut);
-      last = first;
-    end else begin
-      first = range(stream_random, cut + 1, gen_k);
-      last = range(stream_random, first, gen_k);
-    end
-    b.tok_valid = 1'b1;
-    b.tok_first = first;
-    b.tok_last = last;
-    b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
-    b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(last));
-    b.tok[AK_TOK_CAUSE_LSB+:16] = token_cause();
-    b.tok[AK_TOK_LINK_LSB+:4] = 4'(stream_random.next());
-  endfunction
-
   // Produce the next beat, or nothing this cycle
   function automatic void generate_beat();
     beat_t b;
@@ -958,7 +907,6 @@ module tb_wr;
         for (int i = 0; i < n; i++) pend_k.push_back(gen_k - 1);
         if (chance(stream_random, lag_p)) hold_until[gen_k-1] = gen_k + int'(cfg_window) + lag_extra;
       end
-      if (tok_every) add_token(b);
       beats.push_back(b);
       return;
     end
@@ -1021,7 +969,6 @@ module tb_wr;
       end
     end
 
-    if (tok_every) add_token(b);
     if (b.hit_valid || b.prog_valid || b.tok_valid) beats.push_back(b);
   endfunction
 
@@ -1584,15 +1531,6 @@ module tb_wr;
       if (x[close_k].accepting && !x[close_k].prog_reached)
         tb_fail($sformatf("crossing %0d closed early without progress", close_k));
       if (x[close_k].accepting) n_early++;
-      if (close_lag_max >= 0 && x[close_k].cut_cycle >= 0) begin
-        int lag;
-        lag = cycle - x[close_k].cut_cycle;
-        if (lag > close_lag_max)
-          tb_fail($sformatf("crossing %0d closed %0d cycles after the tick that cut it, bound %0d",
-                            close_k, lag, close_lag_max));
-        if (lag > close_lag_worst) close_lag_worst = lag;
-        close_lag_checked++;
-      end
       x[close_k].accepting = 1'b0;
       x[close_k].closed_seen = 1'b1;
       x[close_k].close_cycle = cycle;
@@ -1770,7 +1708,6 @@ module tb_wr;
     late_p = 0.0;
     tok_p = 0.0;
     closed_tok_p = 0.0;
-    tok_every = 1'b0;
     hold_until.delete();
     hits_min = 0;
     hits_max = 0;
@@ -2292,69 +2229,6 @@ module tb_wr;
     if (n_closed_tok_logs != exp_tok_logs)
       tb_fail($sformatf("tok_burst: %0d token log entries for %0d tokens on closed crossings",
                         n_closed_tok_logs, exp_tok_logs));
-  endtask
-
-  // A token in every beat, tick beats too, while every crossing closes incomplete at its latest tick
-  // The tokens of tick beats flag the crossing that the tick cuts, and the others name closed or
-  // open crossings, so incomplete closes and tokens of closed crossings reach the log together.
-  // A close may wait one cycle for the token stage and up to AK_DT_CLOSE_HOLD_MAX cycles for the
-  // descriptor table port.
-  task automatic test_tok_every();
-    longint stalls;
-    int incomplete_before;
-    int no_token = 0;
-    bank_busy_p = 0.0;
-    desc_ready_p = 1.0;
-    cfg_window = 5'd8;
-    hits_min = 2;
-    hits_max = 8;
-    tok_cause_check = 1'b1;
-    gen_prog_on = 1'b0;
-    gen_on = 1'b1;
-    gen_ticks = 1'b1;
-    while (gen_k < 12) step();
-
-    // Send the tokens and check every close against its cut
-    $display("[tb_wr] tok_every: tokens in every beat from crossing %0d", gen_k);
-    stalls = n_stall;
-    incomplete_before = n_incomplete_logs;
-    close_lag_max = CLOSE_AFTER_CUT + 1 + AK_DT_CLOSE_HOLD_MAX;
-    tok_every = 1'b1;
-    while (gen_k < 260) begin
-      step();
-      if (gen_k > 19 && !(com_valid && com_tok_valid)) no_token++;
-
-      // Name only closed crossings in the second half, so that the log entries outrun the beats
-      if (gen_k >= 140 && tok_every_cut) begin
-        $display("[tb_wr] tok_every: tokens of closed crossings only from crossing %0d", gen_k);
-        tok_every_cut = 1'b0;
-        tok_every_closed_p = 1.0;
-      end
-      if (cycle % 1000 == 0)
-        $display("[tb_wr] tok_every: cycle %0d, crossing %0d, next to close %0d, %0d token log entries, %0d stalled",
-                 cycle, gen_k, close_k, n_closed_tok_logs, n_stall - stalls);
-    end
-    tok_every = 1'b0;
-    stalls = n_stall - stalls;
-    $display("[tb_wr] tok_every: %0d closes checked, worst %0d cycles after the cut, %0d tokens on cut crossings",
-             close_lag_checked, close_lag_worst, n_tok_cut);
-    $display("[tb_wr] tok_every: %0d stalled cycles for %0d incomplete closes, log queue peak %0d", stalls,
-             n_incomplete_logs - incomplete_before, log_fill_max);
-    if (no_token != 0) tb_fail($sformatf("%0d cycles offered no token", no_token));
-    if (close_lag_checked < 240) tb_fail($sformatf("only %0d closes checked", close_lag_checked));
-    if (n_tok_cut < 100) tb_fail($sformatf("only %0d tokens flagged the crossing cut in their beat", n_tok_cut));
-    if (stalls > n_incomplete_logs - incomplete_before)
-      tb_fail($sformatf("%0d stalled cycles for %0d incomplete closes", stalls,
-                        n_incomplete_logs - incomplete_before));
-    close_lag_max = -1;
-    drain();
-    finish_checks("tok_every");
-    if (n_log_drops != 0) tb_fail($sformatf("tok_every: %0d log entries dropped", n_log_drops));
-    if (n_closed_tok_logs != exp_tok_logs)
-      tb_fail($sformatf("tok_every: %0d token log entries for %0d tokens on closed crossings",
-                        n_closed_tok_logs, exp_tok_logs));
-    if (exp_tok_entries.size() != 0)
-      tb_fail($sformatf("tok_every: %0d tokens on closed crossings not logged", exp_tok_entries.size()));
   endtask
 
   task automatic test_full(real busy);
@@ -3075,7 +2949,6 @@ module tb_wr;
       "tok_burst": test_tok_burst();
       "tok_causes": test_tok_causes();
       "tok_long": test_tok_long();
-      "tok_every": test_tok_every();
       "log_full": test_log_full();
       "full": test_full(0.0);
       "full_busy": test_full(0.08);

@@ -346,9 +346,7 @@ module ak_wr (
 
   // Take a beat when its hit can enter s1 and its tick finds the entry free
   wire tick_blocked;
-  reg log_hold_q;
-  assign beat_ready = (!beat_hit_valid || s1_free) && !tick_blocked && !ak_resync_restart
-      && !log_hold_q;
+  assign beat_ready = (!beat_hit_valid || s1_free) && !tick_blocked && !ak_resync_restart;
   wire beat_take = beat_valid && beat_ready;
 
   // Flags of the hit in s2 and of late hits of closing crossings
@@ -429,14 +427,6 @@ module ak_wr (
       .ak_tok_closed(tok_closed),
       .ak_tok_log(tok_log)
   );
-
-  // Skip a beat after an incomplete close and a closed-crossing token enter the log together
-  // Tokens can come in every beat, and a close does not wait for a gap in them. The skipped beat
-  // leaves a cycle without a token entry, which keeps the log queue from growing.
-  always @(posedge ak_clk or negedge ak_rst_n) begin
-    if (!ak_rst_n) log_hold_q <= 1'b0;
-    else log_hold_q <= close_valid && (close_mask != {AK_LINKS{1'b0}}) && tok_closed;
-  end
 
   // Step the hit pipeline
   always @(posedge ak_clk or negedge ak_rst_n) begin

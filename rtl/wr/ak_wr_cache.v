@@ -131,7 +131,6 @@ module ak_wr_cache (
   reg resync_q;
   reg [ENTRIES-1:0] open_q;
   reg [ENTRIES-1:0] accept_q;
-  reg [ENTRIES-1:0] closable_q;
   reg [CN_W-1:0] entry_cn_q[0:ENTRIES-1];
   reg [PAGE_W-1:0] head_q[0:ENTRIES-1];
   reg [PAGE_W-1:0] tail_q[0:ENTRIES-1];
@@ -260,6 +259,7 @@ module ak_wr_cache (
   wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
   wire close_reached = !prog_stale_q && prog_age <= close_age;
   wire close_due = close_reached || close_age > age_window || resync_q;
+  wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
   wire age_guess = close_arm && !close_reached && !resync_q;
 
@@ -275,26 +275,8 @@ module ak_wr_cache (
   wire close_empty = close_count == {AK_COUNT_W{1'b0}};
   wire close_write = (!resync_q || !close_empty) && entry_free;
   wire close_room = close_write ? ak_close_room : ak_close_pass_room;
-  wire close_go = close_open && closable_q[close_entry] && !ak_close_pending && close_room
+  wire close_go = close_open && !accept_q[close_entry] && !close_pending && close_room
       && (entry_free || resync_q || ak_expiry_frozen) && !ak_resync_restart;
-
-  // Stop taking hits of a due crossing or of one cut by a tick, and take hits of a ticked one
-  reg [ENTRIES-1:0] accept_next;
-  always @(*) begin
-    accept_next = accept_q;
-    if (close_arm) accept_next[close_entry] = 1'b0;
-    if (tick_take && !tick_repeat) begin
-      accept_next[tick_entry] = tick_restart ? !ak_resync_close : !resync_q;
-    end
-    if (tick_take && latest_open) accept_next[latest_entry] = 1'b0;
-    if (ak_resync_close) accept_next = {ENTRIES{1'b0}};
-  end
-
-  // Let an entry close once it takes no hits and no token in the token stage flags it
-  // A close made while the token stage holds a token reads the entry's flags before that token's
-  // flags are written. A token taken in the last cycle in which the entry took hits therefore
-  // holds its close for one cycle, and no later token can flag the entry.
-  wire [ENTRIES-1:0] take_flagged = (ak_beat_take && tok_valid) ? take_hit : {ENTRIES{1'b0}};
 
   // Collect flags from tokens, the hit in s2, late hits of closing crossings and guessed cuts
   reg [FLAGS_W-1:0] flag_set[0:ENTRIES-1];
@@ -347,7 +329,6 @@ module ak_wr_cache (
       owed_q <= {OWED_W{1'b0}};
       open_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
       accept_q <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
-      closable_q <= {{(ENTRIES - 1) {1'b1}}, 1'b0};
       for (i = 0; i < ENTRIES; i = i + 1) begin
         entry_cn_q[i] <= {CN_W{1'b0}};
         count_q[i] <= {AK_COUNT_W{1'b0}};
@@ -373,9 +354,8 @@ module ak_wr_cache (
       for (i = 0; i < ENTRIES; i = i + 1) flags_q[i] <= flags_q[i] | flag_set[i];
       if (ak_s2_store) count_q[ak_s2_entry] <= ak_s2_count;
 
-      // Update the hit windows, then close the oldest crossing
-      accept_q <= accept_next;
-      closable_q <= ~accept_next & ~take_flagged;
+      // Stop taking hits of a due crossing, then close it
+      if (close_arm) accept_q[close_entry] <= 1'b0;
       if (close_go) begin
         open_q[close_entry] <= 1'b0;
         close_cn_q <= close_cn_q + 1'b1;
@@ -387,16 +367,23 @@ module ak_wr_cache (
         tick_window_q <= ak_cfg_window;
         if (!tick_repeat) begin
           open_q[tick_entry] <= 1'b1;
+          accept_q[tick_entry] <= tick_restart ? !ak_resync_close : !resync_q;
           entry_cn_q[tick_entry] <= ak_tick_cn;
           count_q[tick_entry] <= {AK_COUNT_W{1'b0}};
           flags_q[tick_entry] <= {FLAGS_W{1'b0}};
           mask_q[tick_entry] <= {AK_LINKS{1'b0}};
         end
-        if (latest_open) mask_q[latest_entry] <= ak_tick_mask;
+        if (latest_open) begin
+          mask_q[latest_entry]   <= ak_tick_mask;
+          accept_q[latest_entry] <= 1'b0;
+        end
       end
 
       // Close everything at a resync, and restart at crossing 0 with tick 0
-      if (ak_resync_close) resync_q <= 1'b1;
+      if (ak_resync_close) begin
+        resync_q <= 1'b1;
+        accept_q <= {ENTRIES{1'b0}};
+      end
       if (ak_resync_restart) restart_wait_q <= 1'b1;
       if (tick_take && tick_restart) begin
         resync_q <= ak_resync_close;

@@ -188,7 +188,6 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). The wrap flag is dropped from the first cycle of a resync, as the checker's count is (`l1_lag_resync`), and `l1_lag_jitter` wraps the lag up and down in consecutive cycles around three multiples of 4,096. No test wraps the expiry engine's age up and down in consecutive cycles; `l1_age_long` moves it one way only. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
 | Writer log port | The writer's entries wait in a 16-entry queue (`ak_wr_log`), and `wr_tok_burst` logs every token with at most two waiting. The error log takes the writer's queue ahead of the other sources, so a writer entry that leaves `ak_wr_log` is lost only at a full log (`csr_errlog_sources`). While the writer sends an entry in every cycle the other sources wait, and a third entry of one of them in that time is lost. `wr_log_full` fills the writer's queue with tokens of closed crossings and corrected table and free-list results, and checks its drops against a model of the queue. |
-| Close under a token in every beat | The writer closes a crossing without waiting for a gap in the tokens. A token taken in the last cycle in which the crossing takes hits delays its close by one cycle (`closable_q` of `ak_wr_cache`), and after an incomplete close and a token of a closed crossing enter the writer's log queue in one cycle the writer takes no beat in the next cycle (`log_hold_q` of `ak_wr`). `wr_tok_every` sends a token in every beat, tick beats included, over 248 ticks at `W` 8 and checks every close within 12 cycles of the take of the tick that cuts it (one cycle for the token stage and `AK_DT_CLOSE_HOLD_MAX` for the table port), and every token's flags and log entry. It skipped 184 beats for 248 incomplete closes, with at most two entries waiting. The two registers have not been through a layout. |
 | Translator | A shadow write while a swap is pending is refused with PSLVERR. If the control unit's and the translator's pending flags ever disagreed, for example after an upset, a write could be dropped without PSLVERR. At full merger load a table read waits up to 18 cycles, and the scrubbers get no cycle while lookups run back to back. A pending swap takes the close of `S - 1` only while the writer lag is below its limit, so a close of `S - 1 - 4096` no longer ends it (`mid_xlt_swap_lag`). During a resync the lag is counted again from the two 12-bit crossing numbers (interface reference, Writer lag), so there a close of `S - 1 - 4096` with the writer 4,096 or more crossings behind can still end the swap early. No test reaches that case. When the close of `S - 1` came with the lag at its limit, the swap ends once the counter has passed `S + 2047` with the lag below the limit, when the writer has closed `S - 1`, so a cluster below `S` that is looked up later is late whatever copy it reads; this was run only at the translator's ports (`mid_xlt_swap_lag`). A cluster that waits at the input, or behind it in the merger's output slice, keeps the copy judged when the wait began, from its crossing against `S` alone, so a stall of any length leaves it on its own copy (`mid_xlt_swap_hold`, which holds clusters while the counter runs more than 4,096 crossings past `S`). At the block's ports `top_stall_swap` requests a swap during a zone stall of 4,300 strobes and finds every one of the 208 clusters below `S` and 1,413 clusters from `S` on that reach the zones on the copy the reference gives, none on the other. That judgement rests on the merger's head age limit of 1,984 crossings and on its output slice holding at most two beats (unit plan, Data path). |
 | Untested paths | `top_scrub_drop` now places a single upset on each unwritten slot of a page popped for the writer in the last W + 4 crossings (slot 0 from 8 cycles after the pop), as the store scrubber is about to read it, so that record writes land between scrub reads and their write-backs. At seed 44 it placed 189 upsets, 153 were written back and 21 dropped, and every dropped word holds a record that the model expects. The test fails when no write-back is dropped, and a run of fewer than about 2,500 crossings places none. It tells a dropped write-back from the scrubber's state and port signals, so its detection rests on internal names. `top_scrub` reaches the dropped write-back in the mask, and `wr_desc_scrub` in the descriptor table's unit test. |
 | Store access | Each bank applies its granted access to the RAM one cycle after the grant, and reads still return 3 cycles after it. `ak_sto_sva` is bound to the grant-cycle access signals, so no checker watches the registered access, and a write granted just before reset is dropped, which the initialization sweep covers by rewriting every word. A backdoor upset of a word whose write still sits in the access register is overwritten by that write, so the top-level upset log can record an upset that never reached the array (rare, not counted). The writer's free-list manager holds a retiring list's pages for one cycle before its counts and adds them back at `STORE_USED` and `RETIRED`, so both count the list from the cycle after the return (`wr_upset`, `wr_upset_traffic`); a design review found that the first version of this hold let `STORE_PEAK` miss up to a chain's pages, and that was mended. |
