@@ -199,7 +199,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
 | Review cases | R29 (several starved requesters on one bank) is answered in the reference and tested by `store_sto_starve` and the store checker. The test reaches three starved requests at once, the most the arbitration allows, and not five, because the scrubber is never starved. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. After every unit testbench moved to per-source generators, `dv/mutants/run_mutants.sh` on commit 505e11e gave 25 killed, 2 waived, 3 proved equivalent and none surviving, as before. |
-| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. A token that meets a tick or a repeated tick takes the next beat, in which the ticks wait, so after a zone stall a tick waits at most one beat for each tick ahead of it. `mrg_token_flood` keeps an error token waiting on every link in every cycle through 400 strobes with `WINDOW` writes (4,156 tokens and 392 ticks in 4,548 cycles, worst tick delay 4 cycles). On the merger before this rule it failed at cycle 16 on a token in the beat of tick 1. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a reset or the reload of a newly enabled link, which comes one cycle after its enable, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (19 left while younger ticks waited, and a tick waited for at most 17 token beats), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less (interface reference, Long stalls), which can be later than an exact 48-bit record of the dropped crossing would allow. Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). At `QUEUE_DEPTH` 1 the merger's layout has 44,010 cells (38,508 after synthesis), against 31,977 in the layout of the merger before the pointer distances and drops, above the 30,000 aimed at for the reduced sizes; no smaller size was tried. Its first layout under these budgets missed setup by -85.95 ps after global routing (the enable port into the distance loads, 509 endpoints), and the registered enable and head ages took it to +27.1 ps after global routing and +35.8 ps after detailed routing (Unit layouts). A link enable reaches the pointer logic only through two registers, so the reload of a newly enabled link comes one cycle after the enable and loads the crossing before the one current at the enable, and the link counts in the mask and the progress from the cycle after the reload. A link enable or a resync restart after a drop reloads the pointer and ends the frame-end wait, so the dropped crossings then close without that link in their masks, as the reference's enable rule states; a design review showed it in the unit testbench with an enable during a stall. The beat in the merger's output register is not dropped at the age limit: in `mrg_stall_hold` a cluster left it 2,600 crossings old. The writer judges it exactly, because its current crossing stalls with it, and the translator no longer relies on the age limit to end a swap (Translator). |
+| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a reset or the reload of a newly enabled link, which comes one cycle after its enable, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (18 left while younger ticks waited), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less (interface reference, Long stalls), which can be later than an exact 48-bit record of the dropped crossing would allow. Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). At `QUEUE_DEPTH` 1 the merger's layout has 44,010 cells (38,508 after synthesis), against 31,977 in the layout of the merger before the pointer distances and drops, above the 30,000 aimed at for the reduced sizes; no smaller size was tried. Its first layout under these budgets missed setup by -85.95 ps after global routing (the enable port into the distance loads, 509 endpoints), and the registered enable and head ages took it to +27.1 ps after global routing and +35.8 ps after detailed routing (Unit layouts). A link enable reaches the pointer logic only through two registers, so the reload of a newly enabled link comes one cycle after the enable and loads the crossing before the one current at the enable, and the link counts in the mask and the progress from the cycle after the reload. A link enable or a resync restart after a drop reloads the pointer and ends the frame-end wait, so the dropped crossings then close without that link in their masks, as the reference's enable rule states; a design review showed it in the unit testbench with an enable during a stall. The beat in the merger's output register is not dropped at the age limit: in `mrg_stall_hold` a cluster left it 2,600 crossings old. The writer judges it exactly, because its current crossing stalls with it, and the translator no longer relies on the age limit to end a swap (Translator). |
 | Resync | Steps 1 to 7 end at every strobe period from 8 to 64 (`top_resync_periods_p8` to `_p64`), and every crossing ticked before the restart gets its end marker with the resync flag, at most 28 cycles after its tick (`top_resync_markers`, `top_resync_periods_p8` to `_p64`). Every top-level test with a resync checks that each crossing ticked before a restart, or open at its write, has exactly one end marker on every zone output, in order, those ticked in the resync with the resync flag and no records (`e2e_resync`, `top_resync_first` and `top_mixed` check about 3,750 each). `top_resync_again` chains ten resyncs, each written 0 to 40 edges after the previous marked strobe: a write on the marked edge is ignored, and one at the next edge or later starts a new resync with the hold kept high across the restart (`csr_resync_again`). Every restart has its end markers and no event was reported twice, but whether one of those resyncs reached step 3 within about 30 cycles of its restart, where crossings of the old run that finish then could be reported to the trigger unit again (by reasoning), was not measured. No test samples an accept on the edge of a write one edge after a restart. A restart with the old run's tick of crossing 0 still on its way passes at top level (`top_resync_old_zero`). A repeated end marker of an old crossing 0 just before the new crossing 0 has the same id, so the end-marker check takes it for the new one, and only the model comparison rejects it. A new-run cluster waits behind the old ticks of a restart, which is right only because the resync waits for an idle merger before the mark. No proof covers the restart path or `WINDOW` writes, because the proof wrappers keep the window constant and tie the restart low. |
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
 | Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. The lag, the merger's waiting ticks and the expiry engine's age are counted in 48, 48 and 49 bits (interface reference, Writer lag). `top_lag_stall_long` stalls the zone outputs for 65,664 strobes at period 8, a lag of at least 65,600 crossings, then runs the strobe at period 64: 74,744 crossings ended on all eight zones in order, the worst gap 7 cycles against 88, the lag back at 0 or 1 7,938 strobes after the release, the worst end marker after the return 110 cycles against 136 (235 s of processor time), where the writer stopped after crossing 73,546 before the mend. Its model comparison checks nothing in the stall, because the model leaves every crossing from the stall on unpredicted, and every check is in `ak_e2e_window_check.py`; it sends no accepts. Counts past 2^48 - 1 wrap, which the interface reference puts outside the block's range, and bits 17 to 47 of the counts are checked only by lint and reading. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. The merger drops a head that reaches 1,984 crossings of age, counting dropped clusters in `LATE_HITS`, so a cluster held through a stall never leaves with a crossing number that names a newer crossing (`mrg_stall_wrap`). In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
