@@ -171,7 +171,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | None: `dv/known_failures.txt` lists no test. The token floods from every link (`top_flood_gap`, `top_flood_window`, `top_flood_slipped`) end every crossing within the end-marker bound of the interface reference (Zone outputs, Latency), the worst end markers 146 cycles after their strobe against 172, 117 against 208 and 70 against 280, with no link FIFO overflow. Every other test added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers passes, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends, and `top_stall_traffic_sva` and `top_stall_traffic_wrap_sva` (zone stalls with traffic on every link), which failed before the merger's head age limit. |
+| Failing tests | `top_flood_gap`, `top_flood_window` and `top_flood_slipped` (token floods from every link, listed in `dv/known_failures.txt`) miss the end-marker bound of the interface reference (Zone outputs, Latency): the worst end markers come 413 cycles after their strobe against 172, 359 against 215 and 1,927 against 280, and with the links slipped for good the end markers stay 33 crossings behind the counter against `W + 1` = 9. Each of them passes every other check, with no link FIFO overflow. Every other test added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers passes, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends, and `top_stall_traffic_sva` and `top_stall_traffic_wrap_sva` (zone stalls with traffic on every link), which failed before the merger's head age limit. |
 | Mask | The clusterizer reuses the newest mask read of a link for the later pixel items of that link on one word until a mask word is written, as the interface reference (Clusterizer and noisy-pixel mask) states, so an erroneous word that several clusters of a link use in a row is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 and `ECC_UNCORRECTABLE` 8, equal to the model's counts, `make test-top_upsets`). `front_clu_reads` counts the reads at the clusterizer's input, with the flushes of the port, and checks hand counts of directed cases: a group word with no pulse height, a flush and a resync hold between two items on one word, a word that turns uncorrectable with no write (the clusters that reuse the earlier read keep its mask and its corrected flag) and a reset (`make test-front_clu_reads`). `front_clu_load_reads` counts each link's reads from its stimulus and matches every link (link 0 11,431 reads, link 15 33,509, each bank 0.21 read per cycle with a mean queue wait of 0.97 to 0.98 cycles, `make test-front_clu_load_reads`). The resync hold has been checked on `ak_clu` alone, and whether a link enable or disable drops the word is not known, so the model counts a read that an enable change of the link may cause as possible only. The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings (crossings 16,808 to 16,850) left the merger's progress 7 crossings behind with a window of 8. A clusterizer that read the mask once per cluster, about 0.3 % more reads and a few cycles later, lost clusters there (82 mismatches, crossings 606 to 616 of the 12-bit count closed incomplete with late hits), with the merger's progress 10 crossings behind and the writer refusing the centroid unit for 141 cycles against 73 in the same 2,400 cycles. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
