@@ -155,13 +155,13 @@ Each unit is laid out alone by `make pnr-<unit>` at 450 MHz, from `syn/config.mk
 | `ak_com` | full | 80ad48437d3d1e4a | d60afc1 | 7,054 | +415.3 / +759.4 | +95.4 / +16.3 | +1,747.5 / +1,853.1 | +98.1 / +20.9 | 133.2 / 64.1 | 7,081 of 7,081 | 0 | pass |
 | `ak_link` | full | d6f47ad89b1ea19a | f952b7b | 13,422 | +35.4 / +258.5 | +60.0 / +15.1 | +1,350.1 / +1,658.9 | +97.1 / +17.4 | 191.7 / 102.5 | 13,340 of 13,340 | 0 | pass |
 | `ak_zrd` | `FIFO_DEPTH` 8 | e42bae45f6e2295b | 43584ca | 21,270 | +47.8 / +292.2 | +56.8 / +11.7 | +1,343.3 / +1,643.3 | +93.9 / +22.0 | 191.0 / 100.6 | 21,124 of 21,124 | 0 | pass |
-| `ak_xlt` | full | 93fdae98fefd7d39 | a70a68c | 12,608 | +13.4 / +552.8 | +59.3 / **-11.7** | +1,264.2 / +1,581.0 | +299.1 / +119.3 | 287.3 / 162.0 | 12,803 of 12,803 | 0 | fail (fast-corner hold, Known issues) |
+| `ak_xlt` | full | 5c23476a5781c915 | e911d70 | 14,185 | +56.6 / +593.4 | +78.6 / +23.8 | +1,332.4 / +1,648.6 | +166.7 / +53.5 | 278.3 / 159.5 | 14,363 of 14,363 | 0 | pass (hold repaired to 50 ps) |
 | `ak_l1` | `QUEUE_DEPTH` 16 | 49eea26e23e718b4 | 0f062ca | 36,327 | +38.4 / +386.9 | +40.9 / +11.0 | +1,075.4 / +1,538.7 | +94.0 / +11.0 | 206.7 / 117.9 | 36,218 of 36,218 | 0 | pass |
 | `ak_csr` | `LINK_COUNT_W` 12, `LOG_PORTS` 4, `LOG_WR_PORT` 3 | e7f629e826ae1c24 | bafcebe | 36,513 | +73.2 / +281.2 | +55.2 / +10.2 | +1,009.7 / +1,501.3 | +97.1 / +24.6 | 225.5 / 127.4 | 36,725 of 36,725 | 0 | pass |
 | `ak_sto` | full | 3cb9b93af19d2c51 | 41088c8 | 18,696 | +24.4 / +359.5 | +57.0 / +4.7 | +1,209.6 / +1,576.5 | +96.1 / +12.2 | 392.6 / 238.7 | 20,323 of 20,323 | 0 | pass |
 | `ak_mrg` | `QUEUE_DEPTH` 1 | e2c919e51c1a2d94 | ae37e9d | 44,010 | +35.8 / +627.8 | +56.6 / +13.0 | +1,135.4 / +1,575.4 | +112.9 / +22.6 | 227.2 / 127.7 | 44,525 of 44,525 | 0 | pass |
 | `ak_mon` | `HMAP_CHIPS` 8 | 3e88c98d5844e47d | 38c907c | 39,615 | +18.9 / +318.2 | +14.5 / +6.3 | +1,063.0 / +1,508.1 | +149.4 / +41.7 | 438.8 / 250.8 | 40,224 of 40,224 | 0 | pass (hold repaired to 30 ps) |
-| `ak_wr` | `ENTRY_W` 3 | 3fc8eb2a404ef6f3 | fca62d9 | 41,122 | +12.1 / +371.1 | +60.3 / **-7.3** | +1,158.1 / +1,527.9 | +90.3 / +15.3 | 340.8 / 190.3 | 40,973 of 40,973 | 0 | fail (fast-corner hold at a 20 ps repair margin, Known issues) |
+| `ak_wr` | `ENTRY_W` 3 | 9c8a01a7c5310ddb | 592ec38 | 41,648 | +11.9 / not kept | +65.6 / not kept | not kept | not kept | 341.7 / 190.9 | not kept | not kept | pass (hold repaired to 30 ps, Writer layout) |
 
 ## Known issues
 
@@ -171,14 +171,14 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 
 | Issue | Reason or state |
 |---|---|
-| Failing tests | `top_flood_gap`, `top_flood_window` and `top_flood_slipped` (token floods from every link, listed in `dv/known_failures.txt`) miss the end-marker bound of the interface reference (Zone outputs, Latency): the worst end markers come 413 cycles after their strobe against 172, 359 against 215 and 1,927 against 280, and with the links slipped for good the end markers stay 33 crossings behind the counter against `W + 1` = 9. Each of them passes every other check, with no link FIFO overflow. Every other test added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers passes, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends, and `top_stall_traffic_sva` and `top_stall_traffic_wrap_sva` (zone stalls with traffic on every link), which failed before the merger's head age limit. |
+| Failing tests | `top_flood_gap`, `top_flood_window` and `top_flood_slipped` (token floods from every link, listed in `dv/known_failures.txt`) miss the end-marker bound of the interface reference (Zone outputs, Latency): the worst end markers come 413 cycles after their strobe against 172, 359 against 215 and 1,927 against 280, and with the links slipped for good the end markers stay 33 crossings behind the counter against `W + 1` = 9. Each of them passes every other check, with no link FIFO overflow. A merger that sends no token in a beat with a tick or a repeated tick, and gives a token that waited in such a beat the next beat, passed all three (worst end markers 144, 171 and 70 cycles), its unit tests and `e2e_recovery`, and its layout passed (stamp d7f67316068ee916, setup +59.3 / +617.2 ps, hold +62.8 / +14.0 ps), but the `mrg_flow` proof by induction no longer ended within its 1,500 s time-out (the same proof of this tree's merger ends in 64 s), so that merger is not in this tree. A writer that starts a close while a token waits in its token stage made `e2e_recovery` fail (crossing 1323 flagged incomplete and late with a record missing, at no fault) and missed setup in its layout (Writer layout), so it is not in this tree either. Every other test added for the resync, the writer lag, `WINDOW` writes, the adopt-mode reject and the corrected checkers passes, and so do `top_lag_stall_long`, `top_resync_zero_again` and `top_resync_zero_wrap`, which failed before the merger's mends, and `top_stall_traffic_sva` and `top_stall_traffic_wrap_sva` (zone stalls with traffic on every link), which failed before the merger's head age limit. |
 | Mask | The clusterizer reuses the newest mask read of a link for the later pixel items of that link on one word until a mask word is written, as the interface reference (Clusterizer and noisy-pixel mask) states, so an erroneous word that several clusters of a link use in a row is counted and logged once (`top_upsets`: `ECC_CORRECTED` 13 and `ECC_UNCORRECTABLE` 8, equal to the model's counts, `make test-top_upsets`). `front_clu_reads` counts the reads at the clusterizer's input, with the flushes of the port, and checks hand counts of directed cases: a group word with no pulse height, a flush and a resync hold between two items on one word, a word that turns uncorrectable with no write (the clusters that reuse the earlier read keep its mask and its corrected flag) and a reset (`make test-front_clu_reads`). `front_clu_load_reads` counts each link's reads from its stimulus and matches every link (link 0 11,431 reads, link 15 33,509, each bank 0.21 read per cycle with a mean queue wait of 0.97 to 0.98 cycles, `make test-front_clu_load_reads`). The resync hold has been checked on `ak_clu` alone, and whether a link enable or disable drops the word is not known, so the model counts a read that an enable change of the link may cause as possible only. The reduced-size tests (`csr_hmap_chips8_*`) run the hit map alone. The hit-map checker stops a run whose `HMAP_CHIPS` is not a power of two from 8 to 64. |
 | Target-load margin | At the target load `e2e_load` passes at seeds 12 to 15, but at seed 12 a Poisson burst above one cluster per cycle over 40 crossings (crossings 16,808 to 16,850) left the merger's progress 7 crossings behind with a window of 8. A clusterizer that read the mask once per cluster, about 0.3 % more reads and a few cycles later, lost clusters there (82 mismatches, crossings 606 to 616 of the 12-bit count closed incomplete with late hits), with the merger's progress 10 crossings behind and the writer refusing the centroid unit for 141 cycles against 73 in the same 2,400 cycles. No test measures this margin, and longer runs or other seeds may reach it. |
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. |
-| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Under the unit budgets of the unit plan (Layout), eight units pass on this tree's stamps and `ak_xlt` and `ak_wr` miss fast-corner hold on a macro write-data input (Unit layouts, Translator layout, Writer layout). The misses of the layouts under these budgets were mended in the RTL and laid out again: `ak_l1` (the reader's remaining count from the store grant, then the lag wraps from the writer's crossing number), `ak_xlt` (a macro write-data pin from the table ports), `ak_sto` (macro write data, now registered one cycle after the grant), `ak_mrg` (the head levels from the crossing number, then -3.9 ps after global routing on `ak_cfg_window` through the close-age adder into the tick masks), `ak_wr` (-54.4 ps and then -141.5 ps after global routing on `ak_cfg_scrub_interval` through the scrub compare into the descriptor table macro and then into the pointer cache's close registers) and `ak_mon` (-10.2 ps after global routing on a mask address input into a mask queue). The hold repair margin is 20 ps in every unit but `ak_mon`, `ak_xlt` and `ak_wr`, which repair to 30 ps: the monitor's routed layout at 20 ps passed setup (+67.8 / +351.9 ps) but left -0.8 ps of fast-corner hold on `ak_mask_addr[35]` into the mask port register, and the translator and writer missed at 20 ps as stated in their rows. `ak_wr` at `ENTRY_W` 3 is now 41,122 cells in its layout, above the 30,000 aimed at for the reduced sizes, because its free-list manager forms its counts for every set of retiring lists (Writer counts); no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays, and the writer's scrub path had +293.0 ps there against -141.5 ps after global routing. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period, and the reference pin is chosen from placement-stage wire estimates. The release is not marked: the translator's and the writer's layouts on this tree miss fast-corner hold. |
-| Translator layout | The translator's layout on this tree misses fast-corner hold on its table write-data inputs into the table macros' write-data pins: -20.1 ps on `ak_tbl_wdata[26]` with the hold repaired to 20 ps (stamp b18a6ffbccd496ba, commit 25226b4), and -11.7 ps on `ak_tbl_wdata[31]`, seven endpoints, with it repaired to 30 ps (stamp 93fdae98fefd7d39, commit a70a68c). Setup passes (+13.4 / +552.8 ps), every net is routed and there is no DRC. The table write port reaches the macros without a register, and the earlier layout of that port (stamp 6e961b5e591658be) met hold by +7.5 ps, so the margin depends on placement. The mend is to register the write port before the macros, which was not built; after these two attempts the miss stays listed. |
-| Writer layout | The writer's layout on this tree, with the hold repaired to 20 ps (stamp 3fc8eb2a404ef6f3, commit fca62d9), passed setup (+12.1 / +371.1 ps) but missed fast-corner hold by -7.3 ps on one endpoint, `ak_l1_dt_wdata[60]` into a descriptor table macro's write-data pin, the same kind of path as the translator's. `syn/pnr_units.sh` now repairs its hold to 30 ps (stamp 9c8a01a7c5310ddb); that layout was still in detailed routing when this tree was written, so the writer has no passing layout on this tree. |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (624,238 cells, stamp 77ef05f6392aac43) passed all three checks of `make netlist` (results table). Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
+| Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Every unit has a layout that passes at this tree's stamp under the unit budgets of the unit plan (Layout), as listed in Unit layouts. Only `ak_xlt` was laid out on this tree. The other nine were laid out at earlier commits with the same stamps, and their reports were checked before `syn/pnr_check.py` also checked the clock, the delays of every port and the unconstrained endpoints, so those three checks have run on the `ak_xlt` layouts only. The `ak_wr` row comes from a `make pnr` of commit 592ec38 from a clean checkout on another machine, whose kept output ends after its setup figure at the slow corner, so its other figures are not in this file; its check passed. The hold repair margin is 20 ps in every unit but `ak_mon` and `ak_wr` (30 ps) and `ak_xlt` (50 ps), as the unit plan (Layout) gives. `ak_mrg` (44,010 cells) and `ak_wr` (41,648) are above the 30,000 aimed at for the reduced sizes, and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period (its glue registers are timed only by `make synth`), and the reference pin is chosen from placement-stage wire estimates. |
+| Translator layout | The table read port reaches the table macros' address and enable pins in its grant cycle, and their clock arrives 75 to 90 ps after the reference pin at the fast corner, so those pins need the largest hold repair of the unit. Detailed routing moved their hold slack by about 51 ps from the repair after global routing: at a 30 ps margin the layout left -21.0 ps on an address pin (stamp 78c0de2358a612da). At 60 and 80 ps, and at 50 ps with 45 % utilization, the repair after clock-tree synthesis stops at the flow's buffer limit (RSZ-0060), so the margin of 50 ps leaves +23.8 ps at the fast corner and little room for a placement that moves more. The table write port no longer reaches a macro pin in its own cycle. |
+| Writer layout | The writer on this tree is laid out at stamp 9c8a01a7c5310ddb with the hold repaired to 30 ps, which passed in a `make pnr` of commit 592ec38 (setup +11.9 ps and hold +65.6 ps at the slow corner, 41,648 cells). Its setup margin at the slow corner is the smallest of all units. A writer that started a close while a token waited in its token stage, with its own log hold, missed setup by -137.9 ps at the slow corner in its first layout (stamp 328f26d5ce1e80f2) and made `e2e_recovery` fail, so it is not in this tree (Failing tests). |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of an earlier tree (624,238 cells, stamp 77ef05f6392aac43, commit 6450292) passed all three checks of `make netlist` (results table). The netlist of this tree (stamp 2d03109f12b80799, results table) has not been through `make netlist`, so the netlist checks are not met on this tree. Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). Paths of `u_mrg` from the registered crossing number into the link heads' crossing ages keep +124.1 ps before placement, short of the 15 % of the period (333 ps) that the architecture asks for. The merger's layout at `QUEUE_DEPTH` 1 is the check of those paths (Unit layouts). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
@@ -199,7 +199,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Error log | Receiver causes and the parser's time-stamp errors on open crossings leave no error-log entry, because the writer logs a token only when its first crossing has already closed (interface reference, Counters, error log and interrupt). The good-frames counter lags a marker by more than 5 cycles, and the reference gives no bound. |
 | Review cases | R29 (several starved requesters on one bank) is answered in the reference and tested by `store_sto_starve` and the store checker. The test reaches three starved requests at once, the most the arbitration allows, and not five, because the scrubber is never starved. R30 to R36 on the pipelined descriptor table and the page pick are answered in the reference and tested (design review). |
 | Mutants | All 30 rows are drawn. Rows 7 and 19 are waived (register reset values that nothing reads before it is written). Rows 14 and 25 are proved equivalent with eqy, and row 30 (the reset value of `ev_cn_q` in `ak_l1_reader`) by k-induction in SymbiYosys on a miter of the gold and the mutated trigger unit, which now also compares the writer-lag registers. The mutants are built without coverage and no longer share compiled objects with the test builds. After every unit testbench moved to per-source generators, `dv/mutants/run_mutants.sh` on commit 505e11e gave 25 killed, 2 waived, 3 proved equivalent and none surviving, as before. |
-| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat and none in a tick beat, so a link that has really slipped, with one token per hit, takes merger bandwidth. Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a reset or the reload of a newly enabled link, which comes one cycle after its enable, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (18 left while younger ticks waited), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less (interface reference, Long stalls), which can be later than an exact 48-bit record of the dropped crossing would allow. Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). At `QUEUE_DEPTH` 1 the merger's layout has 44,010 cells (38,508 after synthesis), against 31,977 in the layout of the merger before the pointer distances and drops, above the 30,000 aimed at for the reduced sizes; no smaller size was tried. Its first layout under these budgets missed setup by -85.95 ps after global routing (the enable port into the distance loads, 509 endpoints), and the registered enable and head ages took it to +27.1 ps after global routing and +35.8 ps after detailed routing (Unit layouts). A link enable reaches the pointer logic only through two registers, so the reload of a newly enabled link comes one cycle after the enable and loads the crossing before the one current at the enable, and the link counts in the mask and the progress from the cycle after the reload. A link enable or a resync restart after a drop reloads the pointer and ends the frame-end wait, so the dropped crossings then close without that link in their masks, as the reference's enable rule states; a design review showed it in the unit testbench with an enable during a stall. The beat in the merger's output register is not dropped at the age limit: in `mrg_stall_hold` a cluster left it 2,600 crossings old. The writer judges it exactly, because its current crossing stalls with it, and the translator no longer relies on the age limit to end a swap (Translator). |
+| Merger | `mrg_mixed`, which CI runs at seed 23, fails at seeds 12 and 38 of 40 run by hand: in one cycle of each run no cluster left while one waited (19,908 of 19,909 and 10,301 of 10,302 cycles filled). Not analysed. `mrg_reset` failed at seed 2, where a reset landed in the drain, because the testbench wanted a progress beat after every reset. The reference owes none while no pointer advances, so the testbench was fixed and `mrg_reset_drain` puts a reset in the drain at a fixed seed. Seen from outside, the merger appears to take its reset pointer from its crossing input rather than start at 4,095, which is harmless in the block, where that input is 0 at release (inferred, not checked in the RTL). The merger passes at most one token per beat, and a token can leave in the beat of a tick, so a link that has really slipped, with one token per hit, takes merger bandwidth, and a token in every beat holds the writer's closes (Failing tests). Oldest-first is exact up to 31 crossings of age, and older heads are ordered by the tree. A hit sent after progress claims its crossing but before the close is judged late by the writer; the merger never sends one, and the formal store proof leaves it out. The link heads and completion pointers are aged against the merger's registered crossing number, one cycle behind a strobe for every head alike. The pointers, masks, progress, tokens and ticks are exact only while the crossing number holds or steps by one per cycle outside a restart, which the counter of `ak_csr` does but no block-level check asserts. A bounded comparison with the previous merger (a design review, not a test) showed two order differences: a head of age 31 leaving the top age class for one cycle, which then goes to the truly oldest head, and, for one cycle after a restart, heads queued before it from crossings near the wrap, which both versions misorder; whether the drain before a restart makes the second unreachable has not been checked. The tick masks compare the late `ak_cfg_window` input only in 5-bit compares against the low bits of each link's registered distance behind the last tick sent. No progress beat goes out in the two cycles after a restart, a reset or the reload of a newly enabled link, which comes one cycle after its enable, while the progress stages still show the distances from before the reload (`mrg_restart_zero`, `top_resync_zero_again`, `top_resync_zero_wrap`). The enable part has no test that fails without it, because the unit testbench never sends a frame end of the current crossing. Head ages and the cluster tree lag a restart's jump of the crossing number by up to 3 cycles, which affects only the order of heads, and the resync waits for an idle merger before the mark, so none exist then. The merger's count of repeats owed after `WINDOW` writes is still 6 bits (Window writes). In a zone stall the merger drops every head that reaches 1,984 crossings of age and holds the frame ends behind a drop (interface reference, Long stalls). The unit testbench numbers crossings without wrapping, so its pointer bounds, masks and progress checks stay exact through any stall, and it follows the drops by probing the merger. `mrg_stall_hold` and `mrg_stall_wrap` hold the output for 2,600 and 4,300 crossings with traffic on every link (1,732 and 6,303 clusters dropped and counted), `mrg_fe_bar` holds one link's cluster through 2,100 crossings and checks the frame end released after the closing tick, `mrg_token_wait` sends error tokens through a 300-crossing hold (18 left while younger ticks waited), and `mrg_long_stall` lets link 0 send clusters from the release on (1,950 dropped). On the RTL before the age limit, `mrg_stall_hold`, `mrg_stall_wrap` and `mrg_fe_bar` failed on a tick that declared a held link complete, and `mrg_token_wait` on a progress 344 crossings behind the last tick. In the cases that hold with traffic, a head more than 31 crossings old was overtaken up to 25 times, so they allow 32 (16 elsewhere). A frame end behind a drop waits for the tick 31 crossings past the dropped crossing, whatever the window. A link that sends nothing for 64 crossings after a drop in a stall waits for the last tick sent to be 2,017 crossings old or less (interface reference, Long stalls), which can be later than an exact 48-bit record of the dropped crossing would allow. Tokens and progress no longer wait for the repeated tick of a `WINDOW` write. The progress is formed from the pointer distances, so the oldest-crossing tree now orders only cluster heads past 31 crossings of age; `mrg_old_order` checks that order (21 of 383 such grants passed an older head, which the tree sees a few cycles late). At `QUEUE_DEPTH` 1 the merger's layout has 44,010 cells (38,508 after synthesis), against 31,977 in the layout of the merger before the pointer distances and drops, above the 30,000 aimed at for the reduced sizes; no smaller size was tried. Its first layout under these budgets missed setup by -85.95 ps after global routing (the enable port into the distance loads, 509 endpoints), and the registered enable and head ages took it to +27.1 ps after global routing and +35.8 ps after detailed routing (Unit layouts). A link enable reaches the pointer logic only through two registers, so the reload of a newly enabled link comes one cycle after the enable and loads the crossing before the one current at the enable, and the link counts in the mask and the progress from the cycle after the reload. A link enable or a resync restart after a drop reloads the pointer and ends the frame-end wait, so the dropped crossings then close without that link in their masks, as the reference's enable rule states; a design review showed it in the unit testbench with an enable during a stall. The beat in the merger's output register is not dropped at the age limit: in `mrg_stall_hold` a cluster left it 2,600 crossings old. The writer judges it exactly, because its current crossing stalls with it, and the translator no longer relies on the age limit to end a swap (Translator). |
 | Resync | Steps 1 to 7 end at every strobe period from 8 to 64 (`top_resync_periods_p8` to `_p64`), and every crossing ticked before the restart gets its end marker with the resync flag, at most 28 cycles after its tick (`top_resync_markers`, `top_resync_periods_p8` to `_p64`). Every top-level test with a resync checks that each crossing ticked before a restart, or open at its write, has exactly one end marker on every zone output, in order, those ticked in the resync with the resync flag and no records (`e2e_resync`, `top_resync_first` and `top_mixed` check about 3,750 each). `top_resync_again` chains ten resyncs, each written 0 to 40 edges after the previous marked strobe: a write on the marked edge is ignored, and one at the next edge or later starts a new resync with the hold kept high across the restart (`csr_resync_again`). Every restart has its end markers and no event was reported twice, but whether one of those resyncs reached step 3 within about 30 cycles of its restart, where crossings of the old run that finish then could be reported to the trigger unit again (by reasoning), was not measured. No test samples an accept on the edge of a write one edge after a restart. A restart with the old run's tick of crossing 0 still on its way passes at top level (`top_resync_old_zero`). A repeated end marker of an old crossing 0 just before the new crossing 0 has the same id, so the end-marker check takes it for the new one, and only the model comparison rejects it. A new-run cluster waits behind the old ticks of a restart, which is right only because the resync waits for an idle merger before the mark. No proof covers the restart path or `WINDOW` writes, because the proof wrappers keep the window constant and tie the restart low. |
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
 | Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. The lag, the merger's waiting ticks and the expiry engine's age are counted in 48, 48 and 49 bits (interface reference, Writer lag). `top_lag_stall_long` stalls the zone outputs for 65,664 strobes at period 8, a lag of at least 65,600 crossings, then runs the strobe at period 64: 74,744 crossings ended on all eight zones in order, the worst gap 7 cycles against 88, the lag back at 0 or 1 7,938 strobes after the release, the worst end marker after the return 110 cycles against 136 (235 s of processor time), where the writer stopped after crossing 73,546 before the mend. Its model comparison checks nothing in the stall, because the model leaves every crossing from the stall on unpredicted, and every check is in `ak_e2e_window_check.py`; it sends no accepts. Counts past 2^48 - 1 wrap, which the interface reference puts outside the block's range, and bits 17 to 47 of the counts are checked only by lint and reading. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. The merger drops a head that reaches 1,984 crossings of age, counting dropped clusters in `LATE_HITS`, so a cluster held through a stall never leaves with a crossing number that names a newer crossing (`mrg_stall_wrap`). In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
