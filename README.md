@@ -202,7 +202,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Resync | Steps 1 to 7 end at every strobe period from 8 to 64 (`top_resync_periods_p8` to `_p64`), and every crossing ticked before the restart gets its end marker with the resync flag, at most 28 cycles after its tick (`top_resync_markers`, `top_resync_periods_p8` to `_p64`). Every top-level test with a resync checks that each crossing ticked before a restart, or open at its write, has exactly one end marker on every zone output, in order, those ticked in the resync with the resync flag and no records (`e2e_resync`, `top_resync_first` and `top_mixed` check about 3,750 each). `top_resync_again` chains ten resyncs, each written 0 to 40 edges after the previous marked strobe: a write on the marked edge is ignored, and one at the next edge or later starts a new resync with the hold kept high across the restart (`csr_resync_again`). Every restart has its end markers and no event was reported twice, but whether one of those resyncs reached step 3 within about 30 cycles of its restart, where crossings of the old run that finish then could be reported to the trigger unit again (by reasoning), was not measured. No test samples an accept on the edge of a write one edge after a restart. A restart with the old run's tick of crossing 0 still on its way passes at top level (`top_resync_old_zero`). A repeated end marker of an old crossing 0 just before the new crossing 0 has the same id, so the end-marker check takes it for the new one, and only the model comparison rejects it. A new-run cluster waits behind the old ticks of a restart, which is right only because the resync waits for an idle merger before the mark. No proof covers the restart path or `WINDOW` writes, because the proof wrappers keep the window constant and tie the restart low. |
 | Window writes | A `WINDOW` write applies from the next tick. A crossing that a lowered window closes, or that closes at its tick within one strobe period of the write, is flagged incomplete unless the progress had reached it, so it can carry the flag with all its records, as the interface reference allows (`top_window_lower`: 38 of the 93 crossings open at eight writes flagged, no record missing from an unflagged crossing). Such a crossing whose mask is zero leaves no error-log entry. The merger's and the writer's counts of repeated ticks are 6 bits, enough while fewer than 63 ticks are on the way between them, of which about 20 fit. |
 | Writer lag past a counter range | After a zone stall of 4,200 crossings the writer catches up in order (`top_lag_wrap`: worst gap between end markers 7 cycles against 88, lag back at 0 or 1 by cycle 64,277). That test stops the strobe during the catch-up, and `top_lag_wrap_running` keeps it running at period 8: the lag was back at 0 or 1 22,175 strobes after the release, the worst gap was 10 cycles against 88, and the worst end-marker latency after the return 61 cycles against 136. The return is inferred from end-marker times, because the lag is not visible at the ports. The margin is thin: the writer closes a crossing without records in about 7 cycles at the engine's pace, against a strobe every 8, so a catch-up at period 8 with records, scrubbing or table reads in it, none of which was run, may gain nothing and grow to the lag limit. The lag, the merger's waiting ticks and the expiry engine's age are counted in 48, 48 and 49 bits (interface reference, Writer lag). `top_lag_stall_long` stalls the zone outputs for 65,664 strobes at period 8, a lag of at least 65,600 crossings, then runs the strobe at period 64: 74,744 crossings ended on all eight zones in order, the worst gap 7 cycles against 88, the lag back at 0 or 1 7,938 strobes after the release, the worst end marker after the return 110 cycles against 136 (235 s of processor time), where the writer stopped after crossing 73,546 before the mend. Its model comparison checks nothing in the stall, because the model leaves every crossing from the stall on unpredicted, and every check is in `ak_e2e_window_check.py`; it sends no accepts. Counts past 2^48 - 1 wrap, which the interface reference puts outside the block's range, and bits 17 to 47 of the counts are checked only by lint and reading. The trigger unit's wait for an accept's crossing to close compares crossing numbers modulo 4,096 and relies on the lag limit, and `l1_wrap` leaves out the accepts that would reach that case. At period 8 the engine passes a crossing in about 7 cycles, so it gains only about 0.15 crossing per strobe. The merger drops a head that reaches 1,984 crossings of age, counting dropped clusters in `LATE_HITS`, so a cluster held through a stall never leaves with a crossing number that names a newer crossing (`mrg_stall_wrap`). In a first version of `mrg_long_hold` in which every link sent clusters during the drain, a head 540 crossings old was overtaken 17 times against the test's limit of 16 (oldest-first is exact to 31 crossings of age, see Merger), so the test lets one link send until the ticks have drained. |
-| Checkers | The four checkers that fired on input that the interface reference allows now follow it (`top_chk_rx_disable_sva`, `top_chk_scrub_lower_sva`, `top_chk_starve_max_sva`, `top_chk_starve_change_sva`, each failing on the old checker), and each still fired on a fault planted in a scratch copy of the RTL. Not every handshake checker has been read against the flushes of a resync. |
+| Checkers | The four checkers that fired on input that the interface reference allows now follow it (`top_chk_rx_disable_sva`, `top_chk_scrub_lower_sva`, `top_chk_starve_max_sva`, `top_chk_starve_change_sva`, each failing on the old checker), and each still fired on a fault planted in a scratch copy of the RTL. Not every handshake checker has been read against the flushes of a resync. `a_wait_judged` of the translator checker restates the hold of the copy judged at the start of a wait rather than checking the judgement, and a scratch copy that ignored the beat behind the waiting one passed it; `mid_xlt_swap_hold` failed that copy. |
 | Front end | The mask port sends requests against 4 credits into 4-entry queues per link. `ak_mon` registers each request before any decode and drives each bank's RAM in its grant cycle from registers, so a read on a free bank is answered three cycles after its request as before, its credit comes back two cycles after the request, and the answer one cycle after the credit. Four credits keep one read per cycle going while a read waits at most one cycle for its bank, one cycle less than before the port register: 200 items on distinct words took 199 cycles at bank waits of 0 and 1 and 224 at 2 in a probe of `tb_ak_clu` (not committed), and `front_clu_load` gave the same FIFO peak and frame-end delays as before. The mask part is about 20,200 cells for the sixteen queues. The mask columns of the top-level stall report (`ak_e2e_stall.sv`) count request and credit in one cycle and no longer mean anything; the report only prints. `tb_ak_mon_mask` now keeps several reads in flight per port and bursts 64 reads from one port and from two ports on one bank. `make front-port-paths` treats memories as breaks in a path. The parser sets the quiet bit of a rejected marker's frame end only when its marker queue is empty, which holds if a rejected marker in adopt mode never queues items (by reading, not tested). |
 | Link re-enable | In a first version of `top_flood_window` the links were disabled and enabled again 3 cycles later while each was sending slipped frames, and three links stayed slipped after the enable and one counted a malformed frame. A parser that still holds a frame at the enable may adopt it afterwards (not analysed). The interface reference does not say what a link does with a frame that spans a short disable, and the test now keeps the links disabled for 24 crossings, so no committed test runs that case. |
 | Time-stamp slips | A slip that coincides with a frame loss is flagged only once, as the interface reference states. |
