@@ -24,6 +24,14 @@
   longint bus_pair_cycles = 0, bus_pair_full = 0, bus_pair_moved = 0;
   int     bus_writes_full = 0, bus_reads_full = 0;
 
+  // Decide at the start whether this run logs the translator's holds, so the per-cycle process tests a bit
+  function automatic bit bus_write_load_case();
+    string name;
+    return $value$plusargs("test=%s", name) && name == "top_xlt_write_load";
+  endfunction
+
+  bit     bus_hold_log = bus_write_load_case();
+
   function automatic bit bus_case(string name);
     case (name)
       "top_swap_no_wait", "top_swap_restart", "top_xlt_readback", "top_writer_lag", "top_link_backlog",
@@ -225,15 +233,20 @@
     bus_refused_write("after the restart", 305);
   endtask
 
-  // Both copies read back in turn, beside the target load
-  task automatic bus_readback();
+  // Wait a crossing at a time until no swap is pending
+  task automatic bus_swap_wait();
     logic [31:0] status;
-    logic [63:0] entry, expected;
-    int held, worst = 0, reads = 0, errors = 0, index = 0;
     do begin
       crossing_wait(1);
       read_register(AK_REG_STATUS, status);
     end while (status[AK_STATUS_SWAP_PENDING]);
+  endtask
+
+  // Both copies read back in turn, beside the target load
+  task automatic bus_readback();
+    logic [63:0] entry, expected;
+    int held, worst = 0, reads = 0, errors = 0, index = 0;
+    bus_swap_wait();
     bus_reading = 1'b1;
     bus_note($sformatf("P %0d readback", now()));
     while (!bus_stop_reading) begin
@@ -374,7 +387,7 @@
       bus_write_prev = 1'b0;
       bus_push_prev = 1'b0;
       bus_stall_prev = 1'b0;
-    end else if (test == "top_xlt_write_load") begin
+    end else if (bus_hold_log) begin
       bit push, pop, stall, read, write;
       push = dut.u_xlt.ak_mrg_valid && dut.u_xlt.ak_mrg_ready;
       pop = dut.u_xlt.ak_xlt_valid && dut.u_xlt.ak_xlt_ready;
@@ -469,10 +482,7 @@
       write_register(AK_REG_XLT_SWAP_CN, 32'(first));
       write_register(AK_REG_CTRL, 32'h1 << AK_CTRL_SWAP);
       bus_note($sformatf("P %0d swap %0d %0d", now(), round, first));
-      do begin
-        crossing_wait(1);
-        read_register(AK_REG_STATUS, value);
-      end while (value[AK_STATUS_SWAP_PENDING]);
+      bus_swap_wait();
       bus_note($sformatf("P %0d swapped %0d", now(), round));
       $display("[tb] %s: swap from crossing %0d done at cycle %0d", test, first, now());
     end
