@@ -85,6 +85,7 @@ module tb_ak_mrg;
   bit mixed;
   bit idle_case;
   bit window_writes;
+  bit token_flood;
   int run_crossings;
   int watchdog;
   bit verbose;
@@ -169,6 +170,7 @@ module tb_ak_mrg;
     logic [31:0] stalls;
     logic [31:0] strobe;
     logic [31:0] ahead;
+    logic [31:0] token_beats;
     logic [LINKS-1:0] must_clear;
     logic restart;
   } tick_t;
@@ -242,6 +244,11 @@ module tb_ak_mrg;
   longint n_dropped_others;
   longint n_bar_releases;
   longint n_tokens_early;
+  longint n_token_beats;
+  int max_token_turns;
+  longint flood_cycles;
+  longint flood_tokens;
+  longint flood_ticks;
   longint n_held_masks;
   longint n_tree_grants;
   longint n_tree_passes;
@@ -512,6 +519,10 @@ module tb_ak_mrg;
   // Output side of the model, in beat order: cluster, token, progress, tick
   task automatic take_output();
     int link;
+    if (mrg_tok_valid && mrg_tick_valid)
+      fail($sformatf("token of link %0d in the beat of tick %0d", mrg_tok[AK_TOK_LINK_LSB+:AK_LINK_W],
+                     mrg_tick_cn));
+    if (mrg_tok_valid) n_token_beats++;
     if (mrg_clu_valid) begin
       logic [BEAT_W-1:0] expect_beat;
       link = mrg_clu[AK_CLU_LINK_LSB+:AK_LINK_W];
@@ -652,8 +663,16 @@ module tb_ak_mrg;
              expected.restart));
       if (mrg_tick_restart) n_restart_ticks++;
       delay = int'(cycle - expected.cycle) - int'(stall_count - expected.stalls);
-      // After a long hold the ticks leave one per beat, so each also waits for those ahead of it
-      if (long_hold_len != 0) delay -= int'(expected.ahead);
+      // After a long hold the ticks leave one per beat, so each also waits for those ahead of it.
+      // A token that waited in a tick beat takes the next one, which holds a tick by one beat for
+      // each tick ahead of it at most.
+      if (long_hold_len != 0) begin
+        int turns;
+        turns = int'(32'(n_token_beats) - expected.token_beats);
+        if (turns > int'(expected.ahead)) turns = int'(expected.ahead);
+        if (turns > max_token_turns) max_token_turns = turns;
+        delay -= int'(expected.ahead) + turns;
+      end
       far = strobe_count - int'(expected.strobe) + int'(cfg_window) + 1 >= HALF_RANGE;
       if (far) n_far_ticks++;
       if (expected.restart) run_ticked = 1;
@@ -860,6 +879,7 @@ module tb_ak_mrg;
     entry.stalls = 32'(stall_count);
     entry.strobe = 32'(strobe_count);
     entry.ahead = 32'(ticks.size());
+    entry.token_beats = 32'(n_token_beats);
     if (ticks.size() > max_ticks_waiting) max_ticks_waiting = ticks.size();
     entry.must_clear = '0;
     closes = new_number - longint'(cfg_window) - 1;
@@ -905,6 +925,7 @@ module tb_ak_mrg;
     mixed = 0;
     idle_case = 0;
     window_writes = 0;
+    token_flood = 0;
     n_window_writes = 0;
     n_repeats = 0;
     repeats_owed = 0;
@@ -1098,6 +1119,15 @@ module tb_ak_mrg;
       "window": begin
         window_writes = 1;
         bp_pct = 10;
+        run_crossings = 400;
+      end
+      "token_flood": begin
+        // Keep an error token waiting on every link in every cycle, with window writes, so tokens
+        // meet every strobe tick and every repeated tick
+        token_flood = 1;
+        window_writes = 1;
+        link_rate = 0.4;
+        hot_link = -1;
         run_crossings = 400;
       end
       "idle": begin
@@ -1374,6 +1404,17 @@ module tb_ak_mrg;
       while (sched[l].size() != 0 && sched[l][0].cycle <= cycle)
         upstream[l].push_back(sched[l].pop_front());
 
+    // Offer an error token on every enabled link that has nothing else to send
+    if (token_flood && !draining && !in_reset) begin
+      for (int l = 0; l < LINKS; l++) begin
+        item_t item;
+        if (!next_enable[l] || upstream[l].size() != 0) continue;
+        item.data = make_token(AK_LBEAT_ERROR, l, gen_claim[l], gen_claim[l], 16'h1);
+        item.cycle = 32'(cycle);
+        upstream[l].push_back(item);
+      end
+    end
+
     // Present link beats, holding each until it is taken
     for (int l = 0; l < LINKS; l++) begin
       bit stalled;
@@ -1423,6 +1464,15 @@ module tb_ak_mrg;
     restart <= next_restart;
     cfg_enable <= next_enable;
   endtask
+
+  // Token flood window: count the beats that carry a token and those that carry a tick
+  always @(posedge clk) begin
+    if (token_flood && !draining && strobe_count > 20 && rst_n) begin
+      flood_cycles++;
+      if (mrg_valid && mrg_ready && mrg_tok_valid) flood_tokens++;
+      if (mrg_valid && mrg_ready && mrg_tick_valid) flood_ticks++;
+    end
+  end
 
   // Throughput window: every input full, output always ready
   always @(posedge clk) begin
@@ -1527,6 +1577,15 @@ module tb_ak_mrg;
       if (mixed_waiting < 1000) fail("the mixed case rarely had a cluster waiting");
     end
     if (idle_case && n_idle_seen == 0) fail("the merger never reported idle in the hold");
+    // Check that nearly every beat carries a tick or a token, so tokens met every tick
+    if (token_flood) begin
+      $display("[tb] token flood: %0d tokens and %0d ticks in %0d cycles, worst tick delay %0d",
+               flood_tokens, flood_ticks, flood_cycles, max_tick_delay);
+      if (flood_cycles < 1000 || flood_ticks == 0 ||
+          (flood_tokens + flood_ticks) * 10 < flood_cycles * 9)
+        fail($sformatf("%0d tokens and %0d ticks in %0d cycles, expected a tick or a token in nearly every beat",
+                       flood_tokens, flood_ticks, flood_cycles));
+    end
     if (case_name == "lag" && n_older_checks == 0) fail("the lagging link was never compared");
     if (case_name == "old_order") begin
       $display("[tb] old order: %0d grants of heads past the exact ages, %0d of them passing an older head",
@@ -1539,8 +1598,8 @@ module tb_ak_mrg;
                        n_tree_grants));
     end
     if (long_hold_len != 0) begin
-      $display("[tb] long hold: %0d ticks waiting at most, %0d ticks half the range old or more, %0d of their mask bits set, %0d tokens sent while ticks waited",
-               max_ticks_waiting, n_far_ticks, n_held_masks, n_tokens_early);
+      $display("[tb] long hold: %0d ticks waiting at most, %0d ticks half the range old or more, %0d of their mask bits set, %0d tokens sent while ticks waited, %0d token beats ahead of a tick at most",
+               max_ticks_waiting, n_far_ticks, n_held_masks, n_tokens_early, max_token_turns);
       if (!hold_traffic && (max_ticks_waiting <= 1 << AK_CN_W || n_far_ticks == 0))
         fail("the hold never held more ticks than the crossing range");
       if (case_name == "long_stall" && max_ticks_waiting <= 65535)

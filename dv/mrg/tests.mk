@@ -2,7 +2,8 @@
 AK_MRG_CASES := hot:11 lag:12 backpressure:13 fe_strobe:14 range:15 enable:16 resync:17 reset:18 \
                 rand_init:19 throughput:20 tick_queue:21 mixed:23 idle:24 reset_drain:25 window:26 \
                 long_hold:27 restart_stall:28 restart_zero:29 long_stall:30 \
-                stall_hold:31 stall_wrap:32 fe_bar:33 token_wait:34 old_order:35
+                stall_hold:31 stall_wrap:32 fe_bar:33 token_wait:34 old_order:35 \
+                token_flood:36
 AK_MRG_FILES := -f rtl/ak_mrg.f dv/sva/ak_mrg_sva.sv dv/sva/ak_mrg_flow_sva.sv dv/sva/ak_lfsr_sva.sv \
                 dv/tb/ak_tb_pkg.sv dv/mrg/tb_ak_mrg.sv
 

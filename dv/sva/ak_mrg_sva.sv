@@ -463,6 +463,13 @@ module ak_mrg_sva (
       out_fire && ak_mrg_tok_valid && run_ticked |-> number(tok_last) <= last_tick_number)
   else $error("ak_mrg_sva: token of last crossing %0d ahead of its tick", tok_last);
 
+  // A tick beat, strobe tick or repeat, carries no token
+  a_no_token_with_tick :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
+      ak_mrg_valid |-> !(ak_mrg_tick_valid && ak_mrg_tok_valid))
+  else $error("ak_mrg_sva: token of link %0d in the beat of tick %0d",
+              ak_mrg_tok[AK_TOK_LINK_LSB+:AK_LINK_W], ak_mrg_tick_cn);
+
   // The progress lies within the crossings that the last tick sent has left open to the writer
   a_prog_in_range :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)

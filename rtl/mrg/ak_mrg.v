@@ -158,6 +158,9 @@ module ak_mrg (
 
   // Tokens
   wire [AK_LINKS-1:0] token_blocked;
+  wire [AK_LINKS-1:0] token_want;
+  wire token_window;
+  reg token_turn_q;
   wire [AK_LINKS-1:0] token_req;
   wire [AK_LINKS-1:0] token_gnt;
   wire [AK_LINKS-1:0] token_ticked;
@@ -214,6 +217,7 @@ module ak_mrg (
   reg [AK_WINDOW_W-1:0] window_seen_q;
   reg [OWED_W-1:0] owed_q;
   wire tick_pending;
+  wire owed_pending;
   wire tick_old;
   wire tick_restart;
   wire tick_take;
@@ -396,8 +400,10 @@ module ak_mrg (
   end
 
   // Send an error or range token once the tick of its last crossing has gone out
-  assign token_req = (head_error | (head_range & ~bar_q)) & ~token_blocked & token_ticked &
-      {AK_LINKS{beat_ready}};
+  // A tick beat carries no token, so tokens go in the beats that ticks and repeats leave free.
+  assign token_want = (head_error | (head_range & ~bar_q)) & ~token_blocked & token_ticked;
+  assign token_window = beat_ready && (token_turn_q || (!tick_pending_q && !owed_pending));
+  assign token_req = token_want & {AK_LINKS{token_window}};
 
   ak_rr_arb #(
       .N(AK_LINKS)
@@ -601,7 +607,7 @@ module ak_mrg (
   // writer closes every crossing ticked before the restart. They carry no mask, since the
   // completion pointers have been reloaded. The new-run ticks are counted apart as well.
   assign tick_pending = tick_pending_q;
-  assign tick_take = tick_pending && beat_ready;
+  assign tick_take = tick_pending && beat_ready && !token_turn_q;
   assign tick_old = old_pending_q;
   assign tick_step = tick_take && !tick_old;
 
@@ -662,7 +668,8 @@ module ak_mrg (
   // Ticks formed before the write carry masks of the old window. The writer takes the repeated
   // tick as the sign that every later tick was formed with the new one.
   wire window_write = started_q && ak_cfg_window != window_seen_q;
-  assign repeat_take = owed_q != {OWED_W{1'b0}} && !tick_pending && beat_ready;
+  assign owed_pending = owed_q != {OWED_W{1'b0}};
+  assign repeat_take = owed_pending && !tick_pending && beat_ready && !token_turn_q;
   assign tick_out_cn = tick_pending ? tick_cn_q : last_tick_q;
 
   always @(posedge ak_clk or negedge ak_rst_n) begin
@@ -698,8 +705,18 @@ module ak_mrg (
   assign clu_before_tick = !new_far_q && clu_age >= new_count_q[AK_CN_W-1:0];
   assign clu_take = clu_valid_s2 && beat_ready && (!tick_pending || (clu_before_tick && !tick_old));
 
-  // Form the beat
+  // Give the next beat to a token that waited in a tick beat
+  // Ticks that back up in a zone stall leave in every beat, and a token would otherwise hold its
+  // link for the whole drain. Ticks and repeats are held in the token's beat, so a tick waits
+  // one beat at most for each tick ahead of it.
   wire tick_out = tick_take || repeat_take;
+
+  always @(posedge ak_clk or negedge ak_rst_n) begin
+    if (!ak_rst_n) token_turn_q <= 1'b0;
+    else if (beat_ready) token_turn_q <= tick_out && (|token_want);
+  end
+
+  // Form the beat
   assign beat_valid = clu_take || (|token_take) || prog_take || tick_out;
   assign beat = {
     clu_take,
