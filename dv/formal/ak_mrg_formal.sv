@@ -154,6 +154,16 @@ module ak_mrg_formal (
       end
     end
     if (u_mrg.u_ak_mrg_flow_sva.armed_q && !found) err_helper = 1'b1;
+
+    // Tie the tick flags to their counts, and the old and new-run ticks to the total
+    if (u_mrg.tick_pending_q != (u_mrg.tick_count_q != '0)
+        || u_mrg.tick_last_q != (u_mrg.tick_count_q == 48'd1)
+        || u_mrg.old_pending_q != (u_mrg.old_count_q != '0)
+        || u_mrg.old_last_q != (u_mrg.old_count_q == 48'd1)
+        || u_mrg.new_pending_q != (u_mrg.new_count_q != '0)
+        || u_mrg.new_far_q != (u_mrg.new_count_q >= 48'd2048)
+        || u_mrg.tick_count_q != u_mrg.old_count_q + u_mrg.new_count_q)
+      err_helper = 1'b1;
   end
 
   always @(posedge ak_clk) begin

@@ -3,8 +3,9 @@ mode prove
 depth 3
 timeout 1500
 
+# Bitwuzla proves the induction step of this merger in about 80 s, where Yices takes minutes
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -I. ak_rr_arb.v ak_fifo.v ak_pipe_reg.v ak_mrg_oldest.v ak_mrg_link.v ak_mrg.v ak_mrg_flow_sva.sv ak_mrg_formal.sv --top ak_mrg_formal
