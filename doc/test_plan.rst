@@ -981,6 +981,25 @@ then stay slipped. ``top_flood_slipped`` needs no disable, because a frame that
 waits long enough in its FIFO has a marker older than 32 crossings and raises
 one token, which the merger can pass at period 24.
 
+``top_flood_stall`` runs the slipped flood of ``top_flood_slipped`` and stalls
+every zone output for 40 crossings, from strobe 100, after which the outputs
+are ready in every cycle. The end-marker bound holds only while every zone
+output is ready, so it is applied from 64 crossings after the release. By then
+the writer has had well over the 16 cycles per held crossing that the model
+allows it to catch up. A link held back in the stall can overflow its FIFO,
+so only crossings from that point on must be free of the overflow flag.
+
+======================= ============================================= =================================================
+Test                    Stimulus                                      Pass criteria
+======================= ============================================= =================================================
+``top_flood_stall``     Period 24, sixteen links sending empty        every end marker of a crossing ticked 64 or more
+                        frames whose markers name the crossing        crossings after the release within
+                        before their own from crossing 50, every      ``(W + 1) P + 64``, one more cycle per record of
+                        zone output stalled from strobe 100 to 140    a crossing closed at its latest tick, no
+                        and then ready for good, 480 crossings        overflow flag on those crossings, and the other
+                                                                      criteria of ``top_flood_slipped``
+======================= ============================================= =================================================
+
 Writer lag past the crossing range, WINDOW changes and rejected markers
 =======================================================================
 

@@ -14,7 +14,8 @@
   int     flood_entries = 0;
 
   function automatic bit flood_case(string name);
-    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped";
+    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped"
+           || name == "top_flood_stall";
   endfunction
 
   function automatic void flood_note(string text);
@@ -197,3 +198,48 @@
                "python3 dv/e2e/ak_e2e_flood_check.py %s --case %s --window %0d --period %0d > %s/flood_check.log 2>&1",
                folder, test, window, period, folder), {folder, "/flood_check.log"}, "^\\[flood\\]");
   endtask
+
+  // Zone stall under a slipped flood
+  int flood_stall_from = 100;
+  int flood_stall_for = 40;
+
+  for (genvar link = 0; link < 16; link++) begin : g_flood_stall
+    initial begin
+      wait (flood_fd != 0);
+      if (test == "top_flood_stall") begin
+        g_link[link].model.ts_slip = -1;
+        g_link[link].model.ts_slip_from = flood_slip_from;
+      end
+    end
+  end
+
+  function automatic void flood_zones(logic [7:0] ready);
+    for (int zone = 0; zone < 8; zone++) sink_ready[zone] = ready[zone] ? 1000000 : 0;
+    ->configure_sinks;
+    if (stim_fd != 0) $fwrite(stim_fd, "Z %0d %02x\n", now(), ready);
+  endfunction
+
+  // Stall every zone output for a stretch of strobes, then keep them ready for good
+  task automatic flood_stall();
+    void'($value$plusargs("stall_from=%d", flood_stall_from));
+    void'($value$plusargs("stall=%d", flood_stall_for));
+    while (timing.strobes < flood_stall_from) @(posedge clk);
+
+    // Hold every zone output
+    repeat (3) @(posedge clk);
+    flood_zones(8'h00);
+    flood_note($sformatf("P %0d stall", now()));
+    $display("[tb] %s: zone outputs stalled at cycle %0d, crossing %0d", test, now(), timing.crossing);
+    while (timing.strobes < flood_stall_from + flood_stall_for) @(posedge clk);
+
+    // Release them for good
+    repeat (3) @(posedge clk);
+    flood_zones(8'hFF);
+    flood_note($sformatf("P %0d release", now()));
+    $display("[tb] %s: zone outputs released at cycle %0d, crossing %0d", test, now(), timing.crossing);
+  endtask
+
+  initial begin
+    wait (flood_fd != 0);
+    if (test == "top_flood_stall") flood_stall();
+  end

@@ -256,7 +256,7 @@ def flood_size(run, args):
     """The stimulus raised the tokens it was meant to raise."""
     burst = run.expected["counters"].get("token_burst", 0)
     report(f"longest token burst {burst}, {burst - TOKEN_BURST} beyond what the grant slack covers")
-    if args.case != "top_flood_slipped" and burst <= TOKEN_BURST:
+    if args.case not in ("top_flood_slipped", "top_flood_stall") and burst <= TOKEN_BURST:
         run.fail(f"longest token burst {burst}, no flood")
     if args.case == "top_flood_gap":
         writes = [fields[1:] for fields in run.notes["P"] if fields[1] == "enable"]
@@ -268,11 +268,97 @@ def flood_size(run, args):
         report(f"{resumed} resumes with {lowered} WINDOW writes around them")
         if not resumed or lowered != 2 * resumed:
             run.fail(f"{resumed} resumes and {lowered} WINDOW writes, expected two writes per resume")
-    if args.case == "top_flood_slipped":
+    if args.case in ("top_flood_slipped", "top_flood_stall"):
         stamps = [run.links.get(link, {}).get(7, 0) for link in range(16)]
         wanted = len(run.strobes) - 100
         if min(stamps) < wanted:
             run.fail(f"a link counted {min(stamps)} time-stamp errors, expected one per frame, at least {wanted}")
+
+
+# Zone stall under a slipped flood. The bound of Zone outputs, Latency, holds only while every zone output is
+# ready, so it is applied from a settling point after the release. The writer then has the ticks held in the
+# stall to close, and the model allows it 16 cycles per held crossing to catch up (28 crossings at period 24
+# for a stall of 40). The settling point of 64 crossings after the release is more than twice that.
+STALL_SETTLE = 64
+
+
+def stall_release(run):
+    """Strobes of the stall and of the release, from the ready masks of the stimulus log."""
+    stalls = [cycle for cycle, mask in run.ready if mask == 0x00]
+    releases = [cycle for cycle, mask in run.ready if mask == 0xFF]
+    if len(stalls) != 1 or len(releases) != 1 or releases[0] < stalls[0]:
+        run.fail(f"zone ready changes {run.ready}, expected one stall of every zone and one release")
+        return None
+    return run.current(stalls[0]), run.current(releases[0]), releases[0]
+
+
+def stall_end_markers(run, args):
+    """Every end marker of a crossing ticked from the settling point on within (W + 1) P + 64 cycles of its
+    strobe, one more cycle per record for a crossing that closes at its latest tick."""
+    found = stall_release(run)
+    if found is None:
+        return
+    first, last, released = found
+    held = last - first
+    settle = last + STALL_SETTLE
+    report(f"zone stall from crossing {first} to {last} ({held} strobes), release at cycle {released}, end-marker "
+           f"bound from crossing {settle}")
+    if held < 40:
+        run.fail(f"the zone outputs were stalled for {held} strobes, expected 40 or more")
+    walked = defaultdict(int)
+    for zone, entry, cycle, end, records in run.matched:
+        walked[entry["crossing"]] += sum(1 for record in records if (record >> 17) & 7 == zone)
+    base = (args.window + 1) * args.period + TRANSPORT_MAX
+    strobes = set(run.strobes)
+    over, checked, worst, behind = [], 0, (None, -1, 0, 0), (0, None)
+    for zone, entry, cycle, end, records in run.matched:
+        if entry["tick"] not in strobes or entry["crossing"] < settle \
+                or entry["crossing"] + args.window + 1 > len(run.strobes):
+            continue
+        flags = (end >> 22) & 0xFFFF
+        latest = flags & F_INCOMPLETE or entry["closing"] != "early"
+        bound = base + (walked[entry["crossing"]] if latest else 0)
+        lag = cycle - entry["tick"]
+        checked += 1
+        if lag - bound > worst[1] - worst[2]:
+            worst = (entry, lag, bound, zone)
+        if lag > bound:
+            over.append((zone, entry, lag, bound, flags))
+        if zone == 0 and run.current(cycle) - entry["crossing"] > behind[0]:
+            behind = (run.current(cycle) - entry["crossing"], entry["cn"])
+    ticked = [e for e in run.expected["crossings"] if e["tick"] in strobes and not e["optional"]
+              and settle <= e["crossing"] and e["crossing"] + args.window + 1 <= len(run.strobes)]
+    if not ticked:
+        run.fail(f"no crossing from {settle} has had its latest tick, the run is too short")
+    if checked < 8 * len(ticked):
+        run.fail(f"{checked} end markers from crossing {settle} matched on the zones, {8 * len(ticked)} expected")
+    entry, lag, bound, zone = worst
+    if entry is not None:
+        report(f"end-marker latency from crossing {settle}: worst {lag} cycles against {bound} (crossing "
+               f"{entry['cn']}, zone {zone}) over {checked} end markers, base bound {base}; end markers at most "
+               f"{behind[0]} crossings behind the counter (crossing {behind[1]}), W + 1 = {args.window + 1}")
+    if over:
+        zone, entry, lag, bound, flags = over[0]
+        crossings = sorted({item[1]["cn"] for item in over})
+        run.fail(f"{len(over)} end markers on {len(crossings)} crossings from {settle} later than their bound, "
+                 f"first crossing {entry['cn']} on zone {zone} {lag} cycles after its strobe against {bound}, "
+                 f"flags 0x{flags:04x}; the latest {max(item[2] for item in over)} cycles")
+
+
+def stall_overflow(run, args):
+    """A link held back by the stall may overflow its FIFO, but no crossing ticked from the settling point on
+    carries the overflow flag."""
+    found = stall_release(run)
+    if found is None:
+        return
+    settle = found[1] + STALL_SETTLE
+    flagged = sorted({entry["crossing"] for zone, entry, cycle, end, _ in run.matched if (end >> 22) & F_OVERFLOW})
+    counted = sum(counts.get(LINK_OVERFLOW, 0) for counts in run.links.values())
+    late = [crossing for crossing in flagged if crossing >= settle]
+    report(f"link FIFO overflow: {len(flagged)} crossings flagged, {len(late)} of them from crossing {settle}, "
+           f"{counted} overflows counted over {len(run.links)} links")
+    if late:
+        run.fail(f"{len(late)} crossings from {settle} flagged with a link FIFO overflow, first {late[0]}")
 
 
 def main():
@@ -285,8 +371,12 @@ def main():
     run = Run(args)
     report(f"case {args.case}: {len(run.strobes)} strobes, {len(run.matched)} end markers matched")
     flood_size(run, args)
-    end_markers(run, args)
-    overflow(run)
+    if args.case == "top_flood_stall":
+        stall_end_markers(run, args)
+        stall_overflow(run, args)
+    else:
+        end_markers(run, args)
+        overflow(run)
     counters(run)
     error_log(run, args)
     return verdict(run.errors, report)

@@ -228,3 +228,12 @@ $(foreach test,$(FLOOD_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_flood_gap_ARGS := $(call E2E_ARGS,top_flood_gap) +seed=91 +crossings=400
 top_flood_window_ARGS := $(call E2E_ARGS,top_flood_window) +seed=92 +crossings=400 +period=16 +rounds=8
 top_flood_slipped_ARGS := $(call E2E_ARGS,top_flood_slipped) +seed=93 +crossings=2500 +period=24
+
+# Zone stall of 40 crossings under a slipped token flood, then the outputs ready for good
+# (dv/e2e/ak_e2e_flood_cases.svh)
+FLOOD_STALL_TESTS := top_flood_stall
+TESTS += $(FLOOD_STALL_TESTS)
+$(foreach test,$(FLOOD_STALL_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
+$(foreach test,$(FLOOD_STALL_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
+top_flood_stall_ARGS := $(call E2E_ARGS,top_flood_stall) +seed=94 +crossings=480 +period=24 +stall_from=100 \
+                        +stall=40
