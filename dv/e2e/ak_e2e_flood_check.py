@@ -310,7 +310,7 @@ def stall_end_markers(run, args):
         walked[entry["crossing"]] += sum(1 for record in records if (record >> 17) & 7 == zone)
     base = (args.window + 1) * args.period + TRANSPORT_MAX
     strobes = set(run.strobes)
-    over, checked, worst, behind = [], 0, (None, -1, 0, 0), (0, None)
+    over, checked, worst, behind = [], 0, (None, 0, 0, 0), (0, None)
     for zone, entry, cycle, end, records in run.matched:
         if entry["tick"] not in strobes or entry["crossing"] < settle \
                 or entry["crossing"] + args.window + 1 > len(run.strobes):
@@ -320,7 +320,7 @@ def stall_end_markers(run, args):
         bound = base + (walked[entry["crossing"]] if latest else 0)
         lag = cycle - entry["tick"]
         checked += 1
-        if lag - bound > worst[1] - worst[2]:
+        if worst[0] is None or lag - bound > worst[1] - worst[2]:
             worst = (entry, lag, bound, zone)
         if lag > bound:
             over.append((zone, entry, lag, bound, flags))
