@@ -14,7 +14,8 @@
   int     flood_entries = 0;
 
   function automatic bit flood_case(string name);
-    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped";
+    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped"
+           || flood_log_case(name);
   endfunction
 
   function automatic void flood_note(string text);
@@ -72,6 +73,7 @@
       end
     endcase
     flood_cycles = 20000;
+    if (flood_log_case(test)) flood_log_setup();
   endtask
 
   task automatic flood_write(logic [15:0] address, logic [31:0] data, string what);
@@ -155,6 +157,7 @@
         case (test)
           "top_flood_gap": flood_gap();
           "top_flood_window": flood_window();
+          "top_flood_log": flood_log_drain();
           default: ;
         endcase
         flood_until(crossings - 20);
@@ -175,6 +178,7 @@
     end while (value[31]);
     read_register(AK_REG_ERRLOG_STATUS, value);
     flood_note($sformatf("V lost %0d", value[31:16]));
+    if (flood_log_case(test)) flood_log_finish();
     for (int address = AK_REG_LATE_HITS; address <= AK_REG_CLOSED; address += 4) begin
       read_register(16'(address), value);
       flood_note($sformatf("V 0x%03x %0d", address, value));
@@ -196,4 +200,84 @@
     run_python("checks of the case", $sformatf(
                "python3 dv/e2e/ak_e2e_flood_check.py %s --case %s --window %0d --period %0d > %s/flood_check.log 2>&1",
                folder, test, window, period, folder), {folder, "/flood_check.log"}, "^\\[flood\\]");
+  endtask
+
+  // Error log under a flood of closed crossings
+  int     flood_log_lag = 12;
+  int     flood_log_slip_from = 20;
+  bit     flood_log_on = 1'b0;
+  longint flood_log_dropped = 0;
+  longint flood_log_first_drop = -1;
+  int     flood_log_reads = 0;
+
+  function automatic bit flood_log_case(string name);
+    return name == "top_flood_log";
+  endfunction
+
+  // Slip every marker one crossing back
+  for (genvar link = 0; link < 16; link++) begin : g_flood_log
+    initial begin
+      wait (flood_fd != 0);
+      if (flood_log_case(test)) begin
+        g_link[link].model.ts_slip = -1;
+        g_link[link].model.ts_slip_from = flood_log_slip_from;
+      end
+    end
+  end
+
+  // Count the drops of the writer's own queue
+  always @(posedge clk)
+    if (flood_log_on && rst_n && dut.u_wr.ak_wr_log_drop != 0) begin
+      if (flood_log_first_drop < 0) flood_log_first_drop = now();
+      flood_log_dropped += dut.u_wr.ak_wr_log_drop;
+    end
+
+  // Delay every link past the latest close of its crossings
+  task automatic flood_log_setup();
+    void'($value$plusargs("lag=%d", flood_log_lag));
+    void'($value$plusargs("slip_from=%d", flood_log_slip_from));
+    if (flood_log_lag * period >= 1024) fail($sformatf("a lag of %0d crossings exceeds the delay line", flood_log_lag));
+    for (int link = 0; link < 16; link++) link_delay[link] = flood_log_lag * period;
+    flood_log_on = 1'b1;
+    flood_note($sformatf("P %0d lag %0d slip %0d", now(), flood_log_lag, flood_log_slip_from));
+    $display("[tb] %s: every link %0d crossings late, markers one crossing back from crossing %0d", test,
+             flood_log_lag, flood_log_slip_from);
+  endtask
+
+  // Pop the log with back-to-back transfers. The read of ERRLOG0 goes on while the log is empty, so that no
+  // cycle of the bus is left idle.
+  task automatic flood_log_drain();
+    logic [31:0] first, detail;
+
+    // Stop the frames 40 crossings before the end, so that every token names a crossing that has had its latest
+    // tick when the token reaches the writer
+    fork
+      begin
+        wait (timing.strobes >= crossings - 40);
+        repeat (2) @(posedge clk);
+        flood_links_on = 1'b0;
+        ->flood_links;
+        flood_note($sformatf("P %0d stop", now()));
+      end
+    join_none
+
+    read_register(AK_REG_ERRLOG0, first);
+    while (timing.strobes < crossings - 20) begin
+      if (first[31]) begin
+        read_register_next(AK_REG_ERRLOG1, detail);
+        flood_entries++;
+      end
+      read_register_next(AK_REG_ERRLOG0, first);
+      flood_log_reads++;
+      if (flood_log_reads % 20000 == 0)
+        $display("[tb] %s: %0d entries popped by cycle %0d, crossing %0d", test, flood_entries, now(),
+                 timing.crossing);
+    end
+  endtask
+
+  task automatic flood_log_finish();
+    flood_note($sformatf("V wr_drop %0d", flood_log_dropped));
+    flood_note($sformatf("V wr_drop_first %0d", flood_log_first_drop));
+    $display("[tb] %s: %0d entries popped, %0d dropped by the writer's queue", test, flood_entries,
+             flood_log_dropped);
   endtask

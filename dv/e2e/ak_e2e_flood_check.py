@@ -275,6 +275,112 @@ def flood_size(run, args):
             run.fail(f"a link counted {min(stamps)} time-stamp errors, expected one per frame, at least {wanted}")
 
 
+# Error log under a flood of closed crossings
+
+CAUSE_TIMESTAMP = 4
+
+
+def log_accounting(run):
+    """Every entry read is one that the model raises, with its cause, source, crossing and detail, and the entries
+    read and LOST add up to the entries raised."""
+    predicted = run.expected["errlog"]
+    sure = [entry for entry in predicted if entry["status"] == "must"]
+    open_entries = len(predicted) - len(sure)
+    by_key = defaultdict(list)
+    for index, entry in enumerate(predicted):
+        by_key[(entry["source"], entry["cause"], entry["cn"] % 4096)].append(index)
+    taken, read, unexpected = set(), [], []
+    for cycle, cause, source, cn, detail in run.entries:
+        candidates = [index for index in by_key.get((source, cause, cn), []) if index not in taken
+                      and predicted[index]["cycle"] <= cycle
+                      and detail & predicted[index]["detail_must"] == predicted[index]["detail_must"]
+                      and not detail & ~predicted[index]["detail_may"]]
+        if not candidates:
+            unexpected.append((cycle, cause, source, cn, detail))
+            continue
+        index = min(candidates, key=lambda i: predicted[i]["crossing"])
+        taken.add(index)
+        read.append((cycle, predicted[index], detail))
+    lost = run.values.get("lost")
+    closes = sum(1 for entry in sure if entry["source"] == SOURCE_WRITER)
+
+    # An entry that the model leaves open counts as raised once it has been read
+    opened = [predicted[index] for index in taken if predicted[index]["status"] != "must"]
+    raised = len(sure) + len(opened)
+    report(f"error log: the model raises {len(sure)} entries ({closes} incomplete closes, {len(sure) - closes} "
+           f"tokens of closed crossings) and leaves {open_entries} open, {len(opened)} of them read; "
+           f"{len(run.entries)} read, LOST {lost}")
+    for cycle, cause, source, cn, detail in unexpected[:5]:
+        run.fail(f"entry read at cycle {cycle}: cause {cause}, source {source}, crossing {cn}, detail 0x{detail:04x}, "
+                 "which the model does not raise")
+    if lost is None:
+        run.fail("ERRLOG_STATUS.LOST not read")
+        return read
+    if open_entries > len(opened):
+        unread = sorted({entry["crossing"] for index, entry in enumerate(predicted)
+                         if entry["status"] != "must" and index not in taken})
+        run.fail(f"the model leaves {open_entries - len(opened)} entries open that were not read (crossings "
+                 f"{unread[0]} to {unread[-1]}), so the count of entries raised is not exact")
+    if len(run.entries) + lost != raised:
+        run.fail(f"{len(run.entries)} entries read and LOST {lost} add up to {len(run.entries) + lost}, "
+                 f"{raised} raised")
+    if lost == 0:
+        run.fail("LOST 0, so the log never filled under the flood")
+    if not closes or closes == len(sure):
+        run.fail(f"{closes} incomplete closes among {len(sure)} entries, the flood needs both kinds")
+    return read
+
+
+def log_order(run, read):
+    """Incomplete closes leave the log in crossing order and the tokens of every link in that link's order."""
+    newest = {}
+    for cycle, entry, _ in read:
+        source = entry["source"]
+        if entry["crossing"] < newest.get(source, (-1, 0))[0]:
+            run.fail(f"entry of source {source} on crossing {entry['crossing']} read at cycle {cycle} after one on "
+                     f"crossing {newest[source][0]} at cycle {newest[source][1]}")
+            return
+        newest[source] = (entry["crossing"], cycle)
+    for cycle, entry, _ in read:
+        if entry["source"] < 16 and entry["cause"] != CAUSE_TIMESTAMP:
+            run.fail(f"token of link {entry['source']} on crossing {entry['crossing']} with cause {entry['cause']}, "
+                     f"expected the time stamp ({CAUSE_TIMESTAMP})")
+            return
+    masks = sorted({detail for _, entry, detail in read if entry["source"] == SOURCE_WRITER})
+    report(f"error-log order: {len(read)} entries in order over {len(newest)} sources, incomplete masks "
+           + ", ".join(f"0x{mask:04x}" for mask in masks))
+
+
+def log_writer_queue(run):
+    """No entry dropped in the writer's own queue."""
+    dropped = run.values.get("wr_drop")
+    report(f"writer's queue: {dropped} entries dropped")
+    if dropped is None:
+        run.fail("drops of the writer's queue not counted")
+    elif dropped:
+        run.fail(f"the writer's queue dropped {dropped} entries, the first at cycle {run.values.get('wr_drop_first')}")
+
+
+def log_flood(run, args):
+    burst = run.expected["counters"].get("token_burst", 0)
+    tokens = [entry for entry in run.expected["errlog"] if entry["source"] < 16]
+    named = [entry["crossing"] for entry in tokens]
+    rate = len(tokens) / (max(named) - min(named) + 1) if named else 0
+    report(f"flood: {len(tokens)} tokens of closed crossings on crossings {min(named, default=None)} to "
+           f"{max(named, default=None)}, {rate:.1f} a crossing against {args.period - 1} free beats, longest burst "
+           f"{burst}")
+    if rate < args.period - 3:
+        run.fail(f"{rate:.1f} tokens of closed crossings a crossing leave more than 2 of {args.period - 1} free "
+                 "beats, no flood")
+    end_markers(run, args)
+    overflow(run)
+    counters(run)
+    read = log_accounting(run)
+    log_order(run, read)
+    log_writer_queue(run)
+    return verdict(run.errors, report)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder")
@@ -284,6 +390,8 @@ def main():
     args = parser.parse_args()
     run = Run(args)
     report(f"case {args.case}: {len(run.strobes)} strobes, {len(run.matched)} end markers matched")
+    if args.case == "top_flood_log":
+        return log_flood(run, args)
     flood_size(run, args)
     end_markers(run, args)
     overflow(run)

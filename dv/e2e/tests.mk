@@ -228,3 +228,10 @@ $(foreach test,$(FLOOD_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_flood_gap_ARGS := $(call E2E_ARGS,top_flood_gap) +seed=91 +crossings=400
 top_flood_window_ARGS := $(call E2E_ARGS,top_flood_window) +seed=92 +crossings=400 +period=16 +rounds=8
 top_flood_slipped_ARGS := $(call E2E_ARGS,top_flood_slipped) +seed=93 +crossings=2500 +period=24
+
+# Error log under a flood of tokens of closed crossings, every link 12 crossings late with its markers one crossing
+# back (dv/e2e/ak_e2e_flood_cases.svh)
+TESTS += top_flood_log
+top_flood_log_TOP := tb_ak_pdc
+top_flood_log_FILES := $(E2E_FILES)
+top_flood_log_ARGS := $(call E2E_ARGS,top_flood_log) +seed=94 +crossings=500 +period=34 +lag=12 +slip_from=20
