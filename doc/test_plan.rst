@@ -981,6 +981,43 @@ then stay slipped. ``top_flood_slipped`` needs no disable, because a frame that
 waits long enough in its FIFO has a marker older than 32 crossings and raises
 one token, which the merger can pass at period 24.
 
+Error log under a flood of closed crossings
+-------------------------------------------
+
+``top_flood_log`` fills the writer's side of the error log with both kinds of
+entry that the writer raises at the merger's rate. Every link is delayed by 12
+crossings, past the latest close at tick ``n + W + 1``, so every crossing
+closes incomplete with mask 0xFFFF. From crossing 20 on, every marker names the
+crossing before its own, and each frame then raises two time-stamp tokens on
+crossings that have already closed. The 32 tokens of a crossing take every
+one of the 32 beats that the ticks leave free at period 33. The frames stop 40
+crossings before the end, so that every token reaches the writer after the
+latest tick of the crossing it names. The model then leaves no entry open
+except the close of crossing 0, which has no strobe, and the checker counts
+that entry as raised once it has been read.
+
+The case process reads ``ERRLOG0`` and ``ERRLOG1`` in back-to-back transfers,
+which pop an entry every 4 cycles against 33 entries raised a crossing. The log
+therefore fills, and most entries are counted in ``LOST``. The testbench sums
+the writer's drop output (``dut.u_wr.ak_wr_log_drop``) in every cycle. You can
+change the lag and the first slipped crossing with ``+lag`` and
+``+slip_from``.
+
+======================= ============================================= =================================================
+Test                    Stimulus                                      Pass criteria
+======================= ============================================= =================================================
+``top_flood_log``       Period 33, sixteen links sending empty        entries read plus ``LOST`` equal the entries the
+                        frames 12 crossings late, markers one         model raises, every entry read raised by the
+                        crossing back from crossing 20, frames        model with its cause, source, crossing and
+                        stopped 40 crossings before the end, 500      detail, incomplete closes read in crossing order
+                        crossings, the log read back to back          and the tokens of every link in its order, no
+                                                                      drop by the writer's queue, no close read after
+                                                                      a token of a later crossing, at least ``P - 3``
+                                                                      tokens of closed crossings a crossing, ``LOST``
+                                                                      not zero, and the checks of ``top_flood_gap``
+                                                                      except the error-log ones
+======================= ============================================= =================================================
+
 Writer lag past the crossing range, WINDOW changes and rejected markers
 =======================================================================
 

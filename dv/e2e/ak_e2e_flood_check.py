@@ -341,6 +341,15 @@ def log_order(run, read):
                      f"crossing {newest[source][0]} at cycle {newest[source][1]}")
             return
         newest[source] = (entry["crossing"], cycle)
+    # A token of crossing m is judged from tick m + W + 1 on, a full period after the latest close of m - 1
+    newest_token = (-1, 0)
+    for cycle, entry, _ in read:
+        if entry["source"] < 16:
+            newest_token = max(newest_token, (entry["crossing"], cycle))
+        elif entry["crossing"] < newest_token[0]:
+            run.fail(f"incomplete close of crossing {entry['crossing']} read at cycle {cycle} after a token of "
+                     f"crossing {newest_token[0]} read at cycle {newest_token[1]}")
+            return
     for cycle, entry, _ in read:
         if entry["source"] < 16 and entry["cause"] != CAUSE_TIMESTAMP:
             run.fail(f"token of link {entry['source']} on crossing {entry['crossing']} with cause {entry['cause']}, "

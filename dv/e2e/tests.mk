@@ -234,4 +234,4 @@ top_flood_slipped_ARGS := $(call E2E_ARGS,top_flood_slipped) +seed=93 +crossings
 TESTS += top_flood_log
 top_flood_log_TOP := tb_ak_pdc
 top_flood_log_FILES := $(E2E_FILES)
-top_flood_log_ARGS := $(call E2E_ARGS,top_flood_log) +seed=94 +crossings=500 +period=34 +lag=12 +slip_from=20
+top_flood_log_ARGS := $(call E2E_ARGS,top_flood_log) +seed=94 +crossings=500 +period=33 +lag=12 +slip_from=20
