@@ -237,3 +237,10 @@ $(foreach test,$(FLOOD_STALL_TESTS),$(eval $(test)_TOP := tb_ak_pdc))
 $(foreach test,$(FLOOD_STALL_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_flood_stall_ARGS := $(call E2E_ARGS,top_flood_stall) +seed=94 +crossings=480 +period=24 +stall_from=100 \
                         +stall=40
+
+# Error log under a flood of tokens of closed crossings, every link 12 crossings late with its markers one crossing
+# back (dv/e2e/ak_e2e_flood_cases.svh)
+TESTS += top_flood_log
+top_flood_log_TOP := tb_ak_pdc
+top_flood_log_FILES := $(E2E_FILES)
+top_flood_log_ARGS := $(call E2E_ARGS,top_flood_log) +seed=94 +crossings=500 +period=33 +lag=12 +slip_from=20
