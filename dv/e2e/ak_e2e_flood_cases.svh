@@ -213,6 +213,10 @@
       if (test == "top_flood_stall") begin
         g_link[link].model.ts_slip = -1;
         g_link[link].model.ts_slip_from = flood_slip_from;
+      end
+    end
+  end
+
   // Error log under a flood of closed crossings
   int     flood_log_lag = 12;
   int     flood_log_slip_from = 20;
@@ -266,6 +270,7 @@
     wait (flood_fd != 0);
     if (test == "top_flood_stall") flood_stall();
   end
+
   // Count the drops of the writer's own queue
   always @(posedge clk)
     if (flood_log_on && rst_n && dut.u_wr.ak_wr_log_drop != 0) begin
