@@ -38,6 +38,7 @@ module ak_wr_sva #(
     input logic close_go,
     input logic [ENTRY_W-1:0] close_entry,
     input logic [13:0] close_count,
+    input logic [(1 << ENTRY_W)-1:0] tok_hit,
     input logic restart,
     input logic [3:0] head_valid,
     input logic [4*ENTRY_W-1:0] head_entry,
@@ -210,6 +211,11 @@ module ak_wr_sva #(
       close_go |-> !(s2_valid && s2_entry == close_entry) && !(s1_valid && s1_entry == close_entry))
   else $error("ak_wr: entry %0d closed with a hit in the pipeline", close_entry);
 
+  // A close never reads its flags while a token that flags it waits to write them
+  a_close_tok_flags :
+  assert property (@(posedge ak_clk) disable iff (!ak_rst_n) close_go |-> !tok_hit[close_entry])
+  else $error("ak_wr: entry %0d closed before the flags of its token", close_entry);
+
   // Idle only in a resync, with no open crossing, request, descriptor or hit left
   a_idle :
   assert property (@(posedge ak_clk) disable iff (!ak_rst_n)
@@ -319,6 +325,7 @@ bind ak_wr ak_wr_sva #(
     .close_go(u_cache.close_go),
     .close_entry(close_entry),
     .close_count(u_cache.close_count),
+    .tok_hit(u_cache.tok_hit),
     .restart(ak_resync_restart),
     .head_valid({
       g_queue[3].u_queue.used_q[g_queue[3].u_queue.rd_ptr_q],
