@@ -612,6 +612,8 @@ module tb_wr;
     int sent;
     int stored;
     int close_cycle;
+    int due_cycle;
+    bit due_early;
     logic [63:0] desc;
     logic [51:0] records[$];
   } xing_t;
@@ -667,6 +669,25 @@ module tb_wr;
   int n_log_drops = 0;
   int log_fill_max = 0;
 
+  // Close of each crossing after it became due, checked while the bound is not negative
+  // A crossing is due at the take of the progress that reaches it or of the tick that cuts it.
+  // It cannot close before the crossing ahead of it, nor during a zone stall, so the wait is
+  // counted from the latest of its due cycle, the close before it and the end of the last stall.
+  int close_bound = -1;
+  int close_lag_worst = 0;
+  int close_lag_checked = 0;
+  int close_lag_early = 0;
+  int close_floor = 0;
+  int last_close_cycle = 0;
+
+  // Follow the writer's stop of hits for crossings that the progress has reached
+  // The reference lets the writer stop taking hits of such a crossing in any cycle before its
+  // close. The writer stops them once the crossing is the oldest one open, so the model reads
+  // that stop from the cache and judges hits and tokens by it.
+  bit follow_arm = 1'b0;
+  int n_tok_last_accept = 0;
+  int n_close_tok_holds = 0;
+
   // Writer log queue model: fill, predicted drops and free-list entries held back
   int lq_fill = 0;
   int lq_drops = 0;
@@ -704,6 +725,8 @@ module tb_wr;
       n.flags = '0;
       n.sent = 0;
       n.stored = 0;
+      n.due_cycle = -1;
+      n.due_early = 0;
       n.desc = '0;
       x[k] = n;
     end
@@ -729,6 +752,7 @@ module tb_wr;
   } beat_t;
 
   beat_t beats[$];
+  beat_t inner_beats[$];
 
   function automatic beat_t empty_beat();
     beat_t b;
@@ -792,8 +816,13 @@ module tb_wr;
     end
     if (b.prog_valid) begin
       prog_k = b.prog_k;
-      for (int k = b.prog_k; k >= 0 && x.exists(k) && !x[k].prog_reached; k--)
+      for (int k = b.prog_k; k >= 0 && x.exists(k) && !x[k].prog_reached; k--) begin
         x[k].prog_reached = 1'b1;
+        if (x[k].accepting && x[k].due_cycle < 0) begin
+          x[k].due_cycle = cycle;
+          x[k].due_early = 1'b1;
+        end
+      end
     end
     if (b.tick_valid) begin
       int cut;
@@ -806,6 +835,7 @@ module tb_wr;
         ensure(cut);
         if (x[cut].accepting) begin
           x[cut].accepting = 1'b0;
+          if (x[cut].due_cycle < 0) x[cut].due_cycle = cycle;
           if (b.mask != 0) begin
             x[cut].incomplete = 1'b1;
             exp_incomplete_logs++;
@@ -830,6 +860,8 @@ module tb_wr;
   int late_span = 40;
   real tok_p = 0.0;
   real closed_tok_p = 0.0;
+  bit tok_every = 1'b0;
+  real tok_every_closed_p = 0.3;
   real hit_rate = 1.0;
   real corr_p = 0.02;
   bit gen_on = 1'b0;
@@ -884,6 +916,33 @@ module tb_wr;
     n = 0;
     foreach (pend_k[i]) if (pend_k[i] <= k) n++;
     return n;
+  endfunction
+
+  // Put a token on a beat without a tick, naming closed or cut crossings, crossings around the
+  // last progress or open ones
+  function automatic void add_token(ref beat_t b);
+    int cut;
+    int first;
+    int last;
+    cut = gen_k - int'(cfg_window) - 1;
+    if (b.tick_valid || b.tok_valid || cut < 9) return;
+    if (chance(stream_random, tok_every_closed_p)) begin
+      first = range(stream_random, cut - 8, cut);
+      last = first;
+    end else if (gen_prog_on && gen_prog > cut && chance(stream_random, 0.5)) begin
+      first = range(stream_random, gen_prog - 1, gen_prog);
+      last = range(stream_random, first, (first + 2 < gen_k) ? first + 2 : gen_k);
+    end else begin
+      first = range(stream_random, cut + 1, gen_k);
+      last = range(stream_random, first, gen_k);
+    end
+    b.tok_valid = 1'b1;
+    b.tok_first = first;
+    b.tok_last = last;
+    b.tok[AK_TOK_FIRST_LSB+:12] = 12'(cn_of(first));
+    b.tok[AK_TOK_LAST_LSB+:12] = 12'(cn_of(last));
+    b.tok[AK_TOK_CAUSE_LSB+:16] = token_cause();
+    b.tok[AK_TOK_LINK_LSB+:4] = 4'(stream_random.next());
   endfunction
 
   // Produce the next beat, or nothing this cycle
@@ -969,6 +1028,7 @@ module tb_wr;
       end
     end
 
+    if (tok_every) add_token(b);
     if (b.hit_valid || b.prog_valid || b.tok_valid) beats.push_back(b);
   endfunction
 
@@ -1456,6 +1516,22 @@ module tb_wr;
     free_wait_mark = 1'b0;
   endtask
 
+  // Stop the hits of reached crossings that the writer no longer accepts, and count the tokens
+  // taken in a closing crossing's last accepting cycle
+  // The writer takes a beat one register after its port, so the model is applied at that take.
+  task automatic follow_writer_arm(beat_t b);
+    int e;
+    for (int k = close_k; k <= era_k; k++) begin
+      e = cn_of(k) % ENTRIES;
+      if (x.exists(k) && x[k].accepting && x[k].prog_reached && !dut.u_cache.accept_q[e]
+          && dut.u_cache.entry_cn_q[e] == 12'(cn_of(k)))
+        x[k].accepting = 1'b0;
+    end
+    if (b.tok_valid && dut.u_cache.close_arm && cn_of(b.tok_first) <= int'(dut.u_cache.close_cn_q)
+        && int'(dut.u_cache.close_cn_q) <= cn_of(b.tok_last))
+      n_tok_last_accept++;
+  endtask
+
   task automatic sample();
     bit list_fell;
     cycle++;
@@ -1496,7 +1572,15 @@ module tb_wr;
     quarantine_seen = free_taken && free_quarantine;
     check_turns();
 
-    if (com_taken) model_beat(beats[0]);
+    if (follow_arm && dut.u_cache.close_open && !dut.u_cache.accept_q[dut.u_cache.close_entry]
+        && dut.u_cache.tok_valid_q && dut.u_cache.tok_hit_q[dut.u_cache.close_entry])
+      n_close_tok_holds++;
+    if (follow_arm && dut.beat_take) begin
+      follow_writer_arm(inner_beats[0]);
+      model_beat(inner_beats.pop_front());
+    end
+    if (com_taken && follow_arm) inner_beats.push_back(beats[0]);
+    else if (com_taken) model_beat(beats[0]);
     if (retired_track && int'(store_retired) != expected_retired)
       tb_fail($sformatf("RETIRED %0d, expected %0d from the quarantines so far", store_retired,
                         expected_retired));
@@ -1531,6 +1615,21 @@ module tb_wr;
       if (x[close_k].accepting && !x[close_k].prog_reached)
         tb_fail($sformatf("crossing %0d closed early without progress", close_k));
       if (x[close_k].accepting) n_early++;
+      if (close_bound >= 0 && x[close_k].due_cycle >= 0) begin
+        int from;
+        int lag;
+        from = x[close_k].due_cycle;
+        if (last_close_cycle > from) from = last_close_cycle;
+        if (close_floor > from) from = close_floor;
+        lag = cycle - from;
+        if (lag > close_bound)
+          tb_fail($sformatf("crossing %0d closed %0d cycles after it was due, bound %0d", close_k,
+                            lag, close_bound));
+        if (lag > close_lag_worst) close_lag_worst = lag;
+        close_lag_checked++;
+        if (x[close_k].due_early) close_lag_early++;
+      end
+      last_close_cycle = cycle;
       x[close_k].accepting = 1'b0;
       x[close_k].closed_seen = 1'b1;
       x[close_k].close_cycle = cycle;
@@ -1708,6 +1807,7 @@ module tb_wr;
     late_p = 0.0;
     tok_p = 0.0;
     closed_tok_p = 0.0;
+    tok_every = 1'b0;
     hold_until.delete();
     hits_min = 0;
     hits_max = 0;
@@ -2229,6 +2329,84 @@ module tb_wr;
     if (n_closed_tok_logs != exp_tok_logs)
       tb_fail($sformatf("tok_burst: %0d token log entries for %0d tokens on closed crossings",
                         n_closed_tok_logs, exp_tok_logs));
+  endtask
+
+  // A token in every beat without a tick at W 8, with early and latest closes and zone stalls
+  // Tick beats carry no token, as the merger sends them. A close may wait one cycle for the token
+  // stage, a few cycles for the writes of its crossing and up to AK_DT_CLOSE_HOLD_MAX cycles for
+  // the descriptor table port.
+  task automatic test_tok_every();
+    int no_token = 0;
+    int tick_token = 0;
+    int stall_end;
+    int stalls = 0;
+    bank_busy_p = 0.0;
+    desc_ready_p = 1.0;
+    cfg_window = 5'd8;
+    hits_min = 1;
+    hits_max = 6;
+    tok_cause_check = 1'b1;
+    follow_arm = 1'b1;
+    gen_prog_on = 1'b0;
+    gen_on = 1'b1;
+    gen_ticks = 1'b1;
+    while (gen_k < 20) step();
+
+    // Send tokens in every beat, first with latest closes only, then with early closes too
+    $display("[tb_wr] tok_every: tokens in every beat without a tick from crossing %0d", gen_k);
+    close_bound = AK_DT_CLOSE_HOLD_MAX + 8;
+    close_floor = cycle;
+    tok_every = 1'b1;
+    stall_end = -1;
+    repeat (3) step();
+    while (gen_k < 250) begin
+      step();
+      if (com_valid && !com_tick_valid && !com_tok_valid) no_token++;
+      if (com_valid && com_tick_valid && com_tok_valid) tick_token++;
+      if (gen_k == 120 && !gen_prog_on) begin
+        $display("[tb_wr] tok_every: progress on from crossing %0d", gen_k);
+        gen_prog = gen_k - 2;
+        gen_prog_on = 1'b1;
+      end
+
+      // Stall the zone reader for 30 strobes at crossings 60 and 180
+      if (gen_k >= 60 + 120 * stalls && stalls < 2 && stall_end < 0) begin
+        $display("[tb_wr] tok_every: zone stall at crossing %0d, next to close %0d", gen_k, close_k);
+        desc_ready_p = 0.0;
+        stall_end = cycle + 30 * period;
+        stalls++;
+      end
+      if (stall_end >= 0 && cycle >= stall_end) begin
+        $display("[tb_wr] tok_every: zone stall ends at crossing %0d, next to close %0d", gen_k, close_k);
+        desc_ready_p = 1.0;
+        close_floor = cycle;
+        stall_end = -1;
+      end
+      if (cycle % 1000 == 0)
+        $display("[tb_wr] tok_every: cycle %0d, crossing %0d, next to close %0d, %0d token log entries, log queue %0d",
+                 cycle, gen_k, close_k, n_closed_tok_logs, dut.u_log.fill_q);
+    end
+    tok_every = 1'b0;
+    $display("[tb_wr] tok_every: %0d closes checked (%0d early), worst %0d cycles after due, bound %0d",
+             close_lag_checked, close_lag_early, close_lag_worst, close_bound);
+    $display("[tb_wr] tok_every: %0d tokens in a closing crossing's last accepting cycle, %0d closes held for them, log queue peak %0d",
+             n_tok_last_accept, n_close_tok_holds, log_fill_max);
+    if (no_token != 0) tb_fail($sformatf("%0d beats without a tick carried no token", no_token));
+    if (tick_token != 0) tb_fail($sformatf("%0d tick beats carried a token", tick_token));
+    if (close_lag_checked < 220) tb_fail($sformatf("only %0d closes checked", close_lag_checked));
+    if (close_lag_early < 50) tb_fail($sformatf("only %0d early closes checked", close_lag_early));
+    if (n_tok_last_accept < 10)
+      tb_fail($sformatf("only %0d tokens in a closing crossing's last accepting cycle", n_tok_last_accept));
+    close_bound = -1;
+    drain();
+    follow_arm = 1'b0;
+    finish_checks("tok_every");
+    if (n_log_drops != 0) tb_fail($sformatf("tok_every: %0d log entries dropped", n_log_drops));
+    if (n_closed_tok_logs != exp_tok_logs)
+      tb_fail($sformatf("tok_every: %0d token log entries for %0d tokens on closed crossings",
+                        n_closed_tok_logs, exp_tok_logs));
+    if (exp_tok_entries.size() != 0)
+      tb_fail($sformatf("tok_every: %0d tokens on closed crossings not logged", exp_tok_entries.size()));
   endtask
 
   task automatic test_full(real busy);
@@ -2949,6 +3127,7 @@ module tb_wr;
       "tok_burst": test_tok_burst();
       "tok_causes": test_tok_causes();
       "tok_long": test_tok_long();
+      "tok_every": test_tok_every();
       "log_full": test_log_full();
       "full": test_full(0.0);
       "full_busy": test_full(0.08);

@@ -2,7 +2,7 @@
 WR_FILES := -f rtl/ak_wr.f rtl/store/ak_sto_arb.v rtl/store/ak_sto.v dv/sva/ak_sto_sva.sv dv/sva/ak_wr_sva.sv dv/sva/ak_wr_late_sva.sv dv/sva/ak_wr_desc_sva.sv dv/sva/ak_wr_log_sva.sv \
             -Idv/store dv/tb/ak_tb_pkg.sv dv/wr/tb_wr.sv
 
-WR_TESTS := basic rate turns latest late late_burst late_full starve free_wait window1 window30 wrap prog_silent prog_hold tokens tok_burst tok_causes tok_long log_full full full_busy upset upset_traffic ecc_log quarantine quarantine_unknown reset resync resync_sweep window_lower \
+WR_TESTS := basic rate turns latest late late_burst late_full starve free_wait window1 window30 wrap prog_silent prog_hold tokens tok_burst tok_causes tok_long tok_every log_full full full_busy upset upset_traffic ecc_log quarantine quarantine_unknown reset resync resync_sweep window_lower \
             window_blip resync_wrap resync_wrap_one resync_edge
 TESTS += $(addprefix wr_,$(WR_TESTS))
 $(foreach t,$(WR_TESTS),$(eval wr_$(t)_TOP := tb_wr))
