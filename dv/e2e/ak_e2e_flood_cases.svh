@@ -14,7 +14,8 @@
   int     flood_entries = 0;
 
   function automatic bit flood_case(string name);
-    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped";
+    return name == "top_flood_gap" || name == "top_flood_window" || name == "top_flood_slipped" ||
+           name == "top_flood_resync";
   endfunction
 
   function automatic void flood_note(string text);
@@ -72,6 +73,7 @@
       end
     endcase
     flood_cycles = 20000;
+    if (test == "top_flood_resync") flood_resync_setup();
   endtask
 
   task automatic flood_write(logic [15:0] address, logic [31:0] data, string what);
@@ -155,6 +157,7 @@
         case (test)
           "top_flood_gap": flood_gap();
           "top_flood_window": flood_window();
+          "top_flood_resync": flood_resync();
           default: ;
         endcase
         flood_until(crossings - 20);
@@ -188,6 +191,7 @@
         read_register(AK_REG_LINK_BASE + AK_REG_LINK_STRIDE * link + 16'(4 * offset), value);
         flood_note($sformatf("L %0d %0d %0d", link, offset, value));
       end
+    if (test == "top_flood_resync") flood_resync_finish();
     $fclose(flood_fd);
     flood_fd = 0;
   endtask
@@ -196,4 +200,97 @@
     run_python("checks of the case", $sformatf(
                "python3 dv/e2e/ak_e2e_flood_check.py %s --case %s --window %0d --period %0d > %s/flood_check.log 2>&1",
                folder, test, window, period, folder), {folder, "/flood_check.log"}, "^\\[flood\\]");
+    if (test == "top_flood_resync") resync_check();
+  endtask
+
+  // Resync in a flood, then WINDOW lowered and raised in the new run
+  int  flood_resync_at = 50;
+  int  flood_lower_at = 26;
+  int  flood_lower_step = 10;
+  int  flood_lower_rounds = 2;
+  int  flood_resync_tail = 20;
+  real flood_record_mean = 0.5;
+
+  // Leave out crossings 16 to 18 of each run, so the flood starts again after the restart
+  for (genvar link = 0; link < 16; link++) begin : g_flood_resync
+    initial begin
+      wait (flood_fd != 0);
+      if (test == "top_flood_resync") begin
+        g_link[link].model.drop_first = flood_gap_first;
+        g_link[link].model.drop_last = flood_gap_last;
+      end
+    end
+  end
+
+  task automatic flood_resync_setup();
+    void'($value$plusargs("resync_at=%d", flood_resync_at));
+    void'($value$plusargs("lower_at=%d", flood_lower_at));
+    void'($value$plusargs("lower_step=%d", flood_lower_step));
+    void'($value$plusargs("lower_rounds=%d", flood_lower_rounds));
+    void'($value$plusargs("record_mean=%f", flood_record_mean));
+    for (int link = 0; link < 16; link++) link_mean[link] = link[0] ? 0.0 : flood_record_mean;
+    resync_fd = $fopen({folder, "/resync.log"}, "w");
+    if (resync_fd == 0) fail($sformatf("cannot write %s/resync.log", folder));
+    resync_note($sformatf("CASE %s %0d %0d", test, period, window));
+    check_args = "--resync";
+    flood_cycles += AK_RESYNC_MAX_TB + 10000;
+  endtask
+
+  // Drain the error log until the strobe of a crossing of the new run, then wait for it
+  task automatic flood_until_new(int crossing);
+    while (timing.crossing < crossing - 1) flood_pop();
+    while (timing.crossing < crossing) @(posedge clk);
+  endtask
+
+  task automatic flood_resync();
+    longint restart;
+
+    // Write CTRL.RESYNC within a strobe period of the flood
+    flood_until(flood_resync_at);
+    repeat (1 + test_random.draw(period - 2)) @(posedge clk);
+    resync_write();
+    flood_note($sformatf("P %0d resync", resync_written));
+    $display("[tb] %s: resync written at cycle %0d, strobe %0d", test, resync_written, timing.strobes);
+
+    // Mark the first strobe after RESYNC_WAIT_MARK reads 1
+    resync_wait_mark();
+    timing.mark_every = 1;
+    do @(posedge clk); while (!(strobe && mark));
+    timing.mark_every = 0;
+    restart = now();
+    flood_note($sformatf("P %0d restart", restart));
+    resync_note($sformatf("MARK %0d 0", restart));
+    $display("[tb] %s: restart at the marked strobe at cycle %0d, strobe %0d", test, restart, timing.strobes);
+    resync_restarted(restart, 1'b0);
+
+    // Lower WINDOW within a period and raise it four crossings later
+    for (int round = 0; round < flood_lower_rounds; round++) begin
+      int at = flood_lower_at + round * flood_lower_step;
+      int low = 3 + test_random.draw(4);
+      flood_until_new(at);
+      repeat (1 + test_random.draw(period - 2)) @(posedge clk);
+      flood_write(AK_REG_WINDOW, 32'(low), $sformatf("window %0d", low));
+      flood_until_new(at + 4);
+      repeat (1 + test_random.draw(period - 2)) @(posedge clk);
+      flood_write(AK_REG_WINDOW, 32'(window), $sformatf("window %0d", window));
+    end
+
+    // Stop the flood by a disable, so the run ends on links that the parsers have adopted again
+    flood_until_new(flood_lower_at + (flood_lower_rounds - 1) * flood_lower_step + 7);
+    repeat (3) @(posedge clk);
+    flood_write(AK_REG_LINK_ENABLE, 32'h0, "enable 0000");
+    flood_until_new(flood_lower_at + (flood_lower_rounds - 1) * flood_lower_step + 31);
+    repeat (3) @(posedge clk);
+    flood_write(AK_REG_LINK_ENABLE, 32'hFFFF, "enable ffff");
+    flood_until_new(flood_lower_at + (flood_lower_rounds - 1) * flood_lower_step + 31 + flood_resync_tail);
+    if (timing.strobes > crossings - 20)
+      problem($sformatf("new run reached its tail at strobe %0d, past the %0d strobes of the run", timing.strobes,
+                        crossings - 20));
+  endtask
+
+  task automatic flood_resync_finish();
+    resync_note($sformatf("RUNS %0d", resync_runs));
+    if (resync_runs != 1) problem($sformatf("%0d resyncs run in %s, 1 expected", resync_runs, test));
+    $fclose(resync_fd);
+    resync_fd = 0;
   endtask

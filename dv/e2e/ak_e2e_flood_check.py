@@ -16,7 +16,7 @@ from ak_e2e_check import align          # noqa: E402
 from ak_e2e_verdict import Checks, verdict  # noqa: E402
 
 TRANSPORT_MAX = 64
-F_OVERFLOW, F_INCOMPLETE = 1 << 2, 1 << 5
+F_OVERFLOW, F_STAMP, F_INCOMPLETE = 1 << 2, 1 << 4, 1 << 5
 REG_ERRLOG0, REG_ERRLOG1 = 0x048, 0x04C
 REG_LINK_ENABLE = 0x010
 CAUSE_INCOMPLETE, SOURCE_WRITER = 5, 18
@@ -99,10 +99,13 @@ def end_markers(run, args):
     worst = (None, -1, 0, 0)
     over, behind, checked = [], (0, None), 0
     strobes = set(run.strobes)
+    bounded_here = resync_bound(run, base)
     for zone, entry, cycle, end, records in run.matched:
         # Crossing 0 starts at the release edge and has no strobe, and a crossing whose latest tick never came
         # closes only when the progress reaches it
         if entry["tick"] not in strobes or entry["crossing"] + args.window + 1 > len(run.strobes):
+            continue
+        if not bounded_here(entry):
             continue
         flags = (end >> 22) & 0xFFFF
         latest = flags & F_INCOMPLETE or entry["closing"] != "early"
@@ -118,7 +121,7 @@ def end_markers(run, args):
             if late > behind[0]:
                 behind = (late, entry["cn"])
     ticked = [e for e in run.expected["crossings"] if e["tick"] in strobes and not e["optional"]
-              and e["crossing"] + args.window + 1 <= len(run.strobes)]
+              and e["crossing"] + args.window + 1 <= len(run.strobes) and bounded_here(e)]
     if checked < 8 * len(ticked):
         run.fail(f"{checked} end markers matched on the zones, {8 * len(ticked)} expected")
     entry, lag, bound, zone = worst
@@ -132,6 +135,22 @@ def end_markers(run, args):
         run.fail(f"{len(over)} end markers on {len(crossings)} crossings later than their bound, first crossing "
                  f"{entry['cn']} on zone {zone} {lag} cycles after its strobe against {bound}, flags 0x{flags:04x}; "
                  f"the latest {max(item[2] for item in over)} cycles")
+
+
+def resync_bound(run, base):
+    """Crossings held to the end-marker bound: all of them without a resync, and with one those ticked from the
+    restart on and those whose bound ran out before the resync write."""
+    writes = [int(fields[0]) for fields in run.notes["P"] if fields[1] == "resync"]
+    restarts = [int(fields[0]) for fields in run.notes["P"] if fields[1] == "restart"]
+    if not writes:
+        return lambda entry: True
+    write, restart = writes[0], restarts[0] if restarts else None
+    held = [e for e in run.expected["crossings"] if e["tick"] is not None
+            and (restart is not None and e["tick"] >= restart or e["tick"] + base < write)]
+    report(f"resync written at cycle {write}, restart at cycle {restart}: the end-marker bound is held on "
+           f"{len(held)} crossings, those ticked from the restart on and those whose bound ran out before the write")
+    return lambda entry: entry["tick"] is not None and (restart is not None and entry["tick"] >= restart
+                                                        or entry["tick"] + base < write)
 
 
 def overflow(run):
@@ -268,6 +287,17 @@ def flood_size(run, args):
         report(f"{resumed} resumes with {lowered} WINDOW writes around them")
         if not resumed or lowered != 2 * resumed:
             run.fail(f"{resumed} resumes and {lowered} WINDOW writes, expected two writes per resume")
+    if args.case == "top_flood_resync":
+        lowered = [fields[2] for fields in run.notes["P"] if fields[1] == "window"]
+        restarts = [fields[0] for fields in run.notes["P"] if fields[1] == "restart"]
+        report(f"{len(restarts)} restart, WINDOW written {', '.join(lowered)} after it")
+        if len(restarts) != 1 or len(lowered) < 2 or len(lowered) % 2:
+            run.fail(f"{len(restarts)} restarts and {len(lowered)} WINDOW writes, expected one restart and WINDOW "
+                     "lowered and raised after it")
+        flooded = [e for e in run.expected["crossings"] if restarts and e["tick"] is not None
+                   and e["tick"] > int(restarts[0])]
+        if not any(e["may"] & F_STAMP for e in flooded):
+            run.fail("no crossing of the new run may carry the time-stamp flag, so the flood did not resume")
     if args.case == "top_flood_slipped":
         stamps = [run.links.get(link, {}).get(7, 0) for link in range(16)]
         wanted = len(run.strobes) - 100

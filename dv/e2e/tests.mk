@@ -228,3 +228,9 @@ $(foreach test,$(FLOOD_TESTS),$(eval $(test)_FILES := $(E2E_FILES)))
 top_flood_gap_ARGS := $(call E2E_ARGS,top_flood_gap) +seed=91 +crossings=400
 top_flood_window_ARGS := $(call E2E_ARGS,top_flood_window) +seed=92 +crossings=400 +period=16 +rounds=8
 top_flood_slipped_ARGS := $(call E2E_ARGS,top_flood_slipped) +seed=93 +crossings=2500 +period=24
+
+# A resync in a token flood from every link, then WINDOW lowered and raised twice in the new run
+TESTS += top_flood_resync
+top_flood_resync_TOP := tb_ak_pdc
+top_flood_resync_FILES := $(E2E_FILES)
+top_flood_resync_ARGS := $(call E2E_ARGS,top_flood_resync) +seed=94 +crossings=320 +lower_at=24 +lower_step=6 +record_mean=0.25
