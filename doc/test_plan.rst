@@ -981,6 +981,40 @@ then stay slipped. ``top_flood_slipped`` needs no disable, because a frame that
 waits long enough in its FIFO has a marker older than 32 crossings and raises
 one token, which the merger can pass at period 24.
 
+A resync in a flood
+-------------------
+
+``top_flood_resync`` writes ``CTRL.RESYNC`` in the middle of a flood and lowers
+``WINDOW`` twice after the restart while the flood has started again. Every
+link leaves out the frames of crossings 16 to 18 of each run, because the link
+models count their crossings from 0 again at the marked strobe. The case then
+disables every link until the tokens that their parsers hold have gone out, so
+that the run ends on adopted links and no link FIFO overflows, which the model
+does not predict. Besides the flood checks, the resync checks of
+``dv/e2e/ak_e2e_resync_check.py`` run, and the comparison runs in its resync
+mode.
+
+The end-marker bound applies to the crossings ticked from the restart on and to
+those whose bound runs out before the resync write. The crossings closed in
+the resync are held to the flags and records of the model, the resync flag
+included.
+
+======================= ============================================= =================================================
+Test                    Stimulus                                      Pass criteria
+======================= ============================================= =================================================
+``top_flood_resync``    Default registers, sixteen links in mixed     as ``top_flood_gap`` on the crossings that the
+                        formats, the even links at 0.25 clusters a    bound applies to, an end marker on every zone for
+                        crossing, the frames of crossings 16 to 18    every crossing that the restart owes, with the
+                        of each run left out, ``CTRL.RESYNC``         resync flag on those ticked in the resync,
+                        within a period after strobe 50 and the       ``RESYNC_WAIT_MARK`` within ``AK_RESYNC_MAX``,
+                        first strobe marked once                      one empty resync event for the accept sent in
+                        ``RESYNC_WAIT_MARK`` reads 1, ``WINDOW``      the resync, the new crossing 0 as the model
+                        lowered to 3 to 6 at crossings 24 and 30 of   gives it, ``LATE_HITS`` within the model,
+                        the new run and restored four crossings       comparison passes
+                        later, ``LINK_ENABLE`` 0 at crossing 37 and
+                        0xFFFF at crossing 61, 320 crossings
+======================= ============================================= =================================================
+
 Writer lag past the crossing range, WINDOW changes and rejected markers
 =======================================================================
 
