@@ -205,11 +205,11 @@
 
   // Resync in a flood, then WINDOW lowered and raised in the new run
   int  flood_resync_at = 50;
-  int  flood_lower_at = 26;
-  int  flood_lower_step = 10;
+  int  flood_lower_at = 24;
+  int  flood_lower_step = 6;
   int  flood_lower_rounds = 2;
   int  flood_resync_tail = 20;
-  real flood_record_mean = 0.5;
+  real flood_record_mean = 0.25;
 
   // Leave out crossings 16 to 18 of each run, so the flood starts again after the restart
   for (genvar link = 0; link < 16; link++) begin : g_flood_resync
