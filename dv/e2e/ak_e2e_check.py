@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from ak_compare import Compare, read_streams   # noqa: E402
 from ak_e2e_front_check import front_checks      # noqa: E402
 from ak_e2e_verdict import verdict               # noqa: E402
-from ak_resync import check_resync_markers, resync_markers, resync_spans  # noqa: E402
+from ak_resync import check_resync_markers, resync_markers, resync_spans, resync_switch  # noqa: E402
 from ak_stim import read_log                     # noqa: E402
 
 F_RECEIVER = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 4)
@@ -282,6 +282,7 @@ def main():
         required = resync_markers(expected, spans)
         report(f"resync: {len(spans)} resyncs, {sum(span['restart'] is not None for span in spans)} restarts, "
                f"{required} crossings ticked in them closed at once with the resync flag")
+        resync_switch(expected, zones, spans, report)
 
     # How much of the run the model decided exactly
     exact = [e for e in crossings if not e["optional"] and not e["wild"] and not e["maybe"]
@@ -310,7 +311,8 @@ def main():
     bound = (args.window + 1) * args.period + 64
     over = []
     for zone, entry, cycle, end, _ in matched:
-        if entry["tick"] is None or entry["closing"] == "resync" or entry["optional"] or entry["wild"]:
+        if entry["tick"] is None or entry["closing"] == "resync" or entry.get("drained") or entry["optional"] \
+                or entry["wild"]:
             continue
         lag = cycle - entry["tick"]
         worst = max(worst, lag)

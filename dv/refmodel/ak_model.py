@@ -6,7 +6,7 @@ import bisect
 import heapq
 import json
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import ak_ecc
 from ak_front import (F_CORR, F_EXPIRED, F_FULL, F_INCOMPLETE, F_LATE, F_RESYNC, F_TRIG_OVERFLOW,
@@ -50,6 +50,7 @@ class Options:
     zone_slack: int = 256       # time for the zone reader to finish a crossing at the end of the log
     lag_slack: int = 64         # crossings the writer can still close once a zone output stops
     catch_up: int = 16          # cycles per crossing for the writer to catch up after a stall
+    drain_close: bool = False   # close crossings of a resync as if it had not come, as in the drain
 
 
 # Cycles between a logged mask table write and the flush of the clusterizers' words, either way
@@ -510,7 +511,8 @@ class Model:
             tick = timeline.tick[absolute]
             crossing = Crossing(absolute, cn, tick if tick is not None else era.start)
             self.crossings[absolute] = crossing
-            if absolute in timeline.dead:
+            drained = options.drain_close and era.resync_write < NEVER
+            if absolute in timeline.dead and not drained:
                 crossing.optional = crossing.wild = True
                 crossing.lo = crossing.hi = crossing.tick
                 crossing.notes.append("ticked while a resync waited for its marked strobe")
@@ -522,7 +524,7 @@ class Model:
             window = self.config["window"].at(start)
             closer = absolute + window + 1
             latest = timeline.tick.get(closer) if timeline.era_of.get(closer) is era \
-                and closer not in timeline.dead else None
+                and (drained or closer not in timeline.dead) else None
             latest = NEVER if latest is None else latest
             links = [link for link in range(LINKS) if enable.at(start) >> link & 1]
 
@@ -558,7 +560,9 @@ class Model:
                         crossing.mask_may |= 1 << link
 
             # Resync and reset end the era
-            if era.resync_write < NEVER and hi > era.resync_write:
+            if drained:
+                pass
+            elif era.resync_write < NEVER and hi > era.resync_write:
                 crossing.may |= F_RESYNC | DESC_FLAGS
                 if lo >= era.resync_write:
                     crossing.must |= F_RESYNC
@@ -1172,12 +1176,43 @@ def merge(first, second):
 
 def predict(stim, options, progress=print):
     """Expectation of both relock choices, merged."""
-    result = Model(stim, options, progress=progress).run().expectation()
+    model = Model(stim, options, progress=progress).run()
+    result = model.expectation()
     progress("[model] variant: the hunt restarts on the word that failed")
     other = Model(stim, options, hunt_back=True, progress=lambda text: None).run().expectation()
     merged = merge(result, other)
     progress(f"[model] variant: {merged} crossings differ and are tolerated")
+    if any(era.resync_write < NEVER for era in model.timeline.eras):
+        drain_closes(result, model.timeline, stim, options, progress)
     return result
+
+
+def drain_closes(result, timeline, stim, options, progress):
+    """Add to every crossing that a resync can close its close during the drain, as the model gives it without
+    the resync, and the error-log entries of that close."""
+
+    # The writer closes as usual until the drain of the front end has ended, so a crossing open at the write or
+    # ticked after it can still close normally
+    drained = replace(options, drain_close=True)
+    normal = Model(stim, drained, progress=lambda text: None).run().expectation()
+    merge(normal, Model(stim, drained, hunt_back=True, progress=lambda text: None).run().expectation())
+    by_crossing = {entry["crossing"]: entry for entry in normal["crossings"]}
+    owned = set()
+    for entry in result["crossings"]:
+        other = by_crossing.get(entry["crossing"])
+        if other is None or not (entry["may"] & F_RESYNC or entry["crossing"] in timeline.dead):
+            continue
+        entry["normal"] = {key: other[key] for key in ("closing", "optional", "wild", "ecc", "must", "may",
+                                                      "records", "maybe", "late", "lo", "hi")}
+        owned.add(entry["crossing"])
+
+    # A normal close logs what any close logs, so its entries are possible beside those of the resync close
+    logged = {(item["source"], item["cause"], item["crossing"]) for item in result["errlog"]}
+    added = [dict(item, status="maybe") for item in normal["errlog"] if item["crossing"] in owned
+             and (item["source"], item["cause"], item["crossing"]) not in logged]
+    result["errlog"] += added
+    progress(f"[model] resync: {len(owned)} crossings may also close normally in the drain, "
+             f"{len(added)} error-log entries of those closes")
 
 
 def main(argv=None):

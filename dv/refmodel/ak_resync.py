@@ -51,6 +51,40 @@ def resync_markers(expected, spans):
     return required
 
 
+def resync_switch(expected, zones, spans, report):
+    """Every crossing of a resync run that may close in it closes normally up to the crossing that step 3 closes
+    first, and with the resync flag from that one on. The first end marker with the resync flag on any zone
+    marks the switch, and each crossing is then held to the expectation of its own side. Returns the number
+    of crossings held to a normal close."""
+    crossings = expected["crossings"]
+    by_number = {entry["crossing"]: entry for entry in crossings}
+    walks = [walk(zone_ends(zones[zone]), crossings)[0] for zone in range(8)]
+    held = 0
+    for number, span in enumerate(spans):
+        if span["restart"] is None:
+            continue
+        choices = span["owed"] = owed(span, by_number)
+        flagged = [absolute for absolute in choices if any(end[2] & F_RESYNC for seen in walks
+                                                           for end in seen.get(absolute, [])[:1])]
+        switch = flagged[0] if flagged else None
+        normal = [absolute for absolute in choices if switch is None or absolute < switch]
+        for absolute in choices:
+            entry = by_number[absolute]
+            if absolute in normal and "normal" in entry:
+                entry.update(entry["normal"], optional=False, drained=entry["closing"] == "resync")
+                entry["notes"].append("closed normally in the drain, ahead of the first resync close")
+            elif absolute in normal:
+                entry["notes"].append("closed ahead of the first resync close, but the model has no normal close")
+            else:
+                entry["must"] = (entry["must"] | F_RESYNC) & ~F_INCOMPLETE
+        held += len(normal)
+        cn = {entry["crossing"]: entry["cn"] for entry in crossings}
+        report(f"resync {number}: {len(normal)} of {len(choices)} crossings that it may close held to a normal "
+               + (f"close, the resync flag from crossing {cn[switch]} on" if switch is not None
+                  else "close, no resync flag on any of them"))
+    return held
+
+
 def owed(span, by_number):
     """Crossings of the run ended by the resync whose end markers the restart still owes: those that may
     close in the resync and those ticked in it."""
@@ -117,7 +151,7 @@ def check_resync_markers(expected, zones, spans, report):
         if span["restart"] is None:
             continue
         ticked = span["ticked"]
-        needed = owed(span, by_number)
+        needed = span["owed"] if "owed" in span else owed(span, by_number)
         report(f"resync {number}: {len(needed)} crossings owe end markers at the restart, {len(ticked)} of them "
                "ticked from the write to the restart"
                + (f" (crossings {cn.get(ticked[0])} to {cn.get(ticked[-1])})" if ticked else ""))
@@ -128,6 +162,8 @@ def check_resync_markers(expected, zones, spans, report):
             repeated = [absolute for absolute in needed if len(seen.get(absolute, [])) > 1]
             wrong = []
             for absolute in ticked:
+                if by_number[absolute]["closing"] != "resync":
+                    continue
                 for cycle, cid, flags, count, records in seen.get(absolute, [])[:1]:
                     worst = max(worst, cycle - span["ticks"][absolute])
                     after += cycle > span["restart"]

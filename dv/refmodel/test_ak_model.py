@@ -10,8 +10,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from ak_compare import Compare                                     # noqa: E402
 from ak_crc import crc16_bytes, crc32_bytes, event_crc32            # noqa: E402
 from ak_front import F_ALIGN, F_CORR, F_CRC, F_INCOMPLETE, F_LATE, F_RESYNC, F_TIMESTAMP, Token  # noqa: E402
-from ak_model import Model, Options, centroid, zone_code            # noqa: E402
-from ak_resync import check_resync_markers, owed, resync_markers, resync_spans  # noqa: E402
+from ak_model import Model, Options, centroid, drain_closes, zone_code  # noqa: E402
+from ak_resync import check_resync_markers, owed, resync_markers, resync_spans, resync_switch  # noqa: E402
 from ak_stim import NEVER, read_log                                 # noqa: E402
 from ak_stimgen import Builder, body_words, frame                    # noqa: E402
 
@@ -668,6 +668,48 @@ def test_comparator_accepts_ideal_and_rejects_errors():
     bad.events(readout)
     assert len(bad.errors) >= 2
 
+
+def test_resync_drain_closes_before_the_resync_closes():
+    builder = resync_builder(30, 60)
+    builder.run(100, lambda link, n: frame(n, []), mark_every=75)
+    stim = stim_of(builder)
+
+    # Expectation with every crossing owed at the restart compared and no other open one
+    def expectation():
+        spans, timeline = resync_spans(stim)
+        result = Model(stim, Options(), progress=QUIET).run().expectation()
+        drain_closes(result, timeline, stim, Options(), QUIET)
+        resync_markers(result, spans)
+        needed = owed(spans[0], by_cn(result))
+        for entry in result["crossings"]:
+            entry["wild"] &= entry["crossing"] not in needed
+            entry["optional"] |= entry["wild"]
+        return result, spans, needed
+
+    # Streams of a DUT whose step 3 comes halfway through the crossings that can still close normally
+    result, spans, needed = expectation()
+    crossings = by_cn(result)
+    drained = [absolute for absolute in needed if "normal" in crossings[absolute]]
+    assert len(drained) > 4 and set(drained) & set(spans[0]["ticked"]), drained
+    switch = drained[len(drained) // 2]
+    for absolute in needed:
+        if absolute < switch:
+            crossings[absolute].update(crossings[absolute]["normal"], optional=False, wild=False)
+    zones, _ = stream_of(result)
+
+    def errors(streams):
+        expected, spans, needed = expectation()
+        assert resync_switch(expected, streams, spans, QUIET) == needed.index(switch)
+        compare = Compare(expected, limit=0)
+        compare.zones(streams)
+        return compare.errors + check_resync_markers(expected, streams, spans, QUIET)
+    assert not errors(zones), errors(zones)
+
+    # A normal close after the first resync close is caught
+    late = crossings[switch + 1]["cid"]
+    normal_after = {zone: [(cycle, beat & ~(F_RESYNC << 22) if last and (beat >> 52) & 0x3FF == late else beat, last)
+                           for cycle, beat, last in beats] for zone, beats in zones.items()}
+    assert any("miss 0x1000" in error for error in errors(normal_after))
 
 def main():
     tests = [(name, test) for name, test in globals().items() if name.startswith("test_")]
