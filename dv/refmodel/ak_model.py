@@ -340,8 +340,9 @@ class Crossing:
 
 
 class Model:
-    def __init__(self, stim, options, hunt_back=False, progress=print):
+    def __init__(self, stim, options, hunt_back=False, progress=print, front=None):
         self.stim = stim
+        self.front_of = front
         self.options = options
         self.progress = progress
         self.notes = []
@@ -356,6 +357,20 @@ class Model:
         self.events = []
 
     def run(self):
+        if self.front_of is not None:
+            self.take_front(self.front_of)
+        else:
+            self.front_end()
+        self.close_windows()
+        self.swaps()
+        self.write()
+        self.window_changes()
+        self.trigger_timing()
+        self.store()
+        self.trigger()
+        return self
+
+    def front_end(self):
         decoded = len(self.notes)
         self.front()
         self.token_backlog()
@@ -371,14 +386,12 @@ class Model:
             for link, cycles in cuts.items():
                 counters = self.link_counters[link]
                 counters["malformed_high"] = counters["malformed"] + len(cycles)
-        self.close_windows()
-        self.swaps()
-        self.write()
-        self.window_changes()
-        self.trigger_timing()
-        self.store()
-        self.trigger()
-        return self
+
+    # Take the front end of a model of the same log, which the later stages only read
+    def take_front(self, model):
+        for name in ("items", "wild", "mask_words", "link_counters", "parsers"):
+            setattr(self, name, getattr(model, name))
+        self.counters["token_burst"] = model.counters.get("token_burst", 0)
 
     # Link front ends
     def front(self, waits=None, cuts=None, quiet=False):
@@ -1052,7 +1065,7 @@ class Model:
                               f"is tolerated on crossings {[c.absolute for c in hits]}")
 
     # Expected output
-    def expectation(self):
+    def expectation(self, sent=True):
         self.upsets()
         corrected, uncorrectable, ecc_notes = ak_ecc.predict(self)
         quarantine = self.quarantine
@@ -1093,8 +1106,8 @@ class Model:
                 "window_sent": {absolute: sorted(records) for absolute, records in self.window_sent.items()},
                 "quarantines": self.quarantine.chains, "ecc_reads": self.ecc_reads,
                 "links": self.link_counters, "crossings": crossings, "events": self.events, "errlog": errlog,
-                "clusters": clusters, "sent": self.sent_records(), "swaps": [list(entry) for entry in self.tables.swaps],
-                "sent_copies": self.sent_copies()}
+                "clusters": clusters, "sent": self.sent_records() if sent else [],
+                "swaps": [list(entry) for entry in self.tables.swaps], "sent_copies": self.sent_copies() if sent else []}
 
     # Writer entries of the error log: tokens of closed crossings and incomplete closes, each surely or perhaps
     # logged. A close with an empty mask leaves no entry, and a crossing whose contents are not predicted may
@@ -1179,28 +1192,30 @@ def predict(stim, options, progress=print):
     model = Model(stim, options, progress=progress).run()
     result = model.expectation()
     progress("[model] variant: the hunt restarts on the word that failed")
-    other = Model(stim, options, hunt_back=True, progress=lambda text: None).run().expectation()
-    merged = merge(result, other)
+    variant = Model(stim, options, hunt_back=True, progress=lambda text: None).run()
+    merged = merge(result, variant.expectation())
     progress(f"[model] variant: {merged} crossings differ and are tolerated")
     if any(era.resync_write < NEVER for era in model.timeline.eras):
-        drain_closes(result, model.timeline, stim, options, progress)
+        drain_closes(result, model, variant, options, progress)
     return result
 
 
-def drain_closes(result, timeline, stim, options, progress):
+def drain_closes(result, model, variant, options, progress):
     """Add to every crossing that a resync can close its close during the drain, as the model gives it without
     the resync, and the error-log entries of that close."""
 
     # The writer closes as usual until the drain of the front end has ended, so a crossing open at the write or
     # ticked after it can still close normally
-    drained = replace(options, drain_close=True)
-    normal = Model(stim, drained, progress=lambda text: None).run().expectation()
-    merge(normal, Model(stim, drained, hunt_back=True, progress=lambda text: None).run().expectation())
+    def closes(front):
+        drained = Model(model.stim, replace(options, drain_close=True), progress=lambda text: None, front=front)
+        return drained.run().expectation(sent=False)
+    normal = closes(model)
+    merge(normal, closes(variant))
     by_crossing = {entry["crossing"]: entry for entry in normal["crossings"]}
     owned = set()
     for entry in result["crossings"]:
         other = by_crossing.get(entry["crossing"])
-        if other is None or not (entry["may"] & F_RESYNC or entry["crossing"] in timeline.dead):
+        if other is None or not (entry["may"] & F_RESYNC or entry["crossing"] in model.timeline.dead):
             continue
         entry["normal"] = {key: other[key] for key in ("closing", "optional", "wild", "ecc", "must", "may",
                                                       "records", "maybe", "late", "lo", "hi")}

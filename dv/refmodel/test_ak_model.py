@@ -676,9 +676,10 @@ def test_resync_drain_closes_before_the_resync_closes():
 
     # Expectation with every crossing owed at the restart compared and no other open one
     def expectation():
-        spans, timeline = resync_spans(stim)
-        result = Model(stim, Options(), progress=QUIET).run().expectation()
-        drain_closes(result, timeline, stim, Options(), QUIET)
+        spans, _ = resync_spans(stim)
+        model = Model(stim, Options(), progress=QUIET).run()
+        result = model.expectation()
+        drain_closes(result, model, model, Options(), QUIET)
         resync_markers(result, spans)
         needed = owed(spans[0], by_cn(result))
         for entry in result["crossings"]:
