@@ -995,22 +995,22 @@ does not predict. Besides the flood checks, the resync checks of
 mode.
 
 The end-marker bound applies to the crossings ticked from the restart on and to
-those whose bound runs out before the resync write. The crossings closed in
-the resync are held to the flags and records of the model, the resync flag
-included.
+those whose bound runs out before the resync write. The crossings between the
+write and the restart are held to a normal close or to the resync close, as
+described in `Resync end markers and strobe periods`_.
 
 ======================= ============================================= =================================================
 Test                    Stimulus                                      Pass criteria
 ======================= ============================================= =================================================
 ``top_flood_resync``    Default registers, sixteen links in mixed     as ``top_flood_gap`` on the crossings that the
                         formats, the even links at 0.25 clusters a    bound applies to, an end marker on every zone for
-                        crossing, the frames of crossings 16 to 18    every crossing that the restart owes, with the
-                        of each run left out, ``CTRL.RESYNC``         resync flag on those ticked in the resync,
-                        within a period after strobe 50 and the       ``RESYNC_WAIT_MARK`` within ``AK_RESYNC_MAX``,
-                        first strobe marked once                      one empty resync event for the accept sent in
-                        ``RESYNC_WAIT_MARK`` reads 1, ``WINDOW``      the resync, the new crossing 0 as the model
-                        lowered to 3 to 6 at crossings 24 and 30 of   gives it, ``LATE_HITS`` within the model,
-                        the new run and restored four crossings       comparison passes
+                        crossing, the frames of crossings 16 to 18    every crossing that the restart owes, each held
+                        of each run left out, ``CTRL.RESYNC``         to its normal close ahead of the first resync
+                        within a period after strobe 50 and the       close and to the resync close from it on,
+                        first strobe marked once                      ``RESYNC_WAIT_MARK`` within ``AK_RESYNC_MAX``,
+                        ``RESYNC_WAIT_MARK`` reads 1, ``WINDOW``      one empty resync event for the accept sent in the
+                        lowered to 3 to 6 at crossings 24 and 30 of   resync, the new crossing 0 as the model gives it,
+                        the new run and restored four crossings       ``LATE_HITS`` within the model, comparison passes
                         later, ``LINK_ENABLE`` 0 at crossing 37 and
                         0xFFFF at crossing 61, 320 crossings
 ======================= ============================================= =================================================
@@ -1134,14 +1134,26 @@ The model leaves the crossings ticked between the write and the restart
 optional, and the crossings open at the write optional when the run ends
 within ``AK_RESYNC_MAX`` of the write. In every top-level test with a
 resync, the top-level check makes both kinds required before it compares:
-each gets exactly one end marker on every zone output, in crossing order,
-and one ticked in the resync carries the resync flag and no records
-(``ak_resync.py`` in the model). The check reports, for every resync and
-zone, the crossings with no end marker or with more than one, and the longest
-time from the tick of a crossing ticked in the resync to its end marker, which
-it does not bound. A second end marker of an old crossing 0 that comes right
-before the new crossing 0 has the same crossing id and is taken for the new
-one, so the comparison and not this check rejects it.
+each gets exactly one end marker on every zone output, in crossing order
+(``ak_resync.py`` in the model).
+
+The writer closes as usual until step 3 of the resync (interface reference,
+Resync), so each of these crossings can close in one of two ways. A normal
+close is the one that the model gives when it runs the log again without the
+resync but with the front end stopped at the write, and it is compared with
+those records, flags and error-log entries. A resync close carries the resync
+flag, and one ticked in the resync carries no records. The writer switches
+from the first to the second once, in crossing order. The check takes the
+first crossing whose end marker carries the resync flag on any zone as the
+switch, then holds every crossing ahead of it to its normal close and every
+crossing from it on to the resync close. A crossing ahead of the switch that
+the model cannot close normally before the restart therefore fails the
+comparison. The check reports the switch of every resync, and for every resync
+and zone the crossings with no end marker or with more than one, and the
+longest time from the tick of a crossing closed with the resync flag to its
+end marker, which it does not bound. A second end marker of an old crossing 0
+that comes right before the new crossing 0 has the same crossing id and is
+taken for the new one, so the comparison and not this check rejects it.
 
 The case checker adds checks of its own. ``RESYNC_WAIT_MARK`` must read 1
 within ``AK_RESYNC_MAX`` of the write. Every accept must get exactly one
@@ -1236,7 +1248,8 @@ Test              What it checks
 ``tb_refmodel``   Check values of both CRCs, the centroid against the exact center, the zone code
                   table, the marker table cases, clustering, the mask, late hits, expiry, the queue,
                   the end markers of the crossings ticked in a resync (a restart behind an old
-                  crossing 0 among them), the completion pointers and the close of the new crossing
+                  crossing 0 among them), the normal closes ahead of the first resync close and the
+                  resync closes from it on, the completion pointers and the close of the new crossing
                   0 after a restart behind a crossing 0 early in a run and past the wrap, and the
                   comparator
 ================= ===================================================================================
