@@ -244,3 +244,9 @@ TESTS += top_flood_log
 top_flood_log_TOP := tb_ak_pdc
 top_flood_log_FILES := $(E2E_FILES)
 top_flood_log_ARGS := $(call E2E_ARGS,top_flood_log) +seed=94 +crossings=500 +period=33 +lag=12 +slip_from=20
+
+# A resync in a token flood from every link, then WINDOW lowered and raised twice in the new run
+TESTS += top_flood_resync
+top_flood_resync_TOP := tb_ak_pdc
+top_flood_resync_FILES := $(E2E_FILES)
+top_flood_resync_ARGS := $(call E2E_ARGS,top_flood_resync) +seed=94 +crossings=320 +lower_at=24 +lower_step=6 +record_mean=0.25
