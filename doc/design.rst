@@ -51,8 +51,9 @@ ak_wr, ak_zrd    ``ak_desc_valid``,         ``ak_desc[63:0]``, ``ak_desc_cn[11:0
 ================ ========================== ===================================================
 
 A beat between the merger and the writer may carry a cluster and any of the
-three side bands at once. Within a beat the cluster comes first, then the
-token, then the progress, then the tick.
+three side bands at once, except that a beat with a tick or a repeated tick
+carries no token. Within a beat the cluster comes first, then the token, then
+the progress, then the tick.
 
 A tick's mask is formed by the merger for the crossing that its window names
 when it forms the tick, and the writer cuts the crossing that its own window
@@ -134,7 +135,14 @@ enabled links, each limited to 31. It is never newer than the last tick sent
 and never older than the crossing 31 behind it, which every window has closed,
 so the writer's 12-bit compares of the progress with its open crossings hold
 however long a link is held, and a link held that far back holds the progress
-at that crossing. Tokens and progress do not wait for a repeated tick.
+at that crossing. Progress does not wait for a repeated tick.
+
+A token is requested only in a beat that takes no tick and no repeated tick.
+A token that was wanted in a tick beat sets ``token_turn_q``, which holds ticks
+and repeated ticks in the next beat and lets the token go. After a zone stall
+the waiting ticks would otherwise leave in every beat and hold every token for
+the whole drain. A tick therefore waits at most one beat for each tick ahead of
+it, and a token at most one beat for a repeated tick.
 
 Link front end
 --------------

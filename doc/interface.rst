@@ -522,7 +522,10 @@ Progress
    far behind its current crossing.
 Token
    An error or range token (first, last, cause flags, link), sent to the
-   writer so that it flags the crossings named.
+   writer so that it flags the crossings named. A beat with a tick or a
+   repeated tick carries no token. A token that waited in such a beat takes
+   the next beat, in which ticks and repeated ticks wait, so a tick waits at
+   most one beat for each tick ahead of it.
 
 Long stalls
 -----------
@@ -556,8 +559,9 @@ the wait of a link's frame ends after a drop, so the link then counts as
 complete through the crossing before the reload, dropped crossings included.
 
 An error or range token goes out once the tick of its last crossing has gone
-out, so a token does not hold its link while older ticks wait. Neither tokens
-nor progress wait for the repeated tick of a ``WINDOW`` write.
+out, so a token does not hold its link while older ticks wait. Progress does
+not wait for the repeated tick of a ``WINDOW`` write, and a token waits for it
+at most one beat.
 
 ``STATUS.MRG_BUSY`` is set while any enabled link's frame FIFO holds more than
 ``MRG_BUSY_THRESH`` words (default 48).
