@@ -112,7 +112,7 @@ def end_markers(run, args):
         bound = base + (walked[entry["crossing"]] if latest else 0)
         lag = cycle - entry["tick"]
         checked += 1
-        if lag - bound > worst[1] - worst[2]:
+        if worst[0] is None or lag - bound > worst[1] - worst[2]:
             worst = (entry, lag, bound, zone)
         if lag > bound:
             over.append((zone, entry, lag, bound, flags))
