@@ -1464,13 +1464,10 @@ descriptor-table results, tokens of closed crossings and free-list results. It
 keeps them in a 16-entry queue of its own, in arrival order, and passes the
 oldest one to its queue of the log in every cycle. Tokens of closed crossings
 and incomplete closes together come at most one per beat that the writer
-accepts while the closes follow their ticks, because a tick beat carries no
-token and a tick closes at most one crossing late, so a run of them keeps at
-most two entries waiting. After a zone stall the crossings whose closes the
-stall held close about one per cycle, and while tokens of closed crossings
-come in the other beats the queue can fill. A table result comes at most once
-per descriptor read. A free-list entry waits in its list until the queue holds
-at most two entries. The queue therefore holds a run
+accepts, because a tick beat carries no token and a tick closes at most one
+crossing late, so a run of them keeps at most two entries waiting. A table
+result comes at most once per descriptor read. A free-list entry waits in its
+list until the queue holds at most two entries. The queue therefore holds a run
 of tokens of closed crossings at one per cycle, an incomplete close at every
 tick and at least 11 table results. An entry that finds the queue full is
 dropped and counted in ``LOST``.
