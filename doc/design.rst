@@ -525,17 +525,6 @@ whose 12-bit age is 2,048 or more counts as ahead of the current crossing. The
 compare is therefore exact for every progress that arrives fewer than 2,048
 crossings behind or ahead of the writer's current crossing.
 
-A token sets its flags on the cache entries one cycle after the writer takes
-it, from the token stage (``tok_hit_q``). A close in that cycle would read the
-entry's flags without the token's, so the close of an entry is held for that
-one cycle when the token in the token stage flags it. Because a token is judged
-against the crossings that still take hits, only a token taken in the entry's
-last accepting cycle can hold its close. Every other token leaves the close
-alone, so a close starts within a few cycles of becoming due however many
-tokens the merger sends. The hold is formed from registers alone
-(``tok_valid_q``, ``tok_hit_q`` and ``close_cn_q``), which keeps it off the
-late path from the expiry pointer into ``close_go``.
-
 The trigger unit reads the writer lag from ``ak_cn`` and ``ak_wr_cn``, which
 arrive late in the cycle, and the expiry engine reads its age from ``ak_cn``.
 Both are taken from the 12-bit difference of the crossing numbers, and a step

@@ -259,11 +259,7 @@ module ak_wr_cache (
   wire close_open = open_q[close_entry] && entry_cn_q[close_entry] == close_cn_q;
   wire close_reached = !prog_stale_q && prog_age <= close_age;
   wire close_due = close_reached || close_age > age_window || resync_q;
-
-  // Hold the close for a token in the token stage only when that token flags the closing entry
-  // Its flags reach the entry one cycle after its take, and only a token taken in the entry's
-  // last accepting cycle can still flag it, so this costs at most one cycle per close.
-  wire close_pending = ak_close_pending || (tok_valid_q && tok_hit_q[close_entry]);
+  wire close_pending = ak_close_pending || tok_valid_q;
   wire close_arm = close_open && accept_q[close_entry] && close_due;
   wire age_guess = close_arm && !close_reached && !resync_q;
 
