@@ -176,7 +176,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Reference model | The model calls a hit surely late when it is committed at least 64 cycles after its crossing's last frame end, and surely stored when 64 cycles before. This grant slack is the model's own figure, not a bound of the interface reference, which bounds no merger wait behind older heads. A link that sends old hits near one per cycle takes most merger grants and delays every other link's clusters and frame ends, and so every early close (up to 181 cycles in `top_slipped_link`). A test that crowds the merger with old heads can therefore fail wrongly, as `top_slipped_link` did before its hits were moved past their latest close. Writer stalls for a free page delay frame ends the same way: with a writer that no longer waits for a token-free cycle, `e2e_recovery` failed at crossing 13611, whose frame end reached the writer more than 100 cycles after its commit (Failing tests). |
 | Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Every unit has a layout that passes at this tree's stamp under the unit budgets of the unit plan (Layout), as listed in Unit layouts. Two units were laid out with this tree's RTL: `ak_xlt`, and `ak_mrg` from commit f529882, whose merger RTL and stamp equal this tree's, and whose report was made again from that layout's database by the present `syn/pnr_report.tcl` and checked by the present `syn/pnr_check.py`. The other eight were laid out at earlier commits with the same stamps, and their reports were checked before `syn/pnr_check.py` also checked the clock, the delays of every port and the unconstrained endpoints, so those three checks have run on the `ak_xlt` and `ak_mrg` layouts only. The `ak_wr` row comes from a `make pnr` of commit 592ec38 from a clean checkout on another machine, whose kept output ends after its setup figure at the slow corner, so its other figures are not in this file; its check passed. The hold repair margin is 20 ps in every unit but `ak_mon` and `ak_wr` (30 ps) and `ak_xlt` (50 ps), as the unit plan (Layout) gives. `ak_mrg` (44,432 cells) and `ak_wr` (41,648) are above the 30,000 aimed at for the reduced sizes, and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period (its glue registers are timed only by `make synth`), and the reference pin is chosen from placement-stage wire estimates. |
 | Translator layout | The table read port reaches the table macros' address and enable pins in its grant cycle, and their clock arrives 75 to 90 ps after the reference pin at the fast corner, so those pins need the largest hold repair of the unit. Detailed routing moved their hold slack by about 51 ps from the repair after global routing: at a 30 ps margin the layout left -21.0 ps on an address pin (stamp 78c0de2358a612da). At 60 and 80 ps, and at 50 ps with 45 % utilization, the repair after clock-tree synthesis stops at the flow's buffer limit (RSZ-0060), so the margin of 50 ps leaves +23.8 ps at the fast corner and little room for a placement that moves more. The table write port no longer reaches a macro pin in its own cycle. |
-| Writer layout | The writer on this tree is laid out at stamp 9c8a01a7c5310ddb with the hold repaired to 30 ps, which passed in a `make pnr` of commit 592ec38 (setup +11.9 ps and hold +65.6 ps at the slow corner, 41,648 cells). Its setup margin at the slow corner is the smallest of all units. A writer that started a close while a token waited in its token stage, with its own log hold, missed setup by -137.9 ps at the slow corner in its first layout (stamp 328f26d5ce1e80f2) and made `e2e_recovery` fail, so it is not in this tree (Failing tests). |
+| Writer layout | The writer on this tree is laid out at stamp 9c8a01a7c5310ddb with the hold repaired to 30 ps, which passed in a `make pnr` of commit 592ec38 (setup +11.9 ps and hold +65.6 ps at the slow corner, 41,648 cells). Its setup margin at the slow corner is the smallest of all units. A writer that started a close while a token waited in its token stage, with its own log hold, missed setup by -137.9 ps at the slow corner in its first layout (stamp 328f26d5ce1e80f2) and made `e2e_recovery` fail, so it is not in this tree (Failing tests). Two more writer layouts were stopped in detailed routing, to free the machine, and have no result: one of this tree's writer (stamp 9c8a01a7c5310ddb), which after global routing had -27.6 ps of setup at the slow corner, and one of the writer that held a close only for a token flagging its entry (stamp 9b50564941c692c6), which had -86.4 ps there. Both worst paths run from the late input `ak_l1_expiry_cn` (input delay 1,161 ps) through the subtraction from `close_cn_q` that decides whether the descriptor entry is free, into `close_go` and `close_cn_q`, a path that the token hold does not touch. |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of an earlier tree (624,238 cells, stamp 77ef05f6392aac43, commit 6450292) passed all three checks of `make netlist` (results table). The netlist of this tree (stamp 2d03109f12b80799, results table) has not been through `make netlist`, so the netlist checks are not met on this tree. Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). The path of `u_mrg` from a link head's valid register into another link's head crossing age keeps +180.8 ps before placement, short of the 15 % of the period (333 ps) that the architecture asks for. The merger's layout at `QUEUE_DEPTH` 1 is the check of that path (Unit layouts). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
