@@ -124,7 +124,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | `WINDOW` lowered in traffic | eight writes lowering W from 8 to 1, 2 or 3 with 93 crossings open: 38 flagged incomplete, no record missing from a crossing closed without the flag, no mismatch with the model | no crossing unflagged with records missing | `make test-top_window_lower`, `make test-top_window_lower_sva` |
 | Peak store occupancy at the target load | STORE_PEAK 2,980 pages (testbench count 2,991, model 2,988 to 3,004) | printed | `make test-e2e_load` |
 | Period 8, 20,000 crossings | 135,513 records on the zones, no mismatch, no healthy crossing flagged, worst end marker 125 cycles against 168, STORE_PEAK 2,116 pages (testbench count 2,125, model 2,122 to 2,140) | no cluster dropped | `make test-e2e_p8` |
-| Recovery, 20,000 crossings | 445 faults, every one flagged, no crossing away from a fault flagged, every realignment within 164 cycles of the next sync word, 19,574 unflagged crossings equal to the model, 202,871 records on the zones, worst end marker 147 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
+| Recovery, 20,000 crossings | 445 faults, every one flagged, no crossing away from a fault flagged, every realignment within 164 cycles of the next sync word, 19,574 unflagged crossings equal to the model, 202,871 records on the zones, worst end marker 146 cycles | every affected crossing flagged, nothing unflagged differs from the model | `make test-e2e_recovery` |
 | Window of 30 crossings, 5,000 crossings | 50,202 records on the zones, no mismatch, worst end marker 354 cycles | 436 cycles ((W+1)P+64, W=30, P=12) | `make test-e2e_w30` |
 | End-marker latency under token floods | worst 147 cycles against 172 (`top_flood_gap`), 171 against 208 (`top_flood_window`), 243 against 280 (`top_flood_slipped`), 145 against 172 (`top_flood_resync`), by the flood checks; after a zone stall under a flood 1,902 against 280 (`top_flood_stall`, known failure) | (W+1)P+64 | `make test-top_flood_gap` and the other four |
 | End-marker latency with no traffic | worst 143 cycles | 172 cycles | `make test-top_smoke` |
