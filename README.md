@@ -179,7 +179,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Translator layout | The table read port reaches the table macros' address and enable pins in its grant cycle, and their clock arrives 75 to 90 ps after the reference pin at the fast corner, so those pins need the largest hold repair of the unit. Detailed routing moved their hold slack by about 51 ps from the repair after global routing: at a 30 ps margin the layout left -21.0 ps on an address pin (stamp 78c0de2358a612da). At 60 and 80 ps, and at 50 ps with 45 % utilization, the repair after clock-tree synthesis stops at the flow's buffer limit (RSZ-0060), so the margin of 50 ps leaves +23.8 ps at the fast corner and little room for a placement that moves more. The table write port no longer reaches a macro pin in its own cycle. |
 | Writer layout | The writer on this tree is laid out at stamp 9c8a01a7c5310ddb with the hold repaired to 30 ps, which passed in a `make pnr` of commit 592ec38 (setup +11.9 ps and hold +65.6 ps at the slow corner, 41,648 cells). Its setup margin at the slow corner is the smallest of all units. A writer that started a close while a token waited in its token stage, with its own log hold, missed setup by -137.9 ps at the slow corner in its first layout (stamp 328f26d5ce1e80f2) and made `e2e_recovery` fail, so it is not in this tree (Failing tests). Two more writer layouts were stopped in detailed routing, to free the machine, and have no result: one of this tree's writer (stamp 9c8a01a7c5310ddb), which after global routing had -27.6 ps of setup at the slow corner, and one of the writer that held a close only for a token flagging its entry (stamp 9b50564941c692c6), which had -86.4 ps there. Both worst paths run from the late input `ak_l1_expiry_cn` (input delay 1,161 ps) through the subtraction from `close_cn_q` that decides whether the descriptor entry is free, into `close_go` and `close_cn_q`, a path that the token hold does not touch. |
 | Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of an earlier tree (624,238 cells, stamp 77ef05f6392aac43, commit 6450292) passed all three checks of `make netlist` (results table). The netlist of this tree (stamp 2d03109f12b80799, results table) has not been through `make netlist`, so the netlist checks are not met on this tree. Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
-| Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). The path of `u_mrg` from its registered crossing number into a link's head crossing age keeps +124.1 ps before placement (+180.8 ps, on another path of the head ages, before the token turn), short of the 15 % of the period (333 ps) that the architecture asks for. The merger's layout at `QUEUE_DEPTH` 1 is the check of that path (Unit layouts). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
+| Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). The path of `u_mrg` from its registered crossing number into a link's head crossing age keeps +124.1 ps before placement (the synthesis of the tree before had +180.8 ps on another path into the head ages), short of the 15 % of the period (333 ps) that the architecture asks for. The merger's layout at `QUEUE_DEPTH` 1 is the check of that path (Unit layouts). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The merger's flow proof uses Bitwuzla (81 to 86 s in `make formal-mrg_flow`), because Yices did not end its induction step within the 1,500 s time-out once the merger gave a waiting token its turn. Its new helper assertions of the tick flags against their counts restate the RTL and only strengthen the induction, and the one of the tick count as the sum of the old and new-run counts is a real invariant. Neither merger proof covers tokens. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. Every unit testbench but the store harness's now draws from per-source generators (test plan, Random stimulus). The harness testbench was converted too, but its new stimulus no longer filled the writer's late set, so the harness build's `c_late_full` went unhit and the local CI run failed its coverage check. The conversion was taken back, and the seven harness tests, run again on the shared `$urandom` stream, pass, with `harness_stall` filling the late set 37 times. `wr_late_full` fills the late set of the writer's own testbench on purpose. and the two checkers that make a free choice (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) draw from a checker LFSR seeded from the test seed and restarted at reset. The top-level limit cases still drew from `$urandom` through the package's free `draw` and now use the test's generator. The package keeps its free `draw`, `chance`, `uniform` and `poisson`, which no file calls. The new stimulus changed `harness_full`'s figures (store harness guide) and made `lrx_overflow` reach its merged token only by chance, so that test now fills the FIFO until a token is pending. The mutants were run again on the new stimulus (Mutants, below). |
