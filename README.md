@@ -133,7 +133,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Unit synthesis under the unit budgets, slow corner, before placement, at the layout sizes | worst setup `ak_wr` +174.7 ps (`ak_fl_gnt[0]` to the sweep index, commit 0019ca3, before the registered scrub settings; outputs `ak_store_peak`, `ak_store_used` and `ak_store_retired` +811.9, +864.4 and +913.9 ps, every path into the descriptor table macros +478.4 ps or more at 52847f2), `ak_mon` +451.6 ps (`ak_cfg_scrub_interval[3]` to a mask scrubber's state, 3405620), `ak_l1` +276.3 ps (af330a5), `ak_xlt` +390.4 ps (b49cb75), `ak_mrg` +98.2 ps (`ak_cfg_window` to the output slice, c688ffe), `ak_sto` +319.2 ps (fb1833d); no failing path in any of them. These are hierarchical syntheses whose port paths are optimistic (Known issues, Layout) | every path passes under the unit budgets (unit plan, Layout) | `make synth SYNTH_TOP=<unit> SYNTH_PARAMS=...` |
 | Setup slack at 450 MHz, slow corner, before placement (stamp 543a62a96e74da06, commit 6066faa) | worst +124.1 ps (`u_mrg`, the registered crossing number `cn_q` to a link's registered head crossing age, 29 levels), the only path of the twenty worst below +333 ps (Known issues, Synthesis figures), worst input port path +781.5 ps (`ak_paddr_i[14]` to the APB read data, 20 levels), no failing path in any unit. Recovery is negative in most units (down to -34,367 ps in `u_mon`), because the reset trees are not buffered before placement, and is judged only in the unit layouts | 333 ps (15 % of the period) | `make synth` |
 | Size (stamp 543a62a96e74da06) | 627,428 cells and 62 macros; largest units `u_clu` 120,063 (sixteen clusterizers), `u_mon.u_hmap` 96,526, `u_wr` 59,981, `u_zrd` 59,526, `u_csr` 59,507, `u_mrg` 59,109 | printed | `make synth` |
-| Block netlist against the reference model (stamp 77ef05f6392aac43, commit 6450292) | `netlist_model`: 300 crossings at period 12 in 8,412 cycles, 1,246 records and 2,408 end markers on the zones, 57 events, no mismatch, worst end marker 80 cycles against 172; `netlist_xreset` and `netlist_tmr` pass in Icarus. `make netlist` took 1,159 s with `JOBS` 3: gate mapping 206 s at a peak of 6,442 MB (1,579,958 gates, 96,172 of them flip-flops), verilation 573 s at 8,612 MB, C++ build 155 s, model run 20 s, and `netlist_xreset` and `netlist_tmr` 155 s and 120 s | no mismatch | `make netlist` |
+| Block netlist against the reference model (stamp 543a62a96e74da06, commit 6066faa) | `netlist_model`: 300 crossings at period 12 in 8,412 cycles, 1,246 records stored and 2,408 end markers on the zones, 57 events, no mismatch, worst end marker 80 cycles against 172; `netlist_xreset` and `netlist_tmr` pass in Icarus. `make netlist` took 1,076 s with `JOBS` 4: gate mapping 184 s at a peak of 6,453 MB (1,579,148 gates, 96,256 of them flip-flops), verilation 517 s at 8,605 MB, C++ build 134 s, model run 30 s, and `netlist_xreset` and `netlist_tmr` 169 s and 134 s | no mismatch | `make netlist` |
 | Page-lifecycle model | 2,152,495 states, no error | no error, no deadlock | `make model` |
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
@@ -178,7 +178,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Layout | `make pnr` lays out one unit after another from a clean folder whenever the unit's stamp differs, and `syn/pnr_check.py` fails on a stamp other than the tree's. Every unit has a layout that passes at this tree's stamp under the unit budgets of the unit plan (Layout), as listed in Unit layouts. Two units were laid out with this tree's RTL: `ak_xlt`, and `ak_mrg` from commit f529882, whose merger RTL and stamp equal this tree's, and whose report was made again from that layout's database by the present `syn/pnr_report.tcl` and checked by the present `syn/pnr_check.py`. The other eight were laid out at earlier commits with the same stamps, and their reports were checked before `syn/pnr_check.py` also checked the clock, the delays of every port and the unconstrained endpoints, so those three checks have run on the `ak_xlt` and `ak_mrg` layouts only. The `ak_wr` row comes from a `make pnr` of commit 592ec38 from a clean checkout on another machine, whose kept output ends after its setup figure at the slow corner, so its other figures are not in this file; its check passed. The hold repair margin is 20 ps in every unit but `ak_mon` and `ak_wr` (30 ps) and `ak_xlt` (50 ps), as the unit plan (Layout) gives. `ak_mrg` (44,432 cells) and `ak_wr` (41,648) are above the 30,000 aimed at for the reduced sizes, and no smaller size was tried. Input-to-register paths of the layouts lose setup to the hold buffers that the repair puts on inputs whose minimum delay is -50 ps against the fast-corner tree: about 110 ps on `ak_cn` of `ak_mrg` and 167 ps on `ak_wr_cn` of `ak_l1`, four and six buffers. `make synth SYNTH_TOP=<unit>` synthesizes hierarchically, and its ABC run sees no port delays, so its port-path figures are optimistic: the `ak_l1` grant path had +217.8 ps there and -9.6 ps in a flat synthesis timed with the port delays. Removal is negative before placement in every unit (unbuffered reset trees and an ideal clock) and is judged only in the layouts. The rule assumes that the mean insertion delays of two unit trees differ by at most 100 ps, the logic of `ak_pdc` between units gets no share of the period (its glue registers are timed only by `make synth`), and the reference pin is chosen from placement-stage wire estimates. |
 | Translator layout | The table read port reaches the table macros' address and enable pins in its grant cycle, and their clock arrives 75 to 90 ps after the reference pin at the fast corner, so those pins need the largest hold repair of the unit. Detailed routing moved their hold slack by about 51 ps from the repair after global routing: at a 30 ps margin the layout left -21.0 ps on an address pin (stamp 78c0de2358a612da). At 60 and 80 ps, and at 50 ps with 45 % utilization, the repair after clock-tree synthesis stops at the flow's buffer limit (RSZ-0060), so the margin of 50 ps leaves +23.8 ps at the fast corner and little room for a placement that moves more. The table write port no longer reaches a macro pin in its own cycle. |
 | Writer layout | The writer on this tree is laid out at stamp 9c8a01a7c5310ddb with the hold repaired to 30 ps, which passed in a `make pnr` of commit 592ec38 (setup +11.9 ps and hold +65.6 ps at the slow corner, 41,648 cells). Its setup margin at the slow corner is the smallest of all units. A writer that started a close while a token waited in its token stage, with its own log hold, missed setup by -137.9 ps at the slow corner in its first layout (stamp 328f26d5ce1e80f2) and made `e2e_recovery` fail, so it is not in this tree (Failing tests). Two more writer layouts were stopped in detailed routing, to free the machine, and have no result: one of this tree's writer (stamp 9c8a01a7c5310ddb), which after global routing had -27.6 ps of setup at the slow corner, and one of the writer that held a close only for a token flagging its entry (stamp 9b50564941c692c6), which had -86.4 ps there. Both worst paths run from the late input `ak_l1_expiry_cn` (input delay 1,161 ps) through the subtraction from `close_cn_q` that decides whether the descriptor entry is free, into `close_go` and `close_cn_q`, a path that the token hold does not touch. |
-| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of an earlier tree (624,238 cells, stamp 77ef05f6392aac43, commit 6450292) passed all three checks of `make netlist` (results table). The netlist of this tree (stamp 2d03109f12b80799, results table) has not been through `make netlist`, so the netlist checks are not met on this tree. Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
+| Netlist checks | `make synth` writes the stamp of the RTL beside the netlist, and `make netlist` fails when that stamp is missing or is not the tree's. The block netlist of this tree (stamp 543a62a96e74da06, results table) passed all three checks of `make netlist`. Verilator never finished the block with the ASAP7 cell models (63 minutes at 6.5 GB before it was stopped), so `netlist_model` simulates a gate-level form of the netlist, written by `dv/netlist/ak_netlist_gates.tcl`. Yosys reads each cell as the function of its liberty description and inlines the cells, while the units stay modules and the macros stay instances of the models of `dv/models`. The model therefore trusts the liberty functions, not the Verilog cell models that the Icarus checks use, and as a two-state run from random state it cannot see an unknown value. A copy of the earlier tree's netlist (stamp 604682c85a567175) with one deliberate test fault, an `AOI21x1` of the zone 1 output FIFO replaced by an `AO21x1`, failed `netlist_model` with 946 mismatches, of which the 20 listed are all on zone 1 (`make netlist NETLIST=<copy> NETLIST_CHECKS=netlist_model`). The verilation has the peak memory (8,612 MB), so you should start `make netlist` only with about 10 GB available. `make netlist-csr` passed on an earlier full-size `ak_csr` netlist with the per-unit reset copies. |
 | Synthesis figures | The block synthesis of this tree (results table) is hierarchical, and its ABC run sees no port delays, so its port-path figures are optimistic, as in the unit syntheses (Layout). The path of `u_mrg` from its registered crossing number into a link's head crossing age keeps +124.1 ps before placement (the synthesis of the tree before had +180.8 ps on another path into the head ages), short of the 15 % of the period (333 ps) that the architecture asks for. The merger's layout at `QUEUE_DEPTH` 1 is the check of that path (Unit layouts). `ak_strobe` and `ak_resync_restart` are still single registers that reach several units. |
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The merger's flow proof uses Bitwuzla (81 to 86 s in `make formal-mrg_flow`), because Yices did not end its induction step within the 1,500 s time-out once the merger gave a waiting token its turn. Its new helper assertions of the tick flags against their counts restate the RTL and only strengthen the induction, and the one of the tick count as the sum of the old and new-run counts is a real invariant. Neither merger proof covers tokens. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
