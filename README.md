@@ -141,7 +141,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | CI time | 1,471 s wall for `make check` in a local `.ci/run` of commit be4fe92 (this tree's RTL and tests) with `JOBS=8` on 8 cores and a cold compiler cache, while a block synthesis took two more cores, ending 410 passed, 0 failed (two known failures), and 9,195 s of processor time added up over every step (static checks 72 s, tests 5,741 s, coverage 6 s, proofs 1,088 s, mutants 2,285 s) | 7,200 s of processor time, 30 minutes on 8 cores | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
-`top_xlt_readback` come from the local `.ci/run` of commit 26d63f5, which has
+`top_xlt_readback` come from the local `.ci/run` of commit be4fe92, which has
 this tree's RTL. The scrub passes of `e2e_p8` come from an earlier tree's run.
 The unit figures come from the branch that changed the unit, and the layout and
 synthesis figures name their stamp.
