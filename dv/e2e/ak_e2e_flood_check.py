@@ -87,19 +87,21 @@ class Run(Checks):
         return bisect.bisect_right(self.strobes, cycle)
 
 
-def end_markers(run, args):
+def end_markers(run, args, bounded_here=None, since=""):
     """Every end marker on every zone within (W + 1) P + 64 cycles of its strobe, one more cycle per record for a
-    crossing that closes at its latest tick."""
-    if any(mask != 0xFF for _, mask in run.ready):
-        run.fail("a zone output was not ready in every cycle, so the end-marker bound does not apply")
+    crossing that closes at its latest tick. Without a choice of crossings the zone outputs must be ready in every
+    cycle, and the resync rule chooses them."""
+    base = (args.window + 1) * args.period + TRANSPORT_MAX
+    if bounded_here is None:
+        if any(mask != 0xFF for _, mask in run.ready):
+            run.fail("a zone output was not ready in every cycle, so the end-marker bound does not apply")
+        bounded_here = resync_bound(run, base)
     walked = defaultdict(int)
     for zone, entry, cycle, end, records in run.matched:
         walked[entry["crossing"]] += sum(1 for record in records if (record >> 17) & 7 == zone)
-    base = (args.window + 1) * args.period + TRANSPORT_MAX
     worst = (None, -1, 0, 0)
     over, behind, checked = [], (0, None), 0
     strobes = set(run.strobes)
-    bounded_here = resync_bound(run, base)
     for zone, entry, cycle, end, records in run.matched:
         # Crossing 0 starts at the release edge and has no strobe, and a crossing whose latest tick never came
         # closes only when the progress reaches it
@@ -122,19 +124,21 @@ def end_markers(run, args):
                 behind = (late, entry["cn"])
     ticked = [e for e in run.expected["crossings"] if e["tick"] in strobes and not e["optional"]
               and e["crossing"] + args.window + 1 <= len(run.strobes) and bounded_here(e)]
+    if not ticked:
+        run.fail(f"no crossing{since} has had its latest tick, the run is too short")
     if checked < 8 * len(ticked):
-        run.fail(f"{checked} end markers matched on the zones, {8 * len(ticked)} expected")
+        run.fail(f"{checked} end markers{since} matched on the zones, {8 * len(ticked)} expected")
     entry, lag, bound, zone = worst
     if entry is not None:
-        report(f"end-marker latency: worst {lag} cycles against {bound} (crossing {entry['cn']}, zone {zone}) over "
-               f"{checked} end markers, base bound {base}; end markers at most {behind[0]} crossings behind the "
+        report(f"end-marker latency{since}: worst {lag} cycles against {bound} (crossing {entry['cn']}, zone {zone}) "
+               f"over {checked} end markers, base bound {base}; end markers at most {behind[0]} crossings behind the "
                f"counter (crossing {behind[1]}), W + 1 = {args.window + 1}")
     if over:
         zone, entry, lag, bound, flags = over[0]
         crossings = sorted({item[1]["cn"] for item in over})
-        run.fail(f"{len(over)} end markers on {len(crossings)} crossings later than their bound, first crossing "
-                 f"{entry['cn']} on zone {zone} {lag} cycles after its strobe against {bound}, flags 0x{flags:04x}; "
-                 f"the latest {max(item[2] for item in over)} cycles")
+        run.fail(f"{len(over)} end markers on {len(crossings)} crossings{since} later than their bound, first "
+                 f"crossing {entry['cn']} on zone {zone} {lag} cycles after its strobe against {bound}, flags "
+                 f"0x{flags:04x}; the latest {max(item[2] for item in over)} cycles")
 
 
 def resync_bound(run, base):
@@ -335,44 +339,7 @@ def stall_end_markers(run, args):
            f"bound from crossing {settle}")
     if held < 40:
         run.fail(f"the zone outputs were stalled for {held} strobes, expected 40 or more")
-    walked = defaultdict(int)
-    for zone, entry, cycle, end, records in run.matched:
-        walked[entry["crossing"]] += sum(1 for record in records if (record >> 17) & 7 == zone)
-    base = (args.window + 1) * args.period + TRANSPORT_MAX
-    strobes = set(run.strobes)
-    over, checked, worst, behind = [], 0, (None, 0, 0, 0), (0, None)
-    for zone, entry, cycle, end, records in run.matched:
-        if entry["tick"] not in strobes or entry["crossing"] < settle \
-                or entry["crossing"] + args.window + 1 > len(run.strobes):
-            continue
-        flags = (end >> 22) & 0xFFFF
-        latest = flags & F_INCOMPLETE or entry["closing"] != "early"
-        bound = base + (walked[entry["crossing"]] if latest else 0)
-        lag = cycle - entry["tick"]
-        checked += 1
-        if worst[0] is None or lag - bound > worst[1] - worst[2]:
-            worst = (entry, lag, bound, zone)
-        if lag > bound:
-            over.append((zone, entry, lag, bound, flags))
-        if zone == 0 and run.current(cycle) - entry["crossing"] > behind[0]:
-            behind = (run.current(cycle) - entry["crossing"], entry["cn"])
-    ticked = [e for e in run.expected["crossings"] if e["tick"] in strobes and not e["optional"]
-              and settle <= e["crossing"] and e["crossing"] + args.window + 1 <= len(run.strobes)]
-    if not ticked:
-        run.fail(f"no crossing from {settle} has had its latest tick, the run is too short")
-    if checked < 8 * len(ticked):
-        run.fail(f"{checked} end markers from crossing {settle} matched on the zones, {8 * len(ticked)} expected")
-    entry, lag, bound, zone = worst
-    if entry is not None:
-        report(f"end-marker latency from crossing {settle}: worst {lag} cycles against {bound} (crossing "
-               f"{entry['cn']}, zone {zone}) over {checked} end markers, base bound {base}; end markers at most "
-               f"{behind[0]} crossings behind the counter (crossing {behind[1]}), W + 1 = {args.window + 1}")
-    if over:
-        zone, entry, lag, bound, flags = over[0]
-        crossings = sorted({item[1]["cn"] for item in over})
-        run.fail(f"{len(over)} end markers on {len(crossings)} crossings from {settle} later than their bound, "
-                 f"first crossing {entry['cn']} on zone {zone} {lag} cycles after its strobe against {bound}, "
-                 f"flags 0x{flags:04x}; the latest {max(item[2] for item in over)} cycles")
+    end_markers(run, args, lambda entry: entry["crossing"] >= settle, f" from crossing {settle}")
 
 
 def stall_overflow(run, args):
