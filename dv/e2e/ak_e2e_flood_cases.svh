@@ -11,6 +11,7 @@
   int     flood_all_at = 48;
   int     flood_rounds = 8;
   int     flood_slip_from = 50;
+  int     flood_log_slip_from = 20;
   int     flood_entries = 0;
 
   function automatic bit flood_case(string name);
@@ -32,13 +33,17 @@
 
     initial begin
       wait (flood_fd != 0);
-      if (test == "top_flood_gap") begin
+      if (test == "top_flood_gap" || test == "top_flood_resync") begin
         g_link[link].model.drop_first = flood_gap_first;
         g_link[link].model.drop_last = flood_gap_last;
       end
-      if (test == "top_flood_slipped") begin
+      if (test == "top_flood_slipped" || test == "top_flood_stall") begin
         g_link[link].model.ts_slip = -1;
         g_link[link].model.ts_slip_from = flood_slip_from;
+      end
+      if (flood_log_case(test)) begin
+        g_link[link].model.ts_slip = -1;
+        g_link[link].model.ts_slip_from = flood_log_slip_from;
       end
     end
   end
@@ -211,19 +216,8 @@
   int flood_stall_from = 100;
   int flood_stall_for = 40;
 
-  for (genvar link = 0; link < 16; link++) begin : g_flood_stall
-    initial begin
-      wait (flood_fd != 0);
-      if (test == "top_flood_stall") begin
-        g_link[link].model.ts_slip = -1;
-        g_link[link].model.ts_slip_from = flood_slip_from;
-      end
-    end
-  end
-
   // Error log under a flood of closed crossings
   int     flood_log_lag = 12;
-  int     flood_log_slip_from = 20;
   bit     flood_log_on = 1'b0;
   longint flood_log_dropped = 0;
   longint flood_log_first_drop = -1;
@@ -232,17 +226,6 @@
   function automatic bit flood_log_case(string name);
     return name == "top_flood_log";
   endfunction
-
-  // Slip every marker one crossing back
-  for (genvar link = 0; link < 16; link++) begin : g_flood_log
-    initial begin
-      wait (flood_fd != 0);
-      if (flood_log_case(test)) begin
-        g_link[link].model.ts_slip = -1;
-        g_link[link].model.ts_slip_from = flood_log_slip_from;
-      end
-    end
-  end
 
   function automatic void flood_zones(logic [7:0] ready);
     for (int zone = 0; zone < 8; zone++) sink_ready[zone] = ready[zone] ? 1000000 : 0;
@@ -339,17 +322,6 @@
   int  flood_lower_rounds = 2;
   int  flood_resync_tail = 20;
   real flood_record_mean = 0.25;
-
-  // Leave out crossings 16 to 18 of each run, so the flood starts again after the restart
-  for (genvar link = 0; link < 16; link++) begin : g_flood_resync
-    initial begin
-      wait (flood_fd != 0);
-      if (test == "top_flood_resync") begin
-        g_link[link].model.drop_first = flood_gap_first;
-        g_link[link].model.drop_last = flood_gap_last;
-      end
-    end
-  end
 
   task automatic flood_resync_setup();
     void'($value$plusargs("resync_at=%d", flood_resync_at));
