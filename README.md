@@ -138,7 +138,7 @@ Each figure comes from the make target named beside it, run on this tree.
 | Writer-pipeline model | 121,200 states, no error | no error | `make model` |
 | Build of the shared `tb_ak_pdc` model with line and cover-point coverage, `-O1`, only the memory words public | 1,899 s wall, 1,221 s processor time, against 2,749 s and 2,977 s for the plain backdoor build that `make check` used before (`-Os`, every signal public), both with `ccache` off on the shared machine at a load average of 11 to 26 | 30 minutes for the whole `make check` on 8 cores | `make build-model-top_two_accepts` |
 | Run time on the shared build | `e2e_wrap` 31 s of processor time, against 65 s on the plain backdoor build | not set | `make test-e2e_wrap` |
-| CI time | 1,471 s wall for `make check` in a local `.ci/run` of commit be4fe92 (this tree's RTL and tests) with `JOBS=8` on 8 cores and a cold compiler cache, while a block synthesis took two more cores, ending 410 passed, 0 failed (two known failures), and 9,195 s of processor time added up over every step (static checks 72 s, tests 5,741 s, coverage 6 s, proofs 1,088 s, mutants 2,285 s) | 7,200 s of processor time, 30 minutes on 8 cores | `.ci/run` |
+| CI time | 1,266 s wall for `make check` in a local `.ci/run` of commit 0103390 (this tree's RTL and tests) with `JOBS=8` on 8 cores, nothing else running and a cold compiler cache, ending 410 passed, 0 failed (two known failures), and 8,866 s of processor time added up over every step (static checks 67 s, tests 5,533 s, coverage 6 s, proofs 1,018 s, mutants 2,239 s) | 7,200 s of processor time, 30 minutes on 8 cores | `.ci/run` |
 
 The figures of `e2e_load`, `e2e_p8`, `e2e_recovery`, `e2e_w30`, `top_smoke` and
 `top_xlt_readback` come from the local `.ci/run` of commit be4fe92, which has
@@ -183,7 +183,7 @@ tests are also listed in `dv/known_failures.txt`, which CI reads.
 | Page waits | Records still waited for a free page in about 128 cycles of a 20,000-crossing run at the target load, 165 at period 8 and 92 in `e2e_recovery`, measured on the tree before the pick register. These counts have not been taken again. The end-marker bounds are met. |
 | Formal proofs | `make formal` proves the frame FIFO (count, order and the RAM collision rule) and the merger's flow (nothing lost or duplicated, order) and oldest-first rule by induction. The merger's flow proof uses Bitwuzla (81 to 86 s in `make formal-mrg_flow`), because Yices did not end its induction step within the 1,500 s time-out once the merger gave a waiting token its turn. Its new helper assertions of the tick flags against their counts restate the RTL and only strengthen the induction, and the one of the tick count as the sum of the old and new-run counts is a real invariant. Neither merger proof covers tokens. The store subsystem's ownership and window properties are proved only to depths of 20 and 22 cycles. The earliest return of a chain to a free list comes at step 38, so these depths do not cover a page's whole life, and neither a depth-40 run of the ownership proof nor PDR on the ownership and window proofs finished in the time that `make formal` allows (store harness guide, Proofs). `store_event` ran to depth 22 and failed at step 19: with the proof's 4-entry trigger queue, an accept that found every entry held while the only queued entry left for the reader was counted on that entry too late, and its overflow event was never sent. The trigger unit now counts it on the reader's pending overflow events, `harness_overflow_q4` passes, and `store_event` is proved to depth 20 in 472 s (`make formal-store_event`); depth 22 did not finish within the 1,500 s time-out. The event bound is not proved, because its figure is at least 96 ready cycles after an event's start, beyond every depth the store proofs reach. The harness tests check it against the readout latency of the interface reference, and their longest event took 35 ready cycles. The store proofs drive no tokens, no tick mask and zero hit bits beyond the crossing and zone code. `ak_wr` keeps `CN_W` at `CID_W + 2`, so 16 descriptors need 64 crossing numbers. |
 | Coverage | `make check` builds the tests with coverage and runs `make coverage` on that run. The lock-offset covergroup now takes the offset as an argument at the lock edge, because the clocked covergroup read the bound offset as 0 in the coverage build of the front chain, and `e2e_one_link` hits `offset_17`. The bins of `cg_kind`, `cg_cluster` and `cg_age` are hit, but whether the values that those clocked covergroups sample are right has not been checked. The three remaining known misses are listed in `dv/coverage/known_misses.txt` with their reasons. The top-level stimulus no longer depends on the build: every stimulus source of `tb_ak_pdc` draws from its own generator seeded from the test seed and its name, and `top_stim_match` compares the stimulus logs of `top_mixed` and `top_mixed_sva` (the shared coverage build and the build with every checker bound) line by line. The plain and the coverage build gave byte-identical stimulus logs of `top_mixed` at seed 44 (2,410,553 lines) in a run made once. Every unit testbench but the store harness's now draws from per-source generators (test plan, Random stimulus). The harness testbench was converted too, but its new stimulus no longer filled the writer's late set, so the harness build's `c_late_full` went unhit and the local CI run failed its coverage check. The conversion was taken back, and the seven harness tests, run again on the shared `$urandom` stream, pass, with `harness_stall` filling the late set 37 times. `wr_late_full` fills the late set of the writer's own testbench on purpose. and the two checkers that make a free choice (`ak_lrx_fifo_sva`, `ak_mrg_flow_sva`) draw from a checker LFSR seeded from the test seed and restarted at reset. The top-level limit cases still drew from `$urandom` through the package's free `draw` and now use the test's generator. The package keeps its free `draw`, `chance`, `uniform` and `poisson`, which no file calls. The new stimulus changed `harness_full`'s figures (store harness guide) and made `lrx_overflow` reach its merged token only by chance, so that test now fills the FIFO until a token is pending. The mutants were run again on the new stimulus (Mutants, below). |
-| CI time | This tree's full run (results table) took 9,195 s of processor time, over the 7,200 s target, so on 2 cores it needs at least 4,597 s of wall time. The flood tests of closes after a stall, of the error log and of a resync added about 60 s, and the resync comparison's second model run adds some seconds to every resync test. `top_lag_stall_long` takes about 300 s alone. On a loaded machine the proofs may still reach their time-out. |
+| CI time | This tree's full run (results table) took 8,866 s of processor time, over the 7,200 s target, so on 2 cores it needs at least 4,433 s of wall time. The flood tests of closes after a stall, of the error log and of a resync added about 60 s, and the resync comparison's second model run adds some seconds to every resync test. `top_lag_stall_long` takes about 300 s alone. On a loaded machine the proofs may still reach their time-out. |
 | Top-level checks | One build binds every checker of `dv/sva` and runs `top_mixed_sva`, `e2e_load_sva` (2,000 crossings), `e2e_recovery_sva` (8,000 crossings), `top_starve_banks_sva` and `top_lag_records_sva`. Its build took 1,268 s of processor time (`make build-model-top_mixed_sva`, at a load average of 18 to 33). In such a build an earlier tree's `e2e_recovery` fired `a_free_taken` (a free command waited 18 cycles). The cause was in the writer: while an expiry free waited for the expiry-mark register, the free-list manager saw no free and let a pop into the bank that the free was about to write, so the free then also waited for that pop. Pops now stay out of the splice bank while such a free waits, and `wr_free_wait` checks every take against the bounds of the interface reference (Expiry), `STARVE_LIMIT + 2` cycles or `STARVE_LIMIT + 4` while several requests are starved in the splice bank (1,313 frees, 1,021 of them held for their mark). `a_free_taken` cannot see the banks and checks only the wider bound. The wait for the expiry-mark register itself is not in the reference's figure, and by reasoning it can last about 11 cycles, so a `STARVE_LIMIT` below about 10 could break the bound on it alone (not tested). The planted test bugs of `dv/mutants/planted_tests.patch` (the quiet reset never asserted, and `CTRL` written with `COUNTER_CLEAR` instead of `RESYNC`) were run on a worktree copy: `top_reset_first` failed 30 of its equality checks and `top_resync_first` 9, so both were caught. `BUILD=build dv/mutants/planted_tests.sh` repeats it, in 6 minutes with a warm compiler cache (38 minutes for the first build on the loaded machine). The latency check of `top_mixed` leaves out end markers whose bound meets a zone stall or that tick within 8 stall lengths after one (8 is the testbench's own figure). The reference bounds end markers only while every zone output is ready and the store runs at its budget rates, and gives no bound while the backlog of a stall drains, so these end markers are reported and not checked. In a run of `top_mixed` on this tree (passing), 491 of the 5,696 end markers whose bound meets a stall and 427 of the 8,464 that tick after one ended came later than 172 cycles, the latest at 253 and 233 cycles. If the bound is meant to hold as soon as every zone output is ready again, those 427 break it. The in-traffic `ERRLOG_CLEAR` of `top_clear_first` reads the log 8 crossings after the clear and compares every entry with the model. `top_link_midframe` passes since the model lets a link disabled while its clusters are on the way to the writer leave the progress at once, so those clusters may be stored or late; its `LATE_HITS` bound is therefore 0 to 146. `top_masked_links` is written for `masked_every_link` and the burst of clears in `top_clear_first` for the counter clears at a close and at an event; no coverage build has confirmed the hits. The return of a chain after expiry is now checked in that build by `ak_pdc_chain_sva`, bound into `ak_pdc`. `ak_l1_sva` already ran there, but it sees only the trigger unit's share of the bound (the engine's pass and the writer taking the free command), while the splice write that puts a chain in a free list is made by the writer's free-list manager, and no checker followed a handed-over chain from its trailer. In `top_mixed_sva` 4,300 expired chains were in a free list at most 42 cycles after their due edge and in `e2e_load_sva` 998 at most 36, against 108. Neither run hands a chain over, so the handed-over bound was only run on the arguments of `top_expired_read` with this build, where the one chain was returned before its trailer left. The splice check of `top_upsets_free` assumes that a spliced page is not popped again before the run ends. In `top_starve_default` a handed-over chain was back in a free list 3 to 6 cycles before the trailer of its event was transferred (crossings 61, 82 and 142), which the interface reference (Expiry) allows once the event's last record has been read. The handed-over check enforces the upper bound after the trailer. `top_starve_banks` counts starved requests from the testbench's probes of the store requesters, because the ports do not show the banks, and it does not check the order among starved requests refused in the same cycle. `top_lag_records` compares loosely: the model leaves the crossings around the zone stall undecided, so the test checks that the records seen are a subset of the model's and that every missing one is flagged, and only the first crossings of the catch-up carry records, because a link FIFO cannot hold frames for 1,000 crossings. Its checks add allowances that the reference does not give (2 cycles from strobe to due edge, 2 cycles for the `STORE_USED` read, 4 crossings of descriptors between writer and zone reader). `ak_l1_sva` now numbers accepts from the accept port alone, where it took the expected number from the trigger unit's own stage-2 register, and on a copy of the RTL whose numbering ignored the restart it fired in three tests where the earlier checker stayed silent. |
 | Trigger unit | The readout and expiry bounds of the reference assume no ECC error. While several requests are starved in one bank at once, each store grant in them can take two cycles more, and the reference gives the larger bounds (`98 + (STARVE_LIMIT + 3) * N` for the readout, `52 + 4 * STARVE_LIMIT` from the due edge to the free list). The free-take, expiry-pass and event bounds are checked by `ak_pdc_chain_sva`, which sees the programmed `STARVE_LIMIT` and the store's starved requests and bounds each wait by the largest limit held during it. It takes the wider bounds whenever any bank held two starved requests at once during the wait, which is wider than the reference needs. The trigger-unit and store-harness testbenches do not bind that checker, so they no longer run those three checks. `dv/e2e/ak_e2e_trig_check.py`, the bank watcher of `ak_e2e_trig_cases.svh` and the event bound of `ak_store_harness_sva` still take the limit at one instant, which no test that writes the limit reaches. Between two accepts that take an entry, at most 1,023 accepts that take none are answered, and every further one gets no event, is counted in `ACCEPTS_LOST` and is logged (`l1_lost`, `csr_accepts_lost`, `top_accepts_lost`). A lost accept that finds the trigger unit's one log register still waiting is counted in `ERRLOG_STATUS.LOST` instead (`l1_lost_drop`: 300 lost accepts beside a walk's 14 corrected records, 286 logged and 14 dropped). Accepts counted on one queue entry or among the reader's pending overflow events keep one restart break, so the accepts counted after a restart are numbered from 0 (`l1_restart_count`). Step 7 of a resync waits until the trigger unit has started the event of every accept sampled before the resync began, so a count never holds two breaks (`l1_restart_twice`, `a_restart_unbroken`). With a full queue and 1,023 overflow events owed this adds about 2,110 cycles, worked out from the reader's rate and not measured, and the interface reference now states the 40,000-cycle bound of steps 1 to 7 only for at most 1,055 owed events. Accepts faster than one per 2 cycles over a long time can owe up to 33,791 events, which needs more. A stalled readout now holds a resync until every owed event has started. How `ak_wr_cn` moves around a resync restart in the block has not been checked, so the lag wrap count is cleared there. After the 2,200-crossing zone stall of `top_writer_lag` the writer closes the empty crossings it lags behind about one per 1.25 cycles until it is 1,024 crossings ahead of the expiry engine, and then one per 7 cycles at the engine's pace (n - 1024 rule). The reference now bounds the gap between end markers of such a catch-up at 56 + 2 * STARVE_LIMIT cycles plus one per record, and the test measures at most 10 cycles less records, with all 19 of its events within the readout bound (worst margin 84 cycles). The catch-up bound was only run with crossings without records, and the test does not check the point from which the reference applies the end-marker bound again. The writer-lag wraps and both lag levels are judged from the registered lag and the step read from the low bits of the crossing difference, which relies on the lag moving by at most one per cycle outside a restart (`a_lag_move`, `a_lag_restart`), and both levels now hold at the step from 4,095 to 4,096, where they dropped for one cycle before (`l1_lag_range`). The wrap flag is dropped from the first cycle of a resync, as the checker's count is (`l1_lag_resync`), and `l1_lag_jitter` wraps the lag up and down in consecutive cycles around three multiples of 4,096. No test wraps the expiry engine's age up and down in consecutive cycles; `l1_age_long` moves it one way only. |
 | Descriptor table | The writer now holds a close back for at most 7 cycles in a row (`AK_DT_CLOSE_HOLD_MAX`), whatever the read traffic, and `wr_desc_close_starve` reaches that figure with late flags of two crossings in every cycle (a close waited 28 cycles before the change). The bounds come from the exhaustive search of `dv/wr/desc_port_bound.py`, which `make check` runs as `wr-desc-port-bound` against the figures of the include file. The search assumes that the turns grant every other requester at most once while a read waits and that trigger-unit and APB reads never write back, which has not been proved against the RTL. The table checker restarts its close-hold count while the zone FIFO is full, so it is weaker than the RTL rule. In `top_slipped_link` early closes came up to 181 cycles after the earliest close the model allows, because merger progress waits behind the slipped link's older heads, which the reference does not bound (Reference model). |
